@@ -1,0 +1,46 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests and models
+# =============================================================================
+
+BUILD   ?= build
+JOBS    ?= 2
+SIM     ?= both
+RTL_F   := rtl/fj_cpr.f
+TOP     := fj_cpr_top
+
+# Shipped builds and their parameters
+BUILDS         := full noconsol undo
+PARAMS_full    :=
+PARAMS_noconsol := CONSOLIDATOR_EN=0
+PARAMS_undo    := REDO_EN=0
+
+VERILATOR_LINT := verilator --lint-only -Wall -Wno-fatal --top-module $(TOP)
+
+.PHONY: all lint elab test unit top model clean
+
+all: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) \
+	  $(addprefix -G,$(PARAMS_$*)) rtl/lint_waivers.vlt
+	slang --top $(TOP) -f $(RTL_F) $(addprefix -G,$(PARAMS_$*)) \
+	  --error-limit=20 -Weverything -Wno-unused -Wno-implicit-conv -q
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp BUILD_NAME=$* PARAMS="$(PARAMS_$*)" RTL_F=$(RTL_F) \
+	  yosys -q -c syn/elab.tcl -l $(BUILD)/elab/$*.log
+
+test:
+	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) --build $(BUILD)/sim
+
+model:
+	bash model/run.sh all $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,470 @@
+.. ============================================================================
+.. architecture.rst : microarchitecture and unit interfaces
+.. ============================================================================
+
+=====================================
+Fornjot-CPR Microarchitecture
+=====================================
+
+1 Overview
+==========
+
+Fornjot-CPR sits between the shared L2 and the DRAM controller. Every L2 write
+to a protected region is tagged at its AW handshake with the current undo
+interval and redo generation, and is decided in AW order by a short pipeline:
+the first-write filter, the trie walker and the undo-log writer. A write is
+released to DRAM once its line is known to be logged in its own interval. The
+old copy of a line is logged as a five-beat record in a DRAM ring before the
+first write of each interval lands, so a rollback replays the ring backwards.
+The hybrid undo/redo scheme follows "KIMA: Hybrid Checkpointing for Recovery
+from a Wide Range of Errors" (sections 3 and 4). The write-hold rule, the
+ownership hint and the global checkpoint with flush and barrier follow
+"ReVive: Cost-Effective Architectural Support for Rollback Recovery in
+Shared-Memory Multiprocessors" (sections 3.2.2 and 3.2.3).
+
+The block has one clock and one synchronous active-low reset. Lines are
+64 bytes (four 128-bit beats), physical addresses 36 bits and MRAM addresses
+30 bits.
+
+The figure below shows the units and the main paths.
+
+.. code-block:: text
+
+      L2 (AXI4 slave)      hint                     APB4     err[15:0]
+           |                 |                        |          |
+     +-----v-----------------v----+  decision   +-----v----+ +---v------+
+     | fj_icpt  write interceptor |------------>| fj_regs  | | fj_recov |
+     | tables, hazard CAM, buffers|             +----------+ +----------+
+     +--+-------------------^-----+                  |  cfg      | replay
+        | dec (AW order)    | release                |           |
+     +--v--------+   miss  +-----------+  log  +-----v-----+     |
+     | fj_filter |-------->| fj_trie   |------>| fj_undo_wr|     |
+     | 512 x 4   |<--fill--| walker,   |       | ring,     |     |
+     +-----------+         | node cache|       | segments  |     |
+                           | formatter |       +-----+-----+     |
+                           +-----+-----+             |           |
+                                 |                   |           |
+     +---------------------------v-------------------v-----------v--+
+     | fj_mem_port (DRAM): L2, undo, trie, recovery  + region guard  |
+     +--------------------------------+------------------------------+
+                                      v  AXI4 to the DRAM controller
+     fj_sched: timers, quiesce handshake, interval advance, redo boundary
+
+2 Decision pipeline
+===================
+
+2.1 Order
+---------
+
+The interceptor presents every protected write and every hint to the filter
+in the cycle its AW (or hint) handshake completes, in acceptance order, as a
+``dec_req_t``. When the scheduler advances the interval, the interceptor
+places a mark (``DEC_MARK``, carrying the new epoch) into the same stream,
+after every write accepted up to and including the advance cycle and before
+any later one. The mark flows through the filter, the trie walker and the
+undo-log writer in order:
+
+* the filter starts its sweep of older tags when the mark passes,
+* the trie walker forwards the mark only when every earlier operation has
+  left it, so the decisions of interval i all precede those of i+1, and it
+  swaps trie roles when the mark opens a new redo generation,
+* the undo-log writer opens the new interval's ring segment when the mark
+  arrives.
+
+Hazards do not gate decisions. A write is decided at once, and its release
+to DRAM waits both for its decision and for every older interceptor entry on
+its line.
+
+2.2 Release
+-----------
+
+Each write or hint entry gets exactly one release, from one of three places:
+
+.. list-table:: Release sources
+   :header-rows: 1
+
+   * - Source
+     - When
+   * - Filter
+     - Hit: the line is in the filter with the write's own 8-bit interval tag
+   * - Trie walker
+     - Miss, but the leaf stamp equals the write's stamp (logged before, evicted
+       from the filter), or logging is off for the interval (aborted, tracking
+       lost)
+   * - Undo-log writer
+     - After the record's B response; at once if the interval is aborted
+
+A released write is issued to DRAM once no older entry on its line is
+outstanding. A released hint retires.
+
+3 Unit interfaces
+=================
+
+Every unit has ``i_clk`` and ``i_rst_n``. Structure types are in
+``fj_cpr_pkg``. A valid/ready pair transfers when both are high. Ports named
+``*_valid`` without a ready are one-cycle pulses that the receiver must take.
+
+3.1 Engine memory clients
+-------------------------
+
+Each engine unit that reaches a memory has one client port to a
+``fj_mem_port``. For a prefix ``<p>`` it has the signals below. Every burst
+is INCR with 16-byte beats and never crosses a 4 KB boundary. W beats follow
+the client's own AW order. Clients always accept B and R, so they must have
+room for every response before issuing the request.
+
+.. list-table:: Memory client port
+   :header-rows: 1
+
+   * - Signal
+     - Dir (client)
+     - Type
+   * - ``o_<p>_aw_valid`` / ``i_<p>_aw_ready`` / ``o_<p>_aw``
+     - out / in / out
+     - ``mem_a_t``
+   * - ``o_<p>_w_valid`` / ``i_<p>_w_ready`` / ``o_<p>_w``
+     - out / in / out
+     - ``mem_w_t``
+   * - ``i_<p>_b_valid`` / ``i_<p>_b``
+     - in / in
+     - ``mem_b_t``
+   * - ``o_<p>_ar_valid`` / ``i_<p>_ar_ready`` / ``o_<p>_ar``
+     - out / in / out
+     - ``mem_a_t``
+   * - ``i_<p>_r_valid`` / ``i_<p>_r``
+     - in / in
+     - ``mem_r_t``
+
+3.2 fj_mem_port
+---------------
+
+Parameters ``N_CLIENTS`` (4) and ``ADDR_W`` (36 for DRAM, 30 for MRAM).
+Client ``c`` is seen on index ``c`` of packed arrays: ``i_c_aw_valid[c]``,
+``o_c_aw_ready[c]``, ``i_c_aw[c]``, ``i_c_w_valid[c]``, ``o_c_w_ready[c]``,
+``i_c_w[c]``, ``o_c_b_valid[c]``, ``o_c_b`` (shared), ``i_c_ar_valid[c]``,
+``o_c_ar_ready[c]``, ``i_c_ar[c]``, ``o_c_r_valid[c]``, ``o_c_r`` (shared).
+The master side is a full AXI4 master: ``o_m_awvalid``, ``i_m_awready``,
+``o_m_awid``, ``o_m_awaddr``, ``o_m_awlen``, ``o_m_awsize``, ``o_m_awburst``,
+``o_m_wvalid``, ``i_m_wready``, ``o_m_wdata``, ``o_m_wstrb``, ``o_m_wlast``,
+``i_m_bvalid``, ``o_m_bready``, ``i_m_bid``, ``i_m_bresp``, ``o_m_arvalid``,
+``i_m_arready``, ``o_m_arid``, ``o_m_araddr``, ``o_m_arlen``, ``o_m_arsize``,
+``o_m_arburst``, ``i_m_rvalid``, ``o_m_rready``, ``i_m_rid``, ``i_m_rdata``,
+``i_m_rresp``, ``i_m_rlast``. The master ID is ``{client, iid}``.
+
+``o_m_bready`` and ``o_m_rready`` are high in every cycle outside reset.
+AW and AR are arbitrated round robin. W beats leave in AW order. Client 0
+(the L2 path on DRAM) passes AW, W, B and R without a register stage.
+
+The region guard has, per client, an enable ``i_guard_en[c]`` and four
+windows ``i_guard_win[c][k]`` (``region_t``, page base and page count, zero
+pages means unused). With the guard enabled a write whose burst is not wholly
+inside one window is blocked: no master AW is issued, the W beats are taken
+and dropped, the client receives B with SLVERR, and ``o_guard_hit`` pulses with
+``o_guard_client`` and ``o_guard_addr``.
+
+3.3 fj_icpt
+-----------
+
+.. list-table:: fj_icpt ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_s_axi_*``, ``o_s_axi_*``
+     - 
+     - AXI4 slave from the L2, names as at the top level
+   * - ``i_hint_valid``, ``o_hint_ready``, ``i_hint_addr``
+     - in, out, in
+     - Ownership hint
+   * - ``i_claim_valid``, ``o_claim_ready``, ``i_claim_tag[2:0]``, ``i_claim_line``
+     - in, out, in, in
+     - Copier claim on a line, one per tag
+   * - ``o_claim_granted[7:0]``
+     - out
+     - Claim ``tag`` has no older write outstanding on its line
+   * - ``i_claim_drop_valid``, ``i_claim_drop_tag``
+     - in
+     - Copier drops its claim
+   * - ``i_cfg`` (``cfg_t``), ``i_enable``
+     - in
+     - Regions; logging active
+   * - ``i_block``
+     - in
+     - Accept no new AW, AR or hint (start, replay)
+   * - ``i_epoch``, ``i_advance``
+     - in
+     - Current epoch; advance pulse (an AW in this cycle is still old)
+   * - ``o_dec_valid``, ``i_dec_ready``, ``o_dec``
+     - out, in, out
+     - Decision stream (``dec_req_t``), valid in the AW handshake cycle
+   * - ``i_rel_flt_valid``, ``i_rel_flt_ent``
+     - in
+     - Release from the filter
+   * - ``i_rel_trie_valid``, ``i_rel_trie_ent``
+     - in
+     - Release from the trie walker
+   * - ``i_rel_undo_valid``, ``i_rel_undo_ent``
+     - in
+     - Release from the undo-log writer
+   * - DRAM client ``dram`` (3.1)
+     - 
+     - L2 writes and reads, DRAM ID = table index
+   * - ``o_idle``
+     - out
+     - No write, hint or claim entry held and no DRAM write outstanding
+   * - ``o_cnt_write``, ``o_cnt_hint``
+     - out
+     - Counter pulses (protected writes, hints)
+   * - ``i_scrub_tick``, ``o_ecc_corr``, ``o_ecc_uncorr``
+     - in, out, out
+     - Scrub step; ECC event pulses
+
+The AW of a protected write is accepted only if ``i_dec_ready`` is high, and
+``o_dec_valid`` is raised in that same cycle. A write outside the protected
+regions, or any write while ``i_enable`` is low, gets no decision and is
+released at once. ``i_dec_ready`` is driven from a register of the filter.
+
+3.4 fj_filter
+-------------
+
+.. list-table:: fj_filter ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_dec_valid``, ``o_dec_ready``, ``i_dec``
+     - in, out, in
+     - Decision stream from the interceptor
+   * - ``o_rel_valid``, ``o_rel_ent``
+     - out
+     - Hit release, one cycle after the decision handshake
+   * - ``o_miss_valid``, ``i_miss_ready``, ``o_miss``
+     - out, in, out
+     - Misses and marks to the trie walker, in order
+   * - ``i_fill_valid``, ``i_fill``
+     - in
+     - Fill from the trie walker (``flt_fill_t``)
+   * - ``i_clear``, ``o_busy``
+     - in, out
+     - Invalidate every entry (after a rollback); sweep or clear running
+   * - ``o_cnt_hit``
+     - out
+     - Counter pulse
+   * - ``i_scrub_tick``, ``o_ecc_corr``, ``o_ecc_uncorr``
+     - in, out, out
+     - Scrub and ECC events
+
+The set is ``line[8:0]``, the tag ``line[29:9]`` with the low 8 bits of the
+global interval number. All four ways are read in the handshake cycle, the raw
+tags are compared in the next cycle and a non-zero syndrome counts as a miss.
+
+3.5 fj_trie
+-----------
+
+.. list-table:: fj_trie ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_cfg``, ``i_enable``
+     - in
+     - Metadata area; tracking on
+   * - ``i_start``, ``o_start_done``
+     - in, out
+     - Format all three build slots, then report
+   * - ``o_slot_ready``
+     - out
+     - A formatted slot is waiting, so a redo boundary may happen
+   * - ``i_op_valid``, ``o_op_ready``, ``i_op``
+     - in, out, in
+     - Misses and marks from the filter
+   * - ``o_rel_valid``, ``o_rel_ent``
+     - out
+     - Logged before (or logging off): release
+   * - ``o_fill_valid``, ``o_fill``
+     - out
+     - Filter fill
+   * - ``o_log_valid``, ``i_log_ready``, ``o_log``
+     - out, in, out
+     - Log requests and marks to the undo-log writer, in decision order
+   * - ``i_abort``
+     - in
+     - The current interval is aborted: stamp, but answer with a release
+   * - ``i_pclaim_valid``, ``o_pclaim_ready``, ``i_pclaim_line``
+     - in, out, in
+     - Copier claim of an entry of the previous trie
+   * - ``o_pclaim_rsp_valid``, ``o_pclaim_rsp``
+     - out
+     - ``claim_rsp_t``
+   * - ``i_fwd_done``
+     - in
+     - Copier finished: close the forwarding window
+   * - ``o_alloc_req``, ``i_alloc_valid``, ``i_alloc_ptr``, ``i_alloc_fail``
+     - out, in, in, in
+     - MRAM line allocation (free-list manager)
+   * - DRAM client ``dram`` (3.1)
+     - 
+     - Sector fills, write-backs and formatting, metadata area only
+   * - ``o_trie_lost``, ``o_lost_addr``
+     - out
+     - A fill failed its CRC or returned an error
+   * - ``o_idle``, ``o_cnt_trie_hit``
+     - out
+     - No operation in flight; counter pulse
+   * - ``i_scrub_tick``, ``o_ecc_corr``, ``o_ecc_uncorr``
+     - in, out, out
+     - Scrub and ECC events
+
+3.6 fj_undo_wr
+--------------
+
+.. list-table:: fj_undo_wr ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_cfg``, ``i_enable``, ``i_start``
+     - in
+     - Ring placement; logging on; reset the ring and open the first segment
+   * - ``i_start_epoch``
+     - in
+     - Epoch of the first segment
+   * - ``i_log_valid``, ``o_log_ready``, ``i_log``
+     - in, out, in
+     - Log requests and marks
+   * - ``o_rel_valid``, ``o_rel_ent``
+     - out
+     - Release after the record's B response
+   * - DRAM client ``dram`` (3.1)
+     - 
+     - Old-line reads and record writes, ring only
+   * - MRAM client ``mram`` (3.1)
+     - 
+     - Forwarded old lines (idle without the redo path)
+   * - ``i_mram_pool_base``
+     - in
+     - MRAM byte address of data line 0
+   * - ``o_seg[RETAINED]``, ``o_seg_count``
+     - out
+     - Segment table, newest (current) first
+   * - ``o_wr_pos``, ``o_next_seq``
+     - out
+     - Next record position and sequence number
+   * - ``i_truncate_valid``, ``i_truncate_depth``
+     - in
+     - After a replay: drop the newest ``depth`` segments and move the write
+       position and sequence to the start of the oldest one dropped
+   * - ``o_abort``, ``o_abort_cause``, ``o_abort_addr``
+     - out
+     - Interval aborted (AXI error on read or write, ring overflow)
+   * - ``o_aborted``
+     - out
+     - Current segment is aborted
+   * - ``o_dropped``
+     - out
+     - Oldest retained segment dropped by the ring wrap
+   * - ``o_idle``, ``o_cnt_record``
+     - out
+     - Nothing in flight and every B received; counter pulse
+
+3.7 fj_sched
+------------
+
+.. list-table:: fj_sched ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_cfg``, ``i_enable``, ``i_start``, ``i_start_done``
+     - in
+     - Period and ratio; engine on; start pulse; start finished
+   * - ``o_epoch``, ``o_advance``
+     - out
+     - Current epoch; advance pulse
+   * - ``o_quiesce_req``, ``o_quiesce_mode``, ``i_quiesce_ack``
+     - out, out, in
+     - Four-phase handshake with the L2
+   * - ``i_sw_ckpt``, ``i_force_ckpt``
+     - in
+     - Checkpoint now
+   * - ``i_rb_req``, ``o_rb_quiesced``, ``i_rb_done``
+     - in, out, in
+     - Rollback quiesce: request, L2 acknowledged, release with advance
+   * - ``i_freeze``
+     - in
+     - Raise the quiesce in ``CHECKPOINT`` mode and hold it, with no advance
+   * - ``i_slot_ready``, ``i_redo_hold``
+     - in
+     - Trie has a formatted slot; redo path holds the boundary
+   * - ``o_redo_boundary``
+     - out
+     - Pulse with the advance that starts a new generation
+   * - ``o_timeout``, ``o_quiescing``
+     - out
+     - Quiesce timeout pulse; quiesce in progress
+
+3.8 fj_recov
+------------
+
+.. list-table:: fj_recov ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_err_valid[15:0]``, ``i_err_class[31:0]``, ``i_err_mask``
+     - in
+     - Error lines, class per line, enable per line
+   * - ``i_policy[4]``
+     - in
+     - ``policy_t`` per class
+   * - ``i_sw_rollback``, ``i_sw_depth``
+     - in
+     - Software rollback command
+   * - ``o_rb_req``, ``i_rb_quiesced``, ``o_rb_done``
+     - out, in, out
+     - To the scheduler
+   * - ``i_icpt_idle``, ``i_undo_idle``, ``i_trie_idle``
+     - in
+     - Drain conditions before the first record read
+   * - ``i_seg[RETAINED]``, ``i_seg_count``, ``i_wr_pos``, ``i_next_seq``, ``i_epoch``
+     - in
+     - Ring state
+   * - ``o_truncate_valid``, ``o_truncate_depth``
+     - out
+     - To the undo-log writer
+   * - ``o_filter_clear``, ``o_block``
+     - out
+     - Clear the filter; hold the interceptor during replay
+   * - DRAM client ``dram`` (3.1)
+     - 
+     - Record reads, line writes (protected regions only)
+   * - ``o_freeze``, ``i_unfreeze``, ``o_active``
+     - out, in, out
+     - Freeze state; rollback running
+   * - ``o_ev_valid``, ``o_ev``
+     - out
+     - Error log events (``log_ent_t``)
+   * - ``o_cnt_rollback``, ``o_cnt_restored``, ``o_cnt_err_event``, ``o_irq_event``
+     - out
+     - Counter and interrupt pulses
+
+3.9 fj_regs
+-----------
+
+The register block owns the APB4 slave, the programming checks, the interrupt
+and error-log logic and the counters. It drives ``o_cfg``, ``o_enable``,
+``o_start`` and the command pulses, and takes event records from every unit
+through a small event queue into the error log RAM.
+
+4 Storage formats
+=================
+
+The formats seen in memory are specified in the interface specification.
+Inside the engine the node cache keeps sectors exactly as they are stored
+(96 bits of entries and a CRC-32C), so a write-back needs no conversion.

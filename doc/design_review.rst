@@ -1,0 +1,188 @@
+.. ============================================================================
+.. design_review.rst : review findings and their coverage
+.. ============================================================================
+
+=======================
+Design Review Findings
+=======================
+
+1 Scope
+=======
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. A second review of the plan and requirements
+followed. Each finding below was worked as a concrete case. The fix column
+gives what the design does now, and the coverage column names the test or
+model run that exercises it. A finding on a part that is not built yet is
+kept as a rule in the specification, and its coverage is marked not built.
+Here n:k means undo interval k of redo interval n.
+
+2 First review
+==============
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - DR-1
+     - A write of n:3 decided after the advance to n+1:0 was stamped into
+       T(n+1) and forwarded into T(n), so T(n) held stale data
+     - Critical
+     - Every write carries its generation. The trie walker swaps roles when
+       the interval mark of a new generation passes, after every older
+       decision
+     - Model ``write_path``; unit test ``trie`` (mark and swap cases)
+   * - DR-2
+     - Same-ID read data returning out of order blocked RREADY, and an
+       old-line read sat behind it
+     - Critical
+     - A 64-byte slot per read entry; the memory masters hold RREADY and
+       BREADY high outside reset
+     - Top-level monitor on every test; unit test ``icpt``
+   * - DR-3
+     - A committed T(n) dropped by a rollback across its boundary was never
+       folded, so its lines missed every later checkpoint
+     - Critical
+     - Fold from the DRAM slot whether or not committed; the dropping
+       superblock returns its lines
+     - Not built (redo path); model ``commit_recovery``
+   * - DR-4
+     - A build slot was reused while a fold still read it
+     - Critical
+     - The redo boundary waits for the fold and for a formatted slot; an
+       undo boundary that would pass stamp 127 waits for the redo boundary
+     - Unit test ``sched`` (postponement and the 127 rule)
+   * - DR-5
+     - Replay read a ring slot before its record write had its B response
+     - Major
+     - Before the first record read, the recovery sequencer waits for the
+       interceptor, trie walker and undo-log writer to be idle
+     - Top-level ``hint_then_write``, ``rollback_random``
+   * - DR-6
+     - Commit ran ahead of a forward whose line was not yet written
+     - Minor
+     - Commit waits for every allocated line's MRAM B response
+     - Not built (redo path)
+   * - DR-7
+     - With ``REDO_RATIO`` = 1 a filter tag repeated across a redo boundary
+       and a write skipped its record
+     - Critical
+     - Filter tags hold the low 8 bits of ``GIN``; a sweep clears older tags
+       after every advance
+     - Unit test ``filter``; top-level ``filter_evict_rewrite``
+   * - DR-8
+     - A corrupted free-ring word handed out a referenced line
+     - Critical
+     - Ring lines of fifteen pointers with a CRC-32C; bad lines skipped
+     - Not built (redo path)
+   * - DR-9
+     - Falling back to the older superblock met lines the newer one had
+       freed and reused
+     - Critical
+     - A line freed by superblock k is allocatable after superblock k+1
+     - Not built; model ``commit_recovery``
+   * - DR-10
+     - An interrupted base apply left a torn base that recovery could choose
+     - Critical
+     - Superseded by R2-5
+     - Not built; model ``commit_recovery``
+   * - DR-11
+     - The undo-only build escalated a failing record to a redo recovery
+       that does not exist
+     - Minor
+     - The undo-only build checks every record of the target before writing
+     - Unit test ``recov``; top-level ``record_corrupt`` (undo-only build)
+   * - DR-12
+     - The filter read, SECDED decode and compare did not fit one cycle
+     - Critical
+     - 512-deep RAM per way, raw compare, syndrome in parallel, non-zero
+       syndrome is a miss
+     - Unit test ``filter``; ``make synth`` timing not yet run
+   * - DR-13
+     - First writes on a new page each time cost 45 write beats a line
+     - Major
+     - Sectored node cache, formatted build slots; with R2-4 each sector
+       carries its own CRC, so no header moves
+     - Top-level ``first_write_page``
+   * - DR-14
+     - Two copier claims could not copy a full redo set in time
+     - Major
+     - Eight claims, each dropped when its read data arrives
+     - Claim table built in the interceptor; copier not built
+   * - DR-15
+     - MRAM capacity was never checked and exhaustion could abort every
+       later checkpoint
+     - Major
+     - Start-time pool checks; early base apply on exhaustion
+     - Not built (redo path)
+   * - DR-16
+     - Stamp 127 was both a real stamp and the fold marker
+     - Critical
+     - Folded entries carry their own flag; all 128 stamps are real
+     - Unit test ``trie``; unit test ``sched`` (127 rule)
+
+3 Second review
+===============
+
+The second review worked six cases through the plan. Every one held for the
+plan as written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - R2-1
+     - No check covered MRAM pool or base-image lines, so a bit flip there
+       was restored as good data
+     - Critical
+     - A tag per line (CRC-32C and line address) checked by the validate pass
+       before DRAM is written
+     - Not built (redo path); rule in the interface specification
+   * - R2-2
+     - A build slot had to stay intact for a rollback across a boundary and
+       already be zeroed for the next trie at the same boundary
+     - Critical
+     - Three build slots; a retired slot is formatted during the following
+       redo interval by the trie walker, present in every build, and the
+       boundary waits for it
+     - Unit tests ``trie`` and ``sched``
+   * - R2-3
+     - Lines never written after start, or recorded only in a lost trie,
+       were never captured in MRAM
+     - Critical
+     - At start and after a lost trie every protected line enters the trie
+       as folded; blank MRAM has no recovery point until that commit
+     - Not built (redo path); rule in the interface specification
+   * - R2-4
+     - A stamp bit flip in a fetched sector could not be checked, so a write
+       skipped its record
+     - Critical
+     - Every 16-byte sector holds 96 bits of entries and its own CRC-32C
+       over the entries and its position, checked on every fill
+     - Unit test ``trie``; top-level ``trie_corrupt``
+   * - R2-5
+     - A reset during a base apply with a corrupt trie left a half-updated
+       base chosen as valid
+     - Critical
+     - The updated base is built in a second area and switched by one
+       superblock write
+     - Not built (redo path); model ``commit_recovery``
+   * - R2-6
+     - Scattered first writes in the forwarding window needed 13 write beats
+       a line against the 12-cycle target
+     - Major
+     - Per-sector CRC removes header write-backs: 4 + 5 + 1 + 1 = 11 beats
+     - Forwarding not built; top-level ``first_write_page`` covers the case
+       outside the window

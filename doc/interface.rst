@@ -1,0 +1,918 @@
+.. ============================================================================
+.. interface.rst : ports, registers, formats and protocols
+.. ============================================================================
+
+==========================================
+Fornjot-CPR Interface Specification
+==========================================
+
+1 Description
+=============
+
+Fornjot-CPR is a memory-side checkpoint and rollback engine placed between a
+shared L2 cache and a DRAM controller. It protects up to four DRAM regions.
+Before the first write to each 64-byte line in an undo interval lands in
+DRAM, the engine reads the old copy of the line and appends it as a record to
+an undo ring in DRAM. A rollback replays the ring backwards, checking every
+record, and returns the protected regions to their contents at the start of a
+chosen interval. Redo checkpoints to MRAM are specified in section 10 and are
+not part of this release.
+
+The block has one clock ``i_clk`` (96 MHz) and one synchronous active-low
+reset ``i_rst_n``. Lines are 64 bytes, four beats of 128 bits. Physical
+addresses are 36 bits and MRAM addresses 30 bits.
+
+2 Parameters and ports
+======================
+
+2.1 Parameters
+--------------
+
+The top level ``fj_cpr_top`` has the parameters below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``REDO_EN``
+     - 1
+     - 1: full build with the MRAM port. 0: undo-only part, MRAM port idle
+   * - ``CONSOLIDATOR_EN``
+     - 1
+     - Consolidator present (redo builds only)
+   * - ``S_ID_W``
+     - 6
+     - ID width of the L2 slave port
+
+The DRAM and MRAM master ID width is 8 bits. The top two bits name the source
+inside the engine (0 L2 traffic, 1 undo writer, 2 trie walker, 3 recovery on
+DRAM), so that a monitor can attribute every memory transaction.
+
+2.2 Ports
+---------
+
+Every port group is listed below. AXI signals not listed (lock, cache, prot,
+QoS, region, user) are not carried. AxSIZE is always 16 bytes at the masters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Notes
+   * - Clock, reset
+     - ``i_clk``, ``i_rst_n``
+     - Synchronous, active low
+   * - L2 slave AW
+     - ``i_s_axi_awvalid``, ``o_s_axi_awready``, ``i_s_axi_awid[S_ID_W]``,
+       ``i_s_axi_awaddr[36]``, ``i_s_axi_awlen[8]``, ``i_s_axi_awsize[3]``,
+       ``i_s_axi_awburst[2]``
+     - 
+   * - L2 slave W
+     - ``i_s_axi_wvalid``, ``o_s_axi_wready``, ``i_s_axi_wdata[128]``,
+       ``i_s_axi_wstrb[16]``, ``i_s_axi_wlast``
+     - 
+   * - L2 slave B
+     - ``o_s_axi_bvalid``, ``i_s_axi_bready``, ``o_s_axi_bid``,
+       ``o_s_axi_bresp[2]``
+     - 
+   * - L2 slave AR
+     - ``i_s_axi_arvalid``, ``o_s_axi_arready``, ``i_s_axi_arid``,
+       ``i_s_axi_araddr[36]``, ``i_s_axi_arlen[8]``, ``i_s_axi_arsize[3]``,
+       ``i_s_axi_arburst[2]``
+     - 
+   * - L2 slave R
+     - ``o_s_axi_rvalid``, ``i_s_axi_rready``, ``o_s_axi_rid``,
+       ``o_s_axi_rdata[128]``, ``o_s_axi_rresp[2]``, ``o_s_axi_rlast``
+     - 
+   * - DRAM master
+     - ``o_m_dram_axi_aw*``, ``o_m_dram_axi_w*``, ``i_m_dram_axi_b*``,
+       ``o_m_dram_axi_ar*``, ``i_m_dram_axi_r*`` with the same fields as the
+       slave (id 8 bits, address 36 bits); ready inputs are ``i_*ready``,
+       ``o_m_dram_axi_bready`` and ``o_m_dram_axi_rready`` are outputs
+     - BREADY and RREADY high in every cycle outside reset
+   * - MRAM master
+     - ``o_m_mram_axi_*`` / ``i_m_mram_axi_*``, as the DRAM master with
+       30-bit addresses
+     - Idle in this release
+   * - Ownership hint
+     - ``i_hint_valid``, ``o_hint_ready``, ``i_hint_addr[36]``
+     - Valid/ready
+   * - Quiesce
+     - ``o_quiesce_req``, ``o_quiesce_mode``, ``i_quiesce_ack``
+     - Four-phase handshake, mode 0 ``CHECKPOINT``, 1 ``ROLLBACK``
+   * - Error intake
+     - ``i_err_valid[16]``, ``i_err_class[32]``
+     - Class of line k in bits [2k+1:2k]
+   * - APB4 slave
+     - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``,
+       ``i_apb_paddr[12]``, ``i_apb_pwdata[32]``, ``i_apb_pstrb[4]``,
+       ``i_apb_pprot[3]``, ``o_apb_pready``, ``o_apb_prdata[32]``,
+       ``o_apb_pslverr``
+     - 
+   * - Interrupt
+     - ``o_irq``
+     - Level, OR of enabled interrupt status bits
+
+3 Normal operation
+==================
+
+3.1 Start
+---------
+
+Software programs the regions, the undo ring, the metadata area, the periods
+and the policies, then writes ``CTRL.ENABLE`` = 1. The programming checks of
+section 6.3 run first. If they pass, ``STATUS.STARTING`` is set while the
+three trie build slots are formatted, then ``STATUS.ENABLED`` is set and the
+``START_DONE`` interrupt is raised. Start takes a new interval number: ``GIN``
+increases by one, the stamp is 0 and ``GEN`` increases by one. The undo ring
+is empty after a start. Writes accepted before ``STATUS.ENABLED`` is set are
+not logged.
+
+3.2 Writes
+----------
+
+A write is protected when its line lies inside a region with ``PAGES`` not
+zero and the engine is enabled. Every other write passes to DRAM unchanged.
+
+A write is tagged at its AW handshake with the current undo interval. Before
+the first write of an interval to a protected line reaches DRAM, the engine
+reads the old line from DRAM and writes an undo record (section 5.1). The
+write is issued to DRAM only after that record's B response. The B response
+to the L2 follows the DRAM's B response. At most one record is written for a
+line in one interval, however many writes and hints that interval makes.
+
+Legal bursts have ``AWSIZE`` of 16 bytes and stay inside one 64-byte line:
+INCR of one to four beats, or WRAP of two or four beats with the usual AXI
+alignment. A FIXED burst, a burst that crosses a line or a narrow transfer is
+answered with SLVERR after all its data beats are taken, and nothing is
+written. Partial writes use ``WSTRB``. The DRAM's error response to an L2
+write or read is passed to the L2 unchanged and has no other effect.
+
+Up to 16 writes and 32 reads are held. Responses keep AXI order per ID and
+are returned in completion order across IDs.
+
+3.3 Reads
+---------
+
+A read waits for every older write to its line that has not had its DRAM B
+response, so it always returns data at least as new as every write that was
+accepted before it. Read data is returned with the DRAM's RRESP.
+
+3.4 Ownership hints
+-------------------
+
+A hint names a line the L2 is about to make dirty. For a protected line the
+engine logs the old line as for a first write, with no data write. A hint
+for an unprotected line, or while the engine is not enabled, is accepted and
+dropped. A later write to the same line waits behind the hint and is then
+already logged.
+
+3.5 Intervals and quiesce
+-------------------------
+
+The engine counts ``UNDO_PERIOD`` cycles from the end of each interval
+advance. At the end of a period, on ``CMD.CHECKPOINT`` or on a forced
+checkpoint (section 8) it runs the quiesce handshake in ``CHECKPOINT`` mode:
+
+1. ``o_quiesce_req`` rises with ``o_quiesce_mode`` = 0.
+2. The L2 stalls new requests, flushes its dirty lines and raises
+   ``i_quiesce_ack`` once every flush write has completed its AW and W
+   handshakes. The L2 issues no new request while the request is high.
+3. The engine advances the interval in one cycle. Every write whose AW
+   handshake completed before or in that cycle belongs to the old interval.
+4. ``o_quiesce_req`` falls. The L2 drops ``i_quiesce_ack`` and resumes.
+
+A rollback uses the same handshake with ``o_quiesce_mode`` = 1. The L2 does not
+flush when the request rises in ``ROLLBACK`` mode, and it invalidates all its
+lines when the request falls while the mode is ``ROLLBACK``. The mode can change
+from 0 to 1 while the request is high and the acknowledge is still low, which
+happens when a rollback is requested during a checkpoint quiesce; that
+checkpoint then takes no advance of its own. The mode never changes while the
+acknowledge is high.
+
+Every completed handshake advances the interval exactly once, except a freeze
+(section 7.3). ``GIN`` increases by one at each advance. The 7-bit stamp
+(``STATUS.STAMP``) increases by one, and returns to 0 at a redo boundary,
+which happens after ``REDO_RATIO`` intervals (later if the next build slot is
+still being formatted). ``GEN`` increases by one at each redo boundary. If
+``i_quiesce_ack`` has not risen ``QUIESCE_TIMEOUT`` cycles after the request,
+event ``QUIESCE_TIMEOUT`` is logged, its interrupt is raised and the request
+stays high.
+
+3.6 Undo rollback
+-----------------
+
+A rollback of depth d returns every protected line to its contents at the
+start of the d-th newest interval, where depth 1 is the current interval. It
+is started by ``CMD.ROLLBACK`` or by an error line whose policy asks for it.
+A depth is available when the ring holds the d newest intervals and none of
+them was aborted (``STATUS.RETAINED`` gives the largest available depth, and
+never more than ``REDO_RATIO``). A rollback to an unavailable depth is refused
+(event ``ROLLBACK_REFUSED`` with detail 1, interrupt ``ROLLBACK_FAILED``) and
+nothing else happens.
+
+The engine raises the quiesce in ``ROLLBACK`` mode, waits for the
+acknowledge, holds new L2 requests, and waits until every accepted write and
+hint has finished and every record write has its B response. It then reads
+the records from the newest back to the first of the target interval, with up
+to eight reads outstanding, checks each one (section 5.1.2) and writes its
+old line back to the line's address. Write-backs of one rollback use one AXI
+ID, so two records of one line land in replay order. At the end the ring's
+write position returns to the start of the target interval, the filter is
+cleared, event ``ROLLBACK_DONE`` (detail d) is logged with its interrupt, and
+the quiesce ends with an interval advance. The new interval has a new ``GIN``.
+
+After the rollback every protected line equals its contents at the start of
+the target interval, that is at the advance that began it, or at the start
+for the first interval.
+
+3.7 Error intake
+----------------
+
+An event on line k is a rising edge of ``i_err_valid[k]`` while
+``ERR_MASK[k]`` is set, with the class taken from ``i_err_class[2k+1:2k]`` in
+that cycle. Classes are 0 lockstep mismatch, 1 uncorrectable ECC, 2 watchdog
+and 3 power warning, in rising order of severity. Each line holds one pending
+event with the most severe class seen since it was last served. Pending events
+are served one at a time, most severe class first and lowest line next. Every
+event is logged (``ERR_INTAKE``, source = line, class) and counted, and the
+class's policy then applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Effect
+   * - LOG
+     - Nothing more
+   * - IRQ
+     - Interrupt ``ERR_EVENT``
+   * - UNDO
+     - Interrupt ``ERR_EVENT`` and an undo rollback of the policy's depth
+   * - REDO
+     - Not available in this release: event ``ROLLBACK_REFUSED`` (detail 4)
+       and interrupt ``ROLLBACK_FAILED``
+   * - FREEZE
+     - The quiesce is raised in ``CHECKPOINT`` mode and held with no advance
+       until ``CMD.UNFREEZE``. ``STATUS.FROZEN``, event ``FREEZE`` and
+       interrupt ``FROZEN``
+
+4 Meeting requests
+==================
+
+The table below gives the outcome wherever two requests meet on one line or
+resource.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Write after write, same line
+     - The younger reaches DRAM after the older's DRAM B response. Both are in
+       DRAM order of acceptance. One record at most per interval.
+   * - Writes to different lines
+     - Order is free
+   * - Read after write, same line
+     - The read is issued to DRAM after the write's DRAM B response
+   * - Write after read, same line
+     - The write reaches DRAM after the read's data has returned
+   * - Read after read
+     - Order is free
+   * - Write after hint, same line
+     - The write waits for the hint's record B response and is not logged
+       again in that interval
+   * - Hint after write, same line
+     - The hint waits for the write; it is dropped if the line is logged
+   * - Write and copier claim
+     - Not in this release (section 10)
+   * - Interval advance with writes in flight
+     - Writes accepted up to the advance cycle belong to the old interval,
+       are logged in its ring segment and finish normally
+   * - Error event during a rollback
+     - Logged. A deeper undo policy abandons the running rollback and starts
+       the deeper one from the newest record. Any other policy lets the
+       rollback finish; a freeze is taken after it.
+   * - Two error lines in one cycle
+     - Both latched; served most severe class first, then lowest line
+   * - Software command during a rollback or start
+     - Refused with ``PERR_BUSY``
+
+5 Memory formats
+================
+
+5.1 Undo ring
+-------------
+
+The ring occupies ``RING_PAGES`` 4 KB pages from ``RING_BASE``. Each page
+holds 51 records of 80 bytes at offsets 0, 80, ... 4000, and its last 16
+bytes are unused, so no record crosses a 4 KB boundary. After the last slot
+of a page comes slot 0 of the next page, and the last page is followed by
+the first. Records are written in position order with sequence numbers
+increasing by exactly one. The ring is divided into one segment per interval,
+and the engine retains up to eight segments.
+
+5.1.1 Record
+~~~~~~~~~~~~
+
+A record is written as one five-beat INCR burst. The first beat is the
+header, bit 0 being the least significant bit of byte 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [29:0]
+     - Line address (physical address bits [35:6])
+   * - [31:30]
+     - Zero
+   * - [63:32]
+     - ``GIN`` of the interval that logged the line
+   * - [95:64]
+     - Sequence number
+   * - [127:96]
+     - CRC-32C
+
+Beats 1 to 4 hold the old line in address order. The CRC is CRC-32C
+(polynomial 0x1EDC6F41, reflected, initial value and final XOR 0xFFFFFFFF)
+over the 80 record bytes in order with bytes 12 to 15 taken as zero.
+
+5.1.2 Record checks
+~~~~~~~~~~~~~~~~~~~
+
+A record read during a rollback passes when its CRC matches, its sequence
+number is one below the previous record's (the newest must be one below the
+next sequence number to be written), its ``GIN`` is that of the interval whose
+segment contains it, its line lies inside a protected region, and the read
+had an OKAY response. The first record that fails stops the rollback:
+
+* In the full build the lines already written back stay written, event
+  ``RECORD_BAD`` (detail bit 0 CRC, 1 sequence, 2 interval, 3 address,
+  4 AXI error; address = record address) and event ``ROLLBACK_ESCALATE`` are
+  logged with interrupt ``ROLLBACK_FAILED``, and the quiesce ends with an
+  advance. The ring is not truncated. Redo recovery, to which this failure
+  escalates, is not in this release.
+* In the undo-only build every record of the target intervals is read and
+  checked before any line is written. A failure logs ``RECORD_BAD`` and
+  ``ROLLBACK_REFUSED`` (detail 2) with interrupt ``ROLLBACK_FAILED``, and
+  nothing is written.
+
+5.2 Metadata area
+-----------------
+
+The metadata area holds three trie build slots of ``META_SLOT_PAGES`` pages
+each from ``META_BASE``. In a slot, interior node n is at offset n x 1024 and
+leaf n at ``META_INT_NODES`` x 1024 + n x 512. The root is interior node 0,
+indexed by PA[35:28]. Two more interior levels are indexed by PA[27:20] and
+PA[19:12], and leaves of 64 entries by PA[11:6].
+
+Nodes are stored as 16-byte sectors of 96 bits of entries followed by a
+CRC-32C at bits [127:96]. The CRC is taken over the 16 bytes with the CRC
+field replaced by a position word: bits [5:0] the sector number in the node,
+[29:6] the node number and [31:30] the pool (0 leaf, 1 interior). An empty
+sector has zero entries and the CRC of its position.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node
+     - Sector contents
+   * - Interior (64 sectors)
+     - Four 24-bit child node numbers at bits [23:0], [47:24], [71:48],
+       [95:72]; entry k is in sector k/4 at position k mod 4; 0 means none
+   * - Leaf (32 sectors)
+     - Two 48-bit entries at bits [47:0] (even line) and [95:48] (odd line);
+       entry bits [0] valid, [1] folded, [8:2] stamp, [32:9] MRAM line
+       pointer, [47:33] zero
+
+A slot is formatted (every sector written empty) at start and in the
+background after it is retired, so new nodes need no read. Every sector the
+engine reads is checked against its CRC. A failure, or an error response,
+loses the trie (section 8).
+
+6 Registers
+===========
+
+6.1 Access
+----------
+
+The registers are 32 bits wide on APB4. Every access completes with PREADY
+high in its access phase, except a read of ``ERRLOG_DATA0`` to
+``ERRLOG_DATA3``, which takes one wait state. An access to an offset not
+listed gets PSLVERR and reads zero. A write to a read-only register is
+ignored without an error. PSTRB selects byte lanes of read-write registers.
+PPROT is ignored.
+
+6.2 Register map
+----------------
+
+The registers are listed below. Registers marked RW* are configuration: a
+write while ``CTRL.ENABLE`` is 1 or the start is running is ignored and sets
+``PROG_ERR`` to ``CHANGE_ENABLED`` with interrupt ``PROG_ERR``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x464A4350
+     - 
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [0] REDO_EN, [1] CONSOLIDATOR_EN, [15:8] VERSION = 1,
+       [19:16] regions = 4, [27:24] retained intervals = 8
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE. Writing 1 from 0 runs the checks and starts (3.1); a
+       failed check leaves it 0. Writing 0 stops logging at once, discards
+       the retained intervals, and is refused with ``BUSY`` during a rollback
+   * - 0x00C
+     - CMD
+     - WO
+     - 
+     - [0] CHECKPOINT, [1] ROLLBACK with [11:8] DEPTH, [2] RESTORE with
+       [15:12] POSITION, [3] UNFREEZE. Exactly one command bit per write,
+       otherwise ``BUSY``
+   * - 0x010
+     - STATUS
+     - RO
+     - 0
+     - [0] ENABLED, [1] STARTING, [2] QUIESCING, [3] ROLLBACK, [4] FROZEN,
+       [5] TRACKING_LOST, [6] ABORTED, [7] RESTORE, [11:8] RETAINED,
+       [22:16] STAMP
+   * - 0x014
+     - PROG_ERR
+     - RO
+     - 0
+     - [7:0] code of the last rejected write or command; any write clears it
+   * - 0x018
+     - GIN
+     - RO
+     - 0
+     - Current global interval number
+   * - 0x01C
+     - GEN
+     - RO
+     - 0
+     - [15:0] current redo generation
+   * - 0x020
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Interrupt bits (6.4)
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits
+   * - 0x028
+     - UNDO_PERIOD
+     - RW*
+     - 960000
+     - Cycles per undo interval, at least 1024
+   * - 0x02C
+     - REDO_RATIO
+     - RW*
+     - 100
+     - [6:0] undo intervals per redo interval, 1 to 127
+   * - 0x030
+     - QUIESCE_TIMEOUT
+     - RW
+     - 65536
+     - Cycles
+   * - 0x034
+     - SCRUB_PERIOD
+     - RW
+     - 1024
+     - Cycles between scrub steps of every internal RAM, 0 = off
+   * - 0x040 + 4c
+     - POLICY0 to POLICY3
+     - RW
+     - IRQ (c = 0..2), FREEZE (c = 3)
+     - [2:0] ACTION (0 LOG, 1 IRQ, 2 UNDO, 3 REDO, 4 FREEZE), [11:8] DEPTH
+   * - 0x050
+     - ERR_MASK
+     - RW
+     - 0xFFFF
+     - [15:0] 1 enables an error line
+   * - 0x060
+     - ERRLOG_STATUS
+     - RO
+     - 0
+     - [6:0] COUNT (0 to 64), [13:8] NEXT, [16] OVERFLOW
+   * - 0x064
+     - ERRLOG_INDEX
+     - RW
+     - 0
+     - [5:0] entry shown in the data registers
+   * - 0x068 to 0x074
+     - ERRLOG_DATA0 to 3
+     - RO
+     - 
+     - Entry at ERRLOG_INDEX (6.5)
+   * - 0x078
+     - ERRLOG_CLEAR
+     - WO
+     - 
+     - Any write empties the log and clears OVERFLOW
+   * - 0x080 + 16r
+     - REGIONr_BASE_LO
+     - RW*
+     - 0
+     - Byte address [31:0] of region r (0 to 3)
+   * - 0x084 + 16r
+     - REGIONr_BASE_HI
+     - RW*
+     - 0
+     - [3:0] byte address [35:32]
+   * - 0x088 + 16r
+     - REGIONr_PAGES
+     - RW*
+     - 0
+     - [23:0] size in 4 KB pages, 0 = unused
+   * - 0x0C0, 0x0C4
+     - RING_BASE_LO, RING_BASE_HI
+     - RW*
+     - 0
+     - Ring byte address
+   * - 0x0C8
+     - RING_PAGES
+     - RW*
+     - 0
+     - [23:0] ring size in pages, at least 16
+   * - 0x0D0, 0x0D4
+     - META_BASE_LO, META_BASE_HI
+     - RW*
+     - 0
+     - Metadata area byte address
+   * - 0x0D8
+     - META_SLOT_PAGES
+     - RW*
+     - 0
+     - [23:0] pages per build slot
+   * - 0x0DC
+     - META_INT_NODES
+     - RW*
+     - 0
+     - [23:0] interior nodes per slot
+   * - 0x0E0 to 0x0FC
+     - MRAM_BASE_IMAGE, MRAM_ARENA_BASE, MRAM_ARENA_PAGES, MRAM_RING_BASE,
+       MRAM_RING_PAGES, MRAM_POOL_BASE, MRAM_POOL_LINES, MRAM_TAG_BASE
+     - RW*
+     - 0
+     - MRAM layout (section 10), byte addresses [29:0]
+   * - 0x100 + 4n
+     - CNT0 to CNT10
+     - RO
+     - 0
+     - Counters (6.6)
+
+6.3 Programming checks
+----------------------
+
+Writing ``CTRL.ENABLE`` = 1 runs the checks below in order. The first failure
+sets ``PROG_ERR``, logs event ``PROG_ERR`` with the code as detail and raises
+interrupt ``PROG_ERR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Condition
+   * - 8
+     - START_QUIESCING
+     - The quiesce request or acknowledge is high
+   * - 11
+     - NO_REGION
+     - No region has ``PAGES`` other than zero
+   * - 2
+     - UNALIGNED
+     - A used region, the ring or the metadata area has a base with bits
+       [11:0] not zero
+   * - 1
+     - OVERLAP
+     - Two of the used regions, the ring and the metadata area (three slots)
+       overlap, or one passes the top of the 36-bit space
+   * - 4
+     - RING_TOO_SMALL
+     - ``RING_PAGES`` below 16
+   * - 3
+     - META_TOO_SMALL
+     - A slot cannot hold the worst-case trie: ``META_INT_NODES`` below
+       1 + the sum over used regions of (ceil(pages / 65536) + 1) and
+       (ceil(pages / 256) + 1), or fewer leaves per slot than 1 + the sum of
+       the regions' pages
+   * - 5
+     - PERIOD_RANGE
+     - ``UNDO_PERIOD`` below 1024
+   * - 6
+     - RATIO_RANGE
+     - ``REDO_RATIO`` of 0 or above 127
+   * - 7
+     - DEPTH_RANGE
+     - A policy with action UNDO and a depth of 0, above 8 or above
+       ``REDO_RATIO``
+   * - 10
+     - MRAM_TOO_SMALL
+     - Redo builds: MRAM areas overlap, or the pool holds fewer than twice
+       the protected lines
+
+Other codes: 9 ``CHANGE_ENABLED`` (6.2), 12 ``BUSY`` (a command during a
+rollback or start, or more than one command bit), 13 ``NOT_ENABLED``
+(``CHECKPOINT`` or ``ROLLBACK`` while not enabled), 7 ``DEPTH_RANGE`` (a
+rollback command with depth 0, above 8 or above ``REDO_RATIO``) and
+14 ``NOT_BUILT`` (``RESTORE`` in this release).
+
+6.4 Interrupts
+--------------
+
+The interrupt status bits are set by the events below and cleared by writing
+1. ``o_irq`` is high while any enabled bit is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ROLLBACK_DONE
+     - A rollback finished
+   * - 1
+     - ROLLBACK_FAILED
+     - A rollback refused or stopped by a failed record
+   * - 2
+     - INTERVAL_ABORTED
+     - An interval aborted (section 8)
+   * - 3
+     - CKPT_DROPPED
+     - The ring wrap dropped the oldest retained interval
+   * - 4
+     - QUIESCE_TIMEOUT
+     - Quiesce acknowledge late
+   * - 5
+     - ERR_EVENT
+     - An error event with policy IRQ or UNDO
+   * - 6
+     - PROG_ERR
+     - A programming error
+   * - 7
+     - ECC_UNCORR
+     - An uncorrectable error in an internal RAM
+   * - 8
+     - GUARD
+     - The region guard blocked an engine write
+   * - 9
+     - TRACKING_LOST
+     - The trie was lost
+   * - 10
+     - FROZEN
+     - A freeze began
+   * - 11
+     - START_DONE
+     - The start finished
+   * - 12 to 15
+     - REDO_COMMIT, REDO_ABORT, RESTORE_DONE, RESTORE_FAILED
+     - Redo path (section 10)
+   * - 16
+     - LOG_OVERFLOW
+     - The error log lost an entry
+
+6.5 Error log
+-------------
+
+The error log holds the 64 newest events in a ring. ``COUNT`` gives the
+entries held and ``NEXT`` the index the next entry goes to, so the newest is
+at ``NEXT`` - 1. ``OVERFLOW`` is set when an entry is lost or an unread
+entry is overwritten. Each entry has four words:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Contents
+   * - DATA0
+     - [7:0] CODE, [11:8] SOURCE (error line or unit), [13:12] CLASS,
+       [31:16] DETAIL
+   * - DATA1
+     - ``GIN`` at the event
+   * - DATA2
+     - Address [31:0]
+   * - DATA3
+     - [3:0] address [35:32], [31:16] serial number of the entry
+
+The event codes are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Event
+     - Detail and address
+   * - 0x01
+     - ERR_INTAKE
+     - Source = line, class
+   * - 0x02
+     - UNDO_AXI_ERR
+     - 0 old-line read, 1 record write; line address
+   * - 0x03
+     - RING_OVERFLOW
+     - 
+   * - 0x04
+     - CKPT_DROPPED
+     - 
+   * - 0x05
+     - QUIESCE_TIMEOUT
+     - 
+   * - 0x06
+     - RECORD_BAD
+     - Check bits (5.1.2); record address
+   * - 0x07
+     - ROLLBACK_DONE
+     - Depth
+   * - 0x08
+     - ROLLBACK_REFUSED
+     - 1 depth not available, 2 record failed, 4 not built
+   * - 0x09
+     - ROLLBACK_ESCALATE
+     - 
+   * - 0x0A
+     - GUARD_BLOCK
+     - Source unit; address
+   * - 0x0B
+     - ECC_UNCORR
+     - Unit
+   * - 0x0C
+     - TRIE_LOST
+     - Sector address
+   * - 0x0D
+     - FREEZE
+     - 
+   * - 0x0E
+     - PROG_ERR
+     - Code
+   * - 0x0F
+     - ROLLBACK_ABANDON
+     - Depth of the abandoned rollback
+
+6.6 Counters
+------------
+
+The counters are 32 bits, saturate, and are cleared at start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - Counter
+   * - 0
+     - Protected writes decided
+   * - 1
+     - Filter hits
+   * - 2
+     - Undo records acknowledged
+   * - 3
+     - Trie hits (logged before, evicted from the filter)
+   * - 4
+     - Hints decided
+   * - 5
+     - Rollbacks finished
+   * - 6
+     - Lines written back by rollbacks
+   * - 7
+     - Corrected ECC errors
+   * - 8
+     - Uncorrectable ECC errors
+   * - 9
+     - Intervals dropped by the ring wrap
+   * - 10
+     - Error-line events
+
+7 Reset and special states
+==========================
+
+7.1 Reset
+---------
+
+``i_rst_n`` resets the whole block. While it is low every valid and ready
+output is low, ``o_quiesce_req`` and ``o_irq`` are low, and the registers take
+their reset values. The AXI peers must be reset with the block, because
+transactions in flight across a reset are lost. DRAM and MRAM contents are not
+touched. After reset the engine is disabled and holds no checkpoint.
+
+In the first cycle after reset ends, an APB access completes normally. The
+L2 slave and the hint port accept nothing until the internal RAMs are
+initialized, at most 256 cycles after reset. Writes accepted then pass to
+DRAM unlogged, because the engine is disabled.
+
+7.2 Stop
+--------
+
+Writing ``CTRL.ENABLE`` = 0 stops logging at once. Writes already decided
+finish normally, and the retained intervals are discarded.
+
+7.3 Freeze
+----------
+
+While frozen, the quiesce request stays high in ``CHECKPOINT`` mode with no
+advance. ``CMD.UNFREEZE`` drops it, again with no advance.
+
+8 Aborts and errors
+===================
+
+Each abort affects only its own interval and is reported by an event and an
+interrupt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Effect
+   * - Error response on an old-line read or a record write
+     - Current interval aborted: no more records in it, depths reaching its
+       start or earlier unavailable, a checkpoint is forced. Writes continue
+       and are released unlogged. Event ``UNDO_AXI_ERR``
+   * - Ring overflow (the current interval alone fills the ring)
+     - As above, event ``RING_OVERFLOW``
+   * - Ring wrap into the oldest retained interval
+     - That interval is dropped, event ``CKPT_DROPPED``
+   * - Error response or CRC failure on a trie sector read, or an
+       uncorrectable error in the node cache
+     - Trie lost: the current interval is aborted and every later interval
+       too (``STATUS.TRACKING_LOST``) until the next start. Event
+       ``TRIE_LOST``
+   * - Uncorrectable error in the write data buffer
+     - That beat is written with no strobes and the write gets SLVERR
+   * - Uncorrectable error in the filter
+     - Counted as a miss, so the trie decides
+   * - Region guard
+     - An engine write outside its own area is not issued. Event
+       ``GUARD_BLOCK``
+
+9 Performance
+=============
+
+The targets below are measured by the top-level tests with the DRAM model
+at a fixed latency and random backpressure off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Value
+     - Measurement
+   * - Added write latency, line already logged
+     - At most 2 cycles
+     - AW handshake to B handshake at the slave, minus the same write on a
+       direct connection to the same DRAM model
+   * - Logged-write throughput
+     - One line every 4 cycles
+     - Back-to-back full-line writes
+   * - First writes
+     - One line every 12 cycles at DRAM latency 40
+     - Every write a first write, on sequential lines and on a new page per
+       write
+   * - Undo replay
+     - One line every 10 cycles
+     - Lines restored per cycle during replay
+
+10 Redo path
+============
+
+The MRAM redo path (copier, free-list manager, committer, consolidator and
+redo recovery) is not part of this release. The rules below are fixed for
+it:
+
+* Every MRAM data-pool line and base-image line has a tag in the tag array at
+  ``MRAM_TAG_BASE``: the CRC-32C of the line and its line address. The
+  validate pass of a redo recovery checks every tag before DRAM is written,
+  and a failure makes the checkpoint corrupt.
+* A build slot is formatted during the redo interval after it is retired,
+  and the next redo boundary waits for it, so a slot needed by a rollback that
+  crosses a boundary is still intact.
+* At start, and after a lost trie, every protected line is entered in the
+  current trie as folded. On blank MRAM no recovery point exists until that
+  first checkpoint commits.
+* A base apply writes the updated base into the second base-image area,
+  copying unchanged lines too, and switches to it with one superblock write.
+  The old area is not reused until the following superblock is written.
+* Superblocks, the free-list ring (fifteen 24-bit pointers and a CRC-32C per
+  64-byte line) and trie arenas follow "KIMA: Hybrid Checkpointing for
+  Recovery from a Wide Range of Errors" (section 4) with the node format of
+  section 5.2 and whole-node headers generated at commit.

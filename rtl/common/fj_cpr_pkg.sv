@@ -1,0 +1,530 @@
+// =============================================================================
+// fj_cpr_pkg.sv : shared types, formats and register map
+// =============================================================================
+
+package fj_cpr_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PA_W            = 36;
+  localparam int unsigned MA_W            = 30;
+  localparam int unsigned DATA_W          = 128;
+  localparam int unsigned STRB_W          = DATA_W / 8;
+  localparam int unsigned LINE_BYTES      = 64;
+  localparam int unsigned LINE_BEATS      = 4;
+  localparam int unsigned LINE_W          = PA_W - 6;
+  localparam int unsigned PAGE_W          = PA_W - 12;
+  localparam int unsigned MLINE_W         = MA_W - 6;
+
+  localparam int unsigned NUM_REGIONS     = 4;
+  localparam int unsigned WR_ENTRIES      = 16;
+  localparam int unsigned HINT_ENTRIES    = 4;
+  localparam int unsigned CLAIM_ENTRIES   = 8;
+  localparam int unsigned RD_ENTRIES      = 32;
+  localparam int unsigned CAM_ENTRIES     = WR_ENTRIES + HINT_ENTRIES + CLAIM_ENTRIES + RD_ENTRIES;
+
+  localparam int unsigned FLT_SETS        = 512;
+  localparam int unsigned FLT_WAYS        = 4;
+  localparam int unsigned FLT_SET_W       = $clog2(FLT_SETS);
+
+  localparam int unsigned LEAF_FRAMES     = 32;
+  localparam int unsigned INT_FRAMES      = 64;
+  localparam int unsigned LEAF_SECTORS    = 32;
+  localparam int unsigned INT_SECTORS     = 64;
+  localparam int unsigned LEAF_ENTRIES    = 64;
+  localparam int unsigned INT_ENTRIES     = 256;
+  localparam int unsigned BUILD_SLOTS     = 3;
+
+  localparam int unsigned RETAINED        = 8;
+  localparam int unsigned RECORD_BEATS    = 5;
+  localparam int unsigned RECORD_BYTES    = 80;
+  localparam int unsigned RECORDS_PER_PAGE = 51;
+  localparam int unsigned REPLAY_READS    = 8;
+
+  localparam int unsigned ERR_LINES       = 16;
+  localparam int unsigned ERR_CLASSES     = 4;
+  localparam int unsigned ERRLOG_DEPTH    = 64;
+
+  localparam int unsigned MIN_UNDO_PERIOD = 1024;
+  localparam int unsigned MAX_REDO_RATIO  = 127;
+  localparam int unsigned MIN_RING_PAGES  = 16;
+
+  // Internal memory-client ID and source field of the memory masters
+  localparam int unsigned IID_W           = 6;
+  localparam int unsigned SRC_W           = 2;
+  localparam int unsigned M_ID_W          = IID_W + SRC_W;
+
+  // ---------------------------------------------------------------------------
+  // Basic types
+  // ---------------------------------------------------------------------------
+  typedef logic [PA_W-1:0]   pa_t;
+  typedef logic [MA_W-1:0]   ma_t;
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic [PAGE_W-1:0] page_t;
+  typedef logic [DATA_W-1:0] beat_t;
+  typedef logic [STRB_W-1:0] strb_t;
+  typedef logic [31:0]       gin_t;
+  typedef logic [6:0]        stamp_t;
+  typedef logic [15:0]       gen_t;
+  typedef logic [23:0]       node_t;
+  typedef logic [23:0]       mptr_t;
+  typedef logic [1:0]        slot_t;
+  typedef logic [31:0]       seq_t;
+  typedef logic [31:0]       crc_t;
+  typedef logic [IID_W-1:0]  iid_t;
+
+  // Interval tag a write takes at its AW handshake
+  typedef struct packed {
+    gin_t   gin;
+    stamp_t stamp;
+    gen_t   gen;
+  } epoch_t;
+
+  // ---------------------------------------------------------------------------
+  // AXI constants
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] AXI_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_DECERR = 2'b11;
+
+  localparam logic [1:0] AXI_FIXED  = 2'b00;
+  localparam logic [1:0] AXI_INCR   = 2'b01;
+  localparam logic [1:0] AXI_WRAP   = 2'b10;
+
+  localparam logic [2:0] AXI_SIZE_16 = 3'd4;
+
+  // ---------------------------------------------------------------------------
+  // Internal memory-client channels
+  // ---------------------------------------------------------------------------
+  // Engine clients always take R and B; every burst is INCR of 16-byte beats.
+  typedef struct packed {
+    pa_t        addr;
+    logic [7:0] len;
+    iid_t       id;
+  } mem_a_t;
+
+  typedef struct packed {
+    beat_t data;
+    strb_t strb;
+    logic  last;
+  } mem_w_t;
+
+  typedef struct packed {
+    iid_t       id;
+    logic [1:0] resp;
+  } mem_b_t;
+
+  typedef struct packed {
+    iid_t       id;
+    beat_t      data;
+    logic [1:0] resp;
+    logic       last;
+  } mem_r_t;
+
+  // DRAM master sources
+  localparam logic [SRC_W-1:0] DSRC_L2     = 2'd0;
+  localparam logic [SRC_W-1:0] DSRC_UNDO   = 2'd1;
+  localparam logic [SRC_W-1:0] DSRC_TRIE   = 2'd2;
+  localparam logic [SRC_W-1:0] DSRC_RECOV  = 2'd3;
+
+  // MRAM master sources
+  localparam logic [SRC_W-1:0] MSRC_FWD    = 2'd0;
+  localparam logic [SRC_W-1:0] MSRC_COPY   = 2'd1;
+  localparam logic [SRC_W-1:0] MSRC_COMMIT = 2'd2;
+  localparam logic [SRC_W-1:0] MSRC_CONS   = 2'd3;
+
+  // ---------------------------------------------------------------------------
+  // Write-path decision stream
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    DEC_WRITE = 2'd0,
+    DEC_HINT  = 2'd1,
+    DEC_MARK  = 2'd2
+  } dec_kind_e;
+
+  // Entry number: writes 0..15, hints 16..19
+  typedef logic [4:0] ent_t;
+  localparam ent_t ENT_HINT0 = 5'd16;
+
+  typedef struct packed {
+    dec_kind_e kind;
+    ent_t      ent;
+    line_t     line;
+    epoch_t    epoch;
+  } dec_req_t;
+
+  typedef struct packed {
+    dec_kind_e kind;
+    ent_t      ent;
+    line_t     line;
+    epoch_t    epoch;
+    logic      fwd;
+    mptr_t     fwd_ptr;
+  } log_req_t;
+
+  typedef struct packed {
+    line_t      line;
+    logic [7:0] tag;
+  } flt_fill_t;
+
+  // Previous-trie claim (copier) and its answer
+  typedef enum logic [1:0] {
+    CLAIM_SKIP  = 2'd0,
+    CLAIM_ALLOC = 2'd1,
+    CLAIM_FAIL  = 2'd2
+  } claim_rsp_e;
+
+  typedef struct packed {
+    claim_rsp_e rsp;
+    mptr_t      ptr;
+  } claim_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Ring position and segment table
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [23:0] page;
+    logic [5:0]  slot;
+  } ring_pos_t;
+
+  typedef struct packed {
+    logic      valid;
+    logic      aborted;
+    ring_pos_t start;
+    seq_t      seq;
+    gin_t      gin;
+  } seg_t;
+
+  // ---------------------------------------------------------------------------
+  // Undo record header (first beat of a five-beat record)
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    crc_t        crc;
+    seq_t        seq;
+    gin_t        gin;
+    logic [1:0]  rsvd;
+    line_t       line;
+  } rec_hdr_t;
+
+  // ---------------------------------------------------------------------------
+  // Trie sectors: 96 bits of entries and a CRC-32C
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] LVL_LEAF = 2'd0;
+  localparam logic [1:0] LVL_L2   = 2'd1;
+  localparam logic [1:0] LVL_L1   = 2'd2;
+  localparam logic [1:0] LVL_ROOT = 2'd3;
+
+  typedef struct packed {
+    logic [14:0] rsvd;
+    mptr_t       ptr;
+    stamp_t      stamp;
+    logic        folded;
+    logic        valid;
+  } leaf_ent_t;
+
+  typedef struct packed {
+    crc_t      crc;
+    leaf_ent_t odd;
+    leaf_ent_t even;
+  } leaf_sec_t;
+
+  typedef struct packed {
+    crc_t  crc;
+    node_t e3;
+    node_t e2;
+    node_t e1;
+    node_t e0;
+  } int_sec_t;
+
+  // Position word that stands in the CRC field while the CRC is computed.
+  // It names the pool, not the level, so that a slot can be formatted
+  // before its nodes are given levels.
+  localparam logic [1:0] POOL_LEAF = 2'd0;
+  localparam logic [1:0] POOL_INT  = 2'd1;
+
+  typedef struct packed {
+    logic [1:0] pool;
+    node_t      node;
+    logic [5:0] sector;
+  } sec_pos_t;
+
+  // ---------------------------------------------------------------------------
+  // Free-ring line (MRAM)
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    crc_t            crc;
+    logic [7:0]      rsvd;
+    mptr_t [14:0]    ptr;
+  } ring_line_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration from the register block
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    page_t       base;
+    logic [23:0] pages;
+  } region_t;
+
+  typedef struct packed {
+    region_t [NUM_REGIONS-1:0] region;
+    page_t                     ring_base;
+    logic [23:0]               ring_pages;
+    page_t                     meta_base;
+    logic [23:0]               meta_slot_pages;
+    logic [23:0]               meta_int_nodes;
+    logic [31:0]               undo_period;
+    logic [6:0]                redo_ratio;
+    logic [31:0]               quiesce_timeout;
+    logic [31:0]               scrub_period;
+    ma_t                       mram_base_image;
+    ma_t                       mram_arena_base;
+    logic [17:0]               mram_arena_pages;
+    ma_t                       mram_ring_base;
+    logic [17:0]               mram_ring_pages;
+    ma_t                       mram_pool_base;
+    logic [23:0]               mram_pool_lines;
+    ma_t                       mram_tag_base;
+  } cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Error intake and policy
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    CLASS_LOCKSTEP = 2'd0,
+    CLASS_ECC      = 2'd1,
+    CLASS_WATCHDOG = 2'd2,
+    CLASS_POWER    = 2'd3
+  } err_class_e;
+
+  typedef enum logic [2:0] {
+    ACT_LOG    = 3'd0,
+    ACT_IRQ    = 3'd1,
+    ACT_UNDO   = 3'd2,
+    ACT_REDO   = 3'd3,
+    ACT_FREEZE = 3'd4
+  } action_e;
+
+  typedef struct packed {
+    action_e    action;
+    logic [3:0] depth;
+  } policy_t;
+
+  typedef enum logic {
+    QMODE_CHECKPOINT = 1'b0,
+    QMODE_ROLLBACK   = 1'b1
+  } qmode_e;
+
+  // ---------------------------------------------------------------------------
+  // Register map (byte offsets)
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] REG_ID              = 12'h000;
+  localparam logic [11:0] REG_BUILD           = 12'h004;
+  localparam logic [11:0] REG_CTRL            = 12'h008;
+  localparam logic [11:0] REG_CMD             = 12'h00C;
+  localparam logic [11:0] REG_STATUS          = 12'h010;
+  localparam logic [11:0] REG_PROG_ERR        = 12'h014;
+  localparam logic [11:0] REG_GIN             = 12'h018;
+  localparam logic [11:0] REG_GEN             = 12'h01C;
+  localparam logic [11:0] REG_IRQ_STATUS      = 12'h020;
+  localparam logic [11:0] REG_IRQ_ENABLE      = 12'h024;
+  localparam logic [11:0] REG_UNDO_PERIOD     = 12'h028;
+  localparam logic [11:0] REG_REDO_RATIO      = 12'h02C;
+  localparam logic [11:0] REG_QUIESCE_TIMEOUT = 12'h030;
+  localparam logic [11:0] REG_SCRUB_PERIOD    = 12'h034;
+  localparam logic [11:0] REG_POLICY0         = 12'h040;
+  localparam logic [11:0] REG_ERR_MASK        = 12'h050;
+  localparam logic [11:0] REG_ERRLOG_STATUS   = 12'h060;
+  localparam logic [11:0] REG_ERRLOG_INDEX    = 12'h064;
+  localparam logic [11:0] REG_ERRLOG_DATA0    = 12'h068;
+  localparam logic [11:0] REG_ERRLOG_CLEAR    = 12'h078;
+  localparam logic [11:0] REG_REGION0         = 12'h080;
+  localparam logic [11:0] REG_RING_BASE_LO    = 12'h0C0;
+  localparam logic [11:0] REG_RING_BASE_HI    = 12'h0C4;
+  localparam logic [11:0] REG_RING_PAGES      = 12'h0C8;
+  localparam logic [11:0] REG_META_BASE_LO    = 12'h0D0;
+  localparam logic [11:0] REG_META_BASE_HI    = 12'h0D4;
+  localparam logic [11:0] REG_META_SLOT_PAGES = 12'h0D8;
+  localparam logic [11:0] REG_META_INT_NODES  = 12'h0DC;
+  localparam logic [11:0] REG_MRAM_BASE_IMAGE = 12'h0E0;
+  localparam logic [11:0] REG_MRAM_ARENA_BASE = 12'h0E4;
+  localparam logic [11:0] REG_MRAM_ARENA_PAGES = 12'h0E8;
+  localparam logic [11:0] REG_MRAM_RING_BASE  = 12'h0EC;
+  localparam logic [11:0] REG_MRAM_RING_PAGES = 12'h0F0;
+  localparam logic [11:0] REG_MRAM_POOL_BASE  = 12'h0F4;
+  localparam logic [11:0] REG_MRAM_POOL_LINES = 12'h0F8;
+  localparam logic [11:0] REG_MRAM_TAG_BASE   = 12'h0FC;
+  localparam logic [11:0] REG_CNT0            = 12'h100;
+
+  // Region block: BASE_LO, BASE_HI, PAGES at 16-byte steps
+  localparam int unsigned REGION_STRIDE = 16;
+  localparam int unsigned NUM_COUNTERS  = 11;
+
+  localparam logic [31:0] ID_VALUE = 32'h464A_4350;
+  localparam logic [7:0]  VERSION  = 8'h01;
+
+  // CTRL
+  localparam int unsigned CTRL_ENABLE = 0;
+
+  // CMD
+  localparam int unsigned CMD_CHECKPOINT = 0;
+  localparam int unsigned CMD_ROLLBACK   = 1;
+  localparam int unsigned CMD_RESTORE    = 2;
+  localparam int unsigned CMD_UNFREEZE   = 3;
+  localparam int unsigned CMD_DEPTH_LSB  = 8;
+  localparam int unsigned CMD_POS_LSB    = 12;
+
+  // STATUS
+  localparam int unsigned ST_ENABLED       = 0;
+  localparam int unsigned ST_STARTING      = 1;
+  localparam int unsigned ST_QUIESCING     = 2;
+  localparam int unsigned ST_ROLLBACK      = 3;
+  localparam int unsigned ST_FROZEN        = 4;
+  localparam int unsigned ST_TRACKING_LOST = 5;
+  localparam int unsigned ST_ABORTED       = 6;
+  localparam int unsigned ST_RESTORE       = 7;
+  localparam int unsigned ST_RETAINED_LSB  = 8;
+  localparam int unsigned ST_STAMP_LSB     = 16;
+
+  // IRQ_STATUS and IRQ_ENABLE
+  localparam int unsigned IRQ_ROLLBACK_DONE    = 0;
+  localparam int unsigned IRQ_ROLLBACK_FAILED  = 1;
+  localparam int unsigned IRQ_INTERVAL_ABORTED = 2;
+  localparam int unsigned IRQ_CKPT_DROPPED     = 3;
+  localparam int unsigned IRQ_QUIESCE_TIMEOUT  = 4;
+  localparam int unsigned IRQ_ERR_EVENT        = 5;
+  localparam int unsigned IRQ_PROG_ERR         = 6;
+  localparam int unsigned IRQ_ECC_UNCORR       = 7;
+  localparam int unsigned IRQ_GUARD            = 8;
+  localparam int unsigned IRQ_TRACKING_LOST    = 9;
+  localparam int unsigned IRQ_FROZEN           = 10;
+  localparam int unsigned IRQ_START_DONE       = 11;
+  localparam int unsigned IRQ_REDO_COMMIT      = 12;
+  localparam int unsigned IRQ_REDO_ABORT       = 13;
+  localparam int unsigned IRQ_RESTORE_DONE     = 14;
+  localparam int unsigned IRQ_RESTORE_FAILED   = 15;
+  localparam int unsigned IRQ_LOG_OVERFLOW     = 16;
+  localparam int unsigned IRQ_W                = 17;
+
+  // Counters, in register order from REG_CNT0
+  localparam int unsigned CNT_WRITES     = 0;
+  localparam int unsigned CNT_FAST       = 1;
+  localparam int unsigned CNT_RECORDS    = 2;
+  localparam int unsigned CNT_TRIE_HITS  = 3;
+  localparam int unsigned CNT_HINTS      = 4;
+  localparam int unsigned CNT_ROLLBACKS  = 5;
+  localparam int unsigned CNT_RESTORED   = 6;
+  localparam int unsigned CNT_ECC_CORR   = 7;
+  localparam int unsigned CNT_ECC_UNCORR = 8;
+  localparam int unsigned CNT_DROPPED    = 9;
+  localparam int unsigned CNT_ERR_EVENTS = 10;
+
+  // Programming error codes (PROG_ERR)
+  typedef enum logic [7:0] {
+    PERR_NONE            = 8'd0,
+    PERR_OVERLAP         = 8'd1,
+    PERR_UNALIGNED       = 8'd2,
+    PERR_META_TOO_SMALL  = 8'd3,
+    PERR_RING_TOO_SMALL  = 8'd4,
+    PERR_PERIOD_RANGE    = 8'd5,
+    PERR_RATIO_RANGE     = 8'd6,
+    PERR_DEPTH_RANGE     = 8'd7,
+    PERR_START_QUIESCING = 8'd8,
+    PERR_CHANGE_ENABLED  = 8'd9,
+    PERR_MRAM_TOO_SMALL  = 8'd10,
+    PERR_NO_REGION       = 8'd11,
+    PERR_BUSY            = 8'd12,
+    PERR_NOT_ENABLED     = 8'd13,
+    PERR_NOT_BUILT       = 8'd14
+  } perr_e;
+
+  // Error log event codes
+  typedef enum logic [7:0] {
+    EV_NONE              = 8'h00,
+    EV_ERR_INTAKE        = 8'h01,
+    EV_UNDO_AXI_ERR      = 8'h02,
+    EV_RING_OVERFLOW     = 8'h03,
+    EV_CKPT_DROPPED      = 8'h04,
+    EV_QUIESCE_TIMEOUT   = 8'h05,
+    EV_RECORD_BAD        = 8'h06,
+    EV_ROLLBACK_DONE     = 8'h07,
+    EV_ROLLBACK_REFUSED  = 8'h08,
+    EV_ROLLBACK_ESCALATE = 8'h09,
+    EV_GUARD_BLOCK       = 8'h0A,
+    EV_ECC_UNCORR        = 8'h0B,
+    EV_TRIE_LOST         = 8'h0C,
+    EV_FREEZE            = 8'h0D,
+    EV_PROG_ERR          = 8'h0E,
+    EV_ROLLBACK_ABANDON  = 8'h0F,
+    EV_REDO_ABORT        = 8'h10,
+    EV_REDO_COMMIT       = 8'h11,
+    EV_RESTORE_DONE      = 8'h12,
+    EV_RESTORE_FAILED    = 8'h13
+  } event_e;
+
+  // Record check failures (detail field of EV_RECORD_BAD)
+  localparam int unsigned RBAD_CRC      = 0;
+  localparam int unsigned RBAD_SEQ      = 1;
+  localparam int unsigned RBAD_INTERVAL = 2;
+  localparam int unsigned RBAD_ADDR     = 3;
+  localparam int unsigned RBAD_AXI      = 4;
+
+  // Error log entry as written by the units
+  typedef struct packed {
+    event_e      code;
+    logic [3:0]  source;
+    logic [1:0]  err_class;
+    logic [15:0] detail;
+    gin_t        gin;
+    pa_t         addr;
+  } log_ent_t;
+
+  // ---------------------------------------------------------------------------
+  // CRC-32C, reflected, polynomial 0x1EDC6F41
+  // ---------------------------------------------------------------------------
+  localparam crc_t CRC_POLY_REV = 32'h82F6_3B78;
+  localparam crc_t CRC_INIT     = 32'hFFFF_FFFF;
+  localparam crc_t CRC_XOROUT   = 32'hFFFF_FFFF;
+
+  // Advance the running CRC over one 128-bit beat, byte 0 first
+  function automatic crc_t crc32c_beat(crc_t crc_in, beat_t data);
+    crc_t crc;
+    crc = crc_in;
+    for (int i = 0; i < DATA_W; i++) begin
+      if (crc[0] ^ data[i]) begin
+        crc = (crc >> 1) ^ CRC_POLY_REV;
+      end else begin
+        crc = crc >> 1;
+      end
+    end
+    return crc;
+  endfunction
+
+  // Sector CRC: the 96-bit payload followed by the position word
+  function automatic crc_t sector_crc(logic [95:0] payload, sec_pos_t pos);
+    return crc32c_beat(CRC_INIT, {pos, payload}) ^ CRC_XOROUT;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // SECDED (extended Hamming) check-bit count
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned ecc_bits(int unsigned data_bits);
+    int unsigned r;
+    r = 1;
+    while ((1 << r) < data_bits + r + 1) r++;
+    return r + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Small helpers
+  // ---------------------------------------------------------------------------
+  function automatic line_t pa_line(pa_t pa);
+    return pa[PA_W-1:6];
+  endfunction
+
+  function automatic page_t line_page(line_t line);
+    return line[LINE_W-1:6];
+  endfunction
+
+endpackage

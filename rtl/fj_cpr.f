@@ -1,0 +1,33 @@
+rtl/common/fj_cpr_pkg.sv
+rtl/core/fj_icpt_pkg.sv
+rtl/core/fj_trie_pkg.sv
+rtl/core/fj_undo_wr_pkg.sv
+rtl/core/fj_recov_pkg.sv
+rtl/common/fj_secded_enc.sv
+rtl/common/fj_secded_dec.sv
+rtl/common/fj_ram_sp.sv
+rtl/common/fj_ram_1r1w.sv
+rtl/common/fj_fifo.sv
+rtl/common/fj_skid.sv
+rtl/common/fj_rr_arb.sv
+rtl/core/fj_mem_port.sv
+rtl/core/fj_icpt_cam.sv
+rtl/core/fj_icpt_wbuf.sv
+rtl/core/fj_icpt_wr.sv
+rtl/core/fj_icpt_rd.sv
+rtl/core/fj_icpt.sv
+rtl/core/fj_filter.sv
+rtl/core/fj_trie_pool.sv
+rtl/core/fj_trie_cache.sv
+rtl/core/fj_trie_fmt.sv
+rtl/core/fj_trie_walk.sv
+rtl/core/fj_trie.sv
+rtl/core/fj_undo_wr.sv
+rtl/core/fj_sched.sv
+rtl/core/fj_recov_intake.sv
+rtl/core/fj_recov_replay.sv
+rtl/core/fj_recov.sv
+rtl/core/fj_regs_check.sv
+rtl/core/fj_regs_log.sv
+rtl/core/fj_regs.sv
+rtl/top/fj_cpr_top.sv

@@ -1,0 +1,12 @@
+// =============================================================================
+// lint_waivers.vlt : lint waivers, each with its reason
+// =============================================================================
+`verilator_config
+
+// The package carries the whole register map and every storage format for
+// software, the testbench and the redo units, so not every constant is used
+// by the RTL of each build.
+lint_off -rule UNUSEDPARAM -file "*/fj_cpr_pkg.sv"
+
+// Address helpers drop the offset bits below a line or a page by design.
+lint_off -rule UNUSEDSIGNAL -file "*/fj_cpr_pkg.sv" -match "*function variable*"

@@ -1,0 +1,944 @@
+// =============================================================================
+// fj_cpr_top.sv : checkpoint and rollback engine top level
+// =============================================================================
+
+module fj_cpr_top
+  import fj_cpr_pkg::*;
+#(
+    parameter  bit          REDO_EN         = 1'b1,
+    parameter  bit          CONSOLIDATOR_EN = 1'b1,
+    parameter  int unsigned S_ID_W          = 6,
+    localparam int unsigned N_EV            = 8
+) (
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+
+    // L2 slave
+    input  logic                i_s_axi_awvalid,
+    output logic                o_s_axi_awready,
+    input  logic [  S_ID_W-1:0] i_s_axi_awid,
+    input  logic [    PA_W-1:0] i_s_axi_awaddr,
+    input  logic [         7:0] i_s_axi_awlen,
+    input  logic [         2:0] i_s_axi_awsize,
+    input  logic [         1:0] i_s_axi_awburst,
+    input  logic                i_s_axi_wvalid,
+    output logic                o_s_axi_wready,
+    input  logic [  DATA_W-1:0] i_s_axi_wdata,
+    input  logic [  STRB_W-1:0] i_s_axi_wstrb,
+    input  logic                i_s_axi_wlast,
+    output logic                o_s_axi_bvalid,
+    input  logic                i_s_axi_bready,
+    output logic [  S_ID_W-1:0] o_s_axi_bid,
+    output logic [         1:0] o_s_axi_bresp,
+    input  logic                i_s_axi_arvalid,
+    output logic                o_s_axi_arready,
+    input  logic [  S_ID_W-1:0] i_s_axi_arid,
+    input  logic [    PA_W-1:0] i_s_axi_araddr,
+    input  logic [         7:0] i_s_axi_arlen,
+    input  logic [         2:0] i_s_axi_arsize,
+    input  logic [         1:0] i_s_axi_arburst,
+    output logic                o_s_axi_rvalid,
+    input  logic                i_s_axi_rready,
+    output logic [  S_ID_W-1:0] o_s_axi_rid,
+    output logic [  DATA_W-1:0] o_s_axi_rdata,
+    output logic [         1:0] o_s_axi_rresp,
+    output logic                o_s_axi_rlast,
+
+    // DRAM master
+    output logic                o_m_dram_axi_awvalid,
+    input  logic                i_m_dram_axi_awready,
+    output logic [  M_ID_W-1:0] o_m_dram_axi_awid,
+    output logic [    PA_W-1:0] o_m_dram_axi_awaddr,
+    output logic [         7:0] o_m_dram_axi_awlen,
+    output logic [         2:0] o_m_dram_axi_awsize,
+    output logic [         1:0] o_m_dram_axi_awburst,
+    output logic                o_m_dram_axi_wvalid,
+    input  logic                i_m_dram_axi_wready,
+    output logic [  DATA_W-1:0] o_m_dram_axi_wdata,
+    output logic [  STRB_W-1:0] o_m_dram_axi_wstrb,
+    output logic                o_m_dram_axi_wlast,
+    input  logic                i_m_dram_axi_bvalid,
+    output logic                o_m_dram_axi_bready,
+    input  logic [  M_ID_W-1:0] i_m_dram_axi_bid,
+    input  logic [         1:0] i_m_dram_axi_bresp,
+    output logic                o_m_dram_axi_arvalid,
+    input  logic                i_m_dram_axi_arready,
+    output logic [  M_ID_W-1:0] o_m_dram_axi_arid,
+    output logic [    PA_W-1:0] o_m_dram_axi_araddr,
+    output logic [         7:0] o_m_dram_axi_arlen,
+    output logic [         2:0] o_m_dram_axi_arsize,
+    output logic [         1:0] o_m_dram_axi_arburst,
+    input  logic                i_m_dram_axi_rvalid,
+    output logic                o_m_dram_axi_rready,
+    input  logic [  M_ID_W-1:0] i_m_dram_axi_rid,
+    input  logic [  DATA_W-1:0] i_m_dram_axi_rdata,
+    input  logic [         1:0] i_m_dram_axi_rresp,
+    input  logic                i_m_dram_axi_rlast,
+
+    // MRAM master
+    output logic                o_m_mram_axi_awvalid,
+    input  logic                i_m_mram_axi_awready,
+    output logic [  M_ID_W-1:0] o_m_mram_axi_awid,
+    output logic [    MA_W-1:0] o_m_mram_axi_awaddr,
+    output logic [         7:0] o_m_mram_axi_awlen,
+    output logic [         2:0] o_m_mram_axi_awsize,
+    output logic [         1:0] o_m_mram_axi_awburst,
+    output logic                o_m_mram_axi_wvalid,
+    input  logic                i_m_mram_axi_wready,
+    output logic [  DATA_W-1:0] o_m_mram_axi_wdata,
+    output logic [  STRB_W-1:0] o_m_mram_axi_wstrb,
+    output logic                o_m_mram_axi_wlast,
+    input  logic                i_m_mram_axi_bvalid,
+    output logic                o_m_mram_axi_bready,
+    input  logic [  M_ID_W-1:0] i_m_mram_axi_bid,
+    input  logic [         1:0] i_m_mram_axi_bresp,
+    output logic                o_m_mram_axi_arvalid,
+    input  logic                i_m_mram_axi_arready,
+    output logic [  M_ID_W-1:0] o_m_mram_axi_arid,
+    output logic [    MA_W-1:0] o_m_mram_axi_araddr,
+    output logic [         7:0] o_m_mram_axi_arlen,
+    output logic [         2:0] o_m_mram_axi_arsize,
+    output logic [         1:0] o_m_mram_axi_arburst,
+    input  logic                i_m_mram_axi_rvalid,
+    output logic                o_m_mram_axi_rready,
+    input  logic [  M_ID_W-1:0] i_m_mram_axi_rid,
+    input  logic [  DATA_W-1:0] i_m_mram_axi_rdata,
+    input  logic [         1:0] i_m_mram_axi_rresp,
+    input  logic                i_m_mram_axi_rlast,
+
+    // Ownership hint
+    input  logic                i_hint_valid,
+    output logic                o_hint_ready,
+    input  logic [    PA_W-1:0] i_hint_addr,
+
+    // Quiesce
+    output logic                o_quiesce_req,
+    output logic                o_quiesce_mode,
+    input  logic                i_quiesce_ack,
+
+    // Error intake
+    input  logic [ ERR_LINES-1:0] i_err_valid,
+    input  logic [2*ERR_LINES-1:0] i_err_class,
+
+    // APB4
+    input  logic                i_apb_psel,
+    input  logic                i_apb_penable,
+    input  logic                i_apb_pwrite,
+    input  logic [        11:0] i_apb_paddr,
+    input  logic [        31:0] i_apb_pwdata,
+    input  logic [         3:0] i_apb_pstrb,
+    input  logic [         2:0] i_apb_pprot,
+    output logic                o_apb_pready,
+    output logic [        31:0] o_apb_prdata,
+    output logic                o_apb_pslverr,
+
+    output logic                o_irq
+);
+
+  // ===========================================================================
+  // Unit connections
+  // ===========================================================================
+  localparam int unsigned SEG_CNT_W = $clog2(RETAINED + 1);
+  localparam int unsigned N_DCLI    = 4;
+
+  // Configuration and control
+  cfg_t                         cfg;
+  logic                         enable;
+  logic                         start;
+  logic                         start_done;
+  logic                         sw_ckpt;
+  logic                         sw_rollback;
+  logic       [            3:0] sw_depth;
+  logic                         unfreeze;
+  policy_t    [ERR_CLASSES-1:0] policy;
+  logic       [  ERR_LINES-1:0] err_mask;
+  logic                         scrub_tick;
+
+  // Scheduler
+  epoch_t                       epoch;
+  logic                         advance;
+  logic                         quiesce_req;
+  qmode_e                       quiesce_mode;
+  logic                         rb_quiesced;
+  logic                         sched_timeout;
+  logic                         quiescing;
+  logic                         redo_boundary;
+
+  // Decision pipeline
+  logic                         dec_valid;
+  logic                         dec_ready;
+  dec_req_t                     dec;
+  logic                         rel_flt_valid;
+  ent_t                         rel_flt_ent;
+  logic                         miss_valid;
+  logic                         miss_ready;
+  dec_req_t                     miss;
+  logic                         fill_valid;
+  flt_fill_t                    fill;
+  logic                         filter_busy;
+  logic                         rel_trie_valid;
+  ent_t                         rel_trie_ent;
+  logic                         log_valid;
+  logic                         log_ready;
+  log_req_t                     log_req;
+  logic                         rel_undo_valid;
+  ent_t                         rel_undo_ent;
+
+  // Trie
+  logic                         slot_ready;
+  logic                         pclaim_ready;
+  logic                         pclaim_rsp_valid;
+  claim_rsp_t                   pclaim_rsp;
+  logic                         alloc_req;
+  logic                         trie_lost;
+  pa_t                          lost_addr;
+  logic                         trie_idle;
+
+  // Interceptor
+  logic                         claim_ready;
+  logic       [CLAIM_ENTRIES-1:0] claim_granted;
+  logic                         icpt_idle;
+
+  // Undo-log writer
+  seg_t                         seg_list  [RETAINED];
+  seg_t       [   RETAINED-1:0] seg_table;
+  logic       [  SEG_CNT_W-1:0] seg_count;
+  ring_pos_t                    wr_pos;
+  seq_t                         next_seq;
+  logic                         undo_abort;
+  fj_undo_wr_pkg::undo_abort_e  undo_abort_cause;
+  pa_t                          undo_abort_addr;
+  logic                         undo_aborted;
+  logic                         undo_dropped;
+  logic                         undo_fwd_error;
+  logic                         undo_idle;
+  epoch_t                       start_epoch;
+
+  // Recovery
+  logic                         rb_req;
+  logic                         rb_done;
+  logic                         truncate_valid;
+  logic       [            3:0] truncate_depth;
+  logic                         filter_clear;
+  logic                         block;
+  logic                         freeze;
+  logic                         recov_active;
+  logic       [  SEG_CNT_W-1:0] retained;
+  logic                         recov_ev_valid;
+  log_ent_t                     recov_ev;
+  logic                         cnt_rollback;
+  logic                         cnt_restored;
+  logic                         cnt_err_event;
+  logic       [      IRQ_W-1:0] recov_irq;
+
+  // Events, counters and interrupts
+  logic       [            7:0] ev_valid;
+  log_ent_t   [            7:0] ev;
+  logic       [NUM_COUNTERS-1:0] cnt;
+  logic       [      IRQ_W-1:0] irq_set;
+  logic                         tracking_lost_r;
+
+  // ECC events
+  logic                         icpt_ecc_corr;
+  logic                         icpt_ecc_uncorr;
+  logic                         flt_ecc_corr;
+  logic                         flt_ecc_uncorr;
+  logic                         trie_ecc_corr;
+  logic                         trie_ecc_uncorr;
+  logic                         ecc_uncorr;
+
+  // Counter pulses
+  logic                         cnt_write;
+  logic                         cnt_hint;
+  logic                         cnt_hit;
+  logic                         cnt_trie_hit;
+  logic                         cnt_record;
+
+  // DRAM clients: 0 L2, 1 undo writer, 2 trie walker, 3 recovery
+  logic       [     N_DCLI-1:0] d_aw_valid;
+  logic       [     N_DCLI-1:0] d_aw_ready;
+  mem_a_t     [     N_DCLI-1:0] d_aw;
+  logic       [     N_DCLI-1:0] d_w_valid;
+  logic       [     N_DCLI-1:0] d_w_ready;
+  mem_w_t     [     N_DCLI-1:0] d_w;
+  logic       [     N_DCLI-1:0] d_b_valid;
+  mem_b_t                       d_b;
+  logic       [     N_DCLI-1:0] d_ar_valid;
+  logic       [     N_DCLI-1:0] d_ar_ready;
+  mem_a_t     [     N_DCLI-1:0] d_ar;
+  logic       [     N_DCLI-1:0] d_r_valid;
+  mem_r_t                       d_r;
+  logic       [     N_DCLI-1:0] d_guard_en;
+  region_t    [     N_DCLI-1:0][NUM_REGIONS-1:0] d_guard_win;
+  logic                         d_guard_hit;
+  logic       [      SRC_W-1:0] d_guard_client;
+  pa_t                          d_guard_addr;
+
+  // MRAM clients: 0 forwarded old lines, 1..3 redo path (not built)
+  logic       [     N_DCLI-1:0] m_aw_valid;
+  logic       [     N_DCLI-1:0] m_aw_ready;
+  mem_a_t     [     N_DCLI-1:0] m_aw;
+  logic       [     N_DCLI-1:0] m_w_valid;
+  logic       [     N_DCLI-1:0] m_w_ready;
+  mem_w_t     [     N_DCLI-1:0] m_w;
+  logic       [     N_DCLI-1:0] m_b_valid;
+  mem_b_t                       m_b;
+  logic       [     N_DCLI-1:0] m_ar_valid;
+  logic       [     N_DCLI-1:0] m_ar_ready;
+  mem_a_t     [     N_DCLI-1:0] m_ar;
+  logic       [     N_DCLI-1:0] m_r_valid;
+  mem_r_t                       m_r;
+  logic                         m_guard_hit;
+  logic       [      SRC_W-1:0] m_guard_client;
+  pa_t                          m_guard_addr;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  fj_regs #(
+      .REDO_EN        (REDO_EN),
+      .CONSOLIDATOR_EN(CONSOLIDATOR_EN),
+      .N_EV           (N_EV)
+  ) u_regs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_apb_psel     (i_apb_psel),
+      .i_apb_penable  (i_apb_penable),
+      .i_apb_pwrite   (i_apb_pwrite),
+      .i_apb_paddr    (i_apb_paddr),
+      .i_apb_pwdata   (i_apb_pwdata),
+      .i_apb_pstrb    (i_apb_pstrb),
+      .i_apb_pprot    (i_apb_pprot),
+      .o_apb_pready   (o_apb_pready),
+      .o_apb_prdata   (o_apb_prdata),
+      .o_apb_pslverr  (o_apb_pslverr),
+      .o_irq          (o_irq),
+      .o_cfg          (cfg),
+      .o_enable       (enable),
+      .o_start        (start),
+      .i_start_done   (start_done),
+      .o_sw_ckpt      (sw_ckpt),
+      .o_sw_rollback  (sw_rollback),
+      .o_sw_depth     (sw_depth),
+      .o_unfreeze     (unfreeze),
+      .o_policy       (policy),
+      .o_err_mask     (err_mask),
+      .o_scrub_tick   (scrub_tick),
+      .i_quiescing    (quiescing),
+      .i_quiesce_req  (quiesce_req),
+      .i_quiesce_ack  (i_quiesce_ack),
+      .i_rollback     (recov_active),
+      .i_frozen       (freeze),
+      .i_tracking_lost(tracking_lost_r),
+      .i_aborted      (undo_aborted || tracking_lost_r),
+      .i_retained     (retained),
+      .i_epoch        (epoch),
+      .i_ev_valid     (ev_valid),
+      .i_ev           (ev),
+      .i_cnt          (cnt),
+      .i_irq_set      (irq_set)
+  );
+
+  // ===========================================================================
+  // Interval scheduler
+  // ===========================================================================
+  fj_sched u_sched (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (cfg),
+      .i_enable       (enable),
+      .i_start        (start),
+      .i_start_done   (start_done),
+      .o_epoch        (epoch),
+      .o_advance      (advance),
+      .o_quiesce_req  (quiesce_req),
+      .o_quiesce_mode (quiesce_mode),
+      .i_quiesce_ack  (i_quiesce_ack),
+      .i_sw_ckpt      (sw_ckpt),
+      .i_force_ckpt   (undo_abort),
+      .i_rb_req       (rb_req),
+      .o_rb_quiesced  (rb_quiesced),
+      .i_rb_done      (rb_done),
+      .i_freeze       (freeze),
+      .i_slot_ready   (slot_ready),
+      .i_redo_hold    (1'b0),
+      .o_redo_boundary(redo_boundary),
+      .o_timeout      (sched_timeout),
+      .o_quiescing    (quiescing)
+  );
+
+  assign o_quiesce_req  = quiesce_req;
+  assign o_quiesce_mode = quiesce_mode;
+
+  // ===========================================================================
+  // Write interceptor
+  // ===========================================================================
+  fj_icpt #(
+      .S_ID_W(S_ID_W)
+  ) u_icpt (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_s_axi_awvalid   (i_s_axi_awvalid),
+      .o_s_axi_awready   (o_s_axi_awready),
+      .i_s_axi_awid      (i_s_axi_awid),
+      .i_s_axi_awaddr    (i_s_axi_awaddr),
+      .i_s_axi_awlen     (i_s_axi_awlen),
+      .i_s_axi_awsize    (i_s_axi_awsize),
+      .i_s_axi_awburst   (i_s_axi_awburst),
+      .i_s_axi_wvalid    (i_s_axi_wvalid),
+      .o_s_axi_wready    (o_s_axi_wready),
+      .i_s_axi_wdata     (i_s_axi_wdata),
+      .i_s_axi_wstrb     (i_s_axi_wstrb),
+      .i_s_axi_wlast     (i_s_axi_wlast),
+      .o_s_axi_bvalid    (o_s_axi_bvalid),
+      .i_s_axi_bready    (i_s_axi_bready),
+      .o_s_axi_bid       (o_s_axi_bid),
+      .o_s_axi_bresp     (o_s_axi_bresp),
+      .i_s_axi_arvalid   (i_s_axi_arvalid),
+      .o_s_axi_arready   (o_s_axi_arready),
+      .i_s_axi_arid      (i_s_axi_arid),
+      .i_s_axi_araddr    (i_s_axi_araddr),
+      .i_s_axi_arlen     (i_s_axi_arlen),
+      .i_s_axi_arsize    (i_s_axi_arsize),
+      .i_s_axi_arburst   (i_s_axi_arburst),
+      .o_s_axi_rvalid    (o_s_axi_rvalid),
+      .i_s_axi_rready    (i_s_axi_rready),
+      .o_s_axi_rid       (o_s_axi_rid),
+      .o_s_axi_rdata     (o_s_axi_rdata),
+      .o_s_axi_rresp     (o_s_axi_rresp),
+      .o_s_axi_rlast     (o_s_axi_rlast),
+      .i_hint_valid      (i_hint_valid),
+      .o_hint_ready      (o_hint_ready),
+      .i_hint_addr       (i_hint_addr),
+      .i_claim_valid     (1'b0),
+      .o_claim_ready     (claim_ready),
+      .i_claim_tag       ('0),
+      .i_claim_line      ('0),
+      .o_claim_granted   (claim_granted),
+      .i_claim_drop_valid(1'b0),
+      .i_claim_drop_tag  ('0),
+      .i_cfg             (cfg),
+      .i_enable          (enable),
+      .i_block           (block),
+      .i_epoch           (epoch),
+      .i_advance         (advance),
+      .o_dec_valid       (dec_valid),
+      .i_dec_ready       (dec_ready),
+      .o_dec             (dec),
+      .i_rel_flt_valid   (rel_flt_valid),
+      .i_rel_flt_ent     (rel_flt_ent),
+      .i_rel_trie_valid  (rel_trie_valid),
+      .i_rel_trie_ent    (rel_trie_ent),
+      .i_rel_undo_valid  (rel_undo_valid),
+      .i_rel_undo_ent    (rel_undo_ent),
+      .o_dram_aw_valid   (d_aw_valid[DSRC_L2]),
+      .i_dram_aw_ready   (d_aw_ready[DSRC_L2]),
+      .o_dram_aw         (d_aw[DSRC_L2]),
+      .o_dram_w_valid    (d_w_valid[DSRC_L2]),
+      .i_dram_w_ready    (d_w_ready[DSRC_L2]),
+      .o_dram_w          (d_w[DSRC_L2]),
+      .i_dram_b_valid    (d_b_valid[DSRC_L2]),
+      .i_dram_b          (d_b),
+      .o_dram_ar_valid   (d_ar_valid[DSRC_L2]),
+      .i_dram_ar_ready   (d_ar_ready[DSRC_L2]),
+      .o_dram_ar         (d_ar[DSRC_L2]),
+      .i_dram_r_valid    (d_r_valid[DSRC_L2]),
+      .i_dram_r          (d_r),
+      .o_idle            (icpt_idle),
+      .o_cnt_write       (cnt_write),
+      .o_cnt_hint        (cnt_hint),
+      .i_scrub_tick      (scrub_tick),
+      .o_ecc_corr        (icpt_ecc_corr),
+      .o_ecc_uncorr      (icpt_ecc_uncorr)
+  );
+
+  // ===========================================================================
+  // First-write filter
+  // ===========================================================================
+  fj_filter u_filter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_dec_valid   (dec_valid),
+      .o_dec_ready   (dec_ready),
+      .i_dec         (dec),
+      .o_rel_valid   (rel_flt_valid),
+      .o_rel_ent     (rel_flt_ent),
+      .o_miss_valid  (miss_valid),
+      .i_miss_ready  (miss_ready),
+      .o_miss        (miss),
+      .i_fill_valid  (fill_valid),
+      .i_fill        (fill),
+      .i_clear       (filter_clear || start),
+      .o_busy        (filter_busy),
+      .o_cnt_hit     (cnt_hit),
+      .i_scrub_tick  (scrub_tick),
+      .o_ecc_corr    (flt_ecc_corr),
+      .o_ecc_uncorr  (flt_ecc_uncorr)
+  );
+
+  // ===========================================================================
+  // Trie walker
+  // ===========================================================================
+  // The copier and the free list are not built yet, so the forwarding window
+  // closes at once and an allocation request fails in its own cycle.
+  fj_trie #(
+      .REDO_EN(REDO_EN)
+  ) u_trie (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_enable          (enable),
+      .i_start           (start),
+      .o_start_done      (start_done),
+      .o_slot_ready      (slot_ready),
+      .i_op_valid        (miss_valid),
+      .o_op_ready        (miss_ready),
+      .i_op              (miss),
+      .o_rel_valid       (rel_trie_valid),
+      .o_rel_ent         (rel_trie_ent),
+      .o_fill_valid      (fill_valid),
+      .o_fill            (fill),
+      .o_log_valid       (log_valid),
+      .i_log_ready       (log_ready),
+      .o_log             (log_req),
+      .i_abort           (1'b0),
+      .i_pclaim_valid    (1'b0),
+      .o_pclaim_ready    (pclaim_ready),
+      .i_pclaim_line     ('0),
+      .o_pclaim_rsp_valid(pclaim_rsp_valid),
+      .o_pclaim_rsp      (pclaim_rsp),
+      .i_fwd_done        (1'b1),
+      .o_alloc_req       (alloc_req),
+      .i_alloc_valid     (1'b0),
+      .i_alloc_ptr       ('0),
+      .i_alloc_fail      (alloc_req),
+      .o_dram_aw_valid   (d_aw_valid[DSRC_TRIE]),
+      .i_dram_aw_ready   (d_aw_ready[DSRC_TRIE]),
+      .o_dram_aw         (d_aw[DSRC_TRIE]),
+      .o_dram_w_valid    (d_w_valid[DSRC_TRIE]),
+      .i_dram_w_ready    (d_w_ready[DSRC_TRIE]),
+      .o_dram_w          (d_w[DSRC_TRIE]),
+      .i_dram_b_valid    (d_b_valid[DSRC_TRIE]),
+      .i_dram_b          (d_b),
+      .o_dram_ar_valid   (d_ar_valid[DSRC_TRIE]),
+      .i_dram_ar_ready   (d_ar_ready[DSRC_TRIE]),
+      .o_dram_ar         (d_ar[DSRC_TRIE]),
+      .i_dram_r_valid    (d_r_valid[DSRC_TRIE]),
+      .i_dram_r          (d_r),
+      .o_trie_lost       (trie_lost),
+      .o_lost_addr       (lost_addr),
+      .o_idle            (trie_idle),
+      .o_cnt_trie_hit    (cnt_trie_hit),
+      .i_scrub_tick      (scrub_tick),
+      .o_ecc_corr        (trie_ecc_corr),
+      .o_ecc_uncorr      (trie_ecc_uncorr)
+  );
+
+  // ===========================================================================
+  // Undo-log writer
+  // ===========================================================================
+  // The writer opens its first segment with the epoch the scheduler takes at
+  // the same start pulse.
+  always_comb begin
+    start_epoch       = epoch;
+    start_epoch.gin   = epoch.gin + 1'b1;
+    start_epoch.stamp = '0;
+    start_epoch.gen   = epoch.gen + 1'b1;
+  end
+
+  fj_undo_wr u_undo_wr (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (cfg),
+      .i_enable        (enable),
+      .i_start         (start),
+      .i_start_epoch   (start_epoch),
+      .i_log_valid     (log_valid),
+      .o_log_ready     (log_ready),
+      .i_log           (log_req),
+      .o_rel_valid     (rel_undo_valid),
+      .o_rel_ent       (rel_undo_ent),
+      .o_dram_aw_valid (d_aw_valid[DSRC_UNDO]),
+      .i_dram_aw_ready (d_aw_ready[DSRC_UNDO]),
+      .o_dram_aw       (d_aw[DSRC_UNDO]),
+      .o_dram_w_valid  (d_w_valid[DSRC_UNDO]),
+      .i_dram_w_ready  (d_w_ready[DSRC_UNDO]),
+      .o_dram_w        (d_w[DSRC_UNDO]),
+      .i_dram_b_valid  (d_b_valid[DSRC_UNDO]),
+      .i_dram_b        (d_b),
+      .o_dram_ar_valid (d_ar_valid[DSRC_UNDO]),
+      .i_dram_ar_ready (d_ar_ready[DSRC_UNDO]),
+      .o_dram_ar       (d_ar[DSRC_UNDO]),
+      .i_dram_r_valid  (d_r_valid[DSRC_UNDO]),
+      .i_dram_r        (d_r),
+      .o_mram_aw_valid (m_aw_valid[MSRC_FWD]),
+      .i_mram_aw_ready (m_aw_ready[MSRC_FWD]),
+      .o_mram_aw       (m_aw[MSRC_FWD]),
+      .o_mram_w_valid  (m_w_valid[MSRC_FWD]),
+      .i_mram_w_ready  (m_w_ready[MSRC_FWD]),
+      .o_mram_w        (m_w[MSRC_FWD]),
+      .i_mram_b_valid  (m_b_valid[MSRC_FWD]),
+      .i_mram_b        (m_b),
+      .o_mram_ar_valid (m_ar_valid[MSRC_FWD]),
+      .i_mram_ar_ready (m_ar_ready[MSRC_FWD]),
+      .o_mram_ar       (m_ar[MSRC_FWD]),
+      .i_mram_r_valid  (m_r_valid[MSRC_FWD]),
+      .i_mram_r        (m_r),
+      .i_mram_pool_base(cfg.mram_pool_base),
+      .o_seg           (seg_list),
+      .o_seg_count     (seg_count),
+      .o_wr_pos        (wr_pos),
+      .o_next_seq      (next_seq),
+      .i_truncate_valid(truncate_valid),
+      .i_truncate_depth(truncate_depth),
+      .o_abort         (undo_abort),
+      .o_abort_cause   (undo_abort_cause),
+      .o_abort_addr    (undo_abort_addr),
+      .o_aborted       (undo_aborted),
+      .o_dropped       (undo_dropped),
+      .o_fwd_error     (undo_fwd_error),
+      .o_idle          (undo_idle),
+      .o_cnt_record    (cnt_record)
+  );
+
+  for (genvar s = 0; s < RETAINED; s++) begin : g_seg
+    assign seg_table[s] = seg_list[s];
+  end
+
+  // ===========================================================================
+  // Recovery sequencer
+  // ===========================================================================
+  // A lost trie leaves no interval that can be rolled back until a new start.
+  fj_recov #(
+      .REDO_EN(REDO_EN)
+  ) u_recov (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (cfg),
+      .i_err_valid     (i_err_valid),
+      .i_err_class     (i_err_class),
+      .i_err_mask      (err_mask),
+      .i_policy        (policy),
+      .i_sw_rollback   (sw_rollback),
+      .i_sw_depth      (sw_depth),
+      .o_rb_req        (rb_req),
+      .i_rb_quiesced   (rb_quiesced),
+      .o_rb_done       (rb_done),
+      .i_icpt_idle     (icpt_idle),
+      .i_undo_idle     (undo_idle),
+      .i_trie_idle     (trie_idle),
+      .i_seg           (seg_table),
+      .i_seg_count     (tracking_lost_r ? '0 : seg_count),
+      .i_wr_pos        (wr_pos),
+      .i_next_seq      (next_seq),
+      .i_epoch         (epoch),
+      .o_truncate_valid(truncate_valid),
+      .o_truncate_depth(truncate_depth),
+      .o_filter_clear  (filter_clear),
+      .o_block         (block),
+      .o_dram_aw_valid (d_aw_valid[DSRC_RECOV]),
+      .i_dram_aw_ready (d_aw_ready[DSRC_RECOV]),
+      .o_dram_aw       (d_aw[DSRC_RECOV]),
+      .o_dram_w_valid  (d_w_valid[DSRC_RECOV]),
+      .i_dram_w_ready  (d_w_ready[DSRC_RECOV]),
+      .o_dram_w        (d_w[DSRC_RECOV]),
+      .i_dram_b_valid  (d_b_valid[DSRC_RECOV]),
+      .i_dram_b        (d_b),
+      .o_dram_ar_valid (d_ar_valid[DSRC_RECOV]),
+      .i_dram_ar_ready (d_ar_ready[DSRC_RECOV]),
+      .o_dram_ar       (d_ar[DSRC_RECOV]),
+      .i_dram_r_valid  (d_r_valid[DSRC_RECOV]),
+      .i_dram_r        (d_r),
+      .o_freeze        (freeze),
+      .i_unfreeze      (unfreeze),
+      .o_active        (recov_active),
+      .o_retained      (retained),
+      .o_ev_valid      (recov_ev_valid),
+      .o_ev            (recov_ev),
+      .o_cnt_rollback  (cnt_rollback),
+      .o_cnt_restored  (cnt_restored),
+      .o_cnt_err_event (cnt_err_event),
+      .o_irq_event     (recov_irq)
+  );
+
+  // ===========================================================================
+  // DRAM master
+  // ===========================================================================
+  // Guard windows: the ring for the writer, the three build slots for the
+  // trie walker and the protected regions for recovery.
+  always_comb begin
+    d_guard_en                   = '0;
+    d_guard_win                  = '0;
+    d_guard_en[DSRC_UNDO]        = 1'b1;
+    d_guard_win[DSRC_UNDO][0].base  = cfg.ring_base;
+    d_guard_win[DSRC_UNDO][0].pages = cfg.ring_pages;
+    d_guard_en[DSRC_TRIE]        = 1'b1;
+    d_guard_win[DSRC_TRIE][0].base  = cfg.meta_base;
+    d_guard_win[DSRC_TRIE][0].pages = cfg.meta_slot_pages + (cfg.meta_slot_pages << 1);
+    d_guard_en[DSRC_RECOV]       = 1'b1;
+    d_guard_win[DSRC_RECOV]      = cfg.region;
+  end
+
+  fj_mem_port #(
+      .N_CLIENTS(N_DCLI),
+      .ADDR_W   (PA_W)
+  ) u_dram_port (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_c_aw_valid  (d_aw_valid),
+      .o_c_aw_ready  (d_aw_ready),
+      .i_c_aw        (d_aw),
+      .i_c_w_valid   (d_w_valid),
+      .o_c_w_ready   (d_w_ready),
+      .i_c_w         (d_w),
+      .o_c_b_valid   (d_b_valid),
+      .o_c_b         (d_b),
+      .i_c_ar_valid  (d_ar_valid),
+      .o_c_ar_ready  (d_ar_ready),
+      .i_c_ar        (d_ar),
+      .o_c_r_valid   (d_r_valid),
+      .o_c_r         (d_r),
+      .o_m_awvalid   (o_m_dram_axi_awvalid),
+      .i_m_awready   (i_m_dram_axi_awready),
+      .o_m_awid      (o_m_dram_axi_awid),
+      .o_m_awaddr    (o_m_dram_axi_awaddr),
+      .o_m_awlen     (o_m_dram_axi_awlen),
+      .o_m_awsize    (o_m_dram_axi_awsize),
+      .o_m_awburst   (o_m_dram_axi_awburst),
+      .o_m_wvalid    (o_m_dram_axi_wvalid),
+      .i_m_wready    (i_m_dram_axi_wready),
+      .o_m_wdata     (o_m_dram_axi_wdata),
+      .o_m_wstrb     (o_m_dram_axi_wstrb),
+      .o_m_wlast     (o_m_dram_axi_wlast),
+      .i_m_bvalid    (i_m_dram_axi_bvalid),
+      .o_m_bready    (o_m_dram_axi_bready),
+      .i_m_bid       (i_m_dram_axi_bid),
+      .i_m_bresp     (i_m_dram_axi_bresp),
+      .o_m_arvalid   (o_m_dram_axi_arvalid),
+      .i_m_arready   (i_m_dram_axi_arready),
+      .o_m_arid      (o_m_dram_axi_arid),
+      .o_m_araddr    (o_m_dram_axi_araddr),
+      .o_m_arlen     (o_m_dram_axi_arlen),
+      .o_m_arsize    (o_m_dram_axi_arsize),
+      .o_m_arburst   (o_m_dram_axi_arburst),
+      .i_m_rvalid    (i_m_dram_axi_rvalid),
+      .o_m_rready    (o_m_dram_axi_rready),
+      .i_m_rid       (i_m_dram_axi_rid),
+      .i_m_rdata     (i_m_dram_axi_rdata),
+      .i_m_rresp     (i_m_dram_axi_rresp),
+      .i_m_rlast     (i_m_dram_axi_rlast),
+      .i_guard_en    (d_guard_en),
+      .i_guard_win   (d_guard_win),
+      .o_guard_hit   (d_guard_hit),
+      .o_guard_client(d_guard_client),
+      .o_guard_addr  (d_guard_addr)
+  );
+
+  // ===========================================================================
+  // MRAM master
+  // ===========================================================================
+  // Only the forwarding client exists until the redo path is built.
+  assign m_aw_valid[N_DCLI-1:1] = '0;
+  assign m_aw[N_DCLI-1:1]       = '0;
+  assign m_w_valid[N_DCLI-1:1]  = '0;
+  assign m_w[N_DCLI-1:1]        = '0;
+  assign m_ar_valid[N_DCLI-1:1] = '0;
+  assign m_ar[N_DCLI-1:1]       = '0;
+
+  if (REDO_EN) begin : g_mram
+    region_t [N_DCLI-1:0][NUM_REGIONS-1:0] m_guard_win;
+
+    always_comb begin
+      m_guard_win          = '0;
+      m_guard_win[MSRC_FWD][0].base  = page_t'(cfg.mram_pool_base[MA_W-1:12]);
+      m_guard_win[MSRC_FWD][0].pages = (cfg.mram_pool_lines + 24'd63) >> 6;
+    end
+
+    fj_mem_port #(
+        .N_CLIENTS(N_DCLI),
+        .ADDR_W   (MA_W)
+    ) u_mram_port (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_c_aw_valid  (m_aw_valid),
+        .o_c_aw_ready  (m_aw_ready),
+        .i_c_aw        (m_aw),
+        .i_c_w_valid   (m_w_valid),
+        .o_c_w_ready   (m_w_ready),
+        .i_c_w         (m_w),
+        .o_c_b_valid   (m_b_valid),
+        .o_c_b         (m_b),
+        .i_c_ar_valid  (m_ar_valid),
+        .o_c_ar_ready  (m_ar_ready),
+        .i_c_ar        (m_ar),
+        .o_c_r_valid   (m_r_valid),
+        .o_c_r         (m_r),
+        .o_m_awvalid   (o_m_mram_axi_awvalid),
+        .i_m_awready   (i_m_mram_axi_awready),
+        .o_m_awid      (o_m_mram_axi_awid),
+        .o_m_awaddr    (o_m_mram_axi_awaddr),
+        .o_m_awlen     (o_m_mram_axi_awlen),
+        .o_m_awsize    (o_m_mram_axi_awsize),
+        .o_m_awburst   (o_m_mram_axi_awburst),
+        .o_m_wvalid    (o_m_mram_axi_wvalid),
+        .i_m_wready    (i_m_mram_axi_wready),
+        .o_m_wdata     (o_m_mram_axi_wdata),
+        .o_m_wstrb     (o_m_mram_axi_wstrb),
+        .o_m_wlast     (o_m_mram_axi_wlast),
+        .i_m_bvalid    (i_m_mram_axi_bvalid),
+        .o_m_bready    (o_m_mram_axi_bready),
+        .i_m_bid       (i_m_mram_axi_bid),
+        .i_m_bresp     (i_m_mram_axi_bresp),
+        .o_m_arvalid   (o_m_mram_axi_arvalid),
+        .i_m_arready   (i_m_mram_axi_arready),
+        .o_m_arid      (o_m_mram_axi_arid),
+        .o_m_araddr    (o_m_mram_axi_araddr),
+        .o_m_arlen     (o_m_mram_axi_arlen),
+        .o_m_arsize    (o_m_mram_axi_arsize),
+        .o_m_arburst   (o_m_mram_axi_arburst),
+        .i_m_rvalid    (i_m_mram_axi_rvalid),
+        .o_m_rready    (o_m_mram_axi_rready),
+        .i_m_rid       (i_m_mram_axi_rid),
+        .i_m_rdata     (i_m_mram_axi_rdata),
+        .i_m_rresp     (i_m_mram_axi_rresp),
+        .i_m_rlast     (i_m_mram_axi_rlast),
+        .i_guard_en    (4'b0001),
+        .i_guard_win   (m_guard_win),
+        .o_guard_hit   (m_guard_hit),
+        .o_guard_client(m_guard_client),
+        .o_guard_addr  (m_guard_addr)
+    );
+  end else begin : g_no_mram
+    assign m_aw_ready  = '0;
+    assign m_w_ready   = '0;
+    assign m_b_valid   = '0;
+    assign m_b         = '0;
+    assign m_ar_ready  = '0;
+    assign m_r_valid   = '0;
+    assign m_r         = '0;
+    assign m_guard_hit    = 1'b0;
+    assign m_guard_client = '0;
+    assign m_guard_addr   = '0;
+
+    assign o_m_mram_axi_awvalid = 1'b0;
+    assign o_m_mram_axi_awid    = '0;
+    assign o_m_mram_axi_awaddr  = '0;
+    assign o_m_mram_axi_awlen   = '0;
+    assign o_m_mram_axi_awsize  = '0;
+    assign o_m_mram_axi_awburst = '0;
+    assign o_m_mram_axi_wvalid  = 1'b0;
+    assign o_m_mram_axi_wdata   = '0;
+    assign o_m_mram_axi_wstrb   = '0;
+    assign o_m_mram_axi_wlast   = 1'b0;
+    assign o_m_mram_axi_bready  = 1'b0;
+    assign o_m_mram_axi_arvalid = 1'b0;
+    assign o_m_mram_axi_arid    = '0;
+    assign o_m_mram_axi_araddr  = '0;
+    assign o_m_mram_axi_arlen   = '0;
+    assign o_m_mram_axi_arsize  = '0;
+    assign o_m_mram_axi_arburst = '0;
+    assign o_m_mram_axi_rready  = 1'b0;
+
+    logic unused_mram;
+    assign unused_mram = ^{i_m_mram_axi_awready, i_m_mram_axi_wready, i_m_mram_axi_bvalid,
+                           i_m_mram_axi_bid, i_m_mram_axi_bresp, i_m_mram_axi_arready,
+                           i_m_mram_axi_rvalid, i_m_mram_axi_rid, i_m_mram_axi_rdata,
+                           i_m_mram_axi_rresp, i_m_mram_axi_rlast, m_aw_valid, m_aw,
+                           m_w_valid, m_w, m_ar_valid, m_ar};
+  end
+
+  // Claim and redo-boundary outputs wait for the copier
+  logic unused;
+  assign unused = ^{redo_boundary, filter_busy, pclaim_ready, pclaim_rsp_valid, pclaim_rsp,
+                    claim_ready, claim_granted};
+
+  // ===========================================================================
+  // Tracking state
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tracking_lost_r <= 1'b0;
+    end else if (start) begin
+      tracking_lost_r <= 1'b0;
+    end else if (trie_lost) begin
+      tracking_lost_r <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Events, counters and interrupts
+  // ===========================================================================
+  assign ecc_uncorr = icpt_ecc_uncorr || flt_ecc_uncorr || trie_ecc_uncorr;
+
+  always_comb begin
+    ev_valid = '0;
+    ev       = '0;
+
+    ev_valid[0] = recov_ev_valid;
+    ev[0]       = recov_ev;
+
+    ev_valid[1]    = undo_abort;
+    ev[1].code     = (undo_abort_cause == fj_undo_wr_pkg::UABORT_OVERFLOW) ?
+        EV_RING_OVERFLOW : EV_UNDO_AXI_ERR;
+    ev[1].detail   = {15'd0, undo_abort_cause == fj_undo_wr_pkg::UABORT_WRITE};
+    ev[1].gin      = epoch.gin;
+    ev[1].addr     = undo_abort_addr;
+
+    ev_valid[2]    = undo_dropped;
+    ev[2].code     = EV_CKPT_DROPPED;
+    ev[2].gin      = epoch.gin;
+
+    ev_valid[3]    = sched_timeout;
+    ev[3].code     = EV_QUIESCE_TIMEOUT;
+    ev[3].gin      = epoch.gin;
+
+    ev_valid[4]    = trie_lost;
+    ev[4].code     = EV_TRIE_LOST;
+    ev[4].gin      = epoch.gin;
+    ev[4].addr     = lost_addr;
+
+    ev_valid[5]    = d_guard_hit;
+    ev[5].code     = EV_GUARD_BLOCK;
+    ev[5].source   = {2'b00, d_guard_client};
+    ev[5].gin      = epoch.gin;
+    ev[5].addr     = d_guard_addr;
+
+    ev_valid[6]    = ecc_uncorr;
+    ev[6].code     = EV_ECC_UNCORR;
+    ev[6].detail   = {13'd0, trie_ecc_uncorr, flt_ecc_uncorr, icpt_ecc_uncorr};
+    ev[6].gin      = epoch.gin;
+
+    ev_valid[7]    = m_guard_hit || undo_fwd_error;
+    ev[7].code     = EV_GUARD_BLOCK;
+    ev[7].source   = {2'b01, m_guard_client};
+    ev[7].gin      = epoch.gin;
+    ev[7].addr     = m_guard_addr;
+  end
+
+  always_comb begin
+    cnt                 = '0;
+    cnt[CNT_WRITES]     = cnt_write;
+    cnt[CNT_FAST]       = cnt_hit;
+    cnt[CNT_RECORDS]    = cnt_record;
+    cnt[CNT_TRIE_HITS]  = cnt_trie_hit;
+    cnt[CNT_HINTS]      = cnt_hint;
+    cnt[CNT_ROLLBACKS]  = cnt_rollback;
+    cnt[CNT_RESTORED]   = cnt_restored;
+    cnt[CNT_ECC_CORR]   = icpt_ecc_corr || flt_ecc_corr || trie_ecc_corr;
+    cnt[CNT_ECC_UNCORR] = ecc_uncorr;
+    cnt[CNT_DROPPED]    = undo_dropped;
+    cnt[CNT_ERR_EVENTS] = cnt_err_event;
+  end
+
+  always_comb begin
+    irq_set                       = recov_irq;
+    irq_set[IRQ_INTERVAL_ABORTED] = recov_irq[IRQ_INTERVAL_ABORTED] || undo_abort ||
+        trie_lost;
+    irq_set[IRQ_CKPT_DROPPED]     = recov_irq[IRQ_CKPT_DROPPED] || undo_dropped;
+    irq_set[IRQ_QUIESCE_TIMEOUT]  = recov_irq[IRQ_QUIESCE_TIMEOUT] || sched_timeout;
+    irq_set[IRQ_ECC_UNCORR]       = recov_irq[IRQ_ECC_UNCORR] || ecc_uncorr;
+    irq_set[IRQ_GUARD]            = recov_irq[IRQ_GUARD] || d_guard_hit || m_guard_hit;
+    irq_set[IRQ_TRACKING_LOST]    = recov_irq[IRQ_TRACKING_LOST] || trie_lost;
+  end
+
+endmodule

@@ -9,6 +9,7 @@ kill. Deliberate test bugs live only in temporary copies of the tree.
 """
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -52,7 +53,7 @@ def run_one(row, root, timeout):
         output = result.stdout + result.stderr
         if result.returncode == 0:
             return "survived", output
-        if "FAIL" in output:
+        if "FAIL" in output and not re.search(r"FAIL:[^\n]*build", output):
             return "killed", output
         return "error", output
     finally:

@@ -367,6 +367,18 @@ module fj_cpr_top
       .o_quiescing    (quiescing)
   );
 
+  // The scheduler shows the new epoch in its advance cycle, while a write
+  // accepted in that cycle still belongs to the old interval.
+  epoch_t epoch_q;
+  epoch_t icpt_epoch;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) epoch_q <= '0;
+    else epoch_q <= epoch;
+  end
+
+  assign icpt_epoch = advance ? epoch_q : epoch;
+
   assign o_quiesce_req  = quiesce_req;
   assign o_quiesce_mode = quiesce_mode;
 
@@ -420,7 +432,7 @@ module fj_cpr_top
       .i_cfg             (cfg),
       .i_enable          (enable),
       .i_block           (block),
-      .i_epoch           (epoch),
+      .i_epoch           (icpt_epoch),
       .i_advance         (advance),
       .o_dec_valid       (dec_valid),
       .i_dec_ready       (dec_ready),

@@ -1,0 +1,198 @@
+.. ============================================================================
+.. sched.rst : interval scheduler datasheet
+.. ============================================================================
+
+=============================
+fj_sched Interval Scheduler
+=============================
+
+1 Design
+========
+
+The interval scheduler owns the epoch (global interval number ``gin``, stamp
+within the redo generation, and generation ``gen``) and the quiesce handshake
+with the L2. It is a small state machine with a 32-bit period counter and a
+32-bit acknowledge timer. Every output except ``o_quiescing`` is registered.
+
+After reset the epoch is zero. ``i_start`` advances ``gin`` and ``gen`` by
+one, clears the stamp and the period counter, and stops the period counter
+until ``i_start_done``. The new epoch is visible from the cycle after
+``i_start``.
+
+1.1 Checkpoint
+--------------
+
+While ``i_enable`` is high and ``i_start_done`` has been seen, the period
+counter counts every cycle. It is cleared in the cycle that ``o_advance`` is
+high. A checkpoint starts when the counter reaches ``undo_period``, or after
+a pulse on ``i_sw_ckpt`` or ``i_force_ckpt``. With the scheduler idle,
+``o_quiesce_req`` rises exactly ``undo_period`` cycles after the cycle in
+which ``o_advance`` was high, and two cycles after a request pulse.
+
+A checkpoint raises ``o_quiesce_req`` in ``CHECKPOINT`` mode and waits for
+``i_quiesce_ack``. In the next cycle ``o_advance`` is high for one cycle and
+``o_epoch`` already shows the new epoch. Writes accepted in that cycle belong
+to the old interval. The request falls one cycle later, and the scheduler
+waits for the acknowledge to fall before it starts anything else.
+
+A request pulse is remembered until the next advance. A pulse that arrives in
+or after the cycle that decides the advance is kept, so it causes a further
+checkpoint.
+
+1.2 Epoch update
+----------------
+
+Every advance adds one to ``gin``. The stamp and generation change as in the
+table below, where the boundary is due when ``stamp + 1 >= redo_ratio`` and
+allowed when ``i_slot_ready`` is high and ``i_redo_hold`` is low. Both inputs
+are sampled in the cycle before ``o_advance``.
+
+.. list-table:: Epoch update at an advance
+   :header-rows: 1
+
+   * - Advance
+     - New generation when
+     - Otherwise
+   * - Checkpoint
+     - Boundary due and allowed
+     - ``stamp + 1``
+   * - Rollback
+     - Stamp is 127, or boundary due and allowed
+     - ``stamp + 1``
+
+A new generation clears the stamp, adds one to ``gen`` and pulses
+``o_redo_boundary`` with ``o_advance``. A boundary that is due but not allowed
+is postponed one undo interval at a time while the stamp keeps counting. At
+stamp 127 no checkpoint starts, from the period or from a request, until the
+boundary is allowed, so the undo interval is lengthened instead.
+
+2 Ports
+=======
+
+The scheduler has the ports below, besides ``i_clk`` and ``i_rst_n``.
+
+.. list-table:: fj_sched ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``undo_period``, ``redo_ratio`` (1 to 127) and ``quiesce_timeout`` are used
+   * - ``i_enable``, ``i_start``, ``i_start_done``
+     - in
+     - Engine on, start pulse, start finished
+   * - ``o_epoch``, ``o_advance``
+     - out
+     - Current epoch, advance pulse
+   * - ``o_quiesce_req``, ``o_quiesce_mode``, ``i_quiesce_ack``
+     - out, out, in
+     - Four-phase handshake with the L2
+   * - ``i_sw_ckpt``, ``i_force_ckpt``
+     - in
+     - Checkpoint request pulses
+   * - ``i_rb_req``, ``o_rb_quiesced``, ``i_rb_done``
+     - in, out, in
+     - Rollback quiesce
+   * - ``i_freeze``
+     - in
+     - Hold a ``CHECKPOINT`` quiesce with no advance
+   * - ``i_slot_ready``, ``i_redo_hold``
+     - in
+     - Redo boundary allowed
+   * - ``o_redo_boundary``
+     - out
+     - New generation, with ``o_advance``
+   * - ``o_timeout``
+     - out
+     - One pulse per request not acknowledged in time
+   * - ``o_quiescing``
+     - out
+     - ``o_quiesce_req`` or ``i_quiesce_ack`` is high
+
+3 Rollback and freeze
+=====================
+
+``i_rb_req`` is a level. From idle it raises the request in ``ROLLBACK``
+mode. If a checkpoint request is raised and not yet acknowledged, the mode
+changes to ``ROLLBACK`` and the checkpoint's advance is cancelled. If the
+checkpoint has been acknowledged, it finishes in ``CHECKPOINT`` mode and the
+rollback quiesce follows. A checkpoint that is held at stamp 127 with the
+acknowledge high is dropped with no advance when a rollback is requested.
+
+After the acknowledge, ``o_rb_quiesced`` is high until ``i_rb_done``. The
+rollback advance then pulses ``o_advance`` with the epoch update of 1.2, and
+the request falls in ``ROLLBACK`` mode, so the L2 invalidates its lines. If
+``i_rb_req`` falls while ``o_rb_quiesced`` is high and ``i_rb_done`` has not
+been seen, the request is dropped with no advance.
+
+``i_freeze`` is a level with priority below a rollback from idle. It raises
+the request in ``CHECKPOINT`` mode, or takes over a checkpoint request that
+is already raised, and holds it with no advance while it stays high. When it
+falls the request is dropped with no advance. A checkpoint that was taken over
+is still pending, so it runs after the freeze. A rollback request is not
+served while a freeze holds the quiesce. The mode never changes while the
+acknowledge is high.
+
+4 Timeout
+=========
+
+If ``i_quiesce_ack`` is still low ``quiesce_timeout`` cycles after
+``o_quiesce_req`` rose, ``o_timeout`` pulses once in that cycle and the
+request stays high. A mode change does not restart the timer. A value of zero
+disables the timeout.
+
+5 Assertions
+============
+
+The module carries the concurrent assertions below under ``FJ_ASSERT``.
+
+.. list-table:: Assertions
+   :header-rows: 1
+
+   * - Name
+     - Property
+   * - ``a_req_rise``, ``a_req_fall``
+     - Four-phase order of request and acknowledge
+   * - ``a_advance_acked``, ``a_one_advance``
+     - One advance per quiesce, only after the acknowledge
+   * - ``a_stamp_wrap``
+     - An advance from stamp 127 starts a new generation
+   * - ``a_boundary_with_advance``
+     - ``o_redo_boundary`` only with ``o_advance``
+   * - ``a_mode_stable``
+     - Mode stable while the acknowledge is high
+   * - ``a_epoch_change``
+     - The epoch changes only at an advance or after a start
+
+6 Verification
+==============
+
+The unit testbench (``dv/unit/sched``) runs an L2 model with a programmable
+acknowledge delay and compares every cycle's epoch and every boundary pulse
+with a reference epoch kept in the testbench. The directed cases and their
+results are listed below, with a period of 60 cycles and a timeout of 50.
+
+.. list-table:: Unit test cases
+   :header-rows: 1
+
+   * - Case
+     - Checked
+   * - Period
+     - Request exactly 60 cycles after each advance, boundary every third advance
+   * - Software and forced checkpoints
+     - Request two cycles after the pulse, a pulse during a checkpoint remembered
+   * - Postponement
+     - Stamp keeps counting without a slot or with the redo hold
+   * - Stamp 127
+     - No checkpoint without a slot, new generation once allowed
+   * - Timeout
+     - One pulse exactly 50 cycles after the request
+   * - Rollback
+     - From idle, during an unacknowledged checkpoint, after a checkpoint advance,
+       and at stamp 127
+   * - Freeze
+     - From idle and during a checkpoint, held with no advance
+
+Both Verilator 5.052 and Icarus Verilog 13 pass every case.

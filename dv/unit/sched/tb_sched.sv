@@ -1,0 +1,558 @@
+// =============================================================================
+// tb_sched.sv : unit testbench for the interval scheduler
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_sched;
+  import fj_cpr_pkg::*;
+
+  localparam int WATCHDOG = 400_000;
+  localparam int PERIOD = 60;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and random numbers
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  int cyc;
+  int errors;
+  logic [31:0] rng_state;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG) begin
+      $display("FAIL: watchdog at cycle %0d", cyc);
+      $fatal(1);
+    end
+  end
+
+  function automatic logic [31:0] rnd();
+    logic [31:0] x;
+    x = rng_state;
+    x = x ^ (x << 13);
+    x = x ^ (x >> 17);
+    x = x ^ (x << 5);
+    rng_state = x;
+    return x;
+  endfunction
+
+  task automatic fail(input string msg);
+    errors = errors + 1;
+    $display("ERROR @%0d: %s", cyc, msg);
+    if (errors > 20) begin
+      $display("FAIL: too many errors");
+      $fatal(1);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  cfg_t   cfg;
+  logic   enable;
+  logic   start;
+  logic   start_done;
+  epoch_t epoch;
+  logic   advance;
+  logic   qreq;
+  qmode_e qmode;
+  logic   qack;
+  logic   sw_ckpt;
+  logic   force_ckpt;
+  logic   rb_req;
+  logic   rb_quiesced;
+  logic   rb_done;
+  logic   freeze;
+  logic   slot_ready;
+  logic   redo_hold;
+  logic   boundary;
+  logic   timeout;
+  logic   quiescing;
+
+  fj_sched u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_enable       (enable),
+      .i_start        (start),
+      .i_start_done   (start_done),
+      .o_epoch        (epoch),
+      .o_advance      (advance),
+      .o_quiesce_req  (qreq),
+      .o_quiesce_mode (qmode),
+      .i_quiesce_ack  (qack),
+      .i_sw_ckpt      (sw_ckpt),
+      .i_force_ckpt   (force_ckpt),
+      .i_rb_req       (rb_req),
+      .o_rb_quiesced  (rb_quiesced),
+      .i_rb_done      (rb_done),
+      .i_freeze       (freeze),
+      .i_slot_ready   (slot_ready),
+      .i_redo_hold    (redo_hold),
+      .o_redo_boundary(boundary),
+      .o_timeout      (timeout),
+      .o_quiescing    (quiescing)
+  );
+
+  // ---------------------------------------------------------------------------
+  // L2 model: four-phase acknowledge after a programmable delay
+  // ---------------------------------------------------------------------------
+  int ack_delay;
+  int ack_count;
+  int rise_cycle;
+  int fall_mode;
+  int falls;
+  int fall_rollback;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qack      <= 1'b0;
+      ack_count <= 0;
+    end else if (qreq && !qack) begin
+      if (ack_count >= ack_delay) qack <= 1'b1;
+      ack_count <= ack_count + 1;
+    end else if (!qreq && qack) begin
+      if (ack_count >= 2) begin
+        qack      <= 1'b0;
+        ack_count <= 0;
+      end else begin
+        ack_count <= ack_count + 1;
+      end
+    end else if (!qreq) begin
+      ack_count <= 0;
+    end else begin
+      ack_count <= 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference epoch and monitors
+  // ---------------------------------------------------------------------------
+  epoch_t ref_epoch;
+  logic   prev_slot_ready;
+  logic   prev_redo_hold;
+  logic   prev_start;
+  logic   prev_qreq;
+  int     last_adv;
+  int     advances;
+  int     boundaries;
+  int     ck_advances;
+  int     rb_advances;
+  int     adv_in_quiesce;
+  int     timeouts;
+  int     timeout_cycle;
+  int     req_rises;
+  int     rb_rises;
+
+  always @(posedge clk) begin
+    logic due;
+    logic allowed;
+    logic new_gen;
+    if (!rst_n) begin
+      ref_epoch       = '0;
+      prev_slot_ready = 1'b0;
+      prev_redo_hold  = 1'b0;
+      prev_start      = 1'b0;
+      prev_qreq       = 1'b0;
+      adv_in_quiesce  = 0;
+    end else begin
+      if (prev_start) begin
+        ref_epoch.gin   = ref_epoch.gin + 1;
+        ref_epoch.stamp = '0;
+        ref_epoch.gen   = ref_epoch.gen + 1;
+      end
+      if (advance) begin
+        due     = ({1'b0, ref_epoch.stamp} + 8'd1) >= {1'b0, cfg.redo_ratio};
+        allowed = prev_slot_ready && !prev_redo_hold;
+        if (qmode == QMODE_ROLLBACK) begin
+          new_gen = (ref_epoch.stamp == 7'd127) || (due && allowed);
+          rb_advances = rb_advances + 1;
+        end else begin
+          new_gen = due && allowed;
+          if (ref_epoch.stamp == 7'd127 && !new_gen) fail("checkpoint advanced past stamp 127");
+          ck_advances = ck_advances + 1;
+        end
+        ref_epoch.gin = ref_epoch.gin + 1;
+        if (new_gen) begin
+          ref_epoch.stamp = '0;
+          ref_epoch.gen   = ref_epoch.gen + 1;
+        end else begin
+          ref_epoch.stamp = ref_epoch.stamp + 1;
+        end
+        if (boundary != new_gen) fail("redo boundary pulse differs from the reference");
+        if (!qreq || !qack) fail("advance outside an acknowledged quiesce");
+        last_adv = cyc;
+        advances = advances + 1;
+        if (new_gen) boundaries = boundaries + 1;
+        adv_in_quiesce = adv_in_quiesce + 1;
+        if (adv_in_quiesce > 1) fail("two advances in one quiesce");
+      end else if (boundary) begin
+        fail("redo boundary without an advance");
+      end
+      if (epoch != ref_epoch) begin
+        fail($sformatf(
+             "epoch %0d/%0d/%0d, reference %0d/%0d/%0d",
+             epoch.gin,
+             epoch.stamp,
+             epoch.gen,
+             ref_epoch.gin,
+             ref_epoch.stamp,
+             ref_epoch.gen
+             ));
+        ref_epoch = epoch;
+      end
+      if (qreq && !prev_qreq) begin
+        if (qack) fail("request raised while the acknowledge is high");
+        rise_cycle = cyc;
+        req_rises  = req_rises + 1;
+        if (qmode == QMODE_ROLLBACK) rb_rises = rb_rises + 1;
+        adv_in_quiesce = 0;
+      end
+      if (!qreq && prev_qreq) begin
+        falls = falls + 1;
+        if (qmode == QMODE_ROLLBACK) fall_rollback = fall_rollback + 1;
+      end
+      if (timeout) begin
+        timeouts = timeouts + 1;
+        timeout_cycle = cyc;
+      end
+      if (quiescing != (qreq || qack)) fail("o_quiescing wrong");
+      prev_slot_ready = slot_ready;
+      prev_redo_hold  = redo_hold;
+      prev_start      = start;
+      prev_qreq       = qreq;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  task automatic cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic pulse_start();
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    cycles(3);
+    start_done <= 1'b1;
+    @(posedge clk);
+    start_done <= 1'b0;
+  endtask
+
+  task automatic wait_advances(input int n, input int limit);
+    int target;
+    int t;
+    target = advances + n;
+    t = 0;
+    while (advances < target) begin
+      @(posedge clk);
+      t = t + 1;
+      if (t > limit) begin
+        fail($sformatf("expected %0d advances, saw %0d", n, n - (target - advances)));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_quiet();
+    int t;
+    t = 0;
+    while (qreq || qack) begin
+      @(posedge clk);
+      t = t + 1;
+      if (t > 5000) begin
+        fail("quiesce did not finish");
+        return;
+      end
+    end
+    @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int a0;
+    int n;
+    int r0;
+    int gap;
+    rng_state           = 32'hCAFE_0001;
+    cyc                 = 0;
+    errors              = 0;
+    rst_n               = 1'b0;
+    cfg                 = '0;
+    cfg.undo_period     = PERIOD;
+    cfg.redo_ratio      = 7'd3;
+    cfg.quiesce_timeout = 32'd50;
+    enable              = 1'b0;
+    start               = 1'b0;
+    start_done          = 1'b0;
+    sw_ckpt             = 1'b0;
+    force_ckpt          = 1'b0;
+    rb_req              = 1'b0;
+    rb_done             = 1'b0;
+    freeze              = 1'b0;
+    slot_ready          = 1'b1;
+    redo_hold           = 1'b0;
+    ack_delay           = 3;
+    last_adv            = 0;
+    advances            = 0;
+    boundaries          = 0;
+    ck_advances         = 0;
+    rb_advances         = 0;
+    timeouts            = 0;
+    timeout_cycle       = 0;
+    req_rises           = 0;
+    rb_rises            = 0;
+    falls               = 0;
+    fall_rollback       = 0;
+    rise_cycle          = 0;
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (epoch != '0) fail("epoch not zero after reset");
+
+    // Idle without start
+    cycles(3 * PERIOD);
+    if (req_rises != 0) fail("quiesce before start");
+
+    // Period
+    $display("[1] period");
+    enable <= 1'b1;
+    pulse_start();
+    cycles(2);
+    if (epoch.gin != 1 || epoch.gen != 1 || epoch.stamp != 0) fail("epoch after start");
+    a0 = cyc;
+    wait_advances(1, 4 * PERIOD);
+    for (int i = 0; i < 8; i++) begin
+      ack_delay = int'(rnd() % 10);
+      a0 = last_adv;
+      n = req_rises;
+      wait_advances(1, 4 * PERIOD);
+      if (req_rises != n + 1) fail("period checkpoint without one request");
+      if (rise_cycle - a0 != PERIOD) begin
+        fail($sformatf("request %0d cycles after the advance, expected %0d", rise_cycle - a0, PERIOD
+             ));
+      end
+    end
+    $display("  advances %0d, boundaries %0d", advances, boundaries);
+    if (boundaries < 2) fail("no redo boundary at ratio 3");
+
+    // Software and forced checkpoints
+    $display("[2] software and forced checkpoints");
+    wait_quiet();
+    cfg.undo_period <= 32'd100_000;
+    @(posedge clk);
+    n = advances;
+    sw_ckpt <= 1'b1;
+    @(posedge clk);
+    sw_ckpt <= 1'b0;
+    wait_advances(1, 200);
+    wait_quiet();
+    force_ckpt <= 1'b1;
+    @(posedge clk);
+    force_ckpt <= 1'b0;
+    cycles(2);
+    if (!qreq) fail("forced checkpoint did not raise the request");
+    wait_advances(1, 200);
+    sw_ckpt <= 1'b1;
+    @(posedge clk);
+    sw_ckpt <= 1'b0;
+    wait_quiet();
+    wait_advances(1, 200);
+    wait_quiet();
+    if (advances != n + 3) fail("request during a checkpoint was not remembered");
+    cycles(50);
+    if (advances != n + 3) fail("extra checkpoint");
+
+    // Redo boundary postponement
+    $display("[3] boundary postponement");
+    cfg.undo_period <= PERIOD;
+    slot_ready <= 1'b0;
+    wait_advances(6, 20 * PERIOD);
+    if (epoch.stamp < 3) fail("stamp did not keep counting while postponed");
+    n = boundaries;
+    slot_ready <= 1'b1;
+    wait_advances(1, 4 * PERIOD);
+    if (boundaries != n + 1) fail("postponed boundary did not happen at the next advance");
+    redo_hold <= 1'b1;
+    wait_advances(4, 10 * PERIOD);
+    redo_hold <= 1'b0;
+    n = boundaries;
+    wait_advances(1, 4 * PERIOD);
+    if (boundaries != n + 1) fail("boundary after redo hold");
+
+    // Stamp 127
+    $display("[4] lengthened interval at stamp 127");
+    cfg.redo_ratio <= 7'd127;
+    wait_quiet();
+    slot_ready <= 1'b0;
+    while (epoch.stamp != 7'd127) wait_advances(1, 4 * PERIOD);
+    wait_quiet();
+    n = req_rises;
+    cycles(5 * PERIOD);
+    if (req_rises != n) fail("checkpoint started at stamp 127 without a slot");
+    sw_ckpt <= 1'b1;
+    @(posedge clk);
+    sw_ckpt <= 1'b0;
+    cycles(PERIOD);
+    if (req_rises != n) fail("software checkpoint started at stamp 127 without a slot");
+    n = boundaries;
+    slot_ready <= 1'b1;
+    wait_advances(1, 4 * PERIOD);
+    if (boundaries != n + 1 || epoch.stamp != 0) fail("no new generation after stamp 127");
+    wait_quiet();
+    cfg.redo_ratio <= 7'd3;
+
+    // Timeout
+    $display("[5] acknowledge timeout");
+    ack_delay = 200;
+    n = timeouts;
+    wait_advances(1, 8 * PERIOD);
+    if (timeouts != n + 1) fail("timeout did not pulse exactly once");
+    else if (timeout_cycle - rise_cycle != 50) begin
+      fail($sformatf("timeout %0d cycles after the request, expected 50", timeout_cycle - rise_cycle
+           ));
+    end
+    ack_delay = 3;
+    wait_quiet();
+    n = timeouts;
+    wait_advances(2, 8 * PERIOD);
+    if (timeouts != n) fail("timeout with a prompt acknowledge");
+
+    // Rollback from idle
+    $display("[6] rollback");
+    wait_quiet();
+    cfg.undo_period <= 32'd100_000;
+    @(posedge clk);
+    n  = advances;
+    r0 = rb_advances;
+    rb_req <= 1'b1;
+    cycles(2);
+    if (!qreq || qmode != QMODE_ROLLBACK) fail("rollback quiesce not raised");
+    while (!rb_quiesced) @(posedge clk);
+    cycles(20);
+    if (advances != n) fail("advance before the rollback finished");
+    rb_done <= 1'b1;
+    rb_req  <= 1'b0;
+    @(posedge clk);
+    rb_done <= 1'b0;
+    wait_quiet();
+    if (rb_advances != r0 + 1 || advances != n + 1) fail("rollback did not advance once");
+    if (fall_rollback == 0) fail("request did not fall in rollback mode");
+
+    // Rollback while a checkpoint waits for its acknowledge
+    $display("[7] rollback during a checkpoint quiesce");
+    ack_delay = 30;
+    n = advances;
+    r0 = rb_advances;
+    sw_ckpt <= 1'b1;
+    @(posedge clk);
+    sw_ckpt <= 1'b0;
+    cycles(10);
+    if (!qreq || qmode != QMODE_CHECKPOINT) fail("checkpoint quiesce not raised");
+    rb_req <= 1'b1;
+    cycles(3);
+    if (qmode != QMODE_ROLLBACK) fail("mode did not switch to rollback");
+    while (!rb_quiesced) @(posedge clk);
+    if (advances != n) fail("cancelled checkpoint advanced");
+    rb_done <= 1'b1;
+    rb_req  <= 1'b0;
+    @(posedge clk);
+    rb_done <= 1'b0;
+    wait_quiet();
+    if (advances != n + 1 || rb_advances != r0 + 1) fail("mode change: wrong advances");
+
+    // Rollback requested after the checkpoint advance
+    $display("[8] rollback after a checkpoint advance");
+    ack_delay = 2;
+    n = advances;
+    r0 = rb_advances;
+    sw_ckpt <= 1'b1;
+    @(posedge clk);
+    sw_ckpt <= 1'b0;
+    while (!advance) @(posedge clk);
+    rb_req <= 1'b1;
+    n = falls;
+    while (falls == n) @(posedge clk);
+    if (qmode != QMODE_CHECKPOINT) fail("checkpoint did not finish in its own mode");
+    while (!rb_quiesced) @(posedge clk);
+    rb_done <= 1'b1;
+    rb_req  <= 1'b0;
+    @(posedge clk);
+    rb_done <= 1'b0;
+    wait_quiet();
+    if (rb_advances != r0 + 1) fail("rollback after checkpoint did not advance");
+
+    // Rollback at stamp 127 forces a new generation
+    $display("[9] rollback at stamp 127");
+    cfg.redo_ratio <= 7'd127;
+    cfg.undo_period <= PERIOD;
+    slot_ready <= 1'b0;
+    while (epoch.stamp != 7'd127) wait_advances(1, 4 * PERIOD);
+    wait_quiet();
+    cfg.undo_period <= 32'd100_000;
+    n = boundaries;
+    rb_req <= 1'b1;
+    while (!rb_quiesced) @(posedge clk);
+    rb_done <= 1'b1;
+    rb_req  <= 1'b0;
+    @(posedge clk);
+    rb_done <= 1'b0;
+    wait_quiet();
+    if (epoch.stamp != 0 || boundaries != n + 1) fail("rollback at stamp 127 kept the generation");
+    slot_ready <= 1'b1;
+    cfg.redo_ratio <= 7'd3;
+
+    // Freeze
+    $display("[10] freeze");
+    cfg.undo_period <= PERIOD;
+    ack_delay = 4;
+    wait_quiet();
+    n = advances;
+    freeze <= 1'b1;
+    cycles(3);
+    if (!qreq || qmode != QMODE_CHECKPOINT) fail("freeze did not raise the request");
+    cycles(6 * PERIOD);
+    if (!qreq || advances != n) fail("freeze did not hold the quiesce without advance");
+    freeze <= 1'b0;
+    cycles(2);
+    if (qreq) fail("freeze release did not drop the request");
+    if (advances != n) fail("advance at freeze release");
+    wait_quiet();
+
+    // Freeze during a checkpoint quiesce
+    ack_delay = 20;
+    cfg.undo_period <= 32'd100_000;
+    n = advances;
+    sw_ckpt <= 1'b1;
+    @(posedge clk);
+    sw_ckpt <= 1'b0;
+    cycles(5);
+    freeze <= 1'b1;
+    cycles(100);
+    if (!qreq || advances != n) fail("freeze during a checkpoint advanced");
+    freeze <= 1'b0;
+    wait_quiet();
+    wait_advances(1, 200);
+    wait_quiet();
+
+    $display("advances %0d (checkpoint %0d, rollback %0d), boundaries %0d, timeouts %0d", advances,
+             ck_advances, rb_advances, boundaries, timeouts);
+    if (errors == 0) begin
+      $display("PASS: tb_sched");
+      $finish;
+    end else begin
+      $display("FAIL: tb_sched, %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

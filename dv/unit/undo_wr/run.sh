@@ -1,0 +1,36 @@
+#!/bin/bash
+# Undo-log writer unit test on Verilator and Icarus
+set -e
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${1:-/work/build/h4/undo_wr}
+mkdir -p "$build"
+
+src=(
+  "$root/rtl/common/fj_cpr_pkg.sv"
+  "$root/rtl/core/fj_undo_wr_pkg.sv"
+  "$root/rtl/common/fj_skid.sv"
+  "$root/rtl/core/fj_undo_wr.sv"
+  "$here/tb_undo_wr.sv"
+)
+
+status=0
+
+verilator --binary --timing -j 0 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
+  --top-module tb_undo_wr -Mdir "$build/verilator" -o tb_undo_wr "${src[@]}" > "$build/verilator_build.log" 2>&1 \
+  || { echo "FAIL: Verilator build (see $build/verilator_build.log)"; exit 1; }
+if "$build/verilator/tb_undo_wr" > "$build/verilator.log" 2>&1 && grep -q "^PASS" "$build/verilator.log"; then
+  echo "verilator: $(grep -E '^PASS|rate:' "$build/verilator.log" | tr '\n' ' ')"
+else
+  echo "FAIL: Verilator run (see $build/verilator.log)"; status=1
+fi
+
+iverilog -g2012 -o "$build/tb_undo_wr.vvp" -s tb_undo_wr "${src[@]}" > "$build/icarus_build.log" 2>&1 \
+  || { echo "FAIL: Icarus build (see $build/icarus_build.log)"; exit 1; }
+if vvp -n "$build/tb_undo_wr.vvp" > "$build/icarus.log" 2>&1 && grep -q "^PASS" "$build/icarus.log"; then
+  echo "icarus: $(grep -E '^PASS|rate:' "$build/icarus.log" | tr '\n' ' ')"
+else
+  echo "FAIL: Icarus run (see $build/icarus.log)"; status=1
+fi
+
+exit $status

@@ -1,0 +1,873 @@
+// =============================================================================
+// fj_undo_wr.sv : undo-log writer, ring and segment table
+// =============================================================================
+
+module fj_undo_wr
+  import fj_cpr_pkg::*;
+  import fj_undo_wr_pkg::*;
+#(
+    parameter  int unsigned BUFFERS  = 8,
+    parameter  int unsigned TRACKERS = 8,
+    localparam int unsigned BUF_W    = $clog2(BUFFERS),
+    localparam int unsigned TRK_W    = $clog2(TRACKERS),
+    localparam int unsigned SEG_CNT_W = $clog2(RETAINED + 1),
+    localparam int unsigned SEG_IDX_W = $clog2(RETAINED)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input cfg_t   i_cfg,
+    input logic   i_enable,
+    input logic   i_start,
+    input epoch_t i_start_epoch,
+
+    // Log requests and releases
+    input  logic     i_log_valid,
+    output logic     o_log_ready,
+    input  log_req_t i_log,
+    output logic     o_rel_valid,
+    output ent_t     o_rel_ent,
+
+    // DRAM client
+    output logic   o_dram_aw_valid,
+    input  logic   i_dram_aw_ready,
+    output mem_a_t o_dram_aw,
+    output logic   o_dram_w_valid,
+    input  logic   i_dram_w_ready,
+    output mem_w_t o_dram_w,
+    input  logic   i_dram_b_valid,
+    input  mem_b_t i_dram_b,
+    output logic   o_dram_ar_valid,
+    input  logic   i_dram_ar_ready,
+    output mem_a_t o_dram_ar,
+    input  logic   i_dram_r_valid,
+    input  mem_r_t i_dram_r,
+
+    // MRAM client
+    output logic   o_mram_aw_valid,
+    input  logic   i_mram_aw_ready,
+    output mem_a_t o_mram_aw,
+    output logic   o_mram_w_valid,
+    input  logic   i_mram_w_ready,
+    output mem_w_t o_mram_w,
+    input  logic   i_mram_b_valid,
+    input  mem_b_t i_mram_b,
+    output logic   o_mram_ar_valid,
+    input  logic   i_mram_ar_ready,
+    output mem_a_t o_mram_ar,
+    input  logic   i_mram_r_valid,
+    input  mem_r_t i_mram_r,
+    input  ma_t    i_mram_pool_base,
+
+    // Ring state
+    output seg_t                      o_seg           [RETAINED],
+    output logic      [SEG_CNT_W-1:0] o_seg_count,
+    output ring_pos_t                 o_wr_pos,
+    output seq_t                      o_next_seq,
+    input  logic                      i_truncate_valid,
+    input  logic      [          3:0] i_truncate_depth,
+
+    // Events
+    output logic        o_abort,
+    output undo_abort_e o_abort_cause,
+    output pa_t         o_abort_addr,
+    output logic        o_aborted,
+    output logic        o_dropped,
+    output logic        o_fwd_error,
+    output logic        o_idle,
+    output logic        o_cnt_record
+);
+
+  localparam int unsigned PTR_W = BUF_W + 1;
+  localparam int unsigned TPTR_W = TRK_W + 1;
+  localparam int unsigned MOUT_W = 6;
+  localparam logic [5:0] LAST_SLOT = 6'(RECORDS_PER_PAGE - 1);
+  localparam logic [2:0] REC_LAST_BEAT = 3'(RECORD_BEATS - 1);
+  localparam logic [1:0] LINE_LAST_BEAT = 2'(LINE_BEATS - 1);
+  localparam logic [7:0] REC_LEN = 8'(RECORD_BEATS - 1);
+  localparam logic [7:0] LINE_LEN = 8'(LINE_BEATS - 1);
+  localparam logic [PTR_W-1:0] BUF_FULL = PTR_W'(BUFFERS);
+  localparam logic [TPTR_W-1:0] TRK_FULL = TPTR_W'(TRACKERS);
+  localparam logic [SEG_CNT_W-1:0] SEG_FULL = SEG_CNT_W'(RETAINED);
+
+  // ---------------------------------------------------------------------------
+  // Request intake
+  // ---------------------------------------------------------------------------
+  logic     alive_r;
+  logic     skid_ready;
+  logic     req_valid;
+  log_req_t req;
+  logic     req_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) alive_r <= 1'b0;
+    else alive_r <= 1'b1;
+  end
+
+  assign o_log_ready = skid_ready && alive_r;
+
+  fj_skid #(
+      .WIDTH($bits(log_req_t))
+  ) u_intake (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_log_valid && alive_r),
+      .o_ready(skid_ready),
+      .i_data (i_log),
+      .o_valid(req_valid),
+      .i_ready(req_take),
+      .o_data (req)
+  );
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  seg_t      [ RETAINED-1:0] seg_r;
+  seg_t      [ RETAINED-1:0] seg_nxt;
+  logic      [SEG_CNT_W-1:0] seg_count_r;
+  logic      [SEG_CNT_W-1:0] seg_count_nxt;
+  ring_pos_t                 wr_pos_r;
+  seq_t                      next_seq_r;
+
+  // Record buffers, allocated and freed in ring order
+  line_t                     buf_line      [           BUFFERS];
+  gin_t                      buf_gin       [           BUFFERS];
+  seq_t                      buf_seq       [           BUFFERS];
+  ent_t                      buf_ent       [           BUFFERS];
+  logic                      buf_fwd       [           BUFFERS];
+  mptr_t                     buf_fwd_ptr   [           BUFFERS];
+  pa_t                       buf_addr      [           BUFFERS];
+  crc_t                      buf_crc       [           BUFFERS];
+  beat_t                     buf_data      [BUFFERS*LINE_BEATS];
+  logic      [          1:0] buf_beat      [           BUFFERS];
+  logic      [  BUFFERS-1:0] buf_rdone_r;
+  logic      [  BUFFERS-1:0] buf_rerr_r;
+  logic      [    PTR_W-1:0] alloc_p_r;
+  logic      [    PTR_W-1:0] read_p_r;
+  logic      [    PTR_W-1:0] write_p_r;
+  logic      [    PTR_W-1:0] fwd_p_r;
+  logic      [    PTR_W-1:0] free_p_r;
+
+  // Write trackers, from AW to release
+  ent_t                      trk_ent       [          TRACKERS];
+  pa_t                       trk_addr      [          TRACKERS];
+  logic      [ TRACKERS-1:0] trk_record_r;
+  logic      [ TRACKERS-1:0] trk_ok_r;
+  logic      [ TRACKERS-1:0] trk_pend_r;
+  logic      [ TRACKERS-1:0] trk_done_r;
+  logic      [   TPTR_W-1:0] trk_alloc_p_r;
+  logic      [   TPTR_W-1:0] trk_free_p_r;
+
+  // ---------------------------------------------------------------------------
+  // Ring position
+  // ---------------------------------------------------------------------------
+  ring_pos_t                 next_pos;
+  pa_t                       rec_addr;
+  logic      [         11:0] slot_offset;
+
+  always_comb begin
+    next_pos = wr_pos_r;
+    if (wr_pos_r.slot == LAST_SLOT) begin
+      next_pos.slot = '0;
+      if (wr_pos_r.page + 24'd1 == i_cfg.ring_pages) next_pos.page = '0;
+      else next_pos.page = wr_pos_r.page + 24'd1;
+    end else begin
+      next_pos.slot = wr_pos_r.slot + 6'd1;
+    end
+  end
+
+  // Slot offset is slot * 80, which stays below 4 KB
+  assign slot_offset = {wr_pos_r.slot, 6'd0} + {2'd0, wr_pos_r.slot, 4'd0};
+  assign rec_addr = {i_cfg.ring_base + page_t'(wr_pos_r.page), slot_offset};
+
+  // ---------------------------------------------------------------------------
+  // Request decision
+  // ---------------------------------------------------------------------------
+  seg_t                 cur_seg;
+  seg_t                 oldest_seg;
+  logic                 is_mark;
+  logic                 log_off;
+  logic                 overflow_hit;
+  logic                 drop_hit;
+  logic                 buf_room;
+  logic                 rel_busy;
+  logic                 act_mark;
+  logic                 act_imm;
+  logic                 act_overflow;
+  logic                 act_drop;
+  logic                 act_alloc;
+  logic     [BUF_W-1:0] alloc_idx;
+  rec_hdr_t             alloc_hdr;
+
+  assign cur_seg = seg_r[0];
+  assign oldest_seg = seg_r[SEG_IDX_W'(seg_count_r-1'b1)];
+  assign is_mark = (req.kind == DEC_MARK);
+  assign log_off = !i_enable || !cur_seg.valid || cur_seg.aborted;
+  assign overflow_hit = (next_pos == cur_seg.start);
+
+  // A segment is lost only when this record lands on its start one full lap
+  // later. An empty segment sharing the position with a newer one survives.
+  assign drop_hit = (seg_count_r >= SEG_CNT_W'(2)) && (wr_pos_r == oldest_seg.start) &&
+      (next_seq_r != oldest_seg.seq);
+
+  assign buf_room = (alloc_p_r - free_p_r) != BUF_FULL;
+  assign rel_busy = (trk_pend_r != '0);
+
+  always_comb begin
+    act_mark     = 1'b0;
+    act_imm      = 1'b0;
+    act_overflow = 1'b0;
+    act_drop     = 1'b0;
+    act_alloc    = 1'b0;
+    if (req_valid && !i_start && !i_truncate_valid) begin
+      if (is_mark) begin
+        act_mark = 1'b1;
+      end else if (log_off || overflow_hit) begin
+        act_imm      = !rel_busy;
+        act_overflow = !rel_busy && !log_off;
+      end else if (drop_hit) begin
+        act_drop = 1'b1;
+      end else begin
+        act_alloc = buf_room;
+      end
+    end
+  end
+
+  assign req_take  = act_mark || act_imm || act_alloc;
+  assign alloc_idx = alloc_p_r[BUF_W-1:0];
+
+  always_comb begin
+    alloc_hdr      = '0;
+    alloc_hdr.line = req.line;
+    alloc_hdr.gin  = req.epoch.gin;
+    alloc_hdr.seq  = next_seq_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Old-line read
+  // ---------------------------------------------------------------------------
+  logic               ar_valid_r;
+  mem_a_t             ar_r;
+  logic   [BUF_W-1:0] read_idx;
+  logic               ar_load;
+
+  assign read_idx = read_p_r[BUF_W-1:0];
+  assign ar_load  = (read_p_r != alloc_p_r) && (!ar_valid_r || i_dram_ar_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_r <= 1'b1;
+    end else if (i_dram_ar_ready) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      ar_r.addr <= {buf_line[read_idx], 6'd0};
+      ar_r.len  <= LINE_LEN;
+      ar_r.id   <= iid_t'(read_idx);
+    end
+  end
+
+  assign o_dram_ar_valid = ar_valid_r;
+  assign o_dram_ar       = ar_r;
+
+  // ---------------------------------------------------------------------------
+  // Read data and CRC
+  // ---------------------------------------------------------------------------
+  logic               r_valid_r;
+  mem_r_t             r_r;
+  logic   [BUF_W-1:0] r_idx;
+  logic   [      1:0] r_beat;
+  logic               r_err;
+  logic               r_last;
+  logic               read_fail;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) r_valid_r <= 1'b0;
+    else r_valid_r <= i_dram_r_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dram_r_valid) r_r <= i_dram_r;
+  end
+
+  assign r_idx     = r_r.id[BUF_W-1:0];
+  assign r_beat    = buf_beat[r_idx];
+  assign r_err     = (r_r.resp != AXI_OKAY) && (r_r.resp != AXI_EXOKAY);
+  assign r_last    = r_valid_r && (r_beat == LINE_LAST_BEAT);
+  assign read_fail = r_last && (buf_rerr_r[r_idx] || r_err);
+
+  // ---------------------------------------------------------------------------
+  // Record write
+  // ---------------------------------------------------------------------------
+  logic                 aw_valid_r;
+  mem_a_t               aw_r;
+  logic                 w_valid_r;
+  mem_w_t               w_r;
+  logic                 wr_busy_r;
+  logic     [      2:0] wr_beat_r;
+  logic     [BUF_W-1:0] write_idx;
+  logic     [TRK_W-1:0] trk_idx;
+  logic                 write_ready;
+  logic                 trk_room;
+  logic                 wr_start;
+  logic                 wr_skip;
+  logic                 w_load;
+  rec_hdr_t             wr_hdr;
+  beat_t                wr_data;
+
+  assign write_idx = write_p_r[BUF_W-1:0];
+  assign trk_idx = trk_alloc_p_r[TRK_W-1:0];
+  assign write_ready = !wr_busy_r && (write_p_r != alloc_p_r) && buf_rdone_r[write_idx];
+  assign trk_room = (trk_alloc_p_r - trk_free_p_r) != TRK_FULL;
+  assign wr_skip = write_ready && trk_room && buf_rerr_r[write_idx];
+  assign wr_start    = write_ready && trk_room && !buf_rerr_r[write_idx] &&
+      (!aw_valid_r || i_dram_aw_ready);
+  assign w_load = wr_busy_r && (!w_valid_r || i_dram_w_ready);
+
+  always_comb begin
+    wr_hdr      = '0;
+    wr_hdr.line = buf_line[write_idx];
+    wr_hdr.gin  = buf_gin[write_idx];
+    wr_hdr.seq  = buf_seq[write_idx];
+    wr_hdr.crc  = buf_crc[write_idx] ^ CRC_XOROUT;
+    if (wr_beat_r == '0) wr_data = wr_hdr;
+    else wr_data = buf_data[{write_idx, 2'(wr_beat_r-3'd1)}];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+      w_valid_r  <= 1'b0;
+      wr_busy_r  <= 1'b0;
+      wr_beat_r  <= '0;
+    end else begin
+      if (wr_start) aw_valid_r <= 1'b1;
+      else if (i_dram_aw_ready) aw_valid_r <= 1'b0;
+
+      if (w_load) w_valid_r <= 1'b1;
+      else if (i_dram_w_ready) w_valid_r <= 1'b0;
+
+      if (wr_start) begin
+        wr_busy_r <= 1'b1;
+        wr_beat_r <= '0;
+      end else if (w_load) begin
+        wr_beat_r <= wr_beat_r + 3'd1;
+        if (wr_beat_r == REC_LAST_BEAT) wr_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_start) begin
+      aw_r.addr <= buf_addr[write_idx];
+      aw_r.len  <= REC_LEN;
+      aw_r.id   <= iid_t'(trk_idx);
+    end
+    if (w_load) begin
+      w_r.data <= wr_data;
+      w_r.strb <= '1;
+      w_r.last <= (wr_beat_r == REC_LAST_BEAT);
+    end
+  end
+
+  assign o_dram_aw_valid = aw_valid_r;
+  assign o_dram_aw       = aw_r;
+  assign o_dram_w_valid  = w_valid_r;
+  assign o_dram_w        = w_r;
+
+  // ---------------------------------------------------------------------------
+  // Forward to MRAM
+  // ---------------------------------------------------------------------------
+  logic                maw_valid_r;
+  mem_a_t              maw_r;
+  logic                mw_valid_r;
+  mem_w_t              mw_r;
+  logic                fwd_busy_r;
+  logic   [       1:0] fwd_beat_r;
+  logic   [MOUT_W-1:0] mram_out_r;
+  logic   [ BUF_W-1:0] fwd_idx;
+  logic                fwd_ready;
+  logic                fwd_skip;
+  logic                fwd_start;
+  logic                mw_load;
+  logic                mram_b_err;
+  logic                fwd_error_r;
+
+  assign fwd_idx = fwd_p_r[BUF_W-1:0];
+  assign fwd_ready = !fwd_busy_r && (fwd_p_r != alloc_p_r) && buf_rdone_r[fwd_idx];
+  assign fwd_skip = fwd_ready && (!buf_fwd[fwd_idx] || buf_rerr_r[fwd_idx]);
+  assign fwd_start = fwd_ready && buf_fwd[fwd_idx] && !buf_rerr_r[fwd_idx] &&
+      (!maw_valid_r || i_mram_aw_ready) && (mram_out_r != '1);
+  assign mw_load = fwd_busy_r && (!mw_valid_r || i_mram_w_ready);
+  assign mram_b_err = i_mram_b_valid && (i_mram_b.resp != AXI_OKAY) &&
+      (i_mram_b.resp != AXI_EXOKAY);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maw_valid_r <= 1'b0;
+      mw_valid_r  <= 1'b0;
+      fwd_busy_r  <= 1'b0;
+      fwd_beat_r  <= '0;
+      mram_out_r  <= '0;
+      fwd_error_r <= 1'b0;
+    end else begin
+      if (fwd_start) maw_valid_r <= 1'b1;
+      else if (i_mram_aw_ready) maw_valid_r <= 1'b0;
+
+      if (mw_load) mw_valid_r <= 1'b1;
+      else if (i_mram_w_ready) mw_valid_r <= 1'b0;
+
+      if (fwd_start) begin
+        fwd_busy_r <= 1'b1;
+        fwd_beat_r <= '0;
+      end else if (mw_load) begin
+        fwd_beat_r <= fwd_beat_r + 2'd1;
+        if (fwd_beat_r == LINE_LAST_BEAT) fwd_busy_r <= 1'b0;
+      end
+
+      if (fwd_start && !i_mram_b_valid) mram_out_r <= mram_out_r + 1'b1;
+      else if (!fwd_start && i_mram_b_valid) mram_out_r <= mram_out_r - 1'b1;
+
+      fwd_error_r <= (fwd_skip && buf_fwd[fwd_idx]) || mram_b_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fwd_start) begin
+      maw_r.addr <= {(PA_W - MA_W)'(0), ma_t'(i_mram_pool_base + {buf_fwd_ptr[fwd_idx], 6'd0})};
+      maw_r.len  <= LINE_LEN;
+      maw_r.id   <= '0;
+    end
+    if (mw_load) begin
+      mw_r.data <= buf_data[{fwd_idx, fwd_beat_r}];
+      mw_r.strb <= '1;
+      mw_r.last <= (fwd_beat_r == LINE_LAST_BEAT);
+    end
+  end
+
+  assign o_mram_aw_valid = maw_valid_r;
+  assign o_mram_aw       = maw_r;
+  assign o_mram_w_valid  = mw_valid_r;
+  assign o_mram_w        = mw_r;
+  assign o_mram_ar_valid = 1'b0;
+  assign o_mram_ar       = '0;
+  assign o_fwd_error     = fwd_error_r;
+
+  // ---------------------------------------------------------------------------
+  // Buffer pointers and storage
+  // ---------------------------------------------------------------------------
+  logic buf_free;
+
+  assign buf_free = (free_p_r != write_p_r) && (free_p_r != fwd_p_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_p_r   <= '0;
+      read_p_r    <= '0;
+      write_p_r   <= '0;
+      fwd_p_r     <= '0;
+      free_p_r    <= '0;
+      buf_rdone_r <= '0;
+      buf_rerr_r  <= '0;
+    end else begin
+      if (act_alloc) alloc_p_r <= alloc_p_r + 1'b1;
+      if (ar_load) read_p_r <= read_p_r + 1'b1;
+      if (wr_skip || (w_load && wr_beat_r == REC_LAST_BEAT)) write_p_r <= write_p_r + 1'b1;
+      if (fwd_skip || (mw_load && fwd_beat_r == LINE_LAST_BEAT)) fwd_p_r <= fwd_p_r + 1'b1;
+      if (buf_free) free_p_r <= free_p_r + 1'b1;
+
+      if (r_valid_r) begin
+        if (r_err) buf_rerr_r[r_idx] <= 1'b1;
+        if (r_last) buf_rdone_r[r_idx] <= 1'b1;
+      end
+      if (act_alloc) begin
+        buf_rdone_r[alloc_idx] <= 1'b0;
+        buf_rerr_r[alloc_idx]  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (act_alloc) begin
+      buf_line[alloc_idx]    <= req.line;
+      buf_gin[alloc_idx]     <= req.epoch.gin;
+      buf_seq[alloc_idx]     <= next_seq_r;
+      buf_ent[alloc_idx]     <= req.ent;
+      buf_fwd[alloc_idx]     <= req.fwd;
+      buf_fwd_ptr[alloc_idx] <= req.fwd_ptr;
+      buf_addr[alloc_idx]    <= rec_addr;
+      buf_crc[alloc_idx]     <= crc32c_beat(CRC_INIT, alloc_hdr);
+      buf_beat[alloc_idx]    <= '0;
+    end
+    if (r_valid_r) begin
+      buf_data[{r_idx, r_beat}] <= r_r.data;
+      buf_crc[r_idx]            <= crc32c_beat(buf_crc[r_idx], r_r.data);
+      buf_beat[r_idx]           <= r_beat + 2'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write trackers and release
+  // ---------------------------------------------------------------------------
+  logic               b_valid_r;
+  mem_b_t             b_r;
+  logic   [TRK_W-1:0] b_idx;
+  logic               b_err;
+  logic               write_fail;
+  logic   [TRK_W-1:0] pick_idx;
+  logic   [TRK_W-1:0] trk_head;
+  logic               rel_valid_r;
+  ent_t               rel_ent_r;
+  logic               cnt_record_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) b_valid_r <= 1'b0;
+    else b_valid_r <= i_dram_b_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dram_b_valid) b_r <= i_dram_b;
+  end
+
+  assign b_idx      = b_r.id[TRK_W-1:0];
+  assign b_err      = (b_r.resp != AXI_OKAY) && (b_r.resp != AXI_EXOKAY);
+  assign write_fail = b_valid_r && b_err;
+  assign trk_head   = trk_free_p_r[TRK_W-1:0];
+
+  always_comb begin
+    pick_idx = '0;
+    for (int i = TRACKERS - 1; i >= 0; i--) begin
+      if (trk_pend_r[i]) pick_idx = TRK_W'(i);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trk_alloc_p_r <= '0;
+      trk_free_p_r  <= '0;
+      trk_record_r  <= '0;
+      trk_ok_r      <= '0;
+      trk_pend_r    <= '0;
+      trk_done_r    <= '0;
+      rel_valid_r   <= 1'b0;
+      rel_ent_r     <= '0;
+      cnt_record_r  <= 1'b0;
+    end else begin
+      // Allocate
+      if (wr_start || wr_skip) begin
+        trk_alloc_p_r         <= trk_alloc_p_r + 1'b1;
+        trk_record_r[trk_idx] <= wr_start;
+        trk_ok_r[trk_idx]     <= 1'b0;
+        trk_pend_r[trk_idx]   <= wr_skip;
+        trk_done_r[trk_idx]   <= 1'b0;
+      end
+
+      // Response
+      if (b_valid_r) begin
+        trk_pend_r[b_idx] <= 1'b1;
+        trk_ok_r[b_idx]   <= !b_err;
+      end
+
+      // Release, trackers ahead of immediate releases
+      rel_valid_r  <= rel_busy || act_imm;
+      cnt_record_r <= rel_busy && trk_record_r[pick_idx] && trk_ok_r[pick_idx];
+      if (rel_busy) begin
+        rel_ent_r            <= trk_ent[pick_idx];
+        trk_pend_r[pick_idx] <= 1'b0;
+        trk_done_r[pick_idx] <= 1'b1;
+      end else if (act_imm) begin
+        rel_ent_r <= req.ent;
+      end
+
+      // Retire in order
+      if (trk_alloc_p_r != trk_free_p_r && trk_done_r[trk_head]) begin
+        trk_free_p_r <= trk_free_p_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_start || wr_skip) begin
+      trk_ent[trk_idx]  <= buf_ent[write_idx];
+      trk_addr[trk_idx] <= buf_addr[write_idx];
+    end
+  end
+
+  assign o_rel_valid  = rel_valid_r;
+  assign o_rel_ent    = rel_ent_r;
+  assign o_cnt_record = cnt_record_r;
+
+  // ---------------------------------------------------------------------------
+  // Aborts
+  // ---------------------------------------------------------------------------
+  logic        abort_fire;
+  logic        abort_r;
+  undo_abort_e abort_cause_r;
+  pa_t         abort_addr_r;
+
+  assign abort_fire = (read_fail || write_fail || act_overflow) && cur_seg.valid &&
+      !cur_seg.aborted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r       <= 1'b0;
+      abort_cause_r <= UABORT_READ;
+      abort_addr_r  <= '0;
+    end else begin
+      abort_r <= abort_fire && !i_start;
+      if (abort_fire) begin
+        if (read_fail) begin
+          abort_cause_r <= UABORT_READ;
+          abort_addr_r  <= {buf_line[r_idx], 6'd0};
+        end else if (write_fail) begin
+          abort_cause_r <= UABORT_WRITE;
+          abort_addr_r  <= trk_addr[b_idx];
+        end else begin
+          abort_cause_r <= UABORT_OVERFLOW;
+          abort_addr_r  <= rec_addr;
+        end
+      end
+    end
+  end
+
+  assign o_abort       = abort_r;
+  assign o_abort_cause = abort_cause_r;
+  assign o_abort_addr  = abort_addr_r;
+
+  // ---------------------------------------------------------------------------
+  // Segment table
+  // ---------------------------------------------------------------------------
+  seg_t                 open_seg;
+  seg_t                 trunc_seg;
+  logic [SEG_IDX_W-1:0] trunc_idx;
+  logic                 dropped_r;
+
+  assign trunc_idx = SEG_IDX_W'(i_truncate_depth - 4'd1);
+  assign trunc_seg = seg_r[trunc_idx];
+
+  always_comb begin
+    open_seg       = '0;
+    open_seg.valid = 1'b1;
+    if (i_start) begin
+      open_seg.gin = i_start_epoch.gin;
+    end else begin
+      open_seg.start = wr_pos_r;
+      open_seg.seq   = next_seq_r;
+      open_seg.gin   = req.epoch.gin;
+    end
+  end
+
+  always_comb begin
+    seg_nxt       = seg_r;
+    seg_count_nxt = seg_count_r;
+    if (abort_fire) seg_nxt[0].aborted = 1'b1;
+
+    if (i_start) begin
+      seg_nxt       = '0;
+      seg_nxt[0]    = open_seg;
+      seg_count_nxt = SEG_CNT_W'(1);
+    end else if (i_truncate_valid) begin
+      for (int i = 0; i < RETAINED; i++) begin
+        seg_nxt[i] = '0;
+        for (int k = 1; k <= RETAINED; k++) begin
+          if (i + k < RETAINED && i_truncate_depth == 4'(k)) seg_nxt[i] = seg_r[i+k];
+        end
+      end
+      seg_count_nxt = seg_count_r - SEG_CNT_W'(i_truncate_depth);
+    end else if (act_mark) begin
+      for (int i = RETAINED - 1; i > 0; i--) seg_nxt[i] = seg_nxt[i-1];
+      seg_nxt[0] = open_seg;
+      if (seg_count_r != SEG_FULL) seg_count_nxt = seg_count_r + 1'b1;
+    end else if (act_drop) begin
+      seg_nxt[SEG_IDX_W'(seg_count_r-1'b1)] = '0;
+      seg_count_nxt = seg_count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_r       <= '0;
+      seg_count_r <= '0;
+      wr_pos_r    <= '0;
+      next_seq_r  <= '0;
+      dropped_r   <= 1'b0;
+    end else begin
+      seg_r       <= seg_nxt;
+      seg_count_r <= seg_count_nxt;
+      dropped_r   <= act_drop;
+      if (i_start) begin
+        wr_pos_r   <= '0;
+        next_seq_r <= '0;
+      end else if (i_truncate_valid) begin
+        wr_pos_r   <= trunc_seg.start;
+        next_seq_r <= trunc_seg.seq;
+      end else if (act_alloc) begin
+        wr_pos_r   <= next_pos;
+        next_seq_r <= next_seq_r + 1'b1;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < RETAINED; g++) begin : g_seg_out
+    assign o_seg[g] = seg_r[g];
+  end
+
+  assign o_seg_count = seg_count_r;
+  assign o_wr_pos    = wr_pos_r;
+  assign o_next_seq  = next_seq_r;
+  assign o_aborted   = cur_seg.valid && cur_seg.aborted;
+  assign o_dropped   = dropped_r;
+
+  // ---------------------------------------------------------------------------
+  // Idle
+  // ---------------------------------------------------------------------------
+  logic idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b0;
+    end else begin
+      idle_r <= !req_valid && !(i_log_valid && o_log_ready) && (alloc_p_r == free_p_r) && (trk_alloc_p_r == trk_free_p_r) &&
+          (mram_out_r == '0) && !maw_valid_r && !mw_valid_r && !rel_valid_r;
+    end
+  end
+
+  assign o_idle = idle_r;
+
+  // Inputs and fields that this unit does not need
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_cfg, i_start_epoch, i_mram_b.id, i_mram_ar_ready, i_mram_r_valid,
+      i_mram_r, cur_seg, oldest_seg, trunc_seg, r_r.last};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef FJ_ASSERT
+  logic [       31:0] ent_open_r;
+  logic               log_accept;
+  logic [BUFFERS-1:0] buf_reading_r;
+
+  assign log_accept = i_log_valid && o_log_ready && (i_log.kind != DEC_MARK);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ent_open_r    <= '0;
+      buf_reading_r <= '0;
+    end else begin
+      if (o_rel_valid) ent_open_r[o_rel_ent] <= 1'b0;
+      if (log_accept) ent_open_r[i_log.ent] <= 1'b1;
+      if (ar_load) buf_reading_r[read_idx] <= 1'b1;
+      if (r_last) buf_reading_r[r_idx] <= 1'b0;
+    end
+  end
+
+  a_log_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_log_valid && !o_log_ready) |=> (i_log_valid && $stable(
+      i_log
+  )))
+  else $error("fj_undo_wr: log request changed while stalled");
+
+  a_log_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_log_valid |-> (i_log.kind inside {DEC_WRITE, DEC_HINT, DEC_MARK}))
+  else $error("fj_undo_wr: unknown request kind");
+
+  a_dram_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_dram_aw_valid && !i_dram_aw_ready) |=> (o_dram_aw_valid && $stable(
+      o_dram_aw
+  )))
+  else $error("fj_undo_wr: DRAM AW changed while stalled");
+
+  a_dram_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_dram_w_valid && !i_dram_w_ready) |=> (o_dram_w_valid && $stable(
+      o_dram_w
+  )))
+  else $error("fj_undo_wr: DRAM W changed while stalled");
+
+  a_dram_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_dram_ar_valid && !i_dram_ar_ready) |=> (o_dram_ar_valid && $stable(
+      o_dram_ar
+  )))
+  else $error("fj_undo_wr: DRAM AR changed while stalled");
+
+  a_mram_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_mram_aw_valid && !i_mram_aw_ready) |=> (o_mram_aw_valid && $stable(
+      o_mram_aw
+  )))
+  else $error("fj_undo_wr: MRAM AW changed while stalled");
+
+  a_mram_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_mram_w_valid && !i_mram_w_ready) |=> (o_mram_w_valid && $stable(
+      o_mram_w
+  )))
+  else $error("fj_undo_wr: MRAM W changed while stalled");
+
+  a_record_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dram_aw_valid |-> (o_dram_aw.addr[11:0] <= 12'(4096 - RECORD_BYTES)))
+  else $error("fj_undo_wr: record crosses a 4 KB boundary");
+
+  a_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_pos_r.slot <= LAST_SLOT)
+  else $error("fj_undo_wr: slot past the last record of a page");
+
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rel_valid |-> ent_open_r[o_rel_ent])
+  else $error("fj_undo_wr: release without an open request");
+
+  a_request_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      log_accept |-> !ent_open_r[i_log.ent] || (o_rel_valid && o_rel_ent == i_log.ent))
+  else $error("fj_undo_wr: second request for an open entry");
+
+  a_seq_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (act_alloc && !i_start && !i_truncate_valid) |=> (next_seq_r == $past(
+      next_seq_r
+  ) + 1))
+  else $error("fj_undo_wr: sequence did not step by one");
+
+  a_r_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_r |-> buf_reading_r[r_idx])
+  else $error("fj_undo_wr: read data for a buffer not reading");
+
+  a_r_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_valid_r |-> (r_r.last == (r_beat == LINE_LAST_BEAT)))
+  else $error("fj_undo_wr: read burst length mismatch");
+
+  a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_valid_r |-> ((trk_alloc_p_r != trk_free_p_r) && trk_record_r[b_idx] &&
+      !trk_pend_r[b_idx] && !trk_done_r[b_idx]))
+  else $error("fj_undo_wr: write response for an idle tracker");
+
+  a_mram_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mram_b_valid |-> (mram_out_r != '0))
+  else $error("fj_undo_wr: MRAM response with nothing outstanding");
+
+  a_truncate_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_truncate_valid |-> (o_idle && i_truncate_depth >= 4'd1 &&
+      SEG_CNT_W'(i_truncate_depth) <= seg_count_r))
+  else $error("fj_undo_wr: truncate while busy or deeper than the table");
+
+  a_gin_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act_alloc |-> (req.epoch.gin == cur_seg.gin))
+  else $error("fj_undo_wr: record interval differs from the current segment");
+`endif
+
+endmodule

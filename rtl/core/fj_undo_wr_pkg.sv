@@ -1,0 +1,13 @@
+// =============================================================================
+// fj_undo_wr_pkg.sv : undo-log writer abort causes
+// =============================================================================
+
+package fj_undo_wr_pkg;
+
+  typedef enum logic [1:0] {
+    UABORT_READ     = 2'd0,
+    UABORT_WRITE    = 2'd1,
+    UABORT_OVERFLOW = 2'd2
+  } undo_abort_e;
+
+endpackage

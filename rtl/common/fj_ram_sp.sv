@@ -1,0 +1,231 @@
+// =============================================================================
+// fj_ram_sp.sv : single-port RAM with SECDED and scrubber
+// =============================================================================
+
+module fj_ram_sp #(
+    parameter  int unsigned DATA_W = 64,
+    parameter  int unsigned DEPTH  = 512,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_req,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [DATA_W-1:0] i_wdata,
+    output logic [DATA_W-1:0] o_rdata,
+    output logic [DATA_W-1:0] o_rdata_raw,
+    output logic              o_rd_single,
+    output logic              o_rd_double,
+    output logic              o_init_done,
+    input  logic              i_scrub_tick,
+    output logic              o_scrub_corr,
+    output logic              o_scrub_uncorr
+);
+
+  localparam int unsigned ECC_W = fj_cpr_pkg::ecc_bits(DATA_W);
+  localparam int unsigned WORD_W = DATA_W + ECC_W;
+  localparam int unsigned BIT_W = $clog2(WORD_W);
+  localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
+
+  // ---------------------------------------------------------------------------
+  // Array
+  // ---------------------------------------------------------------------------
+  // Each word is {ecc, data}. The testbench may flip bits of mem directly.
+  logic [WORD_W-1:0] mem         [DEPTH];
+
+  logic              array_we;
+  logic [ADDR_W-1:0] array_waddr;
+  logic [WORD_W-1:0] array_wword;
+
+  always_ff @(posedge i_clk) begin
+    if (array_we) mem[array_waddr] <= array_wword;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Init sweep
+  // ---------------------------------------------------------------------------
+  logic              init_done_r;
+  logic [ADDR_W-1:0] init_addr_r;
+  logic [ ECC_W-1:0] zero_ecc;
+
+  fj_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_zero_enc (
+      .i_data('0),
+      .o_ecc (zero_ecc)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+      init_addr_r <= '0;
+    end else if (!init_done_r) begin
+      init_addr_r <= init_addr_r + 1'b1;
+      if (init_addr_r == LAST_ADDR) init_done_r <= 1'b1;
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // ---------------------------------------------------------------------------
+  // User port
+  // ---------------------------------------------------------------------------
+  logic              user_rd;
+  logic              user_wr;
+  logic [WORD_W-1:0] read_word_r;
+  logic [ ECC_W-1:0] user_ecc;
+
+  assign user_rd = i_req && !i_we;
+  assign user_wr = i_req && i_we;
+
+  fj_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_user_enc (
+      .i_data(i_wdata),
+      .o_ecc (user_ecc)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (user_rd) read_word_r <= mem[i_addr];
+  end
+
+  // The any-error flag is not needed here, single and double cover it
+  /* verilator lint_off PINCONNECTEMPTY */
+  fj_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_read_dec (
+      .i_data       (read_word_r[DATA_W-1:0]),
+      .i_ecc        (read_word_r[WORD_W-1:DATA_W]),
+      .o_data       (o_rdata),
+      .o_syndrome_nz(),
+      .o_single     (o_rd_single),
+      .o_double     (o_rd_double)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign o_rdata_raw = read_word_r[DATA_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Scrubber
+  // ---------------------------------------------------------------------------
+  logic              tick_pending_r;
+  logic [ADDR_W-1:0] scrub_next_r;
+  logic              scrub_rd;
+  logic              scrub_check_r;
+  logic [ADDR_W-1:0] scrub_addr_r;
+  logic [WORD_W-1:0] scrub_word_r;
+  logic              user_hits_scrub;
+  logic [DATA_W-1:0] scrub_fixed;
+  logic              scrub_single;
+  logic              scrub_double;
+  logic [ ECC_W-1:0] scrub_fixed_ecc;
+  logic              wb_pending_r;
+  logic [WORD_W-1:0] wb_word_r;
+  logic              wb_go;
+
+  assign scrub_rd = init_done_r && (tick_pending_r || i_scrub_tick) && !i_req &&
+      !scrub_check_r && !wb_pending_r;
+  assign user_hits_scrub = user_wr && (i_addr == scrub_addr_r);
+  assign wb_go = wb_pending_r && !i_req;
+
+  // The any-error flag is not needed here, single and double cover it
+  /* verilator lint_off PINCONNECTEMPTY */
+  fj_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_scrub_dec (
+      .i_data       (scrub_word_r[DATA_W-1:0]),
+      .i_ecc        (scrub_word_r[WORD_W-1:DATA_W]),
+      .o_data       (scrub_fixed),
+      .o_syndrome_nz(),
+      .o_single     (scrub_single),
+      .o_double     (scrub_double)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  fj_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_scrub_enc (
+      .i_data(scrub_fixed),
+      .o_ecc (scrub_fixed_ecc)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (scrub_rd) scrub_word_r <= mem[scrub_next_r];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scrub_check_r) wb_word_r <= {scrub_fixed_ecc, scrub_fixed};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_pending_r <= 1'b0;
+      scrub_next_r   <= '0;
+      scrub_check_r  <= 1'b0;
+      scrub_addr_r   <= '0;
+      wb_pending_r   <= 1'b0;
+      o_scrub_corr   <= 1'b0;
+      o_scrub_uncorr <= 1'b0;
+    end else begin
+      o_scrub_corr   <= scrub_check_r && scrub_single;
+      o_scrub_uncorr <= scrub_check_r && scrub_double;
+
+      // Step request
+      if (scrub_rd) tick_pending_r <= 1'b0;
+      else if (i_scrub_tick && init_done_r) tick_pending_r <= 1'b1;
+
+      // Read
+      scrub_check_r <= scrub_rd;
+      if (scrub_rd) begin
+        scrub_addr_r <= scrub_next_r;
+        scrub_next_r <= (scrub_next_r == LAST_ADDR) ? '0 : scrub_next_r + 1'b1;
+      end
+
+      // Check, then write back unless the user got there first
+      if (scrub_check_r) begin
+        wb_pending_r <= scrub_single && !user_hits_scrub;
+      end else if (wb_go || user_hits_scrub) begin
+        wb_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write mux
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    array_we    = 1'b0;
+    array_waddr = i_addr;
+    array_wword = {user_ecc, i_wdata};
+    if (!init_done_r) begin
+      array_we    = 1'b1;
+      array_waddr = init_addr_r;
+      array_wword = {zero_ecc, {DATA_W{1'b0}}};
+    end else if (user_wr) begin
+      array_we = 1'b1;
+    end else if (wb_go) begin
+      array_we    = 1'b1;
+      array_waddr = scrub_addr_r;
+      array_wword = wb_word_r;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Testbench hook: invert one stored bit (data bits first, then ecc bits)
+  task automatic flip_bit(input logic [ADDR_W-1:0] addr, input logic [BIT_W-1:0] bit_index);
+    mem[addr][bit_index] <= ~mem[addr][bit_index];
+  endtask
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef FJ_ASSERT
+  a_no_access_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_req && !init_done_r))
+  else $error("fj_ram_sp: access before init done");
+
+`endif
+
+endmodule

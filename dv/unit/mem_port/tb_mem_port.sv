@@ -1,0 +1,646 @@
+// =============================================================================
+// tb_mem_port.sv : unit testbench for the memory master port
+// =============================================================================
+
+module tb_mem_port;
+  import fj_cpr_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 100000;
+  localparam int unsigned NC = 4;
+  localparam int unsigned AW = 36;
+  localparam int unsigned NW = 120;
+  localparam int unsigned NR = 120;
+  localparam int unsigned MAXQ = 4096;
+  localparam logic [23:0] WIN_BASE = 24'h00_0100;
+  localparam logic [23:0] WIN_PAGES = 24'd16;
+
+  logic clk;
+  logic rst_n;
+  int   errors;
+  int   cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  task automatic check(input logic ok, input string what);
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("ERROR @%0d: %s", cycle, what);
+    end
+  endtask
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic    [    NC-1:0]                  c_aw_valid;
+  logic    [    NC-1:0]                  c_aw_ready;
+  mem_a_t  [    NC-1:0]                  c_aw;
+  logic    [    NC-1:0]                  c_w_valid;
+  logic    [    NC-1:0]                  c_w_ready;
+  mem_w_t  [    NC-1:0]                  c_w;
+  logic    [    NC-1:0]                  c_b_valid;
+  mem_b_t                                c_b;
+  logic    [    NC-1:0]                  c_ar_valid;
+  logic    [    NC-1:0]                  c_ar_ready;
+  mem_a_t  [    NC-1:0]                  c_ar;
+  logic    [    NC-1:0]                  c_r_valid;
+  mem_r_t                                c_r;
+  logic                                  m_awvalid;
+  logic                                  m_awready;
+  logic    [M_ID_W-1:0]                  m_awid;
+  logic    [    AW-1:0]                  m_awaddr;
+  logic    [       7:0]                  m_awlen;
+  logic    [       2:0]                  m_awsize;
+  logic    [       1:0]                  m_awburst;
+  logic                                  m_wvalid;
+  logic                                  m_wready;
+  beat_t                                 m_wdata;
+  strb_t                                 m_wstrb;
+  logic                                  m_wlast;
+  logic                                  m_bvalid;
+  logic                                  m_bready;
+  logic    [M_ID_W-1:0]                  m_bid;
+  logic    [       1:0]                  m_bresp;
+  logic                                  m_arvalid;
+  logic                                  m_arready;
+  logic    [M_ID_W-1:0]                  m_arid;
+  logic    [    AW-1:0]                  m_araddr;
+  logic    [       7:0]                  m_arlen;
+  logic    [       2:0]                  m_arsize;
+  logic    [       1:0]                  m_arburst;
+  logic                                  m_rvalid;
+  logic                                  m_rready;
+  logic    [M_ID_W-1:0]                  m_rid;
+  beat_t                                 m_rdata;
+  logic    [       1:0]                  m_rresp;
+  logic                                  m_rlast;
+  logic    [    NC-1:0]                  guard_en;
+  region_t [    NC-1:0][NUM_REGIONS-1:0] guard_win;
+  logic                                  guard_hit;
+  logic    [ SRC_W-1:0]                  guard_client;
+  pa_t                                   guard_addr;
+
+  fj_mem_port #(
+      .N_CLIENTS(NC),
+      .ADDR_W   (AW)
+  ) dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_c_aw_valid  (c_aw_valid),
+      .o_c_aw_ready  (c_aw_ready),
+      .i_c_aw        (c_aw),
+      .i_c_w_valid   (c_w_valid),
+      .o_c_w_ready   (c_w_ready),
+      .i_c_w         (c_w),
+      .o_c_b_valid   (c_b_valid),
+      .o_c_b         (c_b),
+      .i_c_ar_valid  (c_ar_valid),
+      .o_c_ar_ready  (c_ar_ready),
+      .i_c_ar        (c_ar),
+      .o_c_r_valid   (c_r_valid),
+      .o_c_r         (c_r),
+      .o_m_awvalid   (m_awvalid),
+      .i_m_awready   (m_awready),
+      .o_m_awid      (m_awid),
+      .o_m_awaddr    (m_awaddr),
+      .o_m_awlen     (m_awlen),
+      .o_m_awsize    (m_awsize),
+      .o_m_awburst   (m_awburst),
+      .o_m_wvalid    (m_wvalid),
+      .i_m_wready    (m_wready),
+      .o_m_wdata     (m_wdata),
+      .o_m_wstrb     (m_wstrb),
+      .o_m_wlast     (m_wlast),
+      .i_m_bvalid    (m_bvalid),
+      .o_m_bready    (m_bready),
+      .i_m_bid       (m_bid),
+      .i_m_bresp     (m_bresp),
+      .o_m_arvalid   (m_arvalid),
+      .i_m_arready   (m_arready),
+      .o_m_arid      (m_arid),
+      .o_m_araddr    (m_araddr),
+      .o_m_arlen     (m_arlen),
+      .o_m_arsize    (m_arsize),
+      .o_m_arburst   (m_arburst),
+      .i_m_rvalid    (m_rvalid),
+      .o_m_rready    (m_rready),
+      .i_m_rid       (m_rid),
+      .i_m_rdata     (m_rdata),
+      .i_m_rresp     (m_rresp),
+      .i_m_rlast     (m_rlast),
+      .i_guard_en    (guard_en),
+      .i_guard_win   (guard_win),
+      .o_guard_hit   (guard_hit),
+      .o_guard_client(guard_client),
+      .o_guard_addr  (guard_addr)
+  );
+
+  // ===========================================================================
+  // Traffic plan
+  // ===========================================================================
+  // Write k of client c: beat data is a function of (c, k, beat), so the
+  // slave can check every beat without a copy of the client state.
+  pa_t        wr_addr       [NC][NW];
+  logic [7:0] wr_len        [NC][NW];
+  logic       wr_block      [NC][NW];
+  pa_t        rd_addr       [NC][NR];
+  logic [7:0] rd_len        [NC][NR];
+  int         blocked_total;
+
+  function automatic beat_t wr_beat(input int c, input int k, input int beat);
+    return {32'(c), 32'(k), 32'(beat), 32'hA5A5_0000 ^ 32'(c * 977 + k * 31 + beat)};
+  endfunction
+
+  function automatic strb_t wr_strb(input int c, input int k, input int beat);
+    return strb_t'(16'hFFFF ^ (16'(c + k + beat) << (beat % 3)));
+  endfunction
+
+  function automatic beat_t rd_beat(input logic [AW-1:0] addr, input int beat);
+    return {addr[31:0], 32'(beat), ~addr[31:0], 32'h0BAD_F00D};
+  endfunction
+
+  // Start anywhere in a page, never cross it
+  task automatic random_addr(input logic [23:0] page, output pa_t addr, output logic [7:0] len);
+    logic [7:0] slot;
+    slot = 8'($urandom);
+    len  = 8'($urandom_range(7));
+    if (32'(slot) + 32'(len) > 255) len = 8'd255 - slot;
+    addr = {page, slot, 4'h0};
+  endtask
+
+  task automatic make_plan();
+    pa_t         addr;
+    logic [23:0] page;
+    logic [ 7:0] len;
+    blocked_total = 0;
+    for (int c = 0; c < NC; c++) begin
+      for (int k = 0; k < NW; k++) begin
+        wr_block[c][k] = 1'b0;
+        page = WIN_BASE + 24'($urandom_range(WIN_PAGES - 1));
+        // Client 2 is guarded and sometimes steps outside its window
+        if (c == 2 && $urandom_range(4) == 0) begin
+          page = ($urandom_range(1) == 0) ? WIN_BASE - 24'd1 : WIN_BASE + WIN_PAGES;
+          wr_block[c][k] = 1'b1;
+          blocked_total++;
+        end
+        random_addr(page, addr, len);
+        wr_addr[c][k] = addr;
+        wr_len[c][k]  = len;
+      end
+      for (int k = 0; k < NR; k++) begin
+        random_addr(24'($urandom), addr, len);
+        rd_addr[c][k] = addr;
+        rd_len[c][k]  = len;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Client models
+  // ===========================================================================
+  logic [NC-1:0] stop_clients;
+  int            b_seen       [NC];
+  int            r_bursts     [NC];
+  int            aw_taken     [NC];
+  int            ar_taken     [NC];
+  logic          b_pending    [NC] [64];
+  logic          b_err        [NC] [64];
+  int            guard_next   [NC];
+  int            guard_hits;
+
+  for (genvar gc = 0; gc < NC; gc++) begin : g_client
+    // AW
+    initial begin
+      c_aw_valid[gc] = 1'b0;
+      c_aw[gc]       = '0;
+      wait (rst_n);
+      for (int k = 0; k < NW; k++) begin
+        logic taken;
+        repeat ($urandom_range(3)) @(negedge clk);
+        @(negedge clk);
+        c_aw_valid[gc]      = 1'b1;
+        c_aw[gc].addr       = wr_addr[gc][k];
+        c_aw[gc].len        = wr_len[gc][k];
+        c_aw[gc].id         = iid_t'(k % 64);
+        b_pending[gc][k%64] = 1'b1;
+        b_err[gc][k%64]     = wr_block[gc][k];
+        taken               = 1'b0;
+        while (!taken) begin
+          #1;
+          taken = c_aw_ready[gc];
+          @(negedge clk);
+        end
+        c_aw_valid[gc] = 1'b0;
+        aw_taken[gc]++;
+        // Keep fewer than 64 writes open so that an iid names one write
+        while (aw_taken[gc] - b_seen[gc] > 32) @(negedge clk);
+      end
+    end
+
+    // W, in the client's own AW order
+    initial begin
+      c_w_valid[gc] = 1'b0;
+      c_w[gc]       = '0;
+      wait (rst_n);
+      for (int k = 0; k < NW; k++) begin
+        for (int beat = 0; beat <= int'(wr_len[gc][k]); beat++) begin
+          logic taken;
+          repeat ($urandom_range(2)) @(negedge clk);
+          c_w_valid[gc] = 1'b1;
+          c_w[gc].data = wr_beat(gc, k, beat);
+          c_w[gc].strb = wr_strb(gc, k, beat);
+          c_w[gc].last = (beat == int'(wr_len[gc][k]));
+          taken = 1'b0;
+          while (!taken) begin
+            #1;
+            taken = c_w_ready[gc];
+            @(negedge clk);
+          end
+          c_w_valid[gc] = 1'b0;
+        end
+      end
+    end
+
+    // AR
+    initial begin
+      c_ar_valid[gc] = 1'b0;
+      c_ar[gc]       = '0;
+      wait (rst_n);
+      for (int k = 0; k < NR; k++) begin
+        logic taken;
+        repeat ($urandom_range(4)) @(negedge clk);
+        c_ar_valid[gc] = 1'b1;
+        c_ar[gc].addr  = rd_addr[gc][k];
+        c_ar[gc].len   = rd_len[gc][k];
+        c_ar[gc].id    = iid_t'(k % 64);
+        taken = 1'b0;
+        while (!taken) begin
+          #1;
+          taken = c_ar_ready[gc];
+          @(negedge clk);
+        end
+        c_ar_valid[gc] = 1'b0;
+        ar_taken[gc]++;
+        while (ar_taken[gc] - r_bursts[gc] > 32) @(negedge clk);
+      end
+    end
+  end
+
+  // B, R and guard reports at the clients
+  int r_beat[NC];
+
+  always @(posedge clk) begin
+    if (rst_n && !stop_clients[0]) begin
+      for (int c = 0; c < NC; c++) begin
+        if (c_b_valid[c]) begin
+          check(b_pending[c][c_b.id], $sformatf("client %0d B for idle iid %0d", c, c_b.id));
+          check(c_b.resp == (b_err[c][c_b.id] ? AXI_SLVERR : AXI_OKAY), $sformatf(
+                "client %0d iid %0d resp %0d", c, c_b.id, c_b.resp));
+          b_pending[c][c_b.id] = 1'b0;
+          b_seen[c]++;
+        end
+        if (c_r_valid[c]) begin
+          int k;
+          k = r_bursts[c];
+          check(k < NR && c_r.id == iid_t'(k % 64), $sformatf("client %0d R id %0d", c, c_r.id));
+          if (k < NR) begin
+            check(c_r.data == rd_beat(rd_addr[c][k][AW-1:0] + AW'(r_beat[c] * 16), r_beat[c]),
+                  $sformatf("client %0d R data burst %0d beat %0d", c, k, r_beat[c]));
+            check(c_r.last == (r_beat[c] == int'(rd_len[c][k])), "R last");
+          end
+          if (c_r.last) begin
+            r_bursts[c]++;
+            r_beat[c] = 0;
+          end else begin
+            r_beat[c]++;
+          end
+        end
+      end
+      if (guard_hit) begin
+        int c;
+        int k;
+        c = int'(guard_client);
+        k = guard_next[c];
+        while (k < NW && !wr_block[c][k]) k++;
+        check(k < NW && guard_addr == wr_addr[c][k], $sformatf(
+              "guard report client %0d addr %h", c, guard_addr));
+        guard_next[c] = k + 1;
+        guard_hits++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // AXI slave model
+  // ===========================================================================
+  logic  [     M_ID_W-1:0] s_aw_id     [ $];
+  logic  [         AW-1:0] s_aw_addr   [ $];
+  logic  [            7:0] s_aw_len    [ $];
+  beat_t                   s_w_data    [ $];
+  strb_t                   s_w_strb    [ $];
+  logic                    s_w_last    [ $];
+  logic  [     M_ID_W-1:0] s_b_id      [ $];
+  logic  [     M_ID_W-1:0] s_ar_id     [ $];
+  logic  [         AW-1:0] s_ar_addr   [ $];
+  logic  [            7:0] s_ar_len    [ $];
+  int                      s_wr_next   [NC];
+  int                      s_wbeat;
+  int                      s_rbeat;
+  int                      ready_rate;
+  int                      writes_done;
+  logic  [M_ID_W+AW+8-1:0] s_aw_hold;
+  logic                    s_aw_held;
+  logic  [DATA_W+STRB_W:0] s_w_hold;
+  logic                    s_w_held;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      m_awready = 1'b0;
+      m_wready  = 1'b0;
+      m_arready = 1'b0;
+      m_bvalid  = 1'b0;
+      m_rvalid  = 1'b0;
+      m_bid     = '0;
+      m_bresp   = '0;
+      m_rid     = '0;
+      m_rdata   = '0;
+      m_rresp   = '0;
+      m_rlast   = 1'b0;
+    end else begin
+      m_awready = ($urandom_range(99) < ready_rate);
+      m_wready  = ($urandom_range(99) < ready_rate);
+      m_arready = ($urandom_range(99) < ready_rate);
+      m_bvalid  = (s_b_id.size() > 0) && ($urandom_range(3) != 0);
+      if (m_bvalid) begin
+        m_bid   = s_b_id[0];
+        m_bresp = AXI_OKAY;
+      end
+      m_rvalid = (s_ar_id.size() > 0) && ($urandom_range(3) != 0);
+      if (m_rvalid) begin
+        m_rid   = s_ar_id[0];
+        m_rdata = rd_beat(s_ar_addr[0] + AW'(s_rbeat * 16), s_rbeat);
+        m_rresp = AXI_OKAY;
+        m_rlast = (s_rbeat == int'(s_ar_len[0]));
+      end
+      #1;
+      // Responses reach their client in the same cycle
+      if (m_bvalid) begin
+        check(m_bready, "bready low outside reset");
+        check(c_b_valid == (NC'(1) << m_bid[M_ID_W-1-:SRC_W]) && c_b.id == m_bid[IID_W-1:0],
+              "B not routed in the same cycle");
+      end
+      if (m_rvalid) begin
+        check(m_rready, "rready low outside reset");
+        check(c_r_valid == (NC'(1) << m_rid[M_ID_W-1-:SRC_W]) && c_r.id == m_rid[IID_W-1:0],
+              "R not routed in the same cycle");
+      end
+      // Payload held while not taken
+      if (s_aw_held) check(m_awvalid && {m_awid, m_awaddr, m_awlen} == s_aw_hold, "AW unstable");
+      if (s_w_held) check(m_wvalid && {m_wdata, m_wstrb, m_wlast} == s_w_hold, "W unstable");
+      if (m_awvalid) check(m_awsize == 3'd4 && m_awburst == AXI_INCR, "AW size or burst");
+      if (m_arvalid) check(m_arsize == 3'd4 && m_arburst == AXI_INCR, "AR size or burst");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_aw_id.delete();
+      s_aw_addr.delete();
+      s_aw_len.delete();
+      s_w_data.delete();
+      s_w_strb.delete();
+      s_w_last.delete();
+      s_b_id.delete();
+      s_ar_id.delete();
+      s_ar_addr.delete();
+      s_ar_len.delete();
+      s_wbeat   = 0;
+      s_rbeat   = 0;
+      s_aw_held = 1'b0;
+      s_w_held  = 1'b0;
+    end else begin
+      s_aw_held = m_awvalid && !m_awready;
+      s_aw_hold = {m_awid, m_awaddr, m_awlen};
+      s_w_held  = m_wvalid && !m_wready;
+      s_w_hold  = {m_wdata, m_wstrb, m_wlast};
+      if (m_awvalid && m_awready) begin
+        s_aw_id.push_back(m_awid);
+        s_aw_addr.push_back(m_awaddr);
+        s_aw_len.push_back(m_awlen);
+      end
+      if (m_wvalid && m_wready) begin
+        s_w_data.push_back(m_wdata);
+        s_w_strb.push_back(m_wstrb);
+        s_w_last.push_back(m_wlast);
+      end
+      if (m_arvalid && m_arready) begin
+        s_ar_id.push_back(m_arid);
+        s_ar_addr.push_back(m_araddr);
+        s_ar_len.push_back(m_arlen);
+      end
+      if (m_bvalid) void'(s_b_id.pop_front());
+      if (m_rvalid) begin
+        if (m_rlast) begin
+          void'(s_ar_id.pop_front());
+          void'(s_ar_addr.pop_front());
+          void'(s_ar_len.pop_front());
+          s_rbeat = 0;
+        end else begin
+          s_rbeat++;
+        end
+      end
+
+      // Match W beats to AWs in order and check them against the plan
+      while (!stop_clients[0] && s_aw_id.size() > 0 && s_w_data.size() > s_wbeat) begin
+        int c;
+        int k;
+        logic [M_ID_W-1:0] id;
+        id = s_aw_id[0];
+        c  = int'(id[M_ID_W-1-:SRC_W]);
+        k  = s_wr_next[c];
+        while (k < NW && wr_block[c][k]) k++;
+        if (k >= NW) begin
+          check(1'b0, $sformatf("client %0d: more writes than planned", c));
+          break;
+        end
+        if (s_wbeat == 0) begin
+          check(
+              s_aw_addr[0] == wr_addr[c][k][AW-1:0] && s_aw_len[0] == wr_len[c][k] &&
+                id[IID_W-1:0] == iid_t'(k % 64),
+              $sformatf("client %0d write %0d AW fields", c, k));
+        end
+        check(s_w_data[s_wbeat] == wr_beat(c, k, s_wbeat) && s_w_strb[s_wbeat] == wr_strb(
+              c, k, s_wbeat), $sformatf("client %0d write %0d beat %0d data", c, k, s_wbeat));
+        check(s_w_last[s_wbeat] == (s_wbeat == int'(s_aw_len[0])), "W last");
+        if (s_wbeat == int'(s_aw_len[0])) begin
+          for (int n = 0; n <= int'(s_aw_len[0]); n++) begin
+            void'(s_w_data.pop_front());
+            void'(s_w_strb.pop_front());
+            void'(s_w_last.pop_front());
+          end
+          s_b_id.push_back(s_aw_id[0]);
+          void'(s_aw_id.pop_front());
+          void'(s_aw_addr.pop_front());
+          void'(s_aw_len.pop_front());
+          s_wr_next[c] = k + 1;
+          s_wbeat = 0;
+          writes_done++;
+        end else begin
+          s_wbeat++;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Directed checks
+  // ===========================================================================
+  // Client 0 reaches the master in the cycle it asks, with no register stage
+  task automatic test_client0_direct();
+    @(negedge clk);
+    force c_aw_valid[0] = 1'b1;
+    force c_aw[0] = {WIN_BASE, 8'h10, 4'h0, 8'd0, 6'd5};
+    force c_w_valid[0] = 1'b1;
+    force c_w[0] = {128'h1234, 16'hFFFF, 1'b1};
+    #1;
+    check(m_awvalid && m_awid == {2'd0, 6'd5} && m_awaddr == {WIN_BASE, 8'h10, 4'h0},
+          "client 0 AW not on the master in the same cycle");
+    check(m_wvalid && m_wdata == 128'h1234 && m_wlast,
+          "client 0 W not on the master in the same cycle");
+  endtask
+
+  // The stalled client 0 request is withdrawn only under reset
+  task automatic release_client0();
+    release c_aw_valid[0];
+    release c_aw[0];
+    release c_w_valid[0];
+    release c_w[0];
+    // A released variable keeps its forced value until assigned
+    c_aw_valid[0] = 1'b0;
+    c_w_valid[0]  = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    errors       = 0;
+    cycle        = 0;
+    rst_n        = 1'b0;
+    ready_rate   = 60;
+    writes_done  = 0;
+    guard_hits   = 0;
+    s_wbeat      = 0;
+    s_rbeat      = 0;
+    s_aw_held    = 1'b0;
+    s_w_held     = 1'b0;
+    stop_clients = '0;
+    for (int c = 0; c < NC; c++) begin
+      b_seen[c]     = 0;
+      r_bursts[c]   = 0;
+      r_beat[c]     = 0;
+      aw_taken[c]   = 0;
+      ar_taken[c]   = 0;
+      guard_next[c] = 0;
+      s_wr_next[c]  = 0;
+      for (int i = 0; i < 64; i++) begin
+        b_pending[c][i] = 1'b0;
+        b_err[c][i]     = 1'b0;
+      end
+    end
+    guard_en = 4'b0100;
+    guard_win = '0;
+    guard_win[2][1].base = WIN_BASE;
+    guard_win[2][1].pages = WIN_PAGES;
+    guard_win[2][3].base = 24'hFF_0000;
+    guard_win[2][3].pages = 24'd1;
+    make_plan();
+
+    // Nothing moves in reset
+    repeat (3) begin
+      @(negedge clk);
+      #1;
+      check(!m_bready && !m_rready && !m_awvalid && !m_wvalid && !m_arvalid,
+            "master active in reset");
+    end
+    rst_n = 1'b1;
+    #1;
+    @(negedge clk);
+    #1;
+    check(m_bready && m_rready, "bready and rready high after reset");
+
+    // Random traffic on all four clients
+    fork
+      begin
+        while ((b_seen[0] + b_seen[1] + b_seen[2] + b_seen[3] < NC * NW ||
+                r_bursts[0] + r_bursts[1] + r_bursts[2] + r_bursts[3] < NC * NR) &&
+               cycle < WATCHDOG_CYCLES - 100) begin
+          @(negedge clk);
+          ready_rate = ((cycle / 1000) % 2 == 0) ? 60 : 95;
+        end
+      end
+    join
+    repeat (10) @(negedge clk);
+    for (int c = 0; c < NC; c++) begin
+      check(b_seen[c] == NW, $sformatf("client %0d got %0d of %0d B", c, b_seen[c], NW));
+      check(r_bursts[c] == NR, $sformatf("client %0d got %0d of %0d R bursts", c, r_bursts[c], NR));
+    end
+    check(writes_done == NC * NW - blocked_total, $sformatf(
+          "slave saw %0d writes, expected %0d", writes_done, NC * NW - blocked_total));
+    check(guard_hits == blocked_total, $sformatf(
+          "guard hits %0d, expected %0d", guard_hits, blocked_total));
+    $display("mem_port: %0d writes, %0d blocked, %0d reads", writes_done, guard_hits, NC * NR);
+
+    // Client 0 direct path, slave stalled so nothing completes
+    ready_rate   = 0;
+    stop_clients = '1;
+    test_client0_direct();
+
+    // Reset with a request pending, then a request in the first cycle after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    release_client0();
+    force c_aw_valid[1] = 1'b1;
+    force c_ar_valid[3] = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      #1;
+      check(
+          !m_awvalid && !m_arvalid && !m_wvalid && !m_bready && !m_rready &&
+            c_aw_ready == '0 && c_ar_ready == '0 && c_w_ready == '0,
+          "handshake active in reset");
+    end
+    rst_n = 1'b1;
+    ready_rate = 100;
+    #1;
+    check(c_aw_ready == '0 && c_ar_ready == '0 && !m_awvalid,
+          "request taken in the first cycle after reset");
+    @(negedge clk);
+    #1;
+    check(
+        m_awvalid && m_arvalid && m_awid[M_ID_W-1-:SRC_W] == 2'd1 &&
+          m_arid[M_ID_W-1-:SRC_W] == 2'd3,
+        "request not presented after reset");
+    release c_aw_valid[1];
+    release c_ar_valid[3];
+    c_aw_valid[1] = 1'b0;
+    c_ar_valid[3] = 1'b0;
+
+    if (errors == 0) begin
+      $display("PASS: tb_mem_port");
+      $finish;
+    end else begin
+      $display("FAIL: tb_mem_port, %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

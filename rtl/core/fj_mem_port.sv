@@ -1,0 +1,463 @@
+// =============================================================================
+// fj_mem_port.sv : AXI4 memory master with client arbitration and guard
+// =============================================================================
+
+module fj_mem_port
+  import fj_cpr_pkg::*;
+#(
+    parameter int unsigned N_CLIENTS = 4,
+    parameter int unsigned ADDR_W    = 36
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Clients
+    input  logic   [N_CLIENTS-1:0] i_c_aw_valid,
+    output logic   [N_CLIENTS-1:0] o_c_aw_ready,
+    input  mem_a_t [N_CLIENTS-1:0] i_c_aw,
+    input  logic   [N_CLIENTS-1:0] i_c_w_valid,
+    output logic   [N_CLIENTS-1:0] o_c_w_ready,
+    input  mem_w_t [N_CLIENTS-1:0] i_c_w,
+    output logic   [N_CLIENTS-1:0] o_c_b_valid,
+    output mem_b_t                 o_c_b,
+    input  logic   [N_CLIENTS-1:0] i_c_ar_valid,
+    output logic   [N_CLIENTS-1:0] o_c_ar_ready,
+    input  mem_a_t [N_CLIENTS-1:0] i_c_ar,
+    output logic   [N_CLIENTS-1:0] o_c_r_valid,
+    output mem_r_t                 o_c_r,
+
+    // AXI4 master
+    output logic               o_m_awvalid,
+    input  logic               i_m_awready,
+    output logic  [M_ID_W-1:0] o_m_awid,
+    output logic  [ADDR_W-1:0] o_m_awaddr,
+    output logic  [       7:0] o_m_awlen,
+    output logic  [       2:0] o_m_awsize,
+    output logic  [       1:0] o_m_awburst,
+    output logic               o_m_wvalid,
+    input  logic               i_m_wready,
+    output beat_t              o_m_wdata,
+    output strb_t              o_m_wstrb,
+    output logic               o_m_wlast,
+    input  logic               i_m_bvalid,
+    output logic               o_m_bready,
+    input  logic  [M_ID_W-1:0] i_m_bid,
+    input  logic  [       1:0] i_m_bresp,
+    output logic               o_m_arvalid,
+    input  logic               i_m_arready,
+    output logic  [M_ID_W-1:0] o_m_arid,
+    output logic  [ADDR_W-1:0] o_m_araddr,
+    output logic  [       7:0] o_m_arlen,
+    output logic  [       2:0] o_m_arsize,
+    output logic  [       1:0] o_m_arburst,
+    input  logic               i_m_rvalid,
+    output logic               o_m_rready,
+    input  logic  [M_ID_W-1:0] i_m_rid,
+    input  beat_t              i_m_rdata,
+    input  logic  [       1:0] i_m_rresp,
+    input  logic               i_m_rlast,
+
+    // Region guard
+    input  logic    [N_CLIENTS-1:0]                  i_guard_en,
+    input  region_t [N_CLIENTS-1:0][NUM_REGIONS-1:0] i_guard_win,
+    output logic                                     o_guard_hit,
+    output logic    [    SRC_W-1:0]                  o_guard_client,
+    output pa_t                                      o_guard_addr
+);
+
+  localparam int unsigned W_ORDER_DEPTH = 8;
+  localparam int unsigned ERR_B_DEPTH = 2;
+  localparam int unsigned PAGE_LSB = 12;
+  localparam int unsigned BEAT_LSB = 4;
+
+  typedef struct packed {
+    logic [SRC_W-1:0] client;
+    logic             drop;
+    iid_t             id;
+  } w_order_t;
+
+  typedef struct packed {
+    logic [SRC_W-1:0] client;
+    iid_t             id;
+  } err_b_t;
+
+  // ---------------------------------------------------------------------------
+  // Run flag
+  // ---------------------------------------------------------------------------
+  // Every valid and ready output is gated by this flop, so nothing moves in
+  // reset or in the first cycle after it.
+  logic run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) run_r <= 1'b0;
+    else run_r <= 1'b1;
+  end
+
+  assign o_m_bready = run_r;
+  assign o_m_rready = run_r;
+
+  // ---------------------------------------------------------------------------
+  // Region guard
+  // ---------------------------------------------------------------------------
+  logic [N_CLIENTS-1:0] guard_block;
+
+  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_guard
+    logic [       PAGE_W:0] page;
+    logic                   page_cross;
+    logic [NUM_REGIONS-1:0] hit;
+
+    assign page = (PAGE_W + 1)'(i_c_aw[c].addr[ADDR_W-1:PAGE_LSB]);
+    assign page_cross = ({1'b0, i_c_aw[c].addr[PAGE_LSB-1:BEAT_LSB]} + {1'b0, i_c_aw[c].len}) > 9'd255;
+
+    for (genvar k = 0; k < NUM_REGIONS; k++) begin : g_window
+      logic [PAGE_W:0] offset;
+      assign offset = page - {1'b0, i_guard_win[c][k].base};
+      assign hit[k] = !offset[PAGE_W] && (offset[PAGE_W-1:0] < i_guard_win[c][k].pages);
+    end
+
+    // A burst past its 4 KB page is blocked as well
+    assign guard_block[c] = i_guard_en[c] && ((hit == '0) || page_cross);
+  end
+
+  // ---------------------------------------------------------------------------
+  // AW arbitration
+  // ---------------------------------------------------------------------------
+  // A presented AW is locked until the master takes it, to keep AXI valid and
+  // payload stable. A locked AW is never blocked, even if the windows change.
+  logic                   aw_lock_r;
+  logic   [    SRC_W-1:0] aw_lock_idx_r;
+  logic   [N_CLIENTS-1:0] aw_req;
+  logic   [N_CLIENTS-1:0] aw_grant;
+  logic   [    SRC_W-1:0] aw_sel;
+  logic                   aw_any;
+  logic                   aw_blocked;
+  logic                   aw_take;
+  logic                   w_order_room;
+  mem_a_t                 aw_sel_a;
+
+  always_comb begin
+    if (aw_lock_r) begin
+      aw_req = '0;
+      aw_req[aw_lock_idx_r] = 1'b1;
+    end else begin
+      aw_req = i_c_aw_valid & {N_CLIENTS{run_r && w_order_room}};
+    end
+  end
+
+  fj_rr_arb #(
+      .N(N_CLIENTS)
+  ) u_aw_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (aw_req),
+      .i_take     (aw_take),
+      .o_grant    (aw_grant),
+      .o_grant_idx(aw_sel)
+  );
+
+  assign aw_any       = (aw_req != '0);
+  assign aw_sel_a     = i_c_aw[aw_sel];
+  assign aw_blocked   = !aw_lock_r && guard_block[aw_sel];
+  assign aw_take      = aw_any && (aw_blocked || i_m_awready);
+  assign o_m_awvalid  = aw_any && !aw_blocked;
+  assign o_c_aw_ready = aw_grant & {N_CLIENTS{aw_blocked || i_m_awready}};
+
+  assign o_m_awid     = {aw_sel, aw_sel_a.id};
+  assign o_m_awaddr   = aw_sel_a.addr[ADDR_W-1:0];
+  assign o_m_awlen    = aw_sel_a.len;
+  assign o_m_awsize   = AXI_SIZE_16;
+  assign o_m_awburst  = AXI_INCR;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_lock_r     <= 1'b0;
+      aw_lock_idx_r <= '0;
+    end else begin
+      aw_lock_r <= o_m_awvalid && !i_m_awready;
+      if (o_m_awvalid) aw_lock_idx_r <= aw_sel;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // W order
+  // ---------------------------------------------------------------------------
+  // With no older burst queued, the client whose AW is on the master may send
+  // W at once. If its last beat leaves before the AW is taken, the AW is not
+  // queued, and early_done_r stops its next burst from following early.
+  logic                 early_done_r;
+  logic                 order_push;
+  w_order_t             order_in;
+  logic                 head_valid;
+  w_order_t             head;
+  logic                 owner_valid;
+  logic     [SRC_W-1:0] owner;
+  logic                 owner_drop;
+  mem_w_t               owner_w;
+  logic                 err_room;
+  logic                 w_take;
+  logic                 w_last_take;
+  logic                 early_last;
+
+  // Occupancy is not needed, o_ready covers it
+  /* verilator lint_off PINCONNECTEMPTY */
+  fj_fifo #(
+      .WIDTH($bits(w_order_t)),
+      .DEPTH(W_ORDER_DEPTH)
+  ) u_w_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(order_push),
+      .o_ready(w_order_room),
+      .i_data (order_in),
+      .o_valid(head_valid),
+      .i_ready(head_valid && w_last_take),
+      .o_data (head),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign owner_valid = run_r && (head_valid || (o_m_awvalid && !early_done_r));
+  assign owner = head_valid ? head.client : aw_sel;
+  assign owner_drop = head_valid && head.drop;
+  assign owner_w = i_c_w[owner];
+  assign w_take = owner_valid && i_c_w_valid[owner] && (owner_drop ? err_room : i_m_wready);
+  assign w_last_take = w_take && owner_w.last;
+  assign early_last = !head_valid && w_last_take;
+
+  assign order_in.client = aw_sel;
+  assign order_in.drop = aw_blocked;
+  assign order_in.id = aw_sel_a.id;
+  assign order_push = aw_take && !early_done_r && !early_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) early_done_r <= 1'b0;
+    else if (aw_take) early_done_r <= 1'b0;
+    else if (early_last) early_done_r <= 1'b1;
+  end
+
+  assign o_m_wvalid = owner_valid && !owner_drop && i_c_w_valid[owner];
+  assign o_m_wdata  = owner_w.data;
+  assign o_m_wstrb  = owner_w.strb;
+  assign o_m_wlast  = owner_w.last;
+
+  always_comb begin
+    o_c_w_ready = '0;
+    o_c_w_ready[owner] = owner_valid && (owner_drop ? err_room : i_m_wready);
+  end
+
+  // ---------------------------------------------------------------------------
+  // B routing and guard errors
+  // ---------------------------------------------------------------------------
+  // Master B always has the shared client bus. A guard error waits for a
+  // cycle without one.
+  logic   err_valid;
+  err_b_t err_head;
+  err_b_t err_in;
+  logic   err_send;
+
+  assign err_in.client = head.client;
+  assign err_in.id = head.id;
+
+  // Occupancy is not needed, o_ready covers it
+  /* verilator lint_off PINCONNECTEMPTY */
+  fj_fifo #(
+      .WIDTH($bits(err_b_t)),
+      .DEPTH(ERR_B_DEPTH)
+  ) u_err_b (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(owner_drop && w_last_take),
+      .o_ready(err_room),
+      .i_data (err_in),
+      .o_valid(err_valid),
+      .i_ready(err_send),
+      .o_data (err_head),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign err_send = run_r && err_valid && !i_m_bvalid;
+
+  logic [SRC_W-1:0] b_client;
+
+  assign b_client   = i_m_bid[M_ID_W-1-:SRC_W];
+  assign o_c_b.id   = i_m_bvalid ? i_m_bid[IID_W-1:0] : err_head.id;
+  assign o_c_b.resp = i_m_bvalid ? i_m_bresp : AXI_SLVERR;
+
+  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_b_route
+    assign o_c_b_valid[c] = (run_r && i_m_bvalid && (b_client == c)) ||
+        (err_send && (err_head.client == c));
+  end
+
+  // Guard report
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_guard_hit    <= 1'b0;
+      o_guard_client <= '0;
+      o_guard_addr   <= '0;
+    end else begin
+      o_guard_hit <= aw_take && aw_blocked;
+      if (aw_take && aw_blocked) begin
+        o_guard_client <= aw_sel;
+        o_guard_addr   <= PA_W'(aw_sel_a.addr[ADDR_W-1:0]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AR arbitration
+  // ---------------------------------------------------------------------------
+  logic                   ar_lock_r;
+  logic   [    SRC_W-1:0] ar_lock_idx_r;
+  logic   [N_CLIENTS-1:0] ar_req;
+  logic   [N_CLIENTS-1:0] ar_grant;
+  logic   [    SRC_W-1:0] ar_sel;
+  logic                   ar_take;
+  mem_a_t                 ar_sel_a;
+
+  always_comb begin
+    if (ar_lock_r) begin
+      ar_req = '0;
+      ar_req[ar_lock_idx_r] = 1'b1;
+    end else begin
+      ar_req = i_c_ar_valid & {N_CLIENTS{run_r}};
+    end
+  end
+
+  fj_rr_arb #(
+      .N(N_CLIENTS)
+  ) u_ar_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ar_req),
+      .i_take     (ar_take),
+      .o_grant    (ar_grant),
+      .o_grant_idx(ar_sel)
+  );
+
+  assign ar_sel_a     = i_c_ar[ar_sel];
+  assign o_m_arvalid  = (ar_req != '0);
+  assign ar_take      = o_m_arvalid && i_m_arready;
+  assign o_c_ar_ready = ar_grant & {N_CLIENTS{i_m_arready}};
+  assign o_m_arid     = {ar_sel, ar_sel_a.id};
+  assign o_m_araddr   = ar_sel_a.addr[ADDR_W-1:0];
+  assign o_m_arlen    = ar_sel_a.len;
+  assign o_m_arsize   = AXI_SIZE_16;
+  assign o_m_arburst  = AXI_INCR;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_lock_r     <= 1'b0;
+      ar_lock_idx_r <= '0;
+    end else begin
+      ar_lock_r <= o_m_arvalid && !i_m_arready;
+      if (o_m_arvalid) ar_lock_idx_r <= ar_sel;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // R routing
+  // ---------------------------------------------------------------------------
+  logic [SRC_W-1:0] r_client;
+
+  assign r_client   = i_m_rid[M_ID_W-1-:SRC_W];
+  assign o_c_r.id   = i_m_rid[IID_W-1:0];
+  assign o_c_r.data = i_m_rdata;
+  assign o_c_r.resp = i_m_rresp;
+  assign o_c_r.last = i_m_rlast;
+
+  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_r_route
+    assign o_c_r_valid[c] = run_r && i_m_rvalid && (r_client == c);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef FJ_ASSERT
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_m_awvalid && !i_m_awready) |=> (o_m_awvalid && $stable(
+      {o_m_awid, o_m_awaddr, o_m_awlen}
+  )))
+  else $error("fj_mem_port: AW changed before ready");
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_m_wvalid && !i_m_wready) |=> (o_m_wvalid && $stable(
+      {o_m_wdata, o_m_wstrb, o_m_wlast}
+  )))
+  else $error("fj_mem_port: W changed before ready");
+
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_m_arvalid && !i_m_arready) |=> (o_m_arvalid && $stable(
+      {o_m_arid, o_m_araddr, o_m_arlen}
+  )))
+  else $error("fj_mem_port: AR changed before ready");
+
+  a_ready_out_of_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> (!o_m_bready && !o_m_rready &&
+      !o_m_awvalid && !o_m_wvalid && !o_m_arvalid && o_c_b_valid == '0 && o_c_r_valid == '0 &&
+      o_c_aw_ready == '0 && o_c_w_ready == '0 && o_c_ar_ready == '0))
+  else $error("fj_mem_port: handshake signal active after reset");
+
+  a_order_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(order_push && !w_order_room))
+  else $error("fj_mem_port: W order FIFO overflow");
+
+  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_client_checks
+    a_aw_no_4k_cross :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_c_aw_valid[c] |-> ({1'b0, i_c_aw[c].addr[PAGE_LSB-1:BEAT_LSB]} + {1'b0, i_c_aw[c].len}) <= 9'd255)
+    else $error("fj_mem_port: client %0d AW crosses 4 KB", c);
+
+    a_ar_no_4k_cross :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_c_ar_valid[c] |-> ({1'b0, i_c_ar[c].addr[PAGE_LSB-1:BEAT_LSB]} + {1'b0, i_c_ar[c].len}) <= 9'd255)
+    else $error("fj_mem_port: client %0d AR crosses 4 KB", c);
+
+    a_client_aw_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_c_aw_valid[c] && !o_c_aw_ready[c]) |=> (i_c_aw_valid[c] && $stable(
+        i_c_aw[c]
+    )))
+    else $error("fj_mem_port: client %0d dropped AW before ready", c);
+  end
+
+  // W beats on the master against the lengths of the master AWs, in order
+  logic [7:0] check_len_q [$];
+  logic [8:0] check_beats;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_len_q.delete();
+      check_beats <= '0;
+    end else begin
+      logic [7:0] expected;
+      int unsigned done_bursts;
+      done_bursts = 0;
+      if (o_m_wvalid && i_m_wready) begin
+        if (check_len_q.size() > 0) expected = check_len_q[0];
+        else begin
+          a_w_early_needs_aw :
+          assert (o_m_awvalid)
+          else $error("fj_mem_port: W beat with no AW presented or accepted");
+          expected = o_m_awlen;
+        end
+        a_w_len :
+        assert (o_m_wlast == (check_beats == {1'b0, expected}))
+        else $error("fj_mem_port: wlast at beat %0d for len %0d", check_beats, expected);
+        if (o_m_wlast) begin
+          check_beats <= '0;
+          done_bursts = 1;
+        end else begin
+          check_beats <= check_beats + 1'b1;
+        end
+      end
+      if (o_m_awvalid && i_m_awready) check_len_q.push_back(o_m_awlen);
+      if (done_bursts == 1) void'(check_len_q.pop_front());
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# Build and run the first-write filter unit testbench on Verilator and Icarus
+set -euo pipefail
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../../.." && pwd)"
+build="${1:-/work/build/h1/filter}"
+mkdir -p "$build"
+rtl=(
+  "$root/rtl/common/fj_cpr_pkg.sv"
+  "$root/rtl/common/fj_secded_enc.sv"
+  "$root/rtl/common/fj_secded_dec.sv"
+  "$root/rtl/common/fj_ram_sp.sv"
+  "$root/rtl/common/fj_ram_1r1w.sv"
+  "$root/rtl/common/fj_fifo.sv"
+  "$root/rtl/common/fj_skid.sv"
+  "$root/rtl/common/fj_rr_arb.sv"
+  "$root/rtl/core/fj_filter.sv"
+)
+tb="$here/tb_filter.sv"
+
+verilator --binary --timing -j 2 -Wno-fatal -DFJ_ASSERT --assert --top-module tb_filter \
+  --Mdir "$build/obj_vl" "${rtl[@]}" "$tb" > "$build/verilator_build.log" 2>&1 ||
+  { cat "$build/verilator_build.log"; exit 1; }
+"$build/obj_vl/Vtb_filter" | tee "$build/verilator_run.log"
+grep -q "^PASS" "$build/verilator_run.log"
+
+iverilog -g2012 -o "$build/tb_filter.vvp" -s tb_filter "${rtl[@]}" "$tb"
+vvp -n "$build/tb_filter.vvp" | tee "$build/icarus_run.log"
+grep -q "^PASS" "$build/icarus_run.log"

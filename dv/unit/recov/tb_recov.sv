@@ -1,0 +1,1132 @@
+// =============================================================================
+// tb_recov.sv : unit testbench for the recovery sequencer
+// =============================================================================
+
+module tb_recov;
+
+  import fj_cpr_pkg::*;
+
+  parameter bit REDO_EN = 1'b1;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned RING_BASE_PAGE = 'h40;
+  localparam int unsigned RING_PAGES = 16;
+  localparam int unsigned DRAM_BEATS = 'h5000;
+  localparam int unsigned NLINES = 768;
+  localparam int unsigned MAX_RECS = 800;
+  localparam int unsigned MAX_EVS = 64;
+  localparam int unsigned LAT_W = 20;
+
+  logic clk;
+  logic rst_n;
+  int   errors;
+  int   cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  task automatic check(input logic ok, input string what);
+    if (!ok) begin
+      errors++;
+      if (errors < 30) $display("ERROR @%0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+  endtask
+
+  // Fixed-seed generator, identical on both simulators
+  logic [31:0] rng_state;
+
+  function automatic logic [31:0] rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  // ===========================================================================
+  // Reference CRC-32C, table driven over bytes
+  // ===========================================================================
+  logic [31:0] crc_table[256];
+
+  task automatic build_crc_table();
+    logic [31:0] c;
+    for (int n = 0; n < 256; n++) begin
+      c = 32'(n);
+      for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'h82F6_3B78) : (c >> 1);
+      crc_table[n] = c;
+    end
+  endtask
+
+  function automatic logic [31:0] ref_crc(input logic [639:0] rec);
+    logic [31:0] c;
+    logic [ 7:0] b;
+    c = 32'hFFFF_FFFF;
+    for (int i = 0; i < 80; i++) begin
+      b = rec[8*i+:8];
+      c = crc_table[c[7:0]^b] ^ (c >> 8);
+    end
+    return ~c;
+  endfunction
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  cfg_t                        cfg;
+  logic      [  ERR_LINES-1:0] err_valid;
+  logic      [2*ERR_LINES-1:0] err_class;
+  logic      [  ERR_LINES-1:0] err_mask;
+  policy_t   [ERR_CLASSES-1:0] policy;
+  logic                        sw_rollback;
+  logic      [            3:0] sw_depth;
+  logic                        rb_req;
+  logic                        rb_quiesced;
+  logic                        rb_done;
+  logic                        icpt_idle;
+  logic                        undo_idle;
+  logic                        trie_idle;
+  seg_t      [   RETAINED-1:0] seg;
+  logic                        seg_valid_u    [RETAINED];
+  logic                        seg_aborted_u  [RETAINED];
+  ring_pos_t                   seg_start_u    [RETAINED];
+  seq_t                        seg_seq_u      [RETAINED];
+  gin_t                        seg_gin_u      [RETAINED];
+  logic      [            3:0] seg_count;
+  ring_pos_t                   wr_pos;
+  seq_t                        next_seq;
+  epoch_t                      epoch;
+  logic                        truncate_valid;
+  logic      [            3:0] truncate_depth;
+  logic                        filter_clear;
+  logic                        block;
+  logic                        aw_valid;
+  logic                        aw_ready;
+  mem_a_t                      aw;
+  logic                        w_valid;
+  logic                        w_ready;
+  mem_w_t                      w;
+  logic                        b_valid;
+  mem_b_t                      b;
+  logic                        ar_valid;
+  logic                        ar_ready;
+  mem_a_t                      ar;
+  logic                        r_valid;
+  mem_r_t                      r;
+  logic                        freeze;
+  logic                        unfreeze;
+  logic                        active;
+  logic      [            3:0] retained;
+  logic                        ev_valid;
+  log_ent_t                    ev;
+  logic                        cnt_rollback;
+  logic                        cnt_restored;
+  logic                        cnt_err_event;
+  logic      [      IRQ_W-1:0] irq_event;
+
+  for (genvar k = 0; k < RETAINED; k++) begin : g_seg
+    assign seg[k] = {seg_valid_u[k], seg_aborted_u[k], seg_start_u[k], seg_seq_u[k], seg_gin_u[k]};
+  end
+
+  fj_recov #(
+      .REDO_EN(REDO_EN)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_err_valid     (err_valid),
+      .i_err_class     (err_class),
+      .i_err_mask      (err_mask),
+      .i_policy        (policy),
+      .i_sw_rollback   (sw_rollback),
+      .i_sw_depth      (sw_depth),
+      .o_rb_req        (rb_req),
+      .i_rb_quiesced   (rb_quiesced),
+      .o_rb_done       (rb_done),
+      .i_icpt_idle     (icpt_idle),
+      .i_undo_idle     (undo_idle),
+      .i_trie_idle     (trie_idle),
+      .i_seg           (seg),
+      .i_seg_count     (seg_count),
+      .i_wr_pos        (wr_pos),
+      .i_next_seq      (next_seq),
+      .i_epoch         (epoch),
+      .o_truncate_valid(truncate_valid),
+      .o_truncate_depth(truncate_depth),
+      .o_filter_clear  (filter_clear),
+      .o_block         (block),
+      .o_dram_aw_valid (aw_valid),
+      .i_dram_aw_ready (aw_ready),
+      .o_dram_aw       (aw),
+      .o_dram_w_valid  (w_valid),
+      .i_dram_w_ready  (w_ready),
+      .o_dram_w        (w),
+      .i_dram_b_valid  (b_valid),
+      .i_dram_b        (b),
+      .o_dram_ar_valid (ar_valid),
+      .i_dram_ar_ready (ar_ready),
+      .o_dram_ar       (ar),
+      .i_dram_r_valid  (r_valid),
+      .i_dram_r        (r),
+      .o_freeze        (freeze),
+      .i_unfreeze      (unfreeze),
+      .o_active        (active),
+      .o_retained      (retained),
+      .o_ev_valid      (ev_valid),
+      .o_ev            (ev),
+      .o_cnt_rollback  (cnt_rollback),
+      .o_cnt_restored  (cnt_restored),
+      .o_cnt_err_event (cnt_err_event),
+      .o_irq_event     (irq_event)
+  );
+
+  // ===========================================================================
+  // DRAM model
+  // ===========================================================================
+  logic [127:0] dram               [DRAM_BEATS];
+  int           lat;
+  bit           backpressure;
+  logic [ 35:0] rd_err_addr;
+  logic [ 35:0] wr_err_addr;
+
+  // Reads: up to 16 waiting bursts, returned in random order once due
+  logic [ 35:0] rq_addr            [        16];
+  iid_t         rq_id              [        16];
+  int           rq_due             [        16];
+  bit           rq_used            [        16];
+  bit           rd_busy;
+  int           rd_slot;
+  int           rd_beat;
+  int           rd_outstanding;
+  int           rd_max_outstanding;
+  bit           id_busy            [        64];
+
+  // Writes: AW queue in order, B after LAT_W cycles
+  logic [ 35:0] awq_addr           [        32];
+  int           awq_head;
+  int           awq_tail;
+  int           w_beat;
+  int           bq_due             [        32];
+  logic [  1:0] bq_resp            [        32];
+  int           bq_head;
+  int           bq_tail;
+  int           aw_count;
+  int           bad_writes;
+  int           early_reads;
+  bit           ar_ready_q;
+  bit           aw_ready_q;
+  bit           w_ready_q;
+
+  function automatic int beat_index(input logic [35:0] addr);
+    return int'(addr >> 4);
+  endfunction
+
+  function automatic bit in_regions(input logic [35:0] addr);
+    logic [23:0] page;
+    page = addr[35:12];
+    return (page >= 24'h10 && page < 24'h18) || (page >= 24'h20 && page < 24'h24);
+  endfunction
+
+  assign ar_ready = ar_ready_q;
+  assign aw_ready = aw_ready_q;
+  assign w_ready  = w_ready_q && (awq_head != awq_tail);
+
+  always @(posedge clk) begin
+    int pick;
+    int n_due;
+    if (!rst_n) begin
+      for (int i = 0; i < 16; i++) rq_used[i] = 1'b0;
+      for (int i = 0; i < 64; i++) id_busy[i] = 1'b0;
+      rd_busy = 1'b0;
+      rd_outstanding = 0;
+      awq_head = 0;
+      awq_tail = 0;
+      w_beat = 0;
+      bq_head = 0;
+      bq_tail = 0;
+      r_valid <= 1'b0;
+      b_valid <= 1'b0;
+      ar_ready_q <= 1'b0;
+      aw_ready_q <= 1'b0;
+      w_ready_q <= 1'b0;
+    end else begin
+      // Address read
+      if (ar_valid && ar_ready) begin
+        pick = -1;
+        for (int i = 15; i >= 0; i--) if (!rq_used[i]) pick = i;
+        check(pick >= 0, "DRAM model read queue overflow");
+        check(ar.len == 8'd4, "record read is not five beats");
+        check(!id_busy[ar.id], "read ID reused while outstanding");
+        check(icpt_idle && undo_idle && trie_idle && block, "record read before drain");
+        if (!(icpt_idle && undo_idle && trie_idle)) early_reads++;
+        if (pick >= 0) begin
+          rq_used[pick] = 1'b1;
+          rq_addr[pick] = ar.addr;
+          rq_id[pick]   = ar.id;
+          rq_due[pick]  = cycle + lat;
+        end
+        id_busy[ar.id] = 1'b1;
+        rd_outstanding++;
+        if (rd_outstanding > rd_max_outstanding) rd_max_outstanding = rd_outstanding;
+      end
+      ar_ready_q <= backpressure ? (rnd() % 4 != 0) : 1'b1;
+
+      // Read data
+      r_valid <= 1'b0;
+      if (!rd_busy) begin
+        n_due = 0;
+        for (int i = 0; i < 16; i++) if (rq_used[i] && rq_due[i] <= cycle) n_due++;
+        if (n_due > 0) begin
+          pick = int'(rnd() % n_due);
+          for (int i = 0; i < 16; i++) begin
+            if (rq_used[i] && rq_due[i] <= cycle) begin
+              if (pick == 0) rd_slot = i;
+              pick--;
+            end
+          end
+          rd_busy = 1'b1;
+          rd_beat = 0;
+        end
+      end
+      if (rd_busy && !(backpressure && rnd() % 5 == 0)) begin
+        r_valid <= 1'b1;
+        r.id    <= rq_id[rd_slot];
+        r.data  <= dram[beat_index(rq_addr[rd_slot])+rd_beat];
+        r.resp  <= (rq_addr[rd_slot] == rd_err_addr) ? AXI_SLVERR : AXI_OKAY;
+        r.last  <= (rd_beat == 4);
+        if (rd_beat == 4) begin
+          rd_busy = 1'b0;
+          rq_used[rd_slot] = 1'b0;
+          id_busy[rq_id[rd_slot]] = 1'b0;
+          rd_outstanding--;
+        end
+        rd_beat++;
+      end
+
+      // Write address
+      if (aw_valid && aw_ready) begin
+        check(aw.len == 8'd3, "write-back is not four beats");
+        check(aw.addr[5:0] == 6'd0, "write-back not line aligned");
+        check(aw.id == iid_t'(REPLAY_READS), "write-back ID differs");
+        if (!in_regions(aw.addr)) bad_writes++;
+        awq_addr[awq_tail%32] = aw.addr;
+        awq_tail++;
+        aw_count++;
+      end
+      aw_ready_q <= backpressure ? (rnd() % 3 != 0) : 1'b1;
+
+      // Write data, applied as it arrives
+      if (w_valid && w_ready) begin
+        check(w.strb == '1, "partial write-back");
+        check(w.last == (w_beat == 3), "write-back last misplaced");
+        if (in_regions(awq_addr[awq_head%32]) && awq_addr[awq_head%32] != wr_err_addr) begin
+          dram[beat_index(awq_addr[awq_head%32])+w_beat] = w.data;
+        end
+        if (w_beat == 3) begin
+          bq_due[bq_tail%32]  = cycle + LAT_W;
+          bq_resp[bq_tail%32] = (awq_addr[awq_head%32] == wr_err_addr) ? AXI_SLVERR : AXI_OKAY;
+          bq_tail++;
+          awq_head++;
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+      w_ready_q <= backpressure ? (rnd() % 3 != 0) : 1'b1;
+
+      // Write response
+      b_valid   <= 1'b0;
+      if (bq_head != bq_tail && bq_due[bq_head%32] <= cycle) begin
+        b_valid <= 1'b1;
+        b.id    <= iid_t'(REPLAY_READS);
+        b.resp  <= bq_resp[bq_head%32];
+        bq_head++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Scheduler and drain model
+  // ===========================================================================
+  int quiesce_delay;
+  int idle_delay;
+  int rb_req_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rb_quiesced <= 1'b0;
+      quiesce_delay = 0;
+      idle_delay = 0;
+      rb_req_cycles = 0;
+      icpt_idle <= 1'b1;
+      undo_idle <= 1'b1;
+      trie_idle <= 1'b1;
+    end else begin
+      if (rb_req) rb_req_cycles++;
+      if (rb_done) begin
+        rb_quiesced <= 1'b0;
+        quiesce_delay = 0;
+      end else if (rb_req && !rb_quiesced) begin
+        quiesce_delay++;
+        if (quiesce_delay > 12) rb_quiesced <= 1'b1;
+      end
+      // The units drain a little after the block rises
+      if (!block) begin
+        idle_delay = 0;
+        icpt_idle <= 1'b0;
+        undo_idle <= 1'b0;
+        trie_idle <= 1'b1;
+      end else begin
+        idle_delay++;
+        icpt_idle <= idle_delay > 3;
+        trie_idle <= idle_delay > 5 || idle_delay < 2;
+        undo_idle <= idle_delay > 9;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Monitors
+  // ===========================================================================
+  event_e             ev_code             [MAX_EVS];
+  logic   [      3:0] ev_source           [MAX_EVS];
+  logic   [      1:0] ev_class            [MAX_EVS];
+  logic   [     15:0] ev_detail           [MAX_EVS];
+  logic   [     35:0] ev_addr             [MAX_EVS];
+  int                 ev_n;
+  logic   [IRQ_W-1:0] irq_seen;
+  int                 n_rollback;
+  int                 n_restored;
+  int                 n_err_event;
+  int                 n_truncate;
+  int                 truncate_d;
+  int                 n_clear;
+  int                 n_done;
+  int                 first_ar_cycle;
+  int                 last_first_ar_cycle;
+  int                 done_cycle;
+  int                 freeze_rise_cycle;
+  logic   [     35:0] newest_addr;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_n = 0;
+      irq_seen = '0;
+      n_rollback = 0;
+      n_restored = 0;
+      n_err_event = 0;
+      n_truncate = 0;
+      n_clear = 0;
+      n_done = 0;
+      first_ar_cycle = -1;
+      last_first_ar_cycle = -1;
+      done_cycle = -1;
+      freeze_rise_cycle = -1;
+    end else begin
+      if (ev_valid && ev_n < MAX_EVS) begin
+        ev_code[ev_n]   = ev.code;
+        ev_source[ev_n] = ev.source;
+        ev_class[ev_n]  = ev.err_class;
+        ev_detail[ev_n] = ev.detail;
+        ev_addr[ev_n]   = ev.addr;
+        check(ev.gin == epoch.gin, "event without the current interval number");
+        ev_n++;
+      end
+      irq_seen = irq_seen | irq_event;
+      if (cnt_rollback) n_rollback++;
+      if (cnt_restored) n_restored++;
+      if (cnt_err_event) n_err_event++;
+      if (truncate_valid) begin
+        n_truncate++;
+        truncate_d = int'(truncate_depth);
+      end
+      if (filter_clear) n_clear++;
+      if (rb_done) begin
+        n_done++;
+        done_cycle = cycle;
+      end
+      if (ar_valid && ar_ready) begin
+        if (first_ar_cycle < 0) first_ar_cycle = cycle;
+        if (ar.addr == newest_addr) last_first_ar_cycle = cycle;
+      end
+      if (freeze && freeze_rise_cycle < 0) freeze_rise_cycle = cycle;
+      check(!(aw_valid && !block), "write-back while not blocked");
+    end
+  end
+
+  // ===========================================================================
+  // Ring history
+  // ===========================================================================
+  logic      [511:0] shadow   [    NLINES];
+  logic      [511:0] snap     [RETAINED+1] [NLINES];
+  logic      [511:0] expect_m [    NLINES];
+  int                rec_line [  MAX_RECS];
+  logic      [511:0] rec_old  [  MAX_RECS];
+  ring_pos_t         rec_pos  [  MAX_RECS];
+  int                rec_n;
+  int                seg_first[  RETAINED];
+  int                seg_recs [  RETAINED];
+  int                nseg;
+  ring_pos_t         cur_pos;
+  seq_t              cur_seq;
+  gin_t              cur_gin;
+
+  function automatic logic [35:0] line_addr(input int idx);
+    if (idx < 512) return 36'h1_0000 + 36'(idx) * 64;
+    return 36'h2_0000 + 36'(idx - 512) * 64;
+  endfunction
+
+  function automatic logic [35:0] pos_addr(input ring_pos_t pos);
+    return 36'(RING_BASE_PAGE + pos.page) * 4096 + 36'(pos.slot) * 80;
+  endfunction
+
+  function automatic ring_pos_t pos_next(input ring_pos_t pos);
+    ring_pos_t n;
+    n = pos;
+    if (pos.slot == 50) begin
+      n.slot = 0;
+      n.page = (pos.page == RING_PAGES - 1) ? 24'd0 : pos.page + 24'd1;
+    end else begin
+      n.slot = pos.slot + 6'd1;
+    end
+    return n;
+  endfunction
+
+  function automatic logic [511:0] rnd_line();
+    logic [511:0] v;
+    for (int i = 0; i < 16; i++) v[32*i+:32] = rnd();
+    return v;
+  endfunction
+
+  task automatic write_line(input logic [35:0] addr, input logic [511:0] data);
+    for (int i = 0; i < 4; i++) dram[beat_index(addr)+i] = data[128*i+:128];
+  endtask
+
+  function automatic logic [511:0] read_line(input logic [35:0] addr);
+    logic [511:0] v;
+    for (int i = 0; i < 4; i++) v[128*i+:128] = dram[beat_index(addr)+i];
+    return v;
+  endfunction
+
+  // Write a record image with an explicit header and the reference CRC
+  task automatic put_record(input ring_pos_t pos, input logic [29:0] line, input gin_t gin,
+                            input seq_t sq, input logic [511:0] old);
+    logic [639:0] rec;
+    rec = {old, 32'h0, sq, gin, 2'b00, line};
+    rec[127:96] = ref_crc(rec);
+    for (int i = 0; i < 5; i++) dram[beat_index(pos_addr(pos))+i] = rec[128*i+:128];
+  endtask
+
+  task automatic flip_record_bit(input ring_pos_t pos, input int bit_index);
+    int bi;
+    bi = beat_index(pos_addr(pos)) + bit_index / 128;
+    dram[bi][bit_index%128] = ~dram[bi][bit_index%128];
+  endtask
+
+  // counts[] lists records per interval, oldest first
+  int counts[RETAINED];
+
+  task automatic build_history(input int n_intervals, input ring_pos_t start_pos,
+                               input seq_t start_seq);
+    bit used[NLINES];
+    int li;
+    for (int i = 0; i < DRAM_BEATS; i++) dram[i] = '0;
+    for (int i = 0; i < NLINES; i++) begin
+      shadow[i] = rnd_line();
+      write_line(line_addr(i), shadow[i]);
+    end
+    nseg    = n_intervals;
+    cur_pos = start_pos;
+    cur_seq = start_seq;
+    cur_gin = 32'd5000 + (rnd() % 1000);
+    rec_n   = 0;
+    for (int s = 0; s < n_intervals; s++) begin
+      for (int i = 0; i < NLINES; i++) begin
+        snap[s][i] = shadow[i];
+        used[i] = 1'b0;
+      end
+      seg_first[s]                   = rec_n;
+      seg_recs[s]                    = counts[s];
+      seg_valid_u[n_intervals-1-s]   = 1'b1;
+      seg_aborted_u[n_intervals-1-s] = 1'b0;
+      seg_start_u[n_intervals-1-s]   = cur_pos;
+      seg_seq_u[n_intervals-1-s]     = cur_seq;
+      seg_gin_u[n_intervals-1-s]     = cur_gin;
+      for (int k = 0; k < counts[s]; k++) begin
+        do li = int'(rnd() % NLINES); while (used[li]);
+        used[li] = 1'b1;
+        rec_line[rec_n] = li;
+        rec_old[rec_n] = shadow[li];
+        rec_pos[rec_n] = cur_pos;
+        put_record(cur_pos, line_addr(li) >> 6, cur_gin, cur_seq, shadow[li]);
+        shadow[li] = rnd_line();
+        write_line(line_addr(li), shadow[li]);
+        rec_n++;
+        cur_pos = pos_next(cur_pos);
+        cur_seq = cur_seq + 1;
+      end
+      if (s != n_intervals - 1) cur_gin = cur_gin + 1 + (rnd() % 3);
+    end
+    for (int k = n_intervals; k < RETAINED; k++) begin
+      seg_valid_u[k]   = 1'b0;
+      seg_aborted_u[k] = 1'b0;
+      seg_start_u[k]   = '0;
+      seg_seq_u[k]     = '0;
+      seg_gin_u[k]     = '0;
+    end
+    seg_count = 4'(n_intervals);
+    wr_pos    = cur_pos;
+    next_seq  = cur_seq;
+    epoch.gin = cur_gin;
+    newest_addr = pos_addr(rec_pos[rec_n-1]);
+  endtask
+
+  // Index into the record list of the record that is r-th from the newest
+  function automatic int newest(input int r);
+    return rec_n - 1 - r;
+  endfunction
+
+  function automatic int target_recs(input int depth);
+    int n;
+    n = 0;
+    for (int s = nseg - depth; s < nseg; s++) n += seg_recs[s];
+    return n;
+  endfunction
+
+  task automatic expect_after(input int n_undone);
+    for (int i = 0; i < NLINES; i++) expect_m[i] = shadow[i];
+    for (int k = 0; k < n_undone; k++) expect_m[rec_line[newest(k)]] = rec_old[newest(k)];
+  endtask
+
+  task automatic check_dram(input string what);
+    int bad;
+    bad = 0;
+    for (int i = 0; i < NLINES; i++) begin
+      if (read_line(line_addr(i)) !== expect_m[i]) bad++;
+    end
+    check(bad == 0, $sformatf("%s: %0d lines differ from the expected image", what, bad));
+  endtask
+
+  task automatic check_snapshot(input int depth, input string what);
+    int bad;
+    bad = 0;
+    for (int i = 0; i < NLINES; i++) begin
+      if (read_line(line_addr(i)) !== snap[nseg-depth][i]) bad++;
+    end
+    check(bad == 0, $sformatf("%s: %0d lines differ from snapshot %0d", what, bad, depth));
+  endtask
+
+  // ===========================================================================
+  // Sequences
+  // ===========================================================================
+  task automatic reset_dut();
+    rst_n              = 1'b0;
+    err_valid          = '0;
+    err_class          = '0;
+    sw_rollback        = 1'b0;
+    sw_depth           = '0;
+    unfreeze           = 1'b0;
+    rd_err_addr        = '1;
+    wr_err_addr        = '1;
+    aw_count           = 0;
+    bad_writes         = 0;
+    early_reads        = 0;
+    rd_max_outstanding = 0;
+    repeat (3) step();
+    rst_n = 1'b1;
+    repeat (2) step();
+  endtask
+
+  task automatic sw_rb(input int depth);
+    sw_rollback = 1'b1;
+    sw_depth    = 4'(depth);
+    step();
+    sw_rollback = 1'b0;
+  endtask
+
+  task automatic wait_idle(input int limit);
+    int n;
+    n = 0;
+    step();
+    step();
+    while ((active || u_dut.sv_state_r != 0 || u_dut.in_valid ||
+            u_dut.freeze_pend_r && !freeze) && n < limit) begin
+      step();
+      n++;
+    end
+    check(n < limit, "sequencer did not return to idle");
+    repeat (4) step();
+  endtask
+
+  function automatic int find_ev(input event_e code, input int from);
+    for (int i = from; i < ev_n; i++) if (ev_code[i] == code) return i;
+    return -1;
+  endfunction
+
+  function automatic int count_ev(input event_e code);
+    int n;
+    n = 0;
+    for (int i = 0; i < ev_n; i++) if (ev_code[i] == code) n++;
+    return n;
+  endfunction
+
+  task automatic default_cfg();
+    cfg                 = '0;
+    cfg.region[0].base  = 24'h10;
+    cfg.region[0].pages = 24'd8;
+    cfg.region[1].base  = 24'h20;
+    cfg.region[1].pages = 24'd4;
+    cfg.ring_base       = 24'(RING_BASE_PAGE);
+    cfg.ring_pages      = 24'(RING_PAGES);
+    cfg.redo_ratio      = 7'd100;
+    err_mask            = '1;
+    policy[0]           = {ACT_IRQ, 4'd0};
+    policy[1]           = {ACT_IRQ, 4'd0};
+    policy[2]           = {ACT_IRQ, 4'd0};
+    policy[3]           = {ACT_FREEZE, 4'd0};
+    epoch               = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Successful rollback of every depth, ring wrapping backwards
+  // ---------------------------------------------------------------------------
+  task automatic test_depths();
+    ring_pos_t sp;
+    for (int depth = 1; depth <= 6; depth++) begin
+      reset_dut();
+      counts  = '{12, 0, 25, 17, 30, 9, 0, 0};
+      sp.page = 24'd15;
+      sp.slot = 6'd20;
+      build_history(6, sp, 32'hFFFF_FFC0);
+      lat = (depth % 2) ? 40 : 7;
+      backpressure = (depth > 3);
+      step();
+      check(retained == 4'd6, $sformatf("retained %0d, expected 6", retained));
+      sw_rb(depth);
+      wait_idle(20000);
+      check_snapshot(depth, $sformatf("depth %0d", depth));
+      check(n_rollback == 1 && n_done == 1, "one rollback counted");
+      check(n_restored == target_recs(depth), $sformatf(
+            "restored %0d of %0d", n_restored, target_recs(depth)));
+      check(n_truncate == 1 && truncate_d == depth, "truncate with the rollback depth");
+      check(n_clear == 1, "filter cleared once");
+      check(ev_n == 1 && ev_code[0] == EV_ROLLBACK_DONE && ev_detail[0] == 16'(depth),
+            "single ROLLBACK_DONE event");
+      check(irq_seen == (IRQ_W'(1) << IRQ_ROLLBACK_DONE), "only ROLLBACK_DONE interrupt");
+      check(bad_writes == 0, "write outside the regions");
+      check(rd_max_outstanding <= REPLAY_READS, "too many record reads outstanding");
+      check(aw_count == target_recs(depth), "one write-back per record");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Depths that are not available
+  // ---------------------------------------------------------------------------
+  task automatic refused_case(input int depth, input int aborted_seg, input int ratio,
+                              input string what);
+    ring_pos_t sp;
+    reset_dut();
+    counts = '{5, 6, 7, 8, 0, 0, 0, 0};
+    sp = '0;
+    build_history(4, sp, 32'd100);
+    if (aborted_seg >= 0) seg_aborted_u[aborted_seg] = 1'b1;
+    cfg.redo_ratio = 7'(ratio);
+    lat = 10;
+    step();
+    sw_rb(depth);
+    wait_idle(2000);
+    check(rb_req_cycles == 0, {what, ": quiesce raised"});
+    check(ev_n == 1 && ev_code[0] == EV_ROLLBACK_REFUSED && ev_detail[0] == 16'd1, {
+          what, ": REFUSED detail 1"});
+    check(irq_seen == (IRQ_W'(1) << IRQ_ROLLBACK_FAILED), {what, ": ROLLBACK_FAILED only"});
+    check(aw_count == 0 && n_truncate == 0, {what, ": nothing written"});
+    expect_after(0);
+    check_dram(what);
+    cfg.redo_ratio = 7'd100;
+  endtask
+
+  task automatic test_refused();
+    refused_case(5, -1, 100, "depth past segment count");
+    refused_case(0, -1, 100, "depth zero");
+    refused_case(9, -1, 100, "depth nine");
+    refused_case(3, 2, 100, "aborted segment");
+    refused_case(3, -1, 2, "depth past ratio");
+    // An aborted segment older than the target does not matter
+    reset_dut();
+    begin
+      ring_pos_t sp;
+      counts = '{5, 6, 7, 8, 0, 0, 0, 0};
+      sp = '0;
+      build_history(4, sp, 32'd100);
+      seg_aborted_u[3] = 1'b1;
+      lat = 10;
+      step();
+      check(retained == 4'd3, "retained stops before the aborted segment");
+      sw_rb(3);
+      wait_idle(5000);
+      check_snapshot(3, "older aborted segment");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Corrupted records
+  // ---------------------------------------------------------------------------
+  task automatic corrupt_case(input int kind, input int depth, input string what);
+    ring_pos_t sp;
+    int r;
+    int idx;
+    int start_bit;
+    int len;
+    logic [31:0] pattern;
+    logic [4:0] want;
+    int ib;
+    int ie;
+    reset_dut();
+    counts  = '{10, 14, 9, 11, 13, 0, 0, 0};
+    sp.page = 24'd3;
+    sp.slot = 6'd44;
+    build_history(5, sp, 32'h7FFF_FFF0);
+    lat = 40;
+    backpressure = 1'b1;
+    r = int'(rnd() % target_recs(depth));
+    idx = newest(r);
+    want = 5'b00001;
+    case (kind)
+      0: begin
+        start_bit = int'(rnd() % 640);
+        flip_record_bit(rec_pos[idx], start_bit);
+        // A flipped header field also fails its own check
+        if (start_bit >= 64 && start_bit < 96) want = 5'b00011;
+        else if (start_bit >= 32 && start_bit < 64) want = 5'b00101;
+        else if (start_bit < 32) want = 5'b00000;
+      end
+      1: begin
+        // Burst of 32 bits or fewer: first and last bits flipped, the rest random
+        len = 2 + int'(rnd() % 31);
+        start_bit = int'(rnd() % (640 - len));
+        pattern = rnd();
+        pattern[0] = 1'b1;
+        pattern[len-1] = 1'b1;
+        for (int i = 0; i < len; i++) if (pattern[i]) flip_record_bit(rec_pos[idx], start_bit + i);
+        want = 5'b00000;
+      end
+      2: begin
+        rd_err_addr = pos_addr(rec_pos[idx]);
+        want = 5'b10000;
+      end
+      3: begin
+        restore_header(idx, 30'h3FF_0000, -1, -1);
+        want = 5'b01000;
+      end
+      4: begin
+        restore_header(idx, -1, 1, -1);
+        want = 5'b00100;
+      end
+      default: begin
+        restore_header(idx, -1, -1, 1);
+        want = 5'b00010;
+      end
+    endcase
+    step();
+    sw_rb(depth);
+    wait_idle(20000);
+    ib = find_ev(EV_RECORD_BAD, 0);
+    check(ib >= 0, {what, ": no RECORD_BAD"});
+    if (ib >= 0) begin
+      check(ev_addr[ib] == pos_addr(rec_pos[idx]), {what, ": wrong record address"});
+      if (want != 0)
+        check(ev_detail[ib] == 16'(want), $sformatf(
+              "%s: detail %b, expected %b", what, ev_detail[ib], want));
+      else check(ev_detail[ib][RBAD_CRC] == 1'b1, {what, ": CRC failure not flagged"});
+    end
+    check(count_ev(EV_ROLLBACK_DONE) == 0 && n_truncate == 0, {what, ": completed anyway"});
+    check(irq_seen[IRQ_ROLLBACK_FAILED] && !irq_seen[IRQ_ROLLBACK_DONE], {what, ": interrupt"});
+    check(n_done == 1, {what, ": quiesce not released once"});
+    if (REDO_EN) begin
+      ie = find_ev(EV_ROLLBACK_ESCALATE, 0);
+      check(ie > ib && ev_detail[ie] == 16'(depth), {what, ": no ESCALATE after RECORD_BAD"});
+      expect_after(r);
+      check_dram({what, ": partial rollback"});
+      check(n_restored == r, {what, ": restored count"});
+    end else begin
+      ie = find_ev(EV_ROLLBACK_REFUSED, 0);
+      check(ie > ib && ev_detail[ie] == 16'd2, {what, ": no REFUSED 2 after RECORD_BAD"});
+      check(aw_count == 0, {what, ": undo-only build wrote DRAM"});
+      expect_after(0);
+      check_dram({what, ": untouched"});
+    end
+  endtask
+
+  function automatic int seg_of(input int idx);
+    for (int s = nseg - 1; s >= 0; s--) if (idx >= seg_first[s]) return s;
+    return 0;
+  endfunction
+
+  // Rewrite a record with one header field wrong and a correct CRC
+  task automatic restore_header(input int idx, input int line, input int gin_delta,
+                                input int seq_delta);
+    logic [29:0] l;
+    gin_t g;
+    seq_t sq;
+    int s;
+    s  = seg_of(idx);
+    l  = (line >= 0) ? 30'(line) : 30'(line_addr(rec_line[idx]) >> 6);
+    g  = seg_gin_u[nseg-1-s] + ((gin_delta > 0) ? 32'd1 : 32'd0);
+    sq = seg_seq_u[nseg-1-s] + 32'(idx - seg_first[s]) + ((seq_delta > 0) ? 32'd7 : 32'd0);
+    put_record(rec_pos[idx], l, g, sq, rec_old[idx]);
+  endtask
+
+  task automatic test_corruption();
+    for (int n = 0; n < 16; n++) corrupt_case(0, 1 + n % 5, $sformatf("single bit %0d", n));
+    for (int n = 0; n < 16; n++) corrupt_case(1, 1 + n % 5, $sformatf("burst %0d", n));
+    corrupt_case(2, 4, "read error");
+    corrupt_case(3, 3, "address outside regions");
+    corrupt_case(4, 5, "wrong interval");
+    corrupt_case(5, 2, "wrong sequence");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Error lines and policies
+  // ---------------------------------------------------------------------------
+  task automatic pulse_lines(input logic [15:0] lines, input logic [1:0] cls);
+    for (int l = 0; l < ERR_LINES; l++) if (lines[l]) err_class[2*l+:2] = cls;
+    err_valid = err_valid | lines;
+    step();
+    err_valid = err_valid & ~lines;
+  endtask
+
+  task automatic test_intake();
+    ring_pos_t sp;
+    int expect_line[10];
+    int k;
+    reset_dut();
+    counts = '{3, 4, 0, 0, 0, 0, 0, 0};
+    sp = '0;
+    build_history(2, sp, 32'd0);
+    policy[0] = {ACT_LOG, 4'd0};
+    policy[1] = {ACT_LOG, 4'd0};
+    policy[2] = {ACT_LOG, 4'd0};
+    policy[3] = {ACT_LOG, 4'd0};
+    err_mask  = 16'hDFFF;
+    step();
+    // Same cycle: lines 9, 4 (class 2), 1, 14 (class 0), 7 (class 3), 13 masked
+    for (int l = 0; l < ERR_LINES; l++) err_class[2*l+:2] = 2'd0;
+    err_class[2*9+:2] = 2'd2;
+    err_class[2*4+:2] = 2'd2;
+    err_class[2*7+:2] = 2'd3;
+    err_valid = 16'b0110_0010_1001_0010;
+    step();
+    // Line 14 rises again with class 1 while still pending
+    err_valid[14] = 1'b0;
+    step();
+    err_class[2*14+:2] = 2'd1;
+    err_valid[14] = 1'b1;
+    step();
+    err_valid = '0;
+    wait_idle(2000);
+    expect_line = '{7, 4, 9, 14, 1, -1, -1, -1, -1, -1};
+    check(ev_n == 5, $sformatf("intake: %0d events, expected 5", ev_n));
+    for (k = 0; k < 5 && k < ev_n; k++) begin
+      check(ev_code[k] == EV_ERR_INTAKE && ev_source[k] == 4'(expect_line[k]), $sformatf(
+            "intake order %0d: line %0d, expected %0d", k, ev_source[k], expect_line[k]));
+    end
+    if (ev_n >= 5) begin
+      check(
+          ev_class[0] == 2'd3 && ev_class[1] == 2'd2 && ev_class[2] == 2'd2 &&
+            ev_class[3] == 2'd1 && ev_class[4] == 2'd0,
+          "intake classes");
+    end
+    check(n_err_event == 5, "error events counted");
+    check(irq_seen == '0, "LOG policy raised an interrupt");
+
+    // IRQ policy and a held line that does not retrigger
+    reset_dut();
+    policy[2] = {ACT_IRQ, 4'd0};
+    err_class[2*3+:2] = 2'd2;
+    err_valid[3] = 1'b1;
+    repeat (20) step();
+    err_valid[3] = 1'b0;
+    wait_idle(200);
+    check(ev_n == 1 && ev_source[0] == 4'd3 && ev_class[0] == 2'd2, "IRQ policy event");
+    check(irq_seen == (IRQ_W'(1) << IRQ_ERR_EVENT), "IRQ policy interrupt");
+
+    // REDO policy is not built
+    reset_dut();
+    err_mask  = '1;
+    policy[1] = {ACT_REDO, 4'd1};
+    pulse_lines(16'h0020, 2'd1);
+    wait_idle(200);
+    check(
+        ev_n == 2 && ev_code[0] == EV_ERR_INTAKE && ev_code[1] == EV_ROLLBACK_REFUSED &&
+          ev_detail[1] == 16'd4,
+        "REDO refused, not built");
+    check(irq_seen == (IRQ_W'(1) << IRQ_ROLLBACK_FAILED), "REDO interrupt");
+    check(rb_req_cycles == 0, "REDO raised a quiesce");
+
+    // FREEZE until unfreeze
+    reset_dut();
+    policy[3] = {ACT_FREEZE, 4'd0};
+    pulse_lines(16'h8000, 2'd3);
+    wait_idle(200);
+    check(freeze, "freeze not raised");
+    check(ev_n == 2 && ev_code[1] == EV_FREEZE, "FREEZE event");
+    check(irq_seen == (IRQ_W'(1) << IRQ_FROZEN), "FROZEN interrupt");
+    repeat (10) step();
+    check(freeze, "freeze dropped on its own");
+    unfreeze = 1'b1;
+    step();
+    unfreeze = 1'b0;
+    step();
+    check(!freeze, "unfreeze ignored");
+
+    // UNDO policy from an error line
+    reset_dut();
+    counts  = '{7, 9, 11, 0, 0, 0, 0, 0};
+    sp.page = 24'd8;
+    sp.slot = 6'd3;
+    build_history(3, sp, 32'd55);
+    policy[1] = {ACT_UNDO, 4'd2};
+    lat = 40;
+    step();
+    pulse_lines(16'h0100, 2'd1);
+    wait_idle(10000);
+    check_snapshot(2, "UNDO policy");
+    check(
+        ev_n == 2 && ev_code[0] == EV_ERR_INTAKE && ev_source[0] == 4'd8 &&
+          ev_code[1] == EV_ROLLBACK_DONE && ev_detail[1] == 16'd2,
+        "UNDO policy events");
+    check(irq_seen == ((IRQ_W'(1) << IRQ_ERR_EVENT) | (IRQ_W'(1) << IRQ_ROLLBACK_DONE)),
+          "UNDO policy interrupts");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Errors that arrive during a rollback
+  // ---------------------------------------------------------------------------
+  task automatic test_during();
+    ring_pos_t sp;
+    int ia;
+    int idn;
+    int ifz;
+    reset_dut();
+    counts  = '{40, 40, 40, 60, 60, 0, 0, 0};
+    sp.page = 24'd12;
+    sp.slot = 6'd7;
+    build_history(5, sp, 32'd9000);
+    policy[0] = {ACT_UNDO, 4'd1};
+    policy[1] = {ACT_UNDO, 4'd4};
+    lat = 40;
+    backpressure = 1'b0;
+    step();
+    sw_rb(2);
+    while (n_restored < 10) step();
+    pulse_lines(16'h0001, 2'd0);
+    repeat (30) step();
+    pulse_lines(16'h0002, 2'd1);
+    repeat (40) step();
+    pulse_lines(16'h0004, 2'd3);
+    wait_idle(40000);
+    check_snapshot(4, "deeper error during rollback");
+    ia  = find_ev(EV_ROLLBACK_ABANDON, 0);
+    idn = find_ev(EV_ROLLBACK_DONE, 0);
+    ifz = find_ev(EV_FREEZE, 0);
+    check(count_ev(EV_ERR_INTAKE) == 3, "three error events logged");
+    check(count_ev(EV_ROLLBACK_ABANDON) == 1 && ev_detail[ia] == 16'd4, "one ABANDON to 4");
+    check(idn > ia && ev_detail[idn] == 16'd4, "DONE with depth 4 after ABANDON");
+    check(ifz > idn, "FREEZE logged before the rollback ended");
+    check(freeze_rise_cycle >= done_cycle, "freeze raised during the rollback");
+    check(n_truncate == 1 && truncate_d == 4, "truncate depth after restart");
+    check(n_done == 1 && n_rollback == 1, "one rollback after restart");
+    check(freeze, "deferred freeze not raised");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Write response error
+  // ---------------------------------------------------------------------------
+  task automatic test_write_error();
+    ring_pos_t sp;
+    int ib;
+    reset_dut();
+    counts = '{20, 20, 0, 0, 0, 0, 0, 0};
+    sp = '0;
+    build_history(2, sp, 32'd1);
+    lat = 12;
+    wr_err_addr = line_addr(rec_line[newest(5)]);
+    step();
+    sw_rb(2);
+    wait_idle(10000);
+    ib = find_ev(EV_RECORD_BAD, 0);
+    check(ib >= 0 && ev_detail[ib] == 16'(1 << RBAD_AXI) && ev_addr[ib] == wr_err_addr,
+          "write error reported with its line");
+    check(find_ev(EV_ROLLBACK_ESCALATE, 0) > ib, "write error escalates");
+    check(n_truncate == 0 && irq_seen[IRQ_ROLLBACK_FAILED], "write error not truncated");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Replay rate at DRAM latency 40
+  // ---------------------------------------------------------------------------
+  real rate_total;
+  real rate_write;
+
+  task automatic test_rate();
+    ring_pos_t sp;
+    int n;
+    reset_dut();
+    counts  = '{20, 600, 0, 0, 0, 0, 0, 0};
+    sp.page = 24'd2;
+    sp.slot = 6'd9;
+    build_history(2, sp, 32'd77);
+    lat = 40;
+    backpressure = 1'b0;
+    step();
+    sw_rb(1);
+    wait_idle(40000);
+    check_snapshot(1, "rate run");
+    n = target_recs(1);
+    rate_total = real'(done_cycle - first_ar_cycle) / real'(n);
+    rate_write = real'(done_cycle - last_first_ar_cycle) / real'(n);
+    $display("RATE: %0d lines, %0.2f cycles/line overall, %0.2f cycles/line in the write pass", n,
+             rate_total, rate_write);
+    check(rate_write <= 10.0, "write pass slower than one line every 10 cycles");
+    if (REDO_EN) check(rate_total <= 10.0, "rollback slower than one line every 10 cycles");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    errors       = 0;
+    cycle        = 0;
+    rng_state    = 32'h1234_5678 ^ 32'(REDO_EN);
+    lat          = 40;
+    backpressure = 1'b0;
+    build_crc_table();
+    default_cfg();
+    reset_dut();
+
+    test_depths();
+    test_refused();
+    test_corruption();
+    test_intake();
+    default_cfg();
+    test_during();
+    default_cfg();
+    test_write_error();
+    test_rate();
+
+    $display("tb_recov: %0d cycles", cycle);
+    if (errors == 0) $display("PASS: tb_recov REDO_EN=%0d", REDO_EN);
+    else $display("FAIL: tb_recov REDO_EN=%0d, %0d errors", REDO_EN, errors);
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,665 @@
+// =============================================================================
+// fj_recov.sv : recovery sequencer, error policy and rollback control
+// =============================================================================
+
+module fj_recov
+  import fj_cpr_pkg::*;
+  import fj_recov_pkg::*;
+#(
+    parameter  bit          REDO_EN   = 1'b1,
+    localparam int unsigned SEG_CNT_W = $clog2(RETAINED + 1)
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the ring, the regions and the ratio are used here.
+    input  cfg_t                        i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic      [  ERR_LINES-1:0] i_err_valid,
+    input  logic      [2*ERR_LINES-1:0] i_err_class,
+    input  logic      [  ERR_LINES-1:0] i_err_mask,
+    input  policy_t   [ERR_CLASSES-1:0] i_policy,
+    input  logic                        i_sw_rollback,
+    input  logic      [    DEPTH_W-1:0] i_sw_depth,
+    output logic                        o_rb_req,
+    input  logic                        i_rb_quiesced,
+    output logic                        o_rb_done,
+    input  logic                        i_icpt_idle,
+    input  logic                        i_undo_idle,
+    input  logic                        i_trie_idle,
+    input  seg_t      [   RETAINED-1:0] i_seg,
+    input  logic      [  SEG_CNT_W-1:0] i_seg_count,
+    input  ring_pos_t                   i_wr_pos,
+    input  seq_t                        i_next_seq,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the interval number goes into the log.
+    input  epoch_t                      i_epoch,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                        o_truncate_valid,
+    output logic      [    DEPTH_W-1:0] o_truncate_depth,
+    output logic                        o_filter_clear,
+    output logic                        o_block,
+    output logic                        o_dram_aw_valid,
+    input  logic                        i_dram_aw_ready,
+    output mem_a_t                      o_dram_aw,
+    output logic                        o_dram_w_valid,
+    input  logic                        i_dram_w_ready,
+    output mem_w_t                      o_dram_w,
+    input  logic                        i_dram_b_valid,
+    input  mem_b_t                      i_dram_b,
+    output logic                        o_dram_ar_valid,
+    input  logic                        i_dram_ar_ready,
+    output mem_a_t                      o_dram_ar,
+    input  logic                        i_dram_r_valid,
+    input  mem_r_t                      i_dram_r,
+    output logic                        o_freeze,
+    input  logic                        i_unfreeze,
+    output logic                        o_active,
+    output logic      [  SEG_CNT_W-1:0] o_retained,
+    output logic                        o_ev_valid,
+    output log_ent_t                    o_ev,
+    output logic                        o_cnt_rollback,
+    output logic                        o_cnt_restored,
+    output logic                        o_cnt_err_event,
+    output logic      [      IRQ_W-1:0] o_irq_event
+);
+
+  localparam int unsigned LINE_IDX_W = $clog2(ERR_LINES);
+  localparam int unsigned RBAD_W = RBAD_AXI + 1;
+
+  typedef enum logic [3:0] {
+    SQ_IDLE,
+    SQ_QUIESCE,
+    SQ_DRAIN,
+    SQ_SETUP,
+    SQ_LAUNCH,
+    SQ_RUN,
+    SQ_STOP,
+    SQ_EV1,
+    SQ_EV2,
+    SQ_RELEASE
+  } sq_state_e;
+
+  typedef enum logic [1:0] {
+    SV_IDLE,
+    SV_LOG,
+    SV_ACT,
+    SV_EMIT
+  } sv_state_e;
+
+  // Event without the interval number, which is added when it leaves
+  typedef struct packed {
+    event_e      code;
+    logic [3:0]  source;
+    logic [1:0]  err_class;
+    logic [15:0] detail;
+    pa_t         addr;
+  } ev_t;
+
+  function automatic ev_t make_ev(event_e code, logic [15:0] detail);
+    ev_t ev;
+    ev        = '0;
+    ev.code   = code;
+    ev.detail = detail;
+    return ev;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Available rollback depths
+  // ---------------------------------------------------------------------------
+  logic [ RETAINED-1:0] depth_ok;
+  logic [ RETAINED-1:0] depth_ok_r;
+  logic [SEG_CNT_W-1:0] retained_r;
+
+  logic [ RETAINED-1:0] seg_aborted;
+
+  for (genvar k = 0; k < RETAINED; k++) begin : g_aborted
+    assign seg_aborted[k] = i_seg[k].aborted;
+  end
+
+  always_comb begin
+    logic clean;
+    clean = 1'b1;
+    for (int d = 1; d <= RETAINED; d++) begin
+      clean = clean && !seg_aborted[d-1];
+      depth_ok[d-1] = clean && (SEG_CNT_W'(d) <= i_seg_count) && (7'(d) <= i_cfg.redo_ratio);
+    end
+  end
+
+  function automatic logic depth_valid(logic [DEPTH_W-1:0] depth, logic [RETAINED-1:0] ok);
+    return (depth != '0) && (depth <= DEPTH_W'(RETAINED)) && ok[SEG_IDX_W'(depth-1'b1)];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      depth_ok_r <= '0;
+      retained_r <= '0;
+    end else begin
+      depth_ok_r <= depth_ok;
+      retained_r <= '0;
+      for (int d = 0; d < RETAINED; d++) begin
+        if (depth_ok[d]) retained_r <= SEG_CNT_W'(d + 1);
+      end
+    end
+  end
+
+  assign o_retained = retained_r;
+
+  // ---------------------------------------------------------------------------
+  // Error intake
+  // ---------------------------------------------------------------------------
+  logic                        in_valid;
+  logic                        in_take;
+  logic       [LINE_IDX_W-1:0] in_line;
+  err_class_e                  in_class;
+
+  fj_recov_intake u_intake (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_err_valid(i_err_valid),
+      .i_err_class(i_err_class),
+      .i_err_mask (i_err_mask),
+      .o_valid    (in_valid),
+      .i_take     (in_take),
+      .o_line     (in_line),
+      .o_class    (in_class)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Shared declarations
+  // ---------------------------------------------------------------------------
+  sq_state_e                   sq_state_r;
+  logic       [   DEPTH_W-1:0] run_depth_r;
+  logic                        deeper_pend_r;
+  logic       [   DEPTH_W-1:0] deeper_depth_r;
+  logic                        sq_accepting;
+  logic                        sq_start;
+  logic                        sq_deeper;
+  logic       [   DEPTH_W-1:0] req_depth;
+
+  sv_state_e                   sv_state_r;
+  logic       [LINE_IDX_W-1:0] sv_line_r;
+  err_class_e                  sv_class_r;
+  policy_t                     sv_policy_r;
+  ev_t                         sv_ev_r;
+  logic                        sw_pend_r;
+  logic       [   DEPTH_W-1:0] sw_depth_r;
+
+  logic                        freeze_r;
+  logic                        freeze_pend_r;
+
+  logic                        seq_ev_req;
+  ev_t                         seq_ev;
+  logic                        srv_ev_req;
+  ev_t                         srv_ev;
+  logic                        frz_ev_req;
+  logic                        seq_grant;
+  logic                        srv_grant;
+  logic                        frz_grant;
+
+  logic       [     IRQ_W-1:0] irq_nxt;
+
+  // ---------------------------------------------------------------------------
+  // Event output, one entry a cycle
+  // ---------------------------------------------------------------------------
+  logic                        ev_valid_r;
+  log_ent_t                    ev_r;
+  ev_t                         ev_pick;
+
+  assign seq_grant = seq_ev_req;
+  assign srv_grant = srv_ev_req && !seq_ev_req;
+  assign frz_grant = frz_ev_req && !seq_ev_req && !srv_ev_req;
+
+  always_comb begin
+    if (seq_ev_req) ev_pick = seq_ev;
+    else if (srv_ev_req) ev_pick = srv_ev;
+    else ev_pick = make_ev(EV_FREEZE, '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_valid_r <= 1'b0;
+      ev_r       <= '0;
+    end else begin
+      ev_valid_r <= seq_ev_req || srv_ev_req || frz_ev_req;
+      if (seq_ev_req || srv_ev_req || frz_ev_req) begin
+        ev_r.code      <= ev_pick.code;
+        ev_r.source    <= ev_pick.source;
+        ev_r.err_class <= ev_pick.err_class;
+        ev_r.detail    <= ev_pick.detail;
+        ev_r.gin       <= i_epoch.gin;
+        ev_r.addr      <= ev_pick.addr;
+      end
+    end
+  end
+
+  assign o_ev_valid = ev_valid_r;
+  assign o_ev       = ev_r;
+
+  // ---------------------------------------------------------------------------
+  // Policy server
+  // ---------------------------------------------------------------------------
+  logic [DEPTH_W-1:0] deepest;
+  logic               req_valid;
+
+  assign deepest   = deeper_pend_r ? deeper_depth_r : run_depth_r;
+  assign req_depth = sv_policy_r.depth;
+  assign req_valid = depth_valid(req_depth, depth_ok_r);
+  assign in_take   = (sv_state_r == SV_IDLE) && !sw_pend_r && in_valid;
+
+  always_comb begin
+    sq_start   = 1'b0;
+    sq_deeper  = 1'b0;
+    srv_ev_req = 1'b0;
+    srv_ev     = sv_ev_r;
+    if (sv_state_r == SV_LOG) begin
+      srv_ev_req = 1'b1;
+      srv_ev = make_ev(EV_ERR_INTAKE, {4'b0, sv_policy_r.depth, 5'b0, sv_policy_r.action});
+      srv_ev.source = 4'(sv_line_r);
+      srv_ev.err_class = sv_class_r;
+    end
+    if (sv_state_r == SV_EMIT) srv_ev_req = 1'b1;
+    if ((sv_state_r == SV_ACT) && (sv_policy_r.action == ACT_UNDO) && req_valid) begin
+      sq_start  = (sq_state_r == SQ_IDLE);
+      sq_deeper = sq_accepting && (req_depth > deepest);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sv_state_r  <= SV_IDLE;
+      sv_line_r   <= '0;
+      sv_class_r  <= CLASS_LOCKSTEP;
+      sv_policy_r <= '0;
+      sv_ev_r     <= '0;
+      sw_pend_r   <= 1'b0;
+      sw_depth_r  <= '0;
+    end else begin
+      if (i_sw_rollback) begin
+        sw_pend_r  <= 1'b1;
+        sw_depth_r <= i_sw_depth;
+      end
+
+      unique case (sv_state_r)
+        SV_IDLE: begin
+          if (sw_pend_r) begin
+            if (!i_sw_rollback) sw_pend_r <= 1'b0;
+            sv_policy_r.action <= ACT_UNDO;
+            sv_policy_r.depth  <= sw_depth_r;
+            sv_state_r         <= SV_ACT;
+          end else if (in_valid) begin
+            sv_line_r   <= in_line;
+            sv_class_r  <= in_class;
+            sv_policy_r <= i_policy[in_class];
+            sv_state_r  <= SV_LOG;
+          end
+        end
+
+        SV_LOG: begin
+          if (srv_grant) sv_state_r <= SV_ACT;
+        end
+
+        SV_ACT: begin
+          sv_state_r <= SV_IDLE;
+          unique case (sv_policy_r.action)
+            ACT_UNDO: begin
+              if (!req_valid) begin
+                if ((sq_state_r == SQ_IDLE) || sq_accepting) begin
+                  sv_ev_r    <= make_ev(EV_ROLLBACK_REFUSED, REFUSE_DEPTH);
+                  sv_state_r <= SV_EMIT;
+                end else begin
+                  sv_state_r <= SV_ACT;
+                end
+              end else if (!((sq_state_r == SQ_IDLE) || sq_accepting)) begin
+                // The sequencer is ending a rollback; judge again when it is idle
+                sv_state_r <= SV_ACT;
+              end
+            end
+            ACT_REDO: begin
+              sv_ev_r    <= make_ev(EV_ROLLBACK_REFUSED, REFUSE_NOT_BUILT);
+              sv_state_r <= SV_EMIT;
+            end
+            default: ;
+          endcase
+        end
+
+        SV_EMIT: begin
+          if (srv_grant) sv_state_r <= SV_IDLE;
+        end
+
+        default: sv_state_r <= SV_IDLE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Freeze
+  // ---------------------------------------------------------------------------
+  logic freeze_set;
+
+  assign freeze_set = (sv_state_r == SV_ACT) && (sv_policy_r.action == ACT_FREEZE);
+  assign frz_ev_req = freeze_pend_r && !freeze_r && (sq_state_r == SQ_IDLE) && !i_unfreeze;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freeze_r      <= 1'b0;
+      freeze_pend_r <= 1'b0;
+    end else begin
+      if (i_unfreeze) begin
+        freeze_r      <= 1'b0;
+        freeze_pend_r <= 1'b0;
+      end else if (frz_grant) begin
+        freeze_r      <= 1'b1;
+        freeze_pend_r <= 1'b0;
+      end else if (freeze_pend_r && freeze_r) begin
+        freeze_pend_r <= 1'b0;
+      end
+      if (freeze_set) freeze_pend_r <= 1'b1;
+    end
+  end
+
+  assign o_freeze = freeze_r;
+
+  // ---------------------------------------------------------------------------
+  // Replay engine
+  // ---------------------------------------------------------------------------
+  logic                       rp_start;
+  logic                       rp_write_r;
+  logic                       rp_stop;
+  seq_t                       rp_count_r;
+  ring_pos_t                  rp_first_pos_r;
+  seq_t                       rp_first_seq_r;
+  seq_t        [RETAINED-1:0] rp_seg_off_r;
+  gin_t        [RETAINED-1:0] rp_seg_gin_r;
+  logic                       rp_busy;
+  logic                       rp_done;
+  replay_res_e                rp_result;
+  logic        [  RBAD_W-1:0] rp_bad_flags;
+  pa_t                        rp_bad_addr;
+
+  fj_recov_replay u_replay (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ring_base    (i_cfg.ring_base),
+      .i_ring_pages   (i_cfg.ring_pages),
+      .i_region       (i_cfg.region),
+      .i_start        (rp_start),
+      .i_write        (rp_write_r),
+      .i_stop         (rp_stop),
+      .i_count        (rp_count_r),
+      .i_first_pos    (rp_first_pos_r),
+      .i_first_seq    (rp_first_seq_r),
+      .i_seg_off      (rp_seg_off_r),
+      .i_seg_gin      (rp_seg_gin_r),
+      .o_busy         (rp_busy),
+      .o_done         (rp_done),
+      .o_result       (rp_result),
+      .o_bad_flags    (rp_bad_flags),
+      .o_bad_addr     (rp_bad_addr),
+      .o_cnt_restored (o_cnt_restored),
+      .o_dram_aw_valid(o_dram_aw_valid),
+      .i_dram_aw_ready(i_dram_aw_ready),
+      .o_dram_aw      (o_dram_aw),
+      .o_dram_w_valid (o_dram_w_valid),
+      .i_dram_w_ready (i_dram_w_ready),
+      .o_dram_w       (o_dram_w),
+      .i_dram_b_valid (i_dram_b_valid),
+      .i_dram_b       (i_dram_b),
+      .o_dram_ar_valid(o_dram_ar_valid),
+      .i_dram_ar_ready(i_dram_ar_ready),
+      .o_dram_ar      (o_dram_ar),
+      .i_dram_r_valid (i_dram_r_valid),
+      .i_dram_r       (i_dram_r)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Rollback sequencer
+  // ---------------------------------------------------------------------------
+  ev_t                  ev1_r;
+  ev_t                  ev2_r;
+  logic                 ev2_valid_r;
+  logic                 after_setup_r;
+  logic                 rel_truncate_r;
+  logic                 rel_clear_r;
+  logic                 rel_done_ok_r;
+  logic                 run_valid;
+  logic [SEG_IDX_W-1:0] target;
+
+  logic                 rb_done_r;
+  logic                 truncate_r;
+  logic                 filter_clear_r;
+  logic                 cnt_rollback_r;
+  logic [    IRQ_W-1:0] irq_r;
+
+  assign sq_accepting = (sq_state_r == SQ_QUIESCE) || (sq_state_r == SQ_DRAIN) ||
+      (sq_state_r == SQ_SETUP) || (sq_state_r == SQ_LAUNCH) || (sq_state_r == SQ_RUN) ||
+      (sq_state_r == SQ_STOP);
+  assign run_valid = depth_valid(run_depth_r, depth_ok_r);
+  assign target = SEG_IDX_W'(run_depth_r - 1'b1);
+
+  seq_t [RETAINED-1:0] seg_seq;
+  gin_t [RETAINED-1:0] seg_gin;
+
+  for (genvar k = 0; k < RETAINED; k++) begin : g_seg
+    assign seg_seq[k] = i_seg[k].seq;
+    assign seg_gin[k] = i_seg[k].gin;
+  end
+  assign rp_start = (sq_state_r == SQ_LAUNCH);
+  assign rp_stop = (sq_state_r == SQ_RUN) && deeper_pend_r && !rp_done;
+  assign seq_ev_req = (sq_state_r == SQ_EV1) || (sq_state_r == SQ_EV2);
+  assign seq_ev = (sq_state_r == SQ_EV2) ? ev2_r : ev1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sq_state_r     <= SQ_IDLE;
+      run_depth_r    <= '0;
+      deeper_pend_r  <= 1'b0;
+      deeper_depth_r <= '0;
+      rp_write_r     <= 1'b0;
+      rp_count_r     <= '0;
+      rp_first_pos_r <= '0;
+      rp_first_seq_r <= '0;
+      rp_seg_off_r   <= '0;
+      rp_seg_gin_r   <= '0;
+      ev1_r          <= '0;
+      ev2_r          <= '0;
+      ev2_valid_r    <= 1'b0;
+      after_setup_r  <= 1'b0;
+      rel_truncate_r <= 1'b0;
+      rel_clear_r    <= 1'b0;
+      rel_done_ok_r  <= 1'b0;
+    end else begin
+      unique case (sq_state_r)
+        SQ_IDLE: begin
+          if (sq_start) begin
+            run_depth_r   <= req_depth;
+            deeper_pend_r <= 1'b0;
+            rp_write_r    <= REDO_EN;
+            sq_state_r    <= SQ_QUIESCE;
+          end
+        end
+
+        SQ_QUIESCE: begin
+          if (i_rb_quiesced) sq_state_r <= SQ_DRAIN;
+        end
+
+        SQ_DRAIN: begin
+          if (i_icpt_idle && i_undo_idle && i_trie_idle) sq_state_r <= SQ_SETUP;
+        end
+
+        SQ_SETUP: begin
+          rp_count_r     <= i_next_seq - seg_seq[target];
+          rp_first_pos_r <= ring_prev(i_wr_pos, i_cfg.ring_pages);
+          rp_first_seq_r <= i_next_seq - 32'd1;
+          for (int k = 0; k < RETAINED; k++) begin
+            rp_seg_off_r[k] <= i_next_seq - seg_seq[k];
+            rp_seg_gin_r[k] <= seg_gin[k];
+          end
+          if (run_valid) begin
+            sq_state_r <= SQ_LAUNCH;
+          end else begin
+            ev1_r          <= make_ev(EV_ROLLBACK_REFUSED, REFUSE_DEPTH);
+            ev2_valid_r    <= 1'b0;
+            after_setup_r  <= 1'b0;
+            rel_truncate_r <= 1'b0;
+            rel_clear_r    <= 1'b0;
+            rel_done_ok_r  <= 1'b0;
+            sq_state_r     <= SQ_EV1;
+          end
+        end
+
+        SQ_LAUNCH: sq_state_r <= SQ_RUN;
+
+        SQ_RUN: begin
+          if (deeper_pend_r) begin
+            sq_state_r <= SQ_STOP;
+          end else if (rp_done) begin
+            after_setup_r <= 1'b0;
+            if (rp_result == RES_OK && !rp_write_r) begin
+              rp_write_r <= 1'b1;
+              sq_state_r <= SQ_SETUP;
+            end else if (rp_result == RES_OK) begin
+              ev1_r          <= make_ev(EV_ROLLBACK_DONE, 16'(run_depth_r));
+              ev2_valid_r    <= 1'b0;
+              rel_truncate_r <= 1'b1;
+              rel_clear_r    <= 1'b1;
+              rel_done_ok_r  <= 1'b1;
+              sq_state_r     <= SQ_EV1;
+            end else begin
+              ev1_r          <= make_ev(EV_RECORD_BAD, 16'(rp_bad_flags));
+              ev1_r.addr     <= rp_bad_addr;
+              ev2_valid_r    <= 1'b1;
+              rel_truncate_r <= 1'b0;
+              rel_done_ok_r  <= 1'b0;
+              if (rp_write_r) begin
+                ev2_r       <= make_ev(EV_ROLLBACK_ESCALATE, 16'(run_depth_r));
+                rel_clear_r <= 1'b1;
+              end else begin
+                ev2_r       <= make_ev(EV_ROLLBACK_REFUSED, REFUSE_BAD_REC);
+                rel_clear_r <= 1'b0;
+              end
+              sq_state_r <= SQ_EV1;
+            end
+          end
+        end
+
+        SQ_STOP: begin
+          if (!rp_busy) begin
+            ev1_r         <= make_ev(EV_ROLLBACK_ABANDON, 16'(deeper_depth_r));
+            ev2_valid_r   <= 1'b0;
+            after_setup_r <= 1'b1;
+            run_depth_r   <= deeper_depth_r;
+            rp_write_r    <= REDO_EN;
+            sq_state_r    <= SQ_EV1;
+          end
+        end
+
+        SQ_EV1: begin
+          if (seq_grant) begin
+            if (ev2_valid_r) sq_state_r <= SQ_EV2;
+            else if (after_setup_r) sq_state_r <= SQ_SETUP;
+            else sq_state_r <= SQ_RELEASE;
+          end
+        end
+
+        SQ_EV2: begin
+          if (seq_grant) sq_state_r <= SQ_RELEASE;
+        end
+
+        SQ_RELEASE: sq_state_r <= SQ_IDLE;
+
+        default: sq_state_r <= SQ_IDLE;
+      endcase
+
+      // Deeper requests fold into the depth until the replay has begun
+      if ((sq_state_r == SQ_QUIESCE) || (sq_state_r == SQ_DRAIN)) begin
+        if (deeper_pend_r) run_depth_r <= deeper_depth_r;
+        deeper_pend_r <= 1'b0;
+      end
+      if ((sq_state_r == SQ_STOP) && !rp_busy) deeper_pend_r <= 1'b0;
+      if (sq_deeper) begin
+        deeper_pend_r  <= 1'b1;
+        deeper_depth_r <= req_depth;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pulses and interrupts
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    irq_nxt = '0;
+    if (srv_grant && (sv_state_r == SV_LOG) &&
+        ((sv_policy_r.action == ACT_IRQ) || (sv_policy_r.action == ACT_UNDO))) begin
+      irq_nxt[IRQ_ERR_EVENT] = 1'b1;
+    end
+    if (srv_grant && (sv_state_r == SV_EMIT)) irq_nxt[IRQ_ROLLBACK_FAILED] = 1'b1;
+    if (frz_grant) irq_nxt[IRQ_FROZEN] = 1'b1;
+    if (sq_state_r == SQ_RELEASE) begin
+      if (rel_done_ok_r) irq_nxt[IRQ_ROLLBACK_DONE] = 1'b1;
+      else irq_nxt[IRQ_ROLLBACK_FAILED] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_done_r       <= 1'b0;
+      truncate_r      <= 1'b0;
+      filter_clear_r  <= 1'b0;
+      cnt_rollback_r  <= 1'b0;
+      irq_r           <= '0;
+      o_cnt_err_event <= 1'b0;
+    end else begin
+      rb_done_r       <= (sq_state_r == SQ_RELEASE);
+      truncate_r      <= (sq_state_r == SQ_RELEASE) && rel_truncate_r;
+      filter_clear_r  <= (sq_state_r == SQ_RELEASE) && rel_clear_r;
+      cnt_rollback_r  <= (sq_state_r == SQ_RELEASE) && rel_done_ok_r;
+      irq_r           <= irq_nxt;
+      o_cnt_err_event <= srv_grant && (sv_state_r == SV_LOG);
+    end
+  end
+
+  assign o_rb_req         = (sq_state_r != SQ_IDLE);
+  assign o_active         = (sq_state_r != SQ_IDLE);
+  assign o_block          = (sq_state_r != SQ_IDLE) && (sq_state_r != SQ_QUIESCE);
+  assign o_rb_done        = rb_done_r;
+  assign o_truncate_valid = truncate_r;
+  assign o_truncate_depth = run_depth_r;
+  assign o_filter_clear   = filter_clear_r;
+  assign o_cnt_rollback   = cnt_rollback_r;
+  assign o_irq_event      = irq_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef FJ_ASSERT
+  a_one_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rp_start && rp_busy))
+  else $error("fj_recov: replay started while one runs");
+
+  a_replay_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !rp_busy || (sq_state_r == SQ_RUN) || (sq_state_r == SQ_STOP))
+  else $error("fj_recov: replay outside the run states");
+
+  a_writes_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_dram_aw_valid || o_dram_w_valid) || (o_block && rp_write_r))
+  else $error("fj_recov: DRAM write outside a replay");
+
+  a_depth_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sq_state_r != SQ_LAUNCH) || ((run_depth_r != '0) && (run_depth_r <= DEPTH_W'(RETAINED))))
+  else $error("fj_recov: replay depth out of range");
+
+  a_server_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(in_take && sw_pend_r))
+  else $error("fj_recov: two requests served at once");
+
+  a_rb_done_when_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sq_state_r == SQ_RELEASE) |=> (o_rb_done && !o_block))
+  else $error("fj_recov: release without done");
+`endif
+
+endmodule

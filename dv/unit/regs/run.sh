@@ -1,0 +1,33 @@
+#!/usr/bin/env bash
+# Build and run the register block testbench, both builds, both simulators
+set -euo pipefail
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../../.." && pwd)"
+build="${1:-/work/build/h5/regs}"
+mkdir -p "$build"
+rtl=(
+  "$root/rtl/common/fj_cpr_pkg.sv"
+  "$root/rtl/common/fj_secded_enc.sv"
+  "$root/rtl/common/fj_secded_dec.sv"
+  "$root/rtl/common/fj_ram_sp.sv"
+  "$root/rtl/common/fj_fifo.sv"
+  "$root/rtl/common/fj_rr_arb.sv"
+  "$root/rtl/core/fj_regs_check.sv"
+  "$root/rtl/core/fj_regs_log.sv"
+  "$root/rtl/core/fj_regs.sv"
+)
+tb="$here/tb_regs.sv"
+
+for redo in 1 0; do
+  out="$build/redo$redo"
+  mkdir -p "$out"
+  verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
+    --top-module tb_regs -GREDO_EN=$redo --Mdir "$out/obj_vl" "${rtl[@]}" "$tb" \
+    > "$out/verilator_build.log" 2>&1 || { cat "$out/verilator_build.log"; exit 1; }
+  "$out/obj_vl/Vtb_regs" | tee "$out/verilator_run.log"
+  grep -q "^PASS" "$out/verilator_run.log"
+
+  iverilog -g2012 -P tb_regs.REDO_EN=$redo -o "$out/tb_regs.vvp" -s tb_regs "${rtl[@]}" "$tb"
+  vvp -n "$out/tb_regs.vvp" | tee "$out/icarus_run.log"
+  grep -q "^PASS" "$out/icarus_run.log"
+done

@@ -1,0 +1,883 @@
+// =============================================================================
+// tb_regs.sv : unit testbench for the register block
+// =============================================================================
+
+module tb_regs;
+
+  import fj_cpr_pkg::*;
+
+  parameter bit REDO_EN = 1'b1;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned N_EV = 3;
+
+  logic clk;
+  logic rst_n;
+  int   errors;
+  int   cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  task automatic check(input logic ok, input string what);
+    if (!ok) begin
+      errors++;
+      if (errors < 40) $display("ERROR @%0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+  endtask
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic                        psel;
+  logic                        penable;
+  logic                        pwrite;
+  logic     [            11:0] paddr;
+  logic     [            31:0] pwdata;
+  logic     [             3:0] pstrb;
+  logic                        pready;
+  logic     [            31:0] prdata;
+  logic                        pslverr;
+  logic                        irq;
+  cfg_t                        cfg;
+  logic                        enable;
+  logic                        start;
+  logic                        start_done;
+  logic                        sw_ckpt;
+  logic                        sw_rollback;
+  logic     [             3:0] sw_depth;
+  logic                        unfreeze;
+  policy_t  [ ERR_CLASSES-1:0] policy;
+  logic     [   ERR_LINES-1:0] err_mask;
+  logic                        scrub_tick;
+  logic                        quiescing;
+  logic                        quiesce_req;
+  logic                        quiesce_ack;
+  logic                        rollback;
+  logic                        frozen;
+  logic                        tracking_lost;
+  logic                        aborted;
+  logic     [             3:0] retained;
+  epoch_t                      epoch;
+  logic     [        N_EV-1:0] ev_valid;
+  log_ent_t [        N_EV-1:0] ev;
+  log_ent_t                    ev_u          [N_EV];
+  logic     [NUM_COUNTERS-1:0] cnt;
+  logic     [       IRQ_W-1:0] irq_set;
+
+  for (genvar k = 0; k < N_EV; k++) begin : g_ev
+    assign ev[k] = ev_u[k];
+  end
+
+  fj_regs #(
+      .REDO_EN        (REDO_EN),
+      .CONSOLIDATOR_EN(1'b1),
+      .N_EV           (N_EV)
+  ) u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_apb_psel     (psel),
+      .i_apb_penable  (penable),
+      .i_apb_pwrite   (pwrite),
+      .i_apb_paddr    (paddr),
+      .i_apb_pwdata   (pwdata),
+      .i_apb_pstrb    (pstrb),
+      .i_apb_pprot    (3'b000),
+      .o_apb_pready   (pready),
+      .o_apb_prdata   (prdata),
+      .o_apb_pslverr  (pslverr),
+      .o_irq          (irq),
+      .o_cfg          (cfg),
+      .o_enable       (enable),
+      .o_start        (start),
+      .i_start_done   (start_done),
+      .o_sw_ckpt      (sw_ckpt),
+      .o_sw_rollback  (sw_rollback),
+      .o_sw_depth     (sw_depth),
+      .o_unfreeze     (unfreeze),
+      .o_policy       (policy),
+      .o_err_mask     (err_mask),
+      .o_scrub_tick   (scrub_tick),
+      .i_quiescing    (quiescing),
+      .i_quiesce_req  (quiesce_req),
+      .i_quiesce_ack  (quiesce_ack),
+      .i_rollback     (rollback),
+      .i_frozen       (frozen),
+      .i_tracking_lost(tracking_lost),
+      .i_aborted      (aborted),
+      .i_retained     (retained),
+      .i_epoch        (epoch),
+      .i_ev_valid     (ev_valid),
+      .i_ev           (ev),
+      .i_cnt          (cnt),
+      .i_irq_set      (irq_set)
+  );
+
+  // ===========================================================================
+  // Pulse monitors
+  // ===========================================================================
+  int n_start;
+  int n_ckpt;
+  int n_rollback;
+  int n_unfreeze;
+  int n_scrub;
+  int last_depth;
+
+  always @(posedge clk) begin
+    if (start) n_start++;
+    if (sw_ckpt) n_ckpt++;
+    if (sw_rollback) begin
+      n_rollback++;
+      last_depth = int'(sw_depth);
+    end
+    if (unfreeze) n_unfreeze++;
+    if (scrub_tick) n_scrub++;
+  end
+
+  task automatic clear_pulses();
+    n_start    = 0;
+    n_ckpt     = 0;
+    n_rollback = 0;
+    n_unfreeze = 0;
+    n_scrub    = 0;
+  endtask
+
+  // ===========================================================================
+  // APB driver
+  // ===========================================================================
+  logic [31:0] rd;
+  logic        err;
+  int          waits;
+
+  task automatic apb(input bit wr, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = wr;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = strb;
+    step();
+    penable = 1'b1;
+    waits   = 0;
+    #1;
+    while (!pready) begin
+      waits++;
+      step();
+      #1;
+      if (waits > 4) break;
+    end
+    rd  = prdata;
+    err = pslverr;
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic wr32(input logic [11:0] addr, input logic [31:0] data);
+    apb(1'b1, addr, data, 4'hF);
+    check(!err, $sformatf("write 0x%03h got PSLVERR", addr));
+    check(waits == 0, $sformatf("write 0x%03h took a wait state", addr));
+  endtask
+
+  function automatic logic [31:0] rd32_value();
+    return rd;
+  endfunction
+
+  task automatic rd32(input logic [11:0] addr);
+    apb(1'b0, addr, '0, 4'h0);
+    check(!err, $sformatf("read 0x%03h got PSLVERR", addr));
+  endtask
+
+  task automatic expect_rd(input logic [11:0] addr, input logic [31:0] value, input string what);
+    rd32(addr);
+    check(rd == value, $sformatf("%s: 0x%03h reads 0x%08h, expected 0x%08h", what, addr, rd, value
+          ));
+  endtask
+
+  // ===========================================================================
+  // Register table of the block, written out independently of the package
+  // ===========================================================================
+  localparam int unsigned NREG = 58;
+  logic [11:0] t_addr [NREG];
+  logic [31:0] t_reset[NREG];
+  logic [31:0] t_mask [NREG];  // writable bits, zero for RO/WO
+  bit          t_star [NREG];
+
+  task automatic add_reg(inout int n, input logic [11:0] addr, input logic [31:0] reset,
+                         input logic [31:0] mask, input bit star);
+    t_addr[n]  = addr;
+    t_reset[n] = reset;
+    t_mask[n]  = mask;
+    t_star[n]  = star;
+    n++;
+  endtask
+
+  task automatic build_table();
+    int n;
+    n = 0;
+    add_reg(n, 12'h000, 32'h464A_4350, 0, 0);
+    add_reg(n, 12'h004, {4'h0, 4'd8, 4'h0, 4'd4, 8'd1, 6'd0, 1'b1, REDO_EN}, 0, 0);
+    add_reg(n, 12'h010, 0, 0, 0);
+    add_reg(n, 12'h014, 0, 0, 0);
+    add_reg(n, 12'h018, 0, 0, 0);
+    add_reg(n, 12'h01C, 0, 0, 0);
+    add_reg(n, 12'h020, 0, 0, 0);
+    add_reg(n, 12'h024, 0, 32'h0001_FFFF, 0);
+    add_reg(n, 12'h028, 32'd960000, 32'hFFFF_FFFF, 1);
+    add_reg(n, 12'h02C, 32'd100, 32'h7F, 1);
+    add_reg(n, 12'h030, 32'd65536, 32'hFFFF_FFFF, 0);
+    add_reg(n, 12'h034, 32'd1024, 32'hFFFF_FFFF, 0);
+    add_reg(n, 12'h040, 32'h1, 32'h0F07, 0);
+    add_reg(n, 12'h044, 32'h1, 32'h0F07, 0);
+    add_reg(n, 12'h048, 32'h1, 32'h0F07, 0);
+    add_reg(n, 12'h04C, 32'h4, 32'h0F07, 0);
+    add_reg(n, 12'h050, 32'hFFFF, 32'hFFFF, 0);
+    add_reg(n, 12'h060, 0, 0, 0);
+    add_reg(n, 12'h064, 0, 32'h3F, 0);
+    for (int r = 0; r < 4; r++) begin
+      add_reg(n, 12'h080 + 12'(16 * r), 0, 32'hFFFF_FFFF, 1);
+      add_reg(n, 12'h084 + 12'(16 * r), 0, 32'hF, 1);
+      add_reg(n, 12'h088 + 12'(16 * r), 0, 32'hFF_FFFF, 1);
+    end
+    add_reg(n, 12'h0C0, 0, 32'hFFFF_FFFF, 1);
+    add_reg(n, 12'h0C4, 0, 32'hF, 1);
+    add_reg(n, 12'h0C8, 0, 32'hFF_FFFF, 1);
+    add_reg(n, 12'h0D0, 0, 32'hFFFF_FFFF, 1);
+    add_reg(n, 12'h0D4, 0, 32'hF, 1);
+    add_reg(n, 12'h0D8, 0, 32'hFF_FFFF, 1);
+    add_reg(n, 12'h0DC, 0, 32'hFF_FFFF, 1);
+    add_reg(n, 12'h0E0, 0, 32'h3FFF_FFFF, 1);
+    add_reg(n, 12'h0E4, 0, 32'h3FFF_FFFF, 1);
+    add_reg(n, 12'h0E8, 0, 32'h3_FFFF, 1);
+    add_reg(n, 12'h0EC, 0, 32'h3FFF_FFFF, 1);
+    add_reg(n, 12'h0F0, 0, 32'h3_FFFF, 1);
+    add_reg(n, 12'h0F4, 0, 32'h3FFF_FFFF, 1);
+    add_reg(n, 12'h0F8, 0, 32'hFF_FFFF, 1);
+    add_reg(n, 12'h0FC, 0, 32'h3FFF_FFFF, 1);
+    for (int c = 0; c < 11; c++) add_reg(n, 12'h100 + 12'(4 * c), 0, 0, 0);
+    add_reg(n, 12'h008, 0, 0, 0);
+    check(n == NREG, $sformatf("register table holds %0d entries", n));
+  endtask
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  task automatic reset_dut();
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    start_done    = 1'b0;
+    quiescing     = 1'b0;
+    quiesce_req   = 1'b0;
+    quiesce_ack   = 1'b0;
+    rollback      = 1'b0;
+    frozen        = 1'b0;
+    tracking_lost = 1'b0;
+    aborted       = 1'b0;
+    retained      = '0;
+    epoch         = '0;
+    ev_valid      = '0;
+    for (int k = 0; k < N_EV; k++) ev_u[k] = '0;
+    cnt     = '0;
+    irq_set = '0;
+    rst_n   = 1'b0;
+    repeat (3) step();
+    rst_n = 1'b1;
+    // The log RAM clears itself first
+    repeat (70) step();
+    clear_pulses();
+  endtask
+
+  // A layout that passes every check
+  task automatic good_layout();
+    wr32(12'h080, 32'h0000_0000);
+    wr32(12'h084, 32'h1);
+    wr32(12'h088, 32'd256);
+    wr32(12'h0C0, 32'h0000_0000);
+    wr32(12'h0C4, 32'h2);
+    wr32(12'h0C8, 32'd16);
+    wr32(12'h0D0, 32'h0000_0000);
+    wr32(12'h0D4, 32'h3);
+    wr32(12'h0D8, 32'd40);
+    wr32(12'h0DC, 32'd8);
+    wr32(12'h0E0, 32'h0000_0000);
+    wr32(12'h0E4, 32'h0010_0000);
+    wr32(12'h0E8, 32'd1024);
+    wr32(12'h0EC, 32'h0050_0000);
+    wr32(12'h0F0, 32'd16);
+    wr32(12'h0F4, 32'h0060_0000);
+    wr32(12'h0F8, 32'd32768);
+    wr32(12'h0FC, 32'h0090_0000);
+    wr32(12'h028, 32'd2048);
+    wr32(12'h02C, 32'd4);
+  endtask
+
+  // Start and wait for the check result; returns PROG_ERR
+  task automatic try_start(output logic [7:0] code);
+    int n;
+    wr32(12'h014, 32'h0);
+    wr32(12'h008, 32'h1);
+    n = 0;
+    while (n_start == 0 && u_dut.en_state_r == 2'd1 && n < 200) begin
+      step();
+      n++;
+    end
+    check(n <= 30, $sformatf("programming checks took %0d cycles", n));
+    repeat (2) step();
+    rd32(12'h014);
+    code = rd[7:0];
+  endtask
+
+  // Log entry readback
+  logic [31:0] le[4];
+
+  task automatic read_entry(input int index);
+    wr32(12'h064, 32'(index));
+    for (int k = 0; k < 4; k++) begin
+      apb(1'b0, 12'h068 + 12'(4 * k), '0, 4'h0);
+      check(!err, "ERRLOG_DATA read got PSLVERR");
+      check(waits == 1, $sformatf("ERRLOG_DATA%0d took %0d wait states", k, waits));
+      le[k] = rd;
+    end
+  endtask
+
+  // Newest entry (the one just before NEXT)
+  task automatic read_newest(input int back);
+    int next;
+    rd32(12'h060);
+    next = int'(rd[13:8]);
+    read_entry((next - 1 - back) & 63);
+  endtask
+
+  task automatic expect_prog_err_case(input logic [7:0] want, input string what);
+    logic [7:0] code;
+    wr32(12'h020, 32'h1_FFFF);
+    clear_pulses();
+    try_start(code);
+    check(code == want, $sformatf("%s: PROG_ERR %0d, expected %0d", what, code, want));
+    if (want != 0) begin
+      check(n_start == 0, {what, ": started anyway"});
+      expect_rd(12'h008, 32'h0, {what, ": CTRL.ENABLE"});
+      rd32(12'h020);
+      check(rd[6], {what, ": no PROG_ERR interrupt"});
+      repeat (4) step();
+      read_newest(0);
+      check(le[0][7:0] == 8'h0E && le[0][31:16] == 16'(want), {what, ": no PROG_ERR log entry"});
+    end else begin
+      check(n_start == 1, {what, ": no start pulse"});
+      expect_rd(12'h008, 32'h1, {what, ": CTRL.ENABLE"});
+      expect_rd(12'h010, 32'h2, {what, ": STATUS.STARTING"});
+    end
+  endtask
+
+  task automatic stop_engine();
+    wr32(12'h008, 32'h0);
+    wr32(12'h014, 32'h0);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  task automatic test_reset_values();
+    for (int i = 0; i < NREG; i++) begin
+      apb(1'b0, t_addr[i], '0, 4'h0);
+      check(!err, $sformatf("reset read 0x%03h got PSLVERR", t_addr[i]));
+      check(waits == 0, $sformatf("read 0x%03h took a wait state", t_addr[i]));
+      check(rd == t_reset[i], $sformatf(
+            "reset 0x%03h = 0x%08h, expected 0x%08h", t_addr[i], rd, t_reset[i]));
+    end
+  endtask
+
+  task automatic test_rw();
+    logic [31:0] v;
+    for (int i = 0; i < NREG; i++) begin
+      if (t_addr[i] == 12'h008 || t_addr[i] == 12'h014 || t_addr[i] == 12'h020) continue;
+      v = 32'hA5C3_5A3C ^ 32'(i * 32'h0101_0101);
+      wr32(t_addr[i], v);
+      expect_rd(t_addr[i], (t_mask[i] == 0) ? t_reset[i] : (v & t_mask[i]), "full write");
+      // Byte lanes: only lane 1 changes
+      if (t_mask[i] != 0) begin
+        apb(1'b1, t_addr[i], 32'hFFFF_FFFF, 4'b0010);
+        expect_rd(t_addr[i], ((v & ~32'h0000_FF00) | 32'h0000_FF00) & t_mask[i], "lane write");
+      end
+    end
+    // Back to reset values for the tests that follow
+    for (int i = 0; i < NREG; i++) begin
+      if (t_mask[i] != 0) wr32(t_addr[i], t_reset[i]);
+    end
+    // o_cfg and o_policy follow the registers
+    wr32(12'h090, 32'h4567_8000);
+    wr32(12'h094, 32'hB);
+    wr32(12'h098, 32'h12_3456);
+    check(cfg.region[1].base == 24'hB4_5678 && cfg.region[1].pages == 24'h12_3456,
+          "region 1 on o_cfg");
+    wr32(12'h0C0, 32'h7000_0000);
+    wr32(12'h0C4, 32'h3);
+    check(cfg.ring_base == 24'h37_0000, "ring base on o_cfg");
+    wr32(12'h044, 32'h0000_0302);
+    check(policy[1].action == ACT_UNDO && policy[1].depth == 4'd3, "policy 1 on o_policy");
+    wr32(12'h050, 32'h0000_1234);
+    check(err_mask == 16'h1234, "error mask output");
+    wr32(12'h050, 32'h0000_FFFF);
+    wr32(12'h044, 32'h1);
+  endtask
+
+  task automatic test_unmapped();
+    logic [11:0] bad[14];
+    bad = '{
+        12'h038,
+        12'h03C,
+        12'h054,
+        12'h058,
+        12'h05C,
+        12'h07C,
+        12'h08C,
+        12'h0BC,
+        12'h0CC,
+        12'h12C,
+        12'h200,
+        12'hFFC,
+        12'h001,
+        12'h102
+    };
+    for (int i = 0; i < 14; i++) begin
+      apb(1'b0, bad[i], '0, 4'h0);
+      check(err && rd == 0, $sformatf("read of unmapped 0x%03h", bad[i]));
+      apb(1'b1, bad[i], 32'hFFFF_FFFF, 4'hF);
+      check(err, $sformatf("write of unmapped 0x%03h", bad[i]));
+    end
+    // Write-only registers read zero without error, RO writes are ignored
+    expect_rd(12'h00C, 32'h0, "CMD read");
+    expect_rd(12'h078, 32'h0, "ERRLOG_CLEAR read");
+    wr32(12'h000, 32'h0);
+    expect_rd(12'h000, 32'h464A_4350, "ID after a write");
+  endtask
+
+  task automatic test_status_inputs();
+    quiescing   = 1'b1;
+    frozen      = 1'b1;
+    aborted     = 1'b1;
+    retained    = 4'd5;
+    epoch.gin   = 32'hDEAD_BEEF;
+    epoch.gen   = 16'h1234;
+    epoch.stamp = 7'h55;
+    step();
+    expect_rd(12'h010, 32'h0055_0554, "STATUS from inputs");
+    expect_rd(12'h018, 32'hDEAD_BEEF, "GIN");
+    expect_rd(12'h01C, 32'h0000_1234, "GEN");
+    rollback      = 1'b1;
+    tracking_lost = 1'b1;
+    frozen        = 1'b0;
+    step();
+    expect_rd(12'h010, 32'h0055_056C, "STATUS from inputs 2");
+    reset_dut();
+  endtask
+
+  task automatic test_checks();
+    good_layout();
+    // Each code by a directed case, restoring the layout in between
+    quiesce_req = 1'b1;
+    expect_prog_err_case(8'd8, "quiesce request high");
+    quiesce_req = 1'b0;
+    quiesce_ack = 1'b1;
+    expect_prog_err_case(8'd8, "quiesce acknowledge high");
+    quiesce_ack = 1'b0;
+
+    wr32(12'h088, 32'd0);
+    expect_prog_err_case(8'd11, "no region");
+    wr32(12'h088, 32'd256);
+
+    wr32(12'h080, 32'h0000_0800);
+    expect_prog_err_case(8'd2, "unaligned region");
+    wr32(12'h080, 32'h0);
+    wr32(12'h0D0, 32'h0000_0010);
+    expect_prog_err_case(8'd2, "unaligned metadata");
+    wr32(12'h0D0, 32'h0);
+    // An unused region's base is not checked
+    wr32(12'h090, 32'h0000_0123);
+    wr32(12'h0C0, 32'h0000_0004);
+    expect_prog_err_case(8'd2, "unaligned ring");
+    wr32(12'h0C0, 32'h0);
+
+    wr32(12'h0C4, 32'h1);
+    wr32(12'h0C0, 32'h000F_F000);
+    expect_prog_err_case(8'd1, "ring overlapping a region");
+    wr32(12'h0C0, 32'h0010_0000);
+    expect_prog_err_case(8'd0, "ring just after the region");
+    stop_engine();
+    wr32(12'h0C4, 32'h2);
+    wr32(12'h0C0, 32'h0);
+    // Keep the protected total at 256 pages so that only the top is wrong
+    wr32(12'h088, 32'd255);
+    wr32(12'h0DC, 32'd16);
+    wr32(12'h0A0, 32'hFFFF_F000);
+    wr32(12'h0A4, 32'hF);
+    wr32(12'h0A8, 32'd2);
+    expect_prog_err_case(8'd1, "region past the top");
+    wr32(12'h0A8, 32'd1);
+    expect_prog_err_case(8'd0, "region at the top");
+    stop_engine();
+    wr32(12'h0A8, 32'd0);
+    wr32(12'h088, 32'd256);
+    wr32(12'h0DC, 32'd8);
+    wr32(12'h0D4, 32'h2);
+    wr32(12'h0D0, 32'h0000_0000);
+    expect_prog_err_case(8'd1, "metadata on the ring");
+    wr32(12'h0D0, 32'h0001_0000);
+    expect_prog_err_case(8'd0, "metadata after the ring");
+    stop_engine();
+    wr32(12'h0D4, 32'h3);
+    wr32(12'h0D0, 32'h0);
+
+    wr32(12'h0C8, 32'd15);
+    expect_prog_err_case(8'd4, "ring of 15 pages");
+    wr32(12'h0C8, 32'd16);
+
+    // 256 pages need 5 interior nodes and 257 leaves
+    wr32(12'h0DC, 32'd4);
+    expect_prog_err_case(8'd3, "too few interior nodes");
+    wr32(12'h0DC, 32'd8);
+    wr32(12'h0D8, 32'd34);
+    expect_prog_err_case(8'd3, "too few leaves");
+    wr32(12'h0D8, 32'd35);
+    expect_prog_err_case(8'd0, "leaves just enough");
+    stop_engine();
+    wr32(12'h0D8, 32'd1);
+    wr32(12'h0DC, 32'd5);
+    expect_prog_err_case(8'd3, "interior nodes fill the slot");
+    wr32(12'h0D8, 32'd40);
+    wr32(12'h0DC, 32'd8);
+
+    wr32(12'h028, 32'd1023);
+    expect_prog_err_case(8'd5, "period 1023");
+    wr32(12'h028, 32'd1024);
+
+    wr32(12'h02C, 32'd0);
+    expect_prog_err_case(8'd6, "ratio 0");
+    wr32(12'h02C, 32'd4);
+
+    wr32(12'h044, 32'h0000_0002);
+    expect_prog_err_case(8'd7, "UNDO depth 0");
+    wr32(12'h044, 32'h0000_0902);
+    expect_prog_err_case(8'd7, "UNDO depth 9");
+    wr32(12'h044, 32'h0000_0502);
+    expect_prog_err_case(8'd7, "UNDO depth past ratio");
+    wr32(12'h044, 32'h0000_0402);
+    wr32(12'h04C, 32'h0000_0003);
+
+    wr32(12'h0F8, 32'd32767);
+    expect_prog_err_case(REDO_EN ? 8'd10 : 8'd0, "pool below twice the lines");
+    stop_engine();
+    wr32(12'h0F8, 32'd32768);
+    wr32(12'h0F4, 32'h004F_F000);
+    expect_prog_err_case(REDO_EN ? 8'd10 : 8'd0, "pool on the arenas");
+    stop_engine();
+    wr32(12'h0F4, 32'h0060_0000);
+
+    // Order: the first failure in the list wins
+    wr32(12'h0C8, 32'd15);
+    wr32(12'h080, 32'h0000_0100);
+    expect_prog_err_case(8'd2, "unaligned before ring size");
+    wr32(12'h080, 32'h0);
+    wr32(12'h028, 32'd5);
+    expect_prog_err_case(8'd4, "ring size before period");
+    wr32(12'h0C8, 32'd16);
+    wr32(12'h028, 32'd2048);
+
+    expect_prog_err_case(8'd0, "good layout");
+  endtask
+
+  task automatic test_enabled();
+    logic [31:0] v;
+    // Still STARTING from the last case: layout is locked already
+    wr32(12'h028, 32'd5000);
+    expect_rd(12'h028, 32'd2048, "UNDO_PERIOD while starting");
+    expect_rd(12'h014, 32'd9, "PROG_ERR change while starting");
+    check(!enable, "o_enable before start done");
+    step();
+    start_done = 1'b1;
+    step();
+    start_done = 1'b0;
+    step();
+    expect_rd(12'h010, 32'h1, "STATUS.ENABLED");
+    check(enable, "o_enable after start done");
+    rd32(12'h020);
+    check(rd[11], "START_DONE interrupt");
+
+    // Layout registers refuse, plain RW registers take the write
+    wr32(12'h014, 32'h0);
+    for (int i = 0; i < NREG; i++) begin
+      if (!t_star[i]) continue;
+      rd32(t_addr[i]);
+      v = rd;
+      wr32(12'h014, 32'h0);
+      wr32(t_addr[i], ~v);
+      expect_rd(t_addr[i], v, "layout write while enabled");
+      expect_rd(12'h014, 32'd9, "PERR_CHANGE_ENABLED");
+    end
+    wr32(12'h030, 32'd777);
+    expect_rd(12'h030, 32'd777, "QUIESCE_TIMEOUT while enabled");
+
+    // Any write clears PROG_ERR
+    apb(1'b1, 12'h014, 32'h0, 4'h0);
+    expect_rd(12'h014, 32'd0, "PROG_ERR cleared");
+
+    // Commands
+    clear_pulses();
+    wr32(12'h00C, 32'h1);
+    wr32(12'h00C, 32'h0000_0302);
+    wr32(12'h00C, 32'h8);
+    repeat (2) step();
+    check(n_ckpt == 1 && n_rollback == 1 && last_depth == 3 && n_unfreeze == 1,
+          "checkpoint, rollback and unfreeze pulses");
+    expect_rd(12'h014, 32'd0, "accepted commands leave PROG_ERR");
+    wr32(12'h00C, 32'h3);
+    expect_rd(12'h014, 32'd12, "two command bits");
+    wr32(12'h00C, 32'h0000_0002);
+    expect_rd(12'h014, 32'd7, "rollback depth 0");
+    wr32(12'h00C, 32'h0000_0902);
+    expect_rd(12'h014, 32'd7, "rollback depth 9");
+    wr32(12'h00C, 32'h0000_0502);
+    expect_rd(12'h014, 32'd7, "rollback depth past ratio");
+    wr32(12'h00C, 32'h0000_0004);
+    expect_rd(12'h014, 32'd14, "restore not built");
+    rollback = 1'b1;
+    wr32(12'h00C, 32'h0000_0102);
+    expect_rd(12'h014, 32'd12, "rollback while one runs");
+    wr32(12'h008, 32'h0);
+    expect_rd(12'h014, 32'd12, "disable during a rollback");
+    check(enable, "disabled during a rollback");
+    rollback = 1'b0;
+    repeat (2) step();
+    check(n_rollback == 1 && n_ckpt == 1, "refused commands pulsed");
+
+    // Disable takes effect in the write cycle
+    wr32(12'h008, 32'h0);
+    check(!enable, "o_enable after disable");
+    expect_rd(12'h010, 32'h0, "STATUS after disable");
+    wr32(12'h014, 32'h0);
+    wr32(12'h00C, 32'h1);
+    expect_rd(12'h014, 32'd13, "checkpoint while disabled");
+    wr32(12'h00C, 32'h0000_0102);
+    expect_rd(12'h014, 32'd13, "rollback while disabled");
+
+    // Rollback while starting is busy
+    wr32(12'h008, 32'h1);
+    repeat (40) step();
+    wr32(12'h00C, 32'h0000_0102);
+    expect_rd(12'h014, 32'd12, "rollback while starting");
+    stop_engine();
+  endtask
+
+  task automatic test_log();
+    int next;
+    logic [15:0] serial0;
+    bit seen[3];
+    reset_dut();
+    // Three sources in one cycle, each entry fully checked
+    for (int s = 0; s < N_EV; s++) begin
+      ev_u[s] = {
+        event_e'(8'h01 + 8'(s)),
+        4'(s + 3),
+        2'(s),
+        16'hA000 + 16'(s),
+        32'h1000_0000 + 32'(s),
+        36'hA_0000_0000 + 36'(s * 64)
+      };
+    end
+    ev_valid = 3'b111;
+    step();
+    ev_valid = '0;
+    repeat (10) step();
+    expect_rd(12'h060, 32'h0000_0303, "ERRLOG_STATUS after three events");
+    for (int i = 0; i < 3; i++) seen[i] = 0;
+    for (int i = 0; i < 3; i++) begin
+      int s;
+      read_entry(i);
+      s = int'(le[0][11:8]) - 3;
+      check(s >= 0 && s < 3 && !seen[s], "entry from an unknown source");
+      if (s >= 0 && s < 3) begin
+        seen[s] = 1;
+        check(le[0] == {16'hA000 + 16'(s), 2'b0, 2'(s), 4'(s + 3), 8'h01 + 8'(s)}, "DATA0");
+        check(le[1] == 32'h1000_0000 + 32'(s), "DATA1 GIN");
+        check(le[2] == 32'(s * 64), "DATA2 address");
+        check(le[3] == {16'(i), 12'b0, 4'hA}, $sformatf("DATA3 serial %0d", i));
+      end
+    end
+    read_entry(5);
+    check(le[0] == 0 && le[1] == 0 && le[2] == 0 && le[3] == 0, "entry not held reads zero");
+
+    // One source: order kept
+    for (int k = 0; k < 10; k++) begin
+      ev_u[0]  = {EV_RECORD_BAD, 4'd3, 2'd0, 16'(k), 32'h1000_0000, 36'hA_0000_0000};
+      ev_valid = 3'b001;
+      step();
+      ev_valid = '0;
+      step();
+    end
+    repeat (10) step();
+    for (int k = 0; k < 10; k++) begin
+      read_entry(3 + k);
+      check(le[0][31:16] == 16'(k) && le[3][31:16] == 16'(3 + k), "order of one source");
+    end
+    expect_rd(12'h060, 32'h0000_0D0D, "thirteen entries");
+
+    // Wrap over held entries: 64 more events
+    for (int k = 0; k < 64; k++) begin
+      ev_valid = 3'b010;
+      step();
+      ev_valid = '0;
+      step();
+    end
+    repeat (10) step();
+    rd32(12'h060);
+    check(rd[6:0] == 7'd64 && rd[13:8] == 6'd13 && rd[16], "wrap: count 64, next 13, overflow");
+    rd32(12'h020);
+    check(rd[16], "LOG_OVERFLOW interrupt on wrap");
+
+    // Clear
+    wr32(12'h078, 32'h0);
+    expect_rd(12'h060, 32'h0000_0D00, "cleared log");
+    wr32(12'h020, 32'h1_0000);
+
+    // Losing events: every source every cycle
+    for (int k = 0; k < 12; k++) begin
+      ev_valid = 3'b111;
+      step();
+    end
+    ev_valid = '0;
+    repeat (20) step();
+    rd32(12'h060);
+    check(rd[16] && rd[6:0] < 7'd36 && rd[6:0] >= 7'd12, "lost events set OVERFLOW");
+    rd32(12'h020);
+    check(rd[16], "LOG_OVERFLOW interrupt on loss");
+
+    // Serial numbers restart at start
+    wr32(12'h078, 32'h0);
+    good_layout();
+    wr32(12'h008, 32'h1);
+    repeat (60) step();
+    ev_valid = 3'b100;
+    step();
+    ev_valid = '0;
+    repeat (10) step();
+    read_newest(0);
+    check(le[3][31:16] == 16'd0, "serial restarts at start");
+    stop_engine();
+  endtask
+
+  task automatic test_counters();
+    reset_dut();
+    for (int n = 0; n < NUM_COUNTERS; n++) begin
+      for (int k = 0; k <= n; k++) begin
+        cnt[n] = 1'b1;
+        step();
+        cnt[n] = 1'b0;
+      end
+    end
+    // Every counter at once, back to back
+    cnt = '1;
+    repeat (5) step();
+    cnt = '0;
+    step();
+    for (int n = 0; n < NUM_COUNTERS; n++) expect_rd(12'h100 + 12'(4 * n), 32'(n + 6), "counter");
+
+    // Saturation
+    u_dut.cnt_r[4] = 32'hFFFF_FFFD;
+    cnt[4] = 1'b1;
+    repeat (5) step();
+    cnt[4] = 1'b0;
+    expect_rd(12'h110, 32'hFFFF_FFFF, "saturated counter");
+
+    // Cleared at start
+    good_layout();
+    wr32(12'h008, 32'h1);
+    repeat (60) step();
+    for (int n = 0; n < NUM_COUNTERS; n++) expect_rd(12'h100 + 12'(4 * n), 32'h0, "cleared");
+    stop_engine();
+  endtask
+
+  task automatic test_irq();
+    reset_dut();
+    irq_set = IRQ_W'(1) << IRQ_ROLLBACK_DONE | IRQ_W'(1) << IRQ_GUARD;
+    step();
+    irq_set = '0;
+    repeat (3) step();
+    check(!irq, "interrupt without enable");
+    expect_rd(12'h020, 32'h0000_0101, "IRQ_STATUS set");
+    wr32(12'h024, 32'h0000_0100);
+    repeat (2) step();
+    check(irq, "enabled interrupt not raised");
+    wr32(12'h020, 32'h0000_0100);
+    repeat (2) step();
+    check(!irq, "interrupt after W1C");
+    expect_rd(12'h020, 32'h0000_0001, "IRQ_STATUS after W1C");
+    // Only strobed lanes clear
+    apb(1'b1, 12'h020, 32'hFFFF_FFFF, 4'b0010);
+    expect_rd(12'h020, 32'h0000_0001, "W1C lane 1 only");
+    wr32(12'h020, 32'h1);
+    expect_rd(12'h020, 32'h0, "IRQ_STATUS clear");
+    // Rejected write raises PROG_ERR interrupt
+    wr32(12'h024, 32'h0000_0040);
+    wr32(12'h00C, 32'h1);
+    repeat (2) step();
+    check(irq, "PROG_ERR interrupt");
+  endtask
+
+  task automatic test_scrub();
+    reset_dut();
+    wr32(12'h034, 32'd5);
+    clear_pulses();
+    repeat (100) step();
+    check(n_scrub >= 19 && n_scrub <= 21, $sformatf("scrub ticks %0d in 100 cycles", n_scrub));
+    wr32(12'h034, 32'd0);
+    clear_pulses();
+    repeat (100) step();
+    check(n_scrub == 0, "scrub with period 0");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    errors = 0;
+    cycle  = 0;
+    build_table();
+    reset_dut();
+
+    test_reset_values();
+    test_rw();
+    test_unmapped();
+    test_status_inputs();
+    test_checks();
+    test_enabled();
+    test_log();
+    test_counters();
+    test_irq();
+    test_scrub();
+
+    $display("tb_regs: %0d cycles", cycle);
+    if (errors == 0) $display("PASS: tb_regs REDO_EN=%0d", REDO_EN);
+    else $display("FAIL: tb_regs REDO_EN=%0d, %0d errors", REDO_EN, errors);
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

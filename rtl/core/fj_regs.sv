@@ -1,0 +1,698 @@
+// =============================================================================
+// fj_regs.sv : APB4 register block, interrupts and counters
+// =============================================================================
+
+module fj_regs
+  import fj_cpr_pkg::*;
+#(
+    parameter  bit          REDO_EN         = 1'b1,
+    parameter  bit          CONSOLIDATOR_EN = 1'b1,
+    parameter  int unsigned N_EV            = 8,
+    localparam int unsigned SEG_CNT_W       = $clog2(RETAINED + 1)
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_apb_psel,
+    input  logic                        i_apb_penable,
+    input  logic                        i_apb_pwrite,
+    input  logic     [            11:0] i_apb_paddr,
+    input  logic     [            31:0] i_apb_pwdata,
+    input  logic     [             3:0] i_apb_pstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    // Protection attributes are accepted and ignored.
+    input  logic     [             2:0] i_apb_pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                        o_apb_pready,
+    output logic     [            31:0] o_apb_prdata,
+    output logic                        o_apb_pslverr,
+    output logic                        o_irq,
+    output cfg_t                        o_cfg,
+    output logic                        o_enable,
+    output logic                        o_start,
+    input  logic                        i_start_done,
+    output logic                        o_sw_ckpt,
+    output logic                        o_sw_rollback,
+    output logic     [             3:0] o_sw_depth,
+    output logic                        o_unfreeze,
+    output policy_t  [ ERR_CLASSES-1:0] o_policy,
+    output logic     [   ERR_LINES-1:0] o_err_mask,
+    output logic                        o_scrub_tick,
+    input  logic                        i_quiescing,
+    input  logic                        i_quiesce_req,
+    input  logic                        i_quiesce_ack,
+    input  logic                        i_rollback,
+    input  logic                        i_frozen,
+    input  logic                        i_tracking_lost,
+    input  logic                        i_aborted,
+    input  logic     [   SEG_CNT_W-1:0] i_retained,
+    input  epoch_t                      i_epoch,
+    input  logic     [        N_EV-1:0] i_ev_valid,
+    input  log_ent_t [        N_EV-1:0] i_ev,
+    input  logic     [NUM_COUNTERS-1:0] i_cnt,
+    input  logic     [       IRQ_W-1:0] i_irq_set
+);
+
+  localparam int unsigned N_SRC = N_EV + 2;
+  localparam int unsigned LOG_IDX_W = $clog2(ERRLOG_DEPTH);
+  localparam int unsigned LOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
+  localparam logic [31:0] BUILD_VALUE = {
+    4'b0, 4'(RETAINED), 4'b0, 4'(NUM_REGIONS), VERSION, 6'b0, CONSOLIDATOR_EN, REDO_EN
+  };
+
+  // Reset values
+  localparam logic [31:0] UNDO_PERIOD_RESET = 32'd960000;
+  localparam logic [6:0] REDO_RATIO_RESET = 7'd100;
+  localparam logic [31:0] QUIESCE_TIMEOUT_RESET = 32'd65536;
+  localparam logic [31:0] SCRUB_PERIOD_RESET = 32'd1024;
+  localparam logic [15:0] ERR_MASK_RESET = 16'hFFFF;
+
+  typedef enum logic [1:0] {
+    EN_OFF,
+    EN_CHECK,
+    EN_STARTING,
+    EN_ON
+  } en_state_e;
+
+  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Address decode
+  // ===========================================================================
+  logic       setup;
+  logic       aligned;
+  logic       access;
+  logic       write;
+  logic [3:0] strb;
+  logic [1:0] index;
+  logic [3:0] counter;
+  logic       is_region;
+  logic       is_policy;
+  logic       is_counter;
+  logic       is_log_data;
+  logic       is_rw_star;
+  logic       mapped;
+
+  assign setup = i_apb_psel && !i_apb_penable;
+  assign access = i_apb_psel && i_apb_penable;
+  assign strb = i_apb_pstrb;
+  assign index = i_apb_paddr[5:4];
+  assign counter = 4'(i_apb_paddr[5:2]);
+
+  assign aligned = (i_apb_paddr[1:0] == 2'b0);
+  assign is_region = aligned && (i_apb_paddr[11:6] == REG_REGION0[11:6]) &&
+      (i_apb_paddr[3:2] != 2'd3);
+  assign is_policy = aligned && (i_apb_paddr[11:4] == REG_POLICY0[11:4]);
+  assign is_counter = aligned && (i_apb_paddr[11:6] == REG_CNT0[11:6]) &&
+      (counter < 4'(NUM_COUNTERS));
+  assign is_log_data = aligned &&
+      (i_apb_paddr[11:2] >= REG_ERRLOG_DATA0[11:2]) &&
+      (i_apb_paddr[11:2] <= REG_ERRLOG_DATA0[11:2] + 10'd3);
+
+  always_comb begin
+    is_rw_star = is_region;
+    unique case (i_apb_paddr)
+      REG_UNDO_PERIOD, REG_REDO_RATIO, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_PAGES,
+      REG_META_BASE_LO, REG_META_BASE_HI, REG_META_SLOT_PAGES, REG_META_INT_NODES,
+      REG_MRAM_BASE_IMAGE, REG_MRAM_ARENA_BASE, REG_MRAM_ARENA_PAGES, REG_MRAM_RING_BASE,
+      REG_MRAM_RING_PAGES, REG_MRAM_POOL_BASE, REG_MRAM_POOL_LINES, REG_MRAM_TAG_BASE:
+      is_rw_star = 1'b1;
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    mapped = is_rw_star || is_policy || is_counter || is_log_data;
+    unique case (i_apb_paddr)
+      REG_ID, REG_BUILD, REG_CTRL, REG_CMD, REG_STATUS, REG_PROG_ERR, REG_GIN, REG_GEN,
+      REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_QUIESCE_TIMEOUT, REG_SCRUB_PERIOD, REG_ERR_MASK,
+      REG_ERRLOG_STATUS, REG_ERRLOG_INDEX, REG_ERRLOG_CLEAR:
+      mapped = 1'b1;
+      default: ;
+    endcase
+  end
+
+  // ===========================================================================
+  // Register storage
+  // ===========================================================================
+  en_state_e                 en_state_r;
+  logic      [    IRQ_W-1:0] irq_status_r;
+  logic      [    IRQ_W-1:0] irq_enable_r;
+  logic      [         31:0] undo_period_r;
+  logic      [          6:0] redo_ratio_r;
+  logic      [         31:0] quiesce_timeout_r;
+  logic      [         31:0] scrub_period_r;
+  policy_t                   policy_r           [ ERR_CLASSES];
+  logic      [         15:0] err_mask_r;
+  logic      [LOG_IDX_W-1:0] log_index_r;
+  logic      [         31:0] region_lo_r        [ NUM_REGIONS];
+  logic      [          3:0] region_hi_r        [ NUM_REGIONS];
+  logic      [         23:0] region_pages_r     [ NUM_REGIONS];
+  logic      [         31:0] ring_lo_r;
+  logic      [          3:0] ring_hi_r;
+  logic      [         23:0] ring_pages_r;
+  logic      [         31:0] meta_lo_r;
+  logic      [          3:0] meta_hi_r;
+  logic      [         23:0] meta_slot_pages_r;
+  logic      [         23:0] meta_int_nodes_r;
+  ma_t                       mram_base_image_r;
+  ma_t                       mram_arena_base_r;
+  logic      [         17:0] mram_arena_pages_r;
+  ma_t                       mram_ring_base_r;
+  logic      [         17:0] mram_ring_pages_r;
+  ma_t                       mram_pool_base_r;
+  logic      [         23:0] mram_pool_lines_r;
+  ma_t                       mram_tag_base_r;
+  logic      [          7:0] prog_err_r;
+  logic      [         31:0] cnt_r              [NUM_COUNTERS];
+
+  logic                      locked;
+
+  assign locked = (en_state_r != EN_OFF);
+  assign write  = access && i_apb_pwrite;
+
+  // ===========================================================================
+  // Configuration view
+  // ===========================================================================
+  region_t [NUM_REGIONS-1:0] regions;
+
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region
+    assign regions[r].base  = {region_hi_r[r], region_lo_r[r][31:12]};
+    assign regions[r].pages = region_pages_r[r];
+  end
+
+  always_comb begin
+    o_cfg                  = '0;
+    o_cfg.region           = regions;
+    o_cfg.ring_base        = {ring_hi_r, ring_lo_r[31:12]};
+    o_cfg.ring_pages       = ring_pages_r;
+    o_cfg.meta_base        = {meta_hi_r, meta_lo_r[31:12]};
+    o_cfg.meta_slot_pages  = meta_slot_pages_r;
+    o_cfg.meta_int_nodes   = meta_int_nodes_r;
+    o_cfg.undo_period      = undo_period_r;
+    o_cfg.redo_ratio       = redo_ratio_r;
+    o_cfg.quiesce_timeout  = quiesce_timeout_r;
+    o_cfg.scrub_period     = scrub_period_r;
+    o_cfg.mram_base_image  = mram_base_image_r;
+    o_cfg.mram_arena_base  = mram_arena_base_r;
+    o_cfg.mram_arena_pages = mram_arena_pages_r;
+    o_cfg.mram_ring_base   = mram_ring_base_r;
+    o_cfg.mram_ring_pages  = mram_ring_pages_r;
+    o_cfg.mram_pool_base   = mram_pool_base_r;
+    o_cfg.mram_pool_lines  = mram_pool_lines_r;
+    o_cfg.mram_tag_base    = mram_tag_base_r;
+  end
+
+  for (genvar c = 0; c < ERR_CLASSES; c++) begin : g_policy
+    assign o_policy[c] = policy_r[c];
+  end
+
+  assign o_err_mask = err_mask_r;
+
+  // ===========================================================================
+  // Programming checks
+  // ===========================================================================
+  logic  check_start;
+  logic  check_done;
+  perr_e check_code;
+  logic  unaligned;
+
+  always_comb begin
+    unaligned = (ring_lo_r[11:0] != '0) || (meta_lo_r[11:0] != '0);
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if ((region_pages_r[r] != '0) && (region_lo_r[r][11:0] != '0)) unaligned = 1'b1;
+    end
+  end
+
+  fj_regs_check #(
+      .REDO_EN(REDO_EN)
+  ) u_check (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (check_start),
+      .i_quiesce_busy(i_quiesce_req || i_quiesce_ack),
+      .i_unaligned   (unaligned),
+      .i_cfg         (o_cfg),
+      .i_policy      (o_policy),
+      .o_done        (check_done),
+      .o_code        (check_code)
+  );
+
+  // ===========================================================================
+  // Commands and rejected writes
+  // ===========================================================================
+  logic        ctrl_on;
+  logic        ctrl_off;
+  logic        cmd_write;
+  logic  [3:0] cmd_bits;
+  logic  [3:0] cmd_depth;
+  perr_e       apb_perr;
+  logic        apb_perr_valid;
+  logic        do_ckpt;
+  logic        do_rollback;
+  logic        do_unfreeze;
+  logic        check_fail;
+  logic        check_pass;
+
+  assign ctrl_on    = write && (i_apb_paddr == REG_CTRL) && strb[0] && i_apb_pwdata[CTRL_ENABLE];
+  assign ctrl_off   = write && (i_apb_paddr == REG_CTRL) && strb[0] && !i_apb_pwdata[CTRL_ENABLE];
+  assign cmd_write  = write && (i_apb_paddr == REG_CMD);
+  assign cmd_bits   = i_apb_pwdata[3:0];
+  assign cmd_depth  = i_apb_pwdata[CMD_DEPTH_LSB+:4];
+  assign check_start = ctrl_on && (en_state_r == EN_OFF);
+  assign check_pass = check_done && (en_state_r == EN_CHECK) && (check_code == PERR_NONE);
+  assign check_fail = check_done && (en_state_r == EN_CHECK) && (check_code != PERR_NONE);
+
+  always_comb begin
+    apb_perr    = PERR_NONE;
+    do_ckpt     = 1'b0;
+    do_rollback = 1'b0;
+    do_unfreeze = 1'b0;
+    if (write && is_rw_star && locked) begin
+      apb_perr = PERR_CHANGE_ENABLED;
+    end else if (ctrl_off && locked && i_rollback) begin
+      apb_perr = PERR_BUSY;
+    end else if (cmd_write && ($countones(cmd_bits) > 1)) begin
+      apb_perr = PERR_BUSY;
+    end else if (cmd_write && cmd_bits[CMD_CHECKPOINT]) begin
+      if (en_state_r != EN_ON) apb_perr = PERR_NOT_ENABLED;
+      else do_ckpt = 1'b1;
+    end else if (cmd_write && cmd_bits[CMD_ROLLBACK]) begin
+      if ((en_state_r == EN_CHECK) || (en_state_r == EN_STARTING)) apb_perr = PERR_BUSY;
+      else if (en_state_r == EN_OFF) apb_perr = PERR_NOT_ENABLED;
+      else if (i_rollback) apb_perr = PERR_BUSY;
+      else if ((cmd_depth == '0) || (cmd_depth > 4'(RETAINED)) ||
+               ({3'b0, cmd_depth} > redo_ratio_r))
+        apb_perr = PERR_DEPTH_RANGE;
+      else do_rollback = 1'b1;
+    end else if (cmd_write && cmd_bits[CMD_RESTORE]) begin
+      apb_perr = PERR_NOT_BUILT;
+    end else if (cmd_write && cmd_bits[CMD_UNFREEZE]) begin
+      do_unfreeze = 1'b1;
+    end
+    apb_perr_valid = (apb_perr != PERR_NONE);
+  end
+
+  // ===========================================================================
+  // Enable state and pulses
+  // ===========================================================================
+  logic start_r;
+  logic ckpt_r;
+  logic rollback_r;
+  logic [3:0] depth_r;
+  logic unfreeze_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      en_state_r <= EN_OFF;
+      start_r    <= 1'b0;
+      ckpt_r     <= 1'b0;
+      rollback_r <= 1'b0;
+      depth_r    <= '0;
+      unfreeze_r <= 1'b0;
+    end else begin
+      start_r    <= check_pass;
+      ckpt_r     <= do_ckpt;
+      rollback_r <= do_rollback;
+      unfreeze_r <= do_unfreeze;
+      if (do_rollback) depth_r <= cmd_depth;
+
+      unique case (en_state_r)
+        EN_OFF: if (check_start) en_state_r <= EN_CHECK;
+        EN_CHECK: begin
+          if (check_pass) en_state_r <= EN_STARTING;
+          else if (check_fail) en_state_r <= EN_OFF;
+        end
+        EN_STARTING: if (i_start_done) en_state_r <= EN_ON;
+        EN_ON: ;
+        default: en_state_r <= EN_OFF;
+      endcase
+      // Logging stops in the cycle of the write
+      if (ctrl_off && !(locked && i_rollback)) en_state_r <= EN_OFF;
+    end
+  end
+
+  assign o_enable      = (en_state_r == EN_ON);
+  assign o_start       = start_r;
+  assign o_sw_ckpt     = ckpt_r;
+  assign o_sw_rollback = rollback_r;
+  assign o_sw_depth    = depth_r;
+  assign o_unfreeze    = unfreeze_r;
+
+  // ===========================================================================
+  // Error log
+  // ===========================================================================
+  log_ent_t [      N_SRC-1:0] log_ev;
+  logic     [      N_SRC-1:0] log_ev_valid;
+  log_ent_t                   check_ev;
+  log_ent_t                   apb_ev;
+  logic                       log_rd_req;
+  logic     [          127:0] log_rd_data;
+  logic     [LOG_COUNT_W-1:0] log_count;
+  logic     [  LOG_IDX_W-1:0] log_next;
+  logic                       log_overflow;
+  logic                       log_overflow_set;
+  logic                       log_ready;
+  logic                       log_clear;
+  logic                       log_ecc_corr;
+  logic                       log_ecc_uncorr;
+  logic                       scrub_tick_r;
+
+  always_comb begin
+    check_ev        = '0;
+    check_ev.code   = EV_PROG_ERR;
+    check_ev.detail = 16'(check_code);
+    check_ev.gin    = i_epoch.gin;
+    apb_ev          = '0;
+    apb_ev.code     = EV_PROG_ERR;
+    apb_ev.detail   = 16'(apb_perr);
+    apb_ev.gin      = i_epoch.gin;
+  end
+
+  assign log_ev       = {apb_ev, check_ev, i_ev};
+  assign log_ev_valid = {apb_perr_valid, check_fail, i_ev_valid};
+  assign log_clear    = write && (i_apb_paddr == REG_ERRLOG_CLEAR);
+
+  fj_regs_log #(
+      .N_SRC(N_SRC)
+  ) u_log (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ev_valid    (log_ev_valid),
+      .i_ev          (log_ev),
+      .i_clear       (log_clear),
+      .i_serial_clear(check_start),
+      .i_rd_req      (log_rd_req),
+      .i_rd_index    (log_index_r),
+      .o_rd_data     (log_rd_data),
+      .o_count       (log_count),
+      .o_next        (log_next),
+      .o_overflow    (log_overflow),
+      .o_overflow_set(log_overflow_set),
+      .o_ready       (log_ready),
+      .i_scrub_tick  (scrub_tick_r),
+      .o_ecc_corr    (log_ecc_corr),
+      .o_ecc_uncorr  (log_ecc_uncorr)
+  );
+
+  // ===========================================================================
+  // APB access
+  // ===========================================================================
+  logic           wait_r;
+  logic           held_r;
+  logic    [31:0] read_r;
+  logic    [31:0] read_value;
+  logic    [31:0] status_value;
+  logic           index_held;
+  logic    [31:0] log_word;
+  logic    [ 1:0] log_sel;
+  policy_t        policy_sel;
+  policy_t        policy_new;
+
+  assign policy_sel = policy_r[i_apb_paddr[3:2]];
+  assign policy_new = {
+    strb[0] ? action_e'(i_apb_pwdata[2:0]) : policy_sel.action,
+    strb[1] ? i_apb_pwdata[11:8] : policy_sel.depth
+  };
+
+  // Error log data takes exactly one wait state
+  assign log_rd_req = access && !i_apb_pwrite && is_log_data && !wait_r && log_ready;
+  assign index_held = (log_count != '0) &&
+      ({1'b0, LOG_IDX_W'(log_next - log_index_r - 1'b1)} < log_count);
+
+  always_comb begin
+    status_value = '0;
+    status_value[ST_ENABLED] = (en_state_r == EN_ON);
+    status_value[ST_STARTING] = (en_state_r == EN_CHECK) || (en_state_r == EN_STARTING);
+    status_value[ST_QUIESCING] = i_quiescing;
+    status_value[ST_ROLLBACK] = i_rollback;
+    status_value[ST_FROZEN] = i_frozen;
+    status_value[ST_TRACKING_LOST] = i_tracking_lost;
+    status_value[ST_ABORTED] = i_aborted;
+    status_value[ST_RETAINED_LSB+:4] = 4'(i_retained);
+    status_value[ST_STAMP_LSB+:$bits(stamp_t)] = i_epoch.stamp;
+  end
+
+  always_comb begin
+    read_value = '0;
+    if (is_region) begin
+      unique case (i_apb_paddr[3:2])
+        2'd0: read_value = region_lo_r[index];
+        2'd1: read_value = 32'(region_hi_r[index]);
+        default: read_value = 32'(region_pages_r[index]);
+      endcase
+    end else if (is_policy) begin
+      read_value = {20'b0, policy_sel.depth, 5'b0, policy_sel.action};
+    end else if (is_counter) begin
+      read_value = cnt_r[counter];
+    end else begin
+      unique case (i_apb_paddr)
+        REG_ID:               read_value = ID_VALUE;
+        REG_BUILD:            read_value = BUILD_VALUE;
+        REG_CTRL:             read_value = 32'(en_state_r != EN_OFF);
+        REG_STATUS:           read_value = status_value;
+        REG_PROG_ERR:         read_value = 32'(prog_err_r);
+        REG_GIN:              read_value = i_epoch.gin;
+        REG_GEN:              read_value = 32'(i_epoch.gen);
+        REG_IRQ_STATUS:       read_value = 32'(irq_status_r);
+        REG_IRQ_ENABLE:       read_value = 32'(irq_enable_r);
+        REG_UNDO_PERIOD:      read_value = undo_period_r;
+        REG_REDO_RATIO:       read_value = 32'(redo_ratio_r);
+        REG_QUIESCE_TIMEOUT:  read_value = quiesce_timeout_r;
+        REG_SCRUB_PERIOD:     read_value = scrub_period_r;
+        REG_ERR_MASK:         read_value = 32'(err_mask_r);
+        REG_ERRLOG_STATUS:    read_value = {15'b0, log_overflow, 2'b0, log_next, 1'b0, log_count};
+        REG_ERRLOG_INDEX:     read_value = 32'(log_index_r);
+        REG_RING_BASE_LO:     read_value = ring_lo_r;
+        REG_RING_BASE_HI:     read_value = 32'(ring_hi_r);
+        REG_RING_PAGES:       read_value = 32'(ring_pages_r);
+        REG_META_BASE_LO:     read_value = meta_lo_r;
+        REG_META_BASE_HI:     read_value = 32'(meta_hi_r);
+        REG_META_SLOT_PAGES:  read_value = 32'(meta_slot_pages_r);
+        REG_META_INT_NODES:   read_value = 32'(meta_int_nodes_r);
+        REG_MRAM_BASE_IMAGE:  read_value = 32'(mram_base_image_r);
+        REG_MRAM_ARENA_BASE:  read_value = 32'(mram_arena_base_r);
+        REG_MRAM_ARENA_PAGES: read_value = 32'(mram_arena_pages_r);
+        REG_MRAM_RING_BASE:   read_value = 32'(mram_ring_base_r);
+        REG_MRAM_RING_PAGES:  read_value = 32'(mram_ring_pages_r);
+        REG_MRAM_POOL_BASE:   read_value = 32'(mram_pool_base_r);
+        REG_MRAM_POOL_LINES:  read_value = 32'(mram_pool_lines_r);
+        REG_MRAM_TAG_BASE:    read_value = 32'(mram_tag_base_r);
+        default:              read_value = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= 1'b0;
+      held_r <= 1'b0;
+      read_r <= '0;
+    end else begin
+      wait_r <= log_rd_req || (access && !i_apb_pwrite && is_log_data && !wait_r);
+      if (log_rd_req) held_r <= index_held;
+      else if (!wait_r) held_r <= 1'b0;
+      if (setup) read_r <= read_value;
+    end
+  end
+
+  assign log_sel       = i_apb_paddr[3:2] - REG_ERRLOG_DATA0[3:2];
+  assign log_word      = log_rd_data[32*log_sel+:32];
+  assign o_apb_pready  = !(access && !i_apb_pwrite && is_log_data && !wait_r);
+  assign o_apb_prdata  = !access ? '0 : wait_r ? (held_r ? log_word : '0) : read_r;
+  assign o_apb_pslverr = access && o_apb_pready && !mapped;
+
+  // ===========================================================================
+  // Register writes
+  // ===========================================================================
+  logic [31:0] wdata;
+  logic        rw_ok;
+
+  assign wdata = i_apb_pwdata;
+  assign rw_ok = write && !locked;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_enable_r      <= '0;
+      undo_period_r     <= UNDO_PERIOD_RESET;
+      redo_ratio_r      <= REDO_RATIO_RESET;
+      quiesce_timeout_r <= QUIESCE_TIMEOUT_RESET;
+      scrub_period_r    <= SCRUB_PERIOD_RESET;
+      for (int c = 0; c < ERR_CLASSES; c++) begin
+        policy_r[c] <= (c == int'(CLASS_POWER)) ? {ACT_FREEZE, 4'd0} : {ACT_IRQ, 4'd0};
+      end
+      err_mask_r  <= ERR_MASK_RESET;
+      log_index_r <= '0;
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        region_lo_r[r]    <= '0;
+        region_hi_r[r]    <= '0;
+        region_pages_r[r] <= '0;
+      end
+      ring_lo_r          <= '0;
+      ring_hi_r          <= '0;
+      ring_pages_r       <= '0;
+      meta_lo_r          <= '0;
+      meta_hi_r          <= '0;
+      meta_slot_pages_r  <= '0;
+      meta_int_nodes_r   <= '0;
+      mram_base_image_r  <= '0;
+      mram_arena_base_r  <= '0;
+      mram_arena_pages_r <= '0;
+      mram_ring_base_r   <= '0;
+      mram_ring_pages_r  <= '0;
+      mram_pool_base_r   <= '0;
+      mram_pool_lines_r  <= '0;
+      mram_tag_base_r    <= '0;
+    end else begin
+      // Plain RW
+      if (write) begin
+        unique case (i_apb_paddr)
+          REG_IRQ_ENABLE: irq_enable_r <= IRQ_W'(merge(32'(irq_enable_r), wdata, strb));
+          REG_QUIESCE_TIMEOUT: quiesce_timeout_r <= merge(quiesce_timeout_r, wdata, strb);
+          REG_SCRUB_PERIOD: scrub_period_r <= merge(scrub_period_r, wdata, strb);
+          REG_ERR_MASK: err_mask_r <= 16'(merge(32'(err_mask_r), wdata, strb));
+          REG_ERRLOG_INDEX: log_index_r <= LOG_IDX_W'(merge(32'(log_index_r), wdata, strb));
+          default: ;
+        endcase
+        if (is_policy) policy_r[i_apb_paddr[3:2]] <= policy_new;
+      end
+
+      // Layout registers, only while disabled
+      if (rw_ok && is_region) begin
+        unique case (i_apb_paddr[3:2])
+          2'd0: region_lo_r[index] <= merge(region_lo_r[index], wdata, strb);
+          2'd1: region_hi_r[index] <= 4'(merge(32'(region_hi_r[index]), wdata, strb));
+          default: region_pages_r[index] <= 24'(merge(32'(region_pages_r[index]), wdata, strb));
+        endcase
+      end
+      if (rw_ok) begin
+        unique case (i_apb_paddr)
+          REG_UNDO_PERIOD: undo_period_r <= merge(undo_period_r, wdata, strb);
+          REG_REDO_RATIO: redo_ratio_r <= 7'(merge(32'(redo_ratio_r), wdata, strb));
+          REG_RING_BASE_LO: ring_lo_r <= merge(ring_lo_r, wdata, strb);
+          REG_RING_BASE_HI: ring_hi_r <= 4'(merge(32'(ring_hi_r), wdata, strb));
+          REG_RING_PAGES: ring_pages_r <= 24'(merge(32'(ring_pages_r), wdata, strb));
+          REG_META_BASE_LO: meta_lo_r <= merge(meta_lo_r, wdata, strb);
+          REG_META_BASE_HI: meta_hi_r <= 4'(merge(32'(meta_hi_r), wdata, strb));
+          REG_META_SLOT_PAGES: meta_slot_pages_r <= 24'(merge(32'(meta_slot_pages_r), wdata, strb));
+          REG_META_INT_NODES: meta_int_nodes_r <= 24'(merge(32'(meta_int_nodes_r), wdata, strb));
+          REG_MRAM_BASE_IMAGE:
+          mram_base_image_r <= MA_W'(merge(32'(mram_base_image_r), wdata, strb));
+          REG_MRAM_ARENA_BASE:
+          mram_arena_base_r <= MA_W'(merge(32'(mram_arena_base_r), wdata, strb));
+          REG_MRAM_ARENA_PAGES:
+          mram_arena_pages_r <= 18'(merge(32'(mram_arena_pages_r), wdata, strb));
+          REG_MRAM_RING_BASE: mram_ring_base_r <= MA_W'(merge(32'(mram_ring_base_r), wdata, strb));
+          REG_MRAM_RING_PAGES: mram_ring_pages_r <= 18'(merge(32'(mram_ring_pages_r), wdata, strb));
+          REG_MRAM_POOL_BASE: mram_pool_base_r <= MA_W'(merge(32'(mram_pool_base_r), wdata, strb));
+          REG_MRAM_POOL_LINES: mram_pool_lines_r <= 24'(merge(32'(mram_pool_lines_r), wdata, strb));
+          REG_MRAM_TAG_BASE: mram_tag_base_r <= MA_W'(merge(32'(mram_tag_base_r), wdata, strb));
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Programming error, interrupts
+  // ===========================================================================
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+  logic             irq_r;
+
+  always_comb begin
+    irq_set = i_irq_set;
+    irq_set[IRQ_PROG_ERR] = i_irq_set[IRQ_PROG_ERR] || check_fail || apb_perr_valid;
+    irq_set[IRQ_START_DONE]     = i_irq_set[IRQ_START_DONE] ||
+        ((en_state_r == EN_STARTING) && i_start_done);
+    irq_set[IRQ_LOG_OVERFLOW] = i_irq_set[IRQ_LOG_OVERFLOW] || log_overflow_set;
+    irq_set[IRQ_ECC_UNCORR] = i_irq_set[IRQ_ECC_UNCORR] || log_ecc_uncorr;
+    irq_clear = '0;
+    if (write && (i_apb_paddr == REG_IRQ_STATUS)) irq_clear = IRQ_W'(merge('0, wdata, strb));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      prog_err_r   <= '0;
+      irq_r        <= 1'b0;
+    end else begin
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
+      irq_r        <= ((irq_status_r & irq_enable_r) != '0);
+
+      // A new rejection wins over the clearing write
+      if (check_fail) prog_err_r <= check_code;
+      else if (apb_perr_valid) prog_err_r <= apb_perr;
+      else if (write && (i_apb_paddr == REG_PROG_ERR)) prog_err_r <= '0;
+    end
+  end
+
+  assign o_irq = irq_r;
+
+  // ===========================================================================
+  // Counters and scrub tick
+  // ===========================================================================
+  logic [31:0] scrub_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < NUM_COUNTERS; n++) cnt_r[n] <= '0;
+      scrub_count_r <= '0;
+      scrub_tick_r  <= 1'b0;
+    end else begin
+      for (int n = 0; n < NUM_COUNTERS; n++) begin
+        logic [1:0] inc;
+        inc = {1'b0, i_cnt[n]};
+        if (n == CNT_ECC_CORR) inc = inc + {1'b0, log_ecc_corr};
+        if (n == CNT_ECC_UNCORR) inc = inc + {1'b0, log_ecc_uncorr};
+        if (start_r) cnt_r[n] <= '0;
+        else if ({1'b0, cnt_r[n]} + 33'(inc) > 33'hFFFF_FFFF) cnt_r[n] <= '1;
+        else cnt_r[n] <= cnt_r[n] + 32'(inc);
+      end
+
+      scrub_tick_r <= 1'b0;
+      if (scrub_period_r == '0) begin
+        scrub_count_r <= '0;
+      end else if (scrub_count_r >= scrub_period_r - 32'd1) begin
+        scrub_count_r <= '0;
+        scrub_tick_r  <= 1'b1;
+      end else begin
+        scrub_count_r <= scrub_count_r + 32'd1;
+      end
+    end
+  end
+
+  assign o_scrub_tick = scrub_tick_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifdef FJ_ASSERT
+  a_one_wait_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wait_r && !o_apb_pready))
+  else $error("fj_regs: more than one wait state");
+
+  a_apb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (access && !o_apb_pready) |=> (access && $stable(
+      i_apb_paddr
+  ) && $stable(
+      i_apb_pwrite
+  )))
+  else $error("fj_regs: APB request changed during a wait state");
+
+  a_enable_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_enable && (en_state_r != EN_ON)))
+  else $error("fj_regs: enabled outside the on state");
+
+  a_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {do_ckpt, do_rollback, do_unfreeze, apb_perr_valid}
+  ))
+  else $error("fj_regs: more than one command outcome");
+`endif
+
+endmodule

@@ -1,0 +1,235 @@
+// =============================================================================
+// fj_regs_log.sv : event queue and error log RAM
+// =============================================================================
+
+module fj_regs_log
+  import fj_cpr_pkg::*;
+#(
+    parameter  int unsigned N_SRC   = 4,
+    localparam int unsigned IDX_W   = $clog2(ERRLOG_DEPTH),
+    localparam int unsigned COUNT_W = $clog2(ERRLOG_DEPTH + 1)
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic     [  N_SRC-1:0] i_ev_valid,
+    input  log_ent_t [  N_SRC-1:0] i_ev,
+    input  logic                   i_clear,
+    input  logic                   i_serial_clear,
+    input  logic                   i_rd_req,
+    input  logic     [  IDX_W-1:0] i_rd_index,
+    output logic     [      127:0] o_rd_data,
+    output logic     [COUNT_W-1:0] o_count,
+    output logic     [  IDX_W-1:0] o_next,
+    output logic                   o_overflow,
+    output logic                   o_overflow_set,
+    output logic                   o_ready,
+    input  logic                   i_scrub_tick,
+    output logic                   o_ecc_corr,
+    output logic                   o_ecc_uncorr
+);
+
+  localparam int unsigned ENT_W = $bits(log_ent_t);
+  localparam int unsigned SRC_IDX_W = (N_SRC > 1) ? $clog2(N_SRC) : 1;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(ERRLOG_DEPTH);
+
+  // ---------------------------------------------------------------------------
+  // One holding register per source
+  // ---------------------------------------------------------------------------
+  logic     [    N_SRC-1:0] hold_valid_r;
+  log_ent_t                 hold_r       [N_SRC];
+  logic     [    N_SRC-1:0] grant;
+  logic     [SRC_IDX_W-1:0] grant_idx;
+  logic                     q_in_ready;
+  logic                     q_push;
+  logic     [    N_SRC-1:0] lost;
+
+  assign q_push = (hold_valid_r != '0) && q_in_ready;
+
+  fj_rr_arb #(
+      .N(N_SRC)
+  ) u_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (hold_valid_r),
+      .i_take     (q_push),
+      .o_grant    (grant),
+      .o_grant_idx(grant_idx)
+  );
+
+  assign lost = i_ev_valid & hold_valid_r & ~(grant &{N_SRC{q_push}});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= '0;
+    end else begin
+      for (int s = 0; s < N_SRC; s++) begin
+        if (i_ev_valid[s]) hold_valid_r[s] <= 1'b1;
+        else if (q_push && grant[s]) hold_valid_r[s] <= 1'b0;
+      end
+    end
+  end
+
+  // A lost event keeps the older entry in the register
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < N_SRC; s++) begin
+      if (i_ev_valid[s] && !lost[s]) hold_r[s] <= i_ev[s];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event queue
+  // ---------------------------------------------------------------------------
+  logic                                 q_valid;
+  logic                                 q_pop;
+  log_ent_t                             q_ent;
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [$clog2(QUEUE_DEPTH+1)-1:0] q_count;  // assertion only
+  // verilator lint_on UNUSEDSIGNAL
+
+  fj_fifo #(
+      .WIDTH(ENT_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(q_push),
+      .o_ready(q_in_ready),
+      .i_data (hold_r[grant_idx]),
+      .o_valid(q_valid),
+      .i_ready(q_pop),
+      .o_data (q_ent),
+      .o_count(q_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Log RAM
+  // ---------------------------------------------------------------------------
+  logic               ram_init_done;
+  logic               ram_req;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [      127:0] ram_rdata_raw;  // corrected data is used
+  // verilator lint_on UNUSEDSIGNAL
+  logic               ram_we;
+  logic [  IDX_W-1:0] ram_addr;
+  logic [      127:0] ram_wdata;
+  logic [      127:0] ram_rdata;
+  logic               rd_single;
+  logic               rd_double;
+  logic               scrub_corr;
+  logic               scrub_uncorr;
+  logic               rd_pending_r;
+
+  logic [COUNT_W-1:0] count_r;
+  logic [  IDX_W-1:0] next_r;
+  logic               overflow_r;
+  logic [       15:0] serial_r;
+
+  // Reads from the bus win the port, the queue waits
+  assign q_pop = q_valid && ram_init_done && !i_rd_req;
+  assign ram_req = ram_init_done && (i_rd_req || q_pop);
+  assign ram_we = !i_rd_req;
+  assign ram_addr = i_rd_req ? i_rd_index : next_r;
+  assign ram_wdata = {
+    serial_r,
+    12'b0,
+    q_ent.addr[35:32],
+    q_ent.addr[31:0],
+    q_ent.gin,
+    q_ent.detail,
+    2'b0,
+    q_ent.err_class,
+    q_ent.source,
+    q_ent.code
+  };
+
+  fj_ram_sp #(
+      .DATA_W(128),
+      .DEPTH (ERRLOG_DEPTH)
+  ) u_ram (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req         (ram_req),
+      .i_we          (ram_we),
+      .i_addr        (ram_addr),
+      .i_wdata       (ram_wdata),
+      .o_rdata       (ram_rdata),
+      .o_rdata_raw   (ram_rdata_raw),
+      .o_rd_single   (rd_single),
+      .o_rd_double   (rd_double),
+      .o_init_done   (ram_init_done),
+      .i_scrub_tick  (i_scrub_tick),
+      .o_scrub_corr  (scrub_corr),
+      .o_scrub_uncorr(scrub_uncorr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ring state
+  // ---------------------------------------------------------------------------
+  logic overflow_now;
+
+  assign overflow_now = (lost != '0) || (q_pop && (count_r == FULL) && !i_clear);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r        <= '0;
+      next_r         <= '0;
+      overflow_r     <= 1'b0;
+      serial_r       <= '0;
+      rd_pending_r   <= 1'b0;
+      o_overflow_set <= 1'b0;
+      o_ecc_corr     <= 1'b0;
+      o_ecc_uncorr   <= 1'b0;
+    end else begin
+      rd_pending_r   <= i_rd_req && ram_init_done;
+      o_overflow_set <= overflow_now;
+      o_ecc_corr     <= (rd_pending_r && rd_single) || scrub_corr;
+      o_ecc_uncorr   <= (rd_pending_r && rd_double) || scrub_uncorr;
+
+      if (q_pop) begin
+        next_r   <= next_r + 1'b1;
+        serial_r <= serial_r + 16'd1;
+      end
+
+      if (i_clear) begin
+        count_r <= q_pop ? COUNT_W'(1) : '0;
+      end else if (q_pop && (count_r != FULL)) begin
+        count_r <= count_r + 1'b1;
+      end
+
+      if (i_clear) overflow_r <= (lost != '0);
+      else if (overflow_now) overflow_r <= 1'b1;
+
+      if (i_serial_clear) serial_r <= '0;
+    end
+  end
+
+  assign o_rd_data  = ram_rdata;
+  assign o_count    = count_r;
+  assign o_next     = next_r;
+  assign o_overflow = overflow_r;
+  assign o_ready    = ram_init_done;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef FJ_ASSERT
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL)
+  else $error("fj_regs_log: count past depth");
+
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_count <= QUEUE_DEPTH)
+  else $error("fj_regs_log: queue past depth");
+
+  a_grant_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !q_push || ((grant & hold_valid_r) != '0))
+  else $error("fj_regs_log: queue push without a held event");
+
+  a_read_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd_req && !ram_init_done))
+  else $error("fj_regs_log: log read before the RAM is ready");
+`endif
+
+endmodule

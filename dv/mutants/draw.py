@@ -29,7 +29,7 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|idle|done|grant)\b")
-SKIP = re.compile(r"^\s*(//|assert|cover|assume|`|import|localparam|parameter|typedef)")
+SKIP = re.compile(r"^\s*(//|assert|cover|assume|`|import|localparam|parameter|typedef)|genvar|i_rst_n")
 HEADER = "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest"
 
 
@@ -72,7 +72,7 @@ def candidates(root, unit, files):
         with open(os.path.join(root, path)) as handle:
             lines = handle.read().splitlines()
         for number, text in enumerate(lines, 1):
-            if SKIP.match(text) or not applicable(text):
+            if SKIP.search(text) or not applicable(text):
                 continue
             if in_assertion_block(lines, number - 1):
                 continue
@@ -84,9 +84,8 @@ def candidates(root, unit, files):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", required=True,
-                        help="file of lines: unit test-command file...")
+                        help="file of lines: unit count test-command files")
     parser.add_argument("--table", required=True)
-    parser.add_argument("--per-unit", type=int, default=2)
     parser.add_argument("--seed", default="fornjot")
     parser.add_argument("--root", default=".")
     args = parser.parse_args()
@@ -103,12 +102,13 @@ def main():
                  if line.strip() and not line.startswith("#")]
 
     next_id = len(rows) + 1
-    for unit, test, *files in specs:
+    for unit, count, test, *files in specs:
         if any(row[1] == unit for row in rows):
             continue
         control, data = candidates(args.root, unit, files)
-        half = args.per_unit // 2
-        picks = shuf(control, args.per_unit - half, args.seed + unit)
+        count = int(count)
+        half = count // 2
+        picks = shuf(control, count - half, args.seed + unit)
         picks += shuf(data, half, args.seed + unit + "data")
         for key in picks:
             _, path, number = key.split(":")
@@ -120,7 +120,8 @@ def main():
             if (unit, path, number) in drawn:
                 continue
             rows.append([f"M{next_id:02d}", unit, path, number, kind, name,
-                         text.strip(), new.strip(), test])
+                         text.strip(), new.strip(),
+                         test.replace("@", " ")])
             next_id += 1
 
     with open(args.table, "w") as handle:

@@ -2,7 +2,7 @@
 # =============================================================================
 # run.py : apply each mutant to a copy and run its test
 # =============================================================================
-"""A mutant is killed only when its test builds, runs and reports FAIL.
+"""A mutant is killed only when its test builds, runs and reports a failure.
 
 A build error, a time-out or a missing line is reported, never counted as a
 kill. Deliberate test bugs live only in temporary copies of the tree.
@@ -53,7 +53,9 @@ def run_one(row, root, timeout):
         output = result.stdout + result.stderr
         if result.returncode == 0:
             return "survived", output
-        if "FAIL" in output and not re.search(r"FAIL:[^\n]*build", output):
+        if re.search(r"FAIL: *\w+ build\b", output):
+            return "error", output
+        if re.search(r"FAIL|ERROR|Assertion failed|watchdog", output):
             return "killed", output
         return "error", output
     finally:

@@ -19,6 +19,7 @@ rtl/core/fj_icpt.sv
 rtl/core/fj_filter.sv
 rtl/core/fj_trie_pool.sv
 rtl/core/fj_trie_cache.sv
+rtl/core/fj_trie_wb.sv
 rtl/core/fj_trie_fmt.sv
 rtl/core/fj_trie_walk.sv
 rtl/core/fj_trie.sv

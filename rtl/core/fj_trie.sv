@@ -1,0 +1,374 @@
+// =============================================================================
+// fj_trie.sv : trie walker, node cache and slot formatter
+// =============================================================================
+
+module fj_trie
+  import fj_cpr_pkg::*;
+  import fj_trie_pkg::*;
+#(
+    parameter bit REDO_EN = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  cfg_t i_cfg,
+    input  logic i_enable,
+    input  logic i_start,
+    output logic o_start_done,
+    output logic o_slot_ready,
+
+    input  logic     i_op_valid,
+    output logic     o_op_ready,
+    input  dec_req_t i_op,
+
+    output logic      o_rel_valid,
+    output ent_t      o_rel_ent,
+    output logic      o_fill_valid,
+    output flt_fill_t o_fill,
+    output logic      o_log_valid,
+    input  logic      i_log_ready,
+    output log_req_t  o_log,
+    input  logic      i_abort,
+
+    input  logic       i_pclaim_valid,
+    output logic       o_pclaim_ready,
+    input  line_t      i_pclaim_line,
+    output logic       o_pclaim_rsp_valid,
+    output claim_rsp_t o_pclaim_rsp,
+    input  logic       i_fwd_done,
+
+    output logic  o_alloc_req,
+    input  logic  i_alloc_valid,
+    input  mptr_t i_alloc_ptr,
+    input  logic  i_alloc_fail,
+
+    output logic   o_dram_aw_valid,
+    input  logic   i_dram_aw_ready,
+    output mem_a_t o_dram_aw,
+    output logic   o_dram_w_valid,
+    input  logic   i_dram_w_ready,
+    output mem_w_t o_dram_w,
+    input  logic   i_dram_b_valid,
+    input  mem_b_t i_dram_b,
+    output logic   o_dram_ar_valid,
+    input  logic   i_dram_ar_ready,
+    output mem_a_t o_dram_ar,
+    input  logic   i_dram_r_valid,
+    input  mem_r_t i_dram_r,
+
+    output logic o_trie_lost,
+    output pa_t  o_lost_addr,
+    output logic o_idle,
+    output logic o_cnt_trie_hit,
+
+    input  logic i_scrub_tick,
+    output logic o_ecc_corr,
+    output logic o_ecc_uncorr
+);
+
+  // ---------------------------------------------------------------------------
+  // Walker to cache
+  // ---------------------------------------------------------------------------
+  pa_t                          leaf_base       [BUILD_SLOTS];
+  pa_t                          int_base        [BUILD_SLOTS];
+  logic                         req_valid;
+  logic                         req_int;
+  slot_t                        req_slot;
+  node_t                        req_key;
+  node_t                        req_node;
+  logic       [            5:0] req_sector;
+  logic                         req_install;
+  logic                         req_new;
+  logic       [LEAF_FRAMES-1:0] pin_leaf;
+  logic       [ INT_FRAMES-1:0] pin_int;
+  cache_rsp_e                   rsp_status;
+  logic       [            5:0] rsp_frame;
+  node_t                        rsp_node;
+  logic       [     FILL_W-1:0] rsp_tag;
+  logic       [           95:0] rsp_data;
+  logic                         rsp_double;
+  logic                         wr_valid;
+  logic                         wr_int;
+  logic       [            5:0] wr_frame;
+  logic       [            5:0] wr_sector;
+  node_t                        wr_node;
+  logic       [           95:0] wr_payload;
+  logic                         wake_valid;
+  logic       [     FILL_W-1:0] wake_tag;
+  logic       [BUILD_SLOTS-1:0] flush_mask;
+  logic                         flush_busy;
+  logic                         inv_all;
+  logic       [BUILD_SLOTS-1:0] inv_mask;
+  logic                         lost_state;
+  logic                         cache_lost;
+  pa_t                          cache_lost_addr;
+  logic                         fill_busy;
+  logic                         wb_idle;
+  logic                         cache_init_done;
+
+  // Formatter
+  logic                         fmt_go;
+  pa_t                          fmt_base;
+  logic       [           23:0] fmt_pages;
+  node_t                        fmt_int_nodes;
+  logic                         fmt_busy;
+  logic                         fmt_done;
+  logic                         fmt_err;
+  pa_t                          fmt_err_addr;
+  logic                         fmt_hold;
+
+  // Write channels of the two writers
+  logic                         wb_aw_valid;
+  logic                         wb_aw_ready;
+  mem_a_t                       wb_aw;
+  logic                         wb_w_valid;
+  logic                         wb_w_ready;
+  mem_w_t                       wb_w;
+  logic                         wb_b_valid;
+  logic                         fmt_aw_valid;
+  logic                         fmt_aw_ready;
+  mem_a_t                       fmt_aw;
+  logic                         fmt_w_valid;
+  logic                         fmt_w_ready;
+  mem_w_t                       fmt_w;
+  logic                         fmt_b_valid;
+
+  fj_trie_walk #(
+      .REDO_EN(REDO_EN)
+  ) u_walk (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_enable          (i_enable),
+      .i_start           (i_start),
+      .o_start_done      (o_start_done),
+      .o_slot_ready      (o_slot_ready),
+      .i_op_valid        (i_op_valid),
+      .o_op_ready        (o_op_ready),
+      .i_op              (i_op),
+      .o_rel_valid       (o_rel_valid),
+      .o_rel_ent         (o_rel_ent),
+      .o_fill_valid      (o_fill_valid),
+      .o_fill            (o_fill),
+      .o_log_valid       (o_log_valid),
+      .i_log_ready       (i_log_ready),
+      .o_log             (o_log),
+      .i_abort           (i_abort),
+      .i_pclaim_valid    (i_pclaim_valid),
+      .o_pclaim_ready    (o_pclaim_ready),
+      .i_pclaim_line     (i_pclaim_line),
+      .o_pclaim_rsp_valid(o_pclaim_rsp_valid),
+      .o_pclaim_rsp      (o_pclaim_rsp),
+      .i_fwd_done        (i_fwd_done),
+      .o_alloc_req       (o_alloc_req),
+      .i_alloc_valid     (i_alloc_valid),
+      .i_alloc_ptr       (i_alloc_ptr),
+      .i_alloc_fail      (i_alloc_fail),
+      .o_trie_lost       (o_trie_lost),
+      .o_lost_addr       (o_lost_addr),
+      .o_idle            (o_idle),
+      .o_cnt_trie_hit    (o_cnt_trie_hit),
+      .o_leaf_base       (leaf_base),
+      .o_int_base        (int_base),
+      .o_req_valid       (req_valid),
+      .o_req_int         (req_int),
+      .o_req_slot        (req_slot),
+      .o_req_key         (req_key),
+      .o_req_node        (req_node),
+      .o_req_sector      (req_sector),
+      .o_req_install     (req_install),
+      .o_req_new         (req_new),
+      .o_pin_leaf        (pin_leaf),
+      .o_pin_int         (pin_int),
+      .i_rsp_status      (rsp_status),
+      .i_rsp_frame       (rsp_frame),
+      .i_rsp_node        (rsp_node),
+      .i_rsp_tag         (rsp_tag),
+      .i_rsp_data        (rsp_data),
+      .i_rsp_double      (rsp_double),
+      .o_wr_valid        (wr_valid),
+      .o_wr_int          (wr_int),
+      .o_wr_frame        (wr_frame),
+      .o_wr_sector       (wr_sector),
+      .o_wr_node         (wr_node),
+      .o_wr_payload      (wr_payload),
+      .i_wake_valid      (wake_valid),
+      .i_wake_tag        (wake_tag),
+      .o_flush_mask      (flush_mask),
+      .i_flush_busy      (flush_busy),
+      .o_inv_all         (inv_all),
+      .o_inv_mask        (inv_mask),
+      .o_lost_state      (lost_state),
+      .i_cache_lost      (cache_lost),
+      .i_cache_lost_addr (cache_lost_addr),
+      .i_fill_busy       (fill_busy),
+      .i_wb_idle         (wb_idle),
+      .i_cache_init_done (cache_init_done),
+      .o_fmt_go          (fmt_go),
+      .o_fmt_base        (fmt_base),
+      .o_fmt_pages       (fmt_pages),
+      .o_fmt_int_nodes   (fmt_int_nodes),
+      .i_fmt_busy        (fmt_busy),
+      .i_fmt_done        (fmt_done),
+      .i_fmt_err         (fmt_err),
+      .i_fmt_err_addr    (fmt_err_addr)
+  );
+
+  fj_trie_cache u_cache (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_leaf_base  (leaf_base),
+      .i_int_base   (int_base),
+      .i_req_valid  (req_valid),
+      .i_req_int    (req_int),
+      .i_req_slot   (req_slot),
+      .i_req_key    (req_key),
+      .i_req_node   (req_node),
+      .i_req_sector (req_sector),
+      .i_req_install(req_install),
+      .i_req_new    (req_new),
+      .i_pin_leaf   (pin_leaf),
+      .i_pin_int    (pin_int),
+      .o_rsp_status (rsp_status),
+      .o_rsp_frame  (rsp_frame),
+      .o_rsp_node   (rsp_node),
+      .o_rsp_tag    (rsp_tag),
+      .o_rsp_data   (rsp_data),
+      .o_rsp_double (rsp_double),
+      .i_wr_valid   (wr_valid),
+      .i_wr_int     (wr_int),
+      .i_wr_frame   (wr_frame),
+      .i_wr_sector  (wr_sector),
+      .i_wr_node    (wr_node),
+      .i_wr_payload (wr_payload),
+      .o_wake_valid (wake_valid),
+      .o_wake_tag   (wake_tag),
+      .i_flush_mask (flush_mask),
+      .o_flush_busy (flush_busy),
+      .i_inv_all    (inv_all),
+      .i_inv_mask   (inv_mask),
+      .i_lost       (lost_state),
+      .o_lost       (cache_lost),
+      .o_lost_addr  (cache_lost_addr),
+      .o_fill_busy  (fill_busy),
+      .o_wb_idle    (wb_idle),
+      .o_ar_valid   (o_dram_ar_valid),
+      .i_ar_ready   (i_dram_ar_ready),
+      .o_ar         (o_dram_ar),
+      .i_r_valid    (i_dram_r_valid),
+      .i_r          (i_dram_r),
+      .o_aw_valid   (wb_aw_valid),
+      .i_aw_ready   (wb_aw_ready),
+      .o_aw         (wb_aw),
+      .o_w_valid    (wb_w_valid),
+      .i_w_ready    (wb_w_ready),
+      .o_w          (wb_w),
+      .i_b_valid    (wb_b_valid),
+      .i_b          (i_dram_b),
+      .o_init_done  (cache_init_done),
+      .i_scrub_tick (i_scrub_tick),
+      .o_ecc_corr   (o_ecc_corr),
+      .o_ecc_uncorr (o_ecc_uncorr)
+  );
+
+  // Fills and write-backs go ahead of formatting
+  assign fmt_hold = o_dram_ar_valid || wb_aw_valid;
+
+  fj_trie_fmt u_fmt (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_go        (fmt_go),
+      .i_slot_base (fmt_base),
+      .i_slot_pages(fmt_pages),
+      .i_int_nodes (fmt_int_nodes),
+      .i_hold      (fmt_hold),
+      .i_wb_idle   (wb_idle),
+      .o_busy      (fmt_busy),
+      .o_done      (fmt_done),
+      .o_err       (fmt_err),
+      .o_err_addr  (fmt_err_addr),
+      .o_aw_valid  (fmt_aw_valid),
+      .i_aw_ready  (fmt_aw_ready),
+      .o_aw        (fmt_aw),
+      .o_w_valid   (fmt_w_valid),
+      .i_w_ready   (fmt_w_ready),
+      .o_w         (fmt_w),
+      .i_b_valid   (fmt_b_valid),
+      .i_b         (i_dram_b)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write channel sharing
+  // ---------------------------------------------------------------------------
+  // The writer that wins AW keeps W until its last beat, and an AW that has
+  // been raised stays with its writer until taken.
+  typedef enum logic [1:0] {
+    WR_NONE,
+    WR_WB,
+    WR_FMT
+  } writer_e;
+
+  writer_e w_owner_r;
+  writer_e aw_lock_r;
+  writer_e aw_sel;
+
+  always_comb begin
+    if (aw_lock_r != WR_NONE) aw_sel = aw_lock_r;
+    else if (w_owner_r != WR_NONE) aw_sel = WR_NONE;
+    else if (wb_aw_valid) aw_sel = WR_WB;
+    else if (fmt_aw_valid) aw_sel = WR_FMT;
+    else aw_sel = WR_NONE;
+  end
+
+  assign o_dram_aw_valid = (aw_sel == WR_WB) ? wb_aw_valid : (aw_sel == WR_FMT) ? fmt_aw_valid : 1'b0;
+  assign o_dram_aw = (aw_sel == WR_FMT) ? fmt_aw : wb_aw;
+  assign wb_aw_ready = (aw_sel == WR_WB) && i_dram_aw_ready;
+  assign fmt_aw_ready = (aw_sel == WR_FMT) && i_dram_aw_ready;
+
+  assign o_dram_w_valid  = (w_owner_r == WR_WB) ? wb_w_valid : (w_owner_r == WR_FMT) ? fmt_w_valid : 1'b0;
+  assign o_dram_w = (w_owner_r == WR_FMT) ? fmt_w : wb_w;
+  assign wb_w_ready = (w_owner_r == WR_WB) && i_dram_w_ready;
+  assign fmt_w_ready = (w_owner_r == WR_FMT) && i_dram_w_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_owner_r <= WR_NONE;
+      aw_lock_r <= WR_NONE;
+    end else begin
+      aw_lock_r <= writer_e'((o_dram_aw_valid && !i_dram_aw_ready) ? aw_sel : WR_NONE);
+      if (o_dram_aw_valid && i_dram_aw_ready) w_owner_r <= aw_sel;
+      else if (o_dram_w_valid && i_dram_w_ready && o_dram_w.last) w_owner_r <= WR_NONE;
+    end
+  end
+
+  assign wb_b_valid  = i_dram_b_valid && (i_dram_b.id[IID_W-1:IID_W-2] != IID_FMT);
+  assign fmt_b_valid = i_dram_b_valid && (i_dram_b.id[IID_W-1:IID_W-2] == IID_FMT);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef FJ_ASSERT
+  a_w_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_dram_aw_valid && i_dram_aw_ready && w_owner_r != WR_NONE))
+  else $error("fj_trie: new write burst before the last one finished its data");
+
+  logic   aw_hold_r;
+  mem_a_t aw_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    aw_hold_r <= i_rst_n && o_dram_aw_valid && !i_dram_aw_ready;
+    aw_prev_r <= o_dram_aw;
+  end
+
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !aw_hold_r || (o_dram_aw_valid && o_dram_aw == aw_prev_r))
+  else $error("fj_trie: AW changed while stalled");
+
+  a_pclaim_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      REDO_EN || !(o_pclaim_ready || o_pclaim_rsp_valid || o_alloc_req))
+  else $error("fj_trie: previous-trie port active without the redo path");
+`endif
+
+endmodule

@@ -1,0 +1,394 @@
+// =============================================================================
+// fj_trie_wb.sv : node cache write-back engine
+// =============================================================================
+
+module fj_trie_wb
+  import fj_cpr_pkg::*;
+  import fj_trie_pkg::*;
+#(
+    localparam int unsigned LF_W = $clog2(LEAF_FRAMES),
+    localparam int unsigned IF_W = $clog2(INT_FRAMES)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input pa_t i_leaf_base[BUILD_SLOTS],
+    input pa_t i_int_base [BUILD_SLOTS],
+
+    input logic  [LEAF_FRAMES-1:0] i_leaf_frame_dirty,
+    input slot_t                   i_leaf_frame_slot [LEAF_FRAMES],
+    input logic  [ INT_FRAMES-1:0] i_int_frame_dirty,
+    input slot_t                   i_int_frame_slot  [ INT_FRAMES],
+    input logic  [       LF_W-1:0] i_leaf_vic_ptr,
+    input logic  [       IF_W-1:0] i_int_vic_ptr,
+    input logic  [BUILD_SLOTS-1:0] i_flush_mask,
+
+    output logic                     o_cl_busy,
+    output logic                     o_cl_int,
+    output logic  [             5:0] o_cl_frame,
+    input  logic  [LEAF_SECTORS-1:0] i_leaf_cl_dirty,
+    input  logic  [ INT_SECTORS-1:0] i_int_cl_dirty,
+    input  slot_t                    i_leaf_cl_slot,
+    input  slot_t                    i_int_cl_slot,
+    input  node_t                    i_leaf_cl_node,
+    input  node_t                    i_int_cl_node,
+    input  logic                     i_leaf_port_busy,
+    input  logic                     i_int_port_busy,
+    output logic                     o_cl_rd,
+    output logic  [             5:0] o_cl_sector,
+    input  beat_t                    i_leaf_rdata,
+    input  beat_t                    i_int_rdata,
+    input  logic                     i_leaf_double,
+    input  logic                     i_int_double,
+
+    input  logic        i_chk_int,
+    input  slot_t       i_chk_slot,
+    input  node_t       i_chk_node,
+    input  logic  [5:0] i_chk_sector,
+    output logic        o_conflict,
+
+    output logic   o_aw_valid,
+    input  logic   i_aw_ready,
+    output mem_a_t o_aw,
+    output logic   o_w_valid,
+    input  logic   i_w_ready,
+    output mem_w_t o_w,
+    input  logic   i_b_valid,
+    input  mem_b_t i_b,
+
+    output logic o_idle,
+    output logic o_flush_busy,
+    output logic o_b_err,
+    output pa_t  o_b_err_addr,
+    output logic o_rd_err,
+    output pa_t  o_rd_err_addr
+);
+
+  localparam int unsigned WFIFO_DEPTH = 4;
+
+  // Byte offset of a node inside its pool
+  function automatic pa_t node_offset(logic is_int, node_t node);
+    return is_int ? PA_W'({node, 10'h0}) : PA_W'({node, 9'h0});
+  endfunction
+
+  logic       cl_busy_r;
+  logic       cl_int_r;
+  logic [5:0] cl_frame_r;
+
+  assign o_cl_busy  = cl_busy_r;
+  assign o_cl_int   = cl_int_r;
+  assign o_cl_frame = cl_frame_r;
+
+  // ---------------------------------------------------------------------------
+  // Write-back table
+  // ---------------------------------------------------------------------------
+  logic  [WB_SLOTS-1:0] wb_valid_r;
+  logic  [WB_SLOTS-1:0] wb_int_r;
+  slot_t                wb_slot_r   [WB_SLOTS];
+  node_t                wb_node_r   [WB_SLOTS];
+  logic  [         5:0] wb_start_r  [WB_SLOTS];
+  logic  [         6:0] wb_end_r    [WB_SLOTS];
+  pa_t                  wb_addr_r   [WB_SLOTS];
+  logic  [    WB_W-1:0] wb_free_idx;
+
+  always_comb begin
+    wb_free_idx = '0;
+    o_conflict  = 1'b0;
+    for (int w = WB_SLOTS - 1; w >= 0; w--) begin
+      if (!wb_valid_r[w]) wb_free_idx = WB_W'(w);
+      if (wb_valid_r[w] && (wb_int_r[w] == i_chk_int) && (wb_slot_r[w] == i_chk_slot) &&
+          (wb_node_r[w] == i_chk_node) && (i_chk_sector >= wb_start_r[w]) &&
+          ({1'b0, i_chk_sector} < wb_end_r[w])) begin
+        o_conflict = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cleaner
+  // ---------------------------------------------------------------------------
+  // Frames at the victim pointer are cleaned ahead of use, and every frame
+  // of a slot under flush is cleaned until none is dirty.
+  typedef enum logic [1:0] {
+    CL_IDLE,
+    CL_SCAN,
+    CL_AW,
+    CL_DATA
+  } cl_state_e;
+
+  cl_state_e                             cl_state_r;
+  logic      [                      5:0] cl_next_r;
+  logic      [                      4:0] cl_left_r;
+  logic      [                      4:0] cl_issued_r;
+  mem_a_t                                cl_aw_r;
+  logic                                  cl_rd_pending_r;
+  logic                                  cl_rd_last_r;
+  logic                                  cl_rd_int_r;
+  pa_t                                   cl_rd_addr_r;
+
+  logic      [          LEAF_FRAMES-1:0] leaf_need;
+  logic      [           INT_FRAMES-1:0] int_need;
+  logic      [          LEAF_FRAMES-1:0] leaf_need_first;
+  logic      [           INT_FRAMES-1:0] int_need_first;
+  logic      [                      5:0] need_frame;
+  logic                                  need_any;
+  logic      [          INT_SECTORS-1:0] scan_dirty;
+  logic      [          INT_SECTORS-1:0] scan_first;
+  logic      [                      5:0] scan_start;
+  logic      [          INT_SECTORS-1:0] scan_shift;
+  logic      [                      4:0] scan_len;
+  slot_t                                 cl_slot;
+  node_t                                 cl_node;
+  logic                                  cl_rd;
+  logic      [$clog2(WFIFO_DEPTH+1)-1:0] wfifo_count;
+  // Room is ensured by the read credit, and only the assertion looks at it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  wfifo_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pa_t                                   cl_base;
+
+  always_comb begin
+    for (int unsigned f = 0; f < LEAF_FRAMES; f++) begin
+      leaf_need[f] = i_leaf_frame_dirty[f] && (i_flush_mask[i_leaf_frame_slot[f]] ||
+          (LF_W'(f) == i_leaf_vic_ptr) || (LF_W'(f) == i_leaf_vic_ptr + 1'b1));
+    end
+    for (int unsigned f = 0; f < INT_FRAMES; f++) begin
+      int_need[f] = i_int_frame_dirty[f] && (i_flush_mask[i_int_frame_slot[f]] ||
+          (IF_W'(f) == i_int_vic_ptr));
+    end
+  end
+
+  assign leaf_need_first = leaf_need & (~leaf_need + 1'b1);
+  assign int_need_first  = int_need & (~int_need + 1'b1);
+  assign need_any        = (|leaf_need) || (|int_need);
+
+  always_comb begin
+    need_frame = '0;
+    if (|leaf_need) begin
+      for (int unsigned f = 0; f < LEAF_FRAMES; f++) begin
+        if (leaf_need_first[f]) need_frame = need_frame | 6'(f);
+      end
+    end else begin
+      for (int unsigned f = 0; f < INT_FRAMES; f++) begin
+        if (int_need_first[f]) need_frame = need_frame | 6'(f);
+      end
+    end
+  end
+
+  // First dirty run of the chosen frame, at most one burst long
+  assign scan_dirty = cl_int_r ? i_int_cl_dirty : INT_SECTORS'(i_leaf_cl_dirty);
+  assign scan_first = scan_dirty & (~scan_dirty + 1'b1);
+  assign cl_slot    = cl_int_r ? i_int_cl_slot : i_leaf_cl_slot;
+  assign cl_node    = cl_int_r ? i_int_cl_node : i_leaf_cl_node;
+
+  always_comb begin
+    scan_start = '0;
+    for (int unsigned s = 0; s < INT_SECTORS; s++) begin
+      if (scan_first[s]) scan_start = scan_start | 6'(s);
+    end
+  end
+
+  assign scan_shift = scan_dirty >> scan_start;
+
+  always_comb begin
+    logic run;
+    run      = 1'b1;
+    scan_len = 5'd1;
+    for (int unsigned s = 1; s < WB_MAX_LEN; s++) begin
+      run = run && scan_shift[s];
+      if (run) scan_len = 5'(s + 1);
+    end
+  end
+
+  assign cl_base = cl_int_r ? i_int_base[cl_slot] : i_leaf_base[cl_slot];
+
+  // Read port: the walker's lookup read wins
+  assign cl_rd     = (cl_state_r == CL_DATA) && (cl_left_r != '0) &&
+      ((5'(wfifo_count) + 5'(cl_rd_pending_r)) < 5'(WFIFO_DEPTH)) &&
+      !(cl_int_r ? i_int_port_busy : i_leaf_port_busy);
+  assign o_cl_rd = cl_rd;
+  assign o_cl_sector = cl_next_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cl_state_r      <= CL_IDLE;
+      cl_busy_r       <= 1'b0;
+      cl_int_r        <= 1'b0;
+      cl_frame_r      <= '0;
+      cl_next_r       <= '0;
+      cl_left_r       <= '0;
+      cl_issued_r     <= '0;
+      cl_aw_r         <= '0;
+      cl_rd_pending_r <= 1'b0;
+      cl_rd_last_r    <= 1'b0;
+      cl_rd_int_r     <= 1'b0;
+      cl_rd_addr_r    <= '0;
+    end else begin
+      cl_rd_pending_r <= cl_rd;
+      if (cl_rd) begin
+        cl_rd_last_r <= (cl_left_r == 5'd1);
+        cl_rd_int_r  <= cl_int_r;
+        cl_rd_addr_r <= cl_aw_r.addr + PA_W'({cl_issued_r, 4'h0});
+      end
+      unique case (cl_state_r)
+        CL_IDLE: begin
+          if (need_any && !wb_valid_r[wb_free_idx]) begin
+            cl_state_r <= CL_SCAN;
+            cl_busy_r  <= 1'b1;
+            cl_int_r   <= !(|leaf_need);
+            cl_frame_r <= need_frame;
+          end
+        end
+        CL_SCAN: begin
+          if (scan_dirty == '0) begin
+            cl_state_r <= CL_IDLE;
+            cl_busy_r  <= 1'b0;
+          end else begin
+            cl_state_r   <= CL_AW;
+            cl_next_r    <= scan_start;
+            cl_left_r    <= scan_len;
+            cl_issued_r  <= '0;
+            cl_aw_r.addr <= cl_base + node_offset(cl_int_r, cl_node) +
+                PA_W'({scan_start, 4'h0});
+            cl_aw_r.len  <= 8'(scan_len - 1'b1);
+            cl_aw_r.id   <= {IID_WB, (IID_W - 2 - WB_W)'(0), wb_free_idx};
+          end
+        end
+        CL_AW: begin
+          if (i_aw_ready) cl_state_r <= CL_DATA;
+        end
+        CL_DATA: begin
+          if (cl_rd) begin
+            cl_next_r   <= cl_next_r + 1'b1;
+            cl_left_r   <= cl_left_r - 1'b1;
+            cl_issued_r <= cl_issued_r + 1'b1;
+            if (cl_left_r == 5'd1) begin
+              cl_state_r <= CL_IDLE;
+              cl_busy_r  <= 1'b0;
+            end
+          end
+        end
+        default: cl_state_r <= CL_IDLE;
+      endcase
+    end
+  end
+
+  assign o_aw_valid = (cl_state_r == CL_AW);
+  assign o_aw       = cl_aw_r;
+
+  // Write-back table entries live from the scan to the B response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= '0;
+      wb_int_r   <= '0;
+      for (int unsigned w = 0; w < WB_SLOTS; w++) begin
+        wb_slot_r[w]  <= '0;
+        wb_node_r[w]  <= '0;
+        wb_start_r[w] <= '0;
+        wb_end_r[w]   <= '0;
+        wb_addr_r[w]  <= '0;
+      end
+    end else begin
+      if (i_b_valid) wb_valid_r[i_b.id[WB_W-1:0]] <= 1'b0;
+      if (cl_state_r == CL_SCAN && scan_dirty != '0) begin
+        wb_valid_r[wb_free_idx] <= 1'b1;
+        wb_int_r[wb_free_idx] <= cl_int_r;
+        wb_slot_r[wb_free_idx] <= cl_slot;
+        wb_node_r[wb_free_idx] <= cl_node;
+        wb_start_r[wb_free_idx] <= scan_start;
+        wb_end_r[wb_free_idx] <= 7'(scan_start) + 7'(scan_len);
+        wb_addr_r[wb_free_idx] <= cl_base + node_offset(
+            cl_int_r, cl_node
+        ) + PA_W'({scan_start, 4'h0});
+      end
+    end
+  end
+
+  // Sector data to W, kept exactly as stored
+  mem_w_t wfifo_in;
+
+  assign wfifo_in.data = cl_rd_int_r ? i_int_rdata : i_leaf_rdata;
+  assign wfifo_in.strb = '1;
+  assign wfifo_in.last = cl_rd_last_r;
+
+  fj_fifo #(
+      .WIDTH($bits(mem_w_t)),
+      .DEPTH(WFIFO_DEPTH)
+  ) u_w_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cl_rd_pending_r),
+      .o_ready(wfifo_ready),
+      .i_data (wfifo_in),
+      .o_valid(o_w_valid),
+      .i_ready(i_w_ready),
+      .o_data (o_w),
+      .o_count(wfifo_count)
+  );
+
+  assign o_idle = (cl_state_r == CL_IDLE) && !cl_rd_pending_r && !o_w_valid && (wb_valid_r == '0);
+
+  // ---------------------------------------------------------------------------
+  // Flush progress
+  // ---------------------------------------------------------------------------
+  logic flush_dirty;
+
+  always_comb begin
+    flush_dirty = 1'b0;
+    for (int unsigned f = 0; f < LEAF_FRAMES; f++) begin
+      if (i_leaf_frame_dirty[f] && i_flush_mask[i_leaf_frame_slot[f]]) flush_dirty = 1'b1;
+    end
+    for (int unsigned f = 0; f < INT_FRAMES; f++) begin
+      if (i_int_frame_dirty[f] && i_flush_mask[i_int_frame_slot[f]]) flush_dirty = 1'b1;
+    end
+  end
+
+  assign o_flush_busy  = flush_dirty || !o_idle;
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+  assign o_b_err       = i_b_valid && (i_b.resp != AXI_OKAY);
+  assign o_b_err_addr  = wb_addr_r[i_b.id[WB_W-1:0]];
+  assign o_rd_err      = cl_rd_pending_r && (cl_rd_int_r ? i_int_double : i_leaf_double);
+  assign o_rd_err_addr = cl_rd_addr_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef FJ_ASSERT
+  logic   aw_hold_r;
+  mem_a_t aw_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    aw_hold_r <= i_rst_n && o_aw_valid && !i_aw_ready;
+    aw_prev_r <= o_aw;
+  end
+
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !aw_hold_r || (o_aw_valid && o_aw == aw_prev_r))
+  else $error("fj_trie_wb: AW changed while stalled");
+
+  logic   w_hold_r;
+  mem_w_t w_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    w_hold_r <= i_rst_n && o_w_valid && !i_w_ready;
+    w_prev_r <= o_w;
+  end
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !w_hold_r || (o_w_valid && o_w == w_prev_r))
+  else $error("fj_trie_wb: W changed while stalled");
+
+  a_w_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cl_rd_pending_r && !wfifo_ready))
+  else $error("fj_trie_wb: write-back data with no room");
+
+  a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_b_valid && !wb_valid_r[i_b.id[WB_W-1:0]]))
+  else $error("fj_trie_wb: write response for no write-back");
+`endif
+
+endmodule

@@ -217,7 +217,7 @@ module fj_filter
   logic                 wb_last;
 
   assign walk_start = mark_fire || i_clear;
-  assign walk_rd    = walk_active_r && (walk_left_r != '0) && !lookup_rd && !walk_start;
+  assign walk_rd    = init_done && walk_active_r && (walk_left_r != '0) && !lookup_rd && !walk_start;
 
   for (genvar w = 0; w < FLT_WAYS; w++) begin : g_walk
     assign wb_need[w] = wb_valid_r && !wb_skip_r[w] && !walk_start &&

@@ -93,8 +93,9 @@ module fj_mem_port
     else run_r <= 1'b1;
   end
 
-  assign o_m_bready = run_r;
-  assign o_m_rready = run_r;
+  // Responses are always taken outside reset, from the first cycle after it
+  assign o_m_bready = i_rst_n;
+  assign o_m_rready = i_rst_n;
 
   // ---------------------------------------------------------------------------
   // Region guard
@@ -396,8 +397,11 @@ module fj_mem_port
   else $error("fj_mem_port: AR changed before ready");
 
   a_ready_out_of_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> (!o_m_bready && !o_m_rready &&
-      !o_m_awvalid && !o_m_wvalid && !o_m_arvalid && o_c_b_valid == '0 && o_c_r_valid == '0 &&
+  assert property (@(posedge i_clk) !i_rst_n |-> (!o_m_bready && !o_m_rready))
+  else $error("fj_mem_port: response ready in reset");
+
+  a_handshake_out_of_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> (!o_m_awvalid && !o_m_wvalid && !o_m_arvalid && o_c_b_valid == '0 && o_c_r_valid == '0 &&
       o_c_aw_ready == '0 && o_c_w_ready == '0 && o_c_ar_ready == '0))
   else $error("fj_mem_port: handshake signal active after reset");
 

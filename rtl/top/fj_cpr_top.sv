@@ -890,8 +890,8 @@ module fj_cpr_top
     ev[0]       = recov_ev;
 
     ev_valid[1]    = undo_abort;
-    ev[1].code     = (undo_abort_cause == fj_undo_wr_pkg::UABORT_OVERFLOW) ?
-        EV_RING_OVERFLOW : EV_UNDO_AXI_ERR;
+    if (undo_abort_cause == fj_undo_wr_pkg::UABORT_OVERFLOW) ev[1].code = EV_RING_OVERFLOW;
+    else ev[1].code = EV_UNDO_AXI_ERR;
     ev[1].detail   = {15'd0, undo_abort_cause == fj_undo_wr_pkg::UABORT_WRITE};
     ev[1].gin      = epoch.gin;
     ev[1].addr     = undo_abort_addr;

@@ -221,9 +221,13 @@ the records from the newest back to the first of the target interval, with up
 to eight reads outstanding, checks each one (section 5.1.2) and writes its
 old line back to the line's address. Write-backs of one rollback use one AXI
 ID, so two records of one line land in replay order. At the end the ring's
-write position returns to the start of the target interval, the filter is
-cleared, event ``ROLLBACK_DONE`` (detail d) is logged with its interrupt, and
-the quiesce ends with an interval advance. The new interval has a new ``GIN``.
+write position returns to the start of the target interval, event
+``ROLLBACK_DONE`` (detail d) is logged with its interrupt, and the quiesce ends
+with an interval advance. The new interval has a new ``GIN`` and a new stamp,
+so no filter entry or trie stamp of a rolled-back interval can match it, and
+every line is logged again on its first write. The new interval counts in
+``STATUS.RETAINED`` from the advance, so after a rollback of depth d from R
+available depths, R - d + 1 are available.
 
 After the rollback every protected line equals its contents at the start of
 the target interval, that is at the advance that began it, or at the start
@@ -311,9 +315,12 @@ The ring occupies ``RING_PAGES`` 4 KB pages from ``RING_BASE``. Each page
 holds 51 records of 80 bytes at offsets 0, 80, ... 4000, and its last 16
 bytes are unused, so no record crosses a 4 KB boundary. After the last slot
 of a page comes slot 0 of the next page, and the last page is followed by
-the first. Records are written in position order with sequence numbers
-increasing by exactly one. The ring is divided into one segment per interval,
-and the engine retains up to eight segments.
+the first. Each record takes the next position and the next sequence number,
+so sequence numbers increase by exactly one from position to position. The
+one exception is a record whose old-line read gets an error response: its
+position and sequence number stay unused, and its interval is aborted
+(section 8), so no rollback ever reads that position. The ring is divided
+into one segment per interval, and the engine retains up to eight segments.
 
 5.1.1 Record
 ~~~~~~~~~~~~
@@ -847,7 +854,8 @@ interrupt.
    * - Error response on an old-line read or a record write
      - Current interval aborted: no more records in it, depths reaching its
        start or earlier unavailable, a checkpoint is forced. Writes continue
-       and are released unlogged. Event ``UNDO_AXI_ERR``
+       and are released unlogged. After a read error the record's position
+       and sequence number stay unused. Event ``UNDO_AXI_ERR``
    * - Ring overflow (the current interval alone fills the ring)
      - As above, event ``RING_OVERFLOW``
    * - Ring wrap into the oldest retained interval

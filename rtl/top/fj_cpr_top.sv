@@ -480,7 +480,7 @@ module fj_cpr_top
       .o_miss        (miss),
       .i_fill_valid  (fill_valid),
       .i_fill        (fill),
-      .i_clear       (filter_clear || start),
+      .i_clear       (start),
       .o_busy        (filter_busy),
       .o_cnt_hit     (cnt_hit),
       .i_scrub_tick  (scrub_tick),
@@ -859,10 +859,13 @@ module fj_cpr_top
                            m_w_valid, m_w, m_ar_valid, m_ar};
   end
 
-  // Claim and redo-boundary outputs wait for the copier
+  // Claim and redo-boundary outputs wait for the copier. The filter is not
+  // cleared after a rollback: the next interval takes a new number, so no
+  // older entry can hit, and a blocking clear would stall the L2 for a whole
+  // walk after every rollback.
   logic unused;
   assign unused = ^{redo_boundary, filter_busy, pclaim_ready, pclaim_rsp_valid, pclaim_rsp,
-                    claim_ready, claim_granted};
+                    claim_ready, claim_granted, filter_clear};
 
   // ===========================================================================
   // Tracking state

@@ -73,7 +73,10 @@ undo-log writer in order:
 
 Hazards do not gate decisions. A write is decided at once, and its release
 to DRAM waits both for its decision and for every older interceptor entry on
-its line.
+its line. The old-line read of a first write must see every older write to
+its line, so a log request enters the undo-log writer only once the
+interceptor reports its entry's line free (``o_line_free``), that is once
+every older entry on the line has retired.
 
 2.2 Release
 -----------
@@ -213,6 +216,9 @@ and dropped, the client receives B with SLVERR, and ``o_guard_hit`` pulses with
    * - ``o_idle``
      - out
      - No write, hint or claim entry held and no DRAM write outstanding
+   * - ``o_line_free[19:0]``
+     - out
+     - Per write and hint entry: no older entry is left on its line
    * - ``o_cnt_write``, ``o_cnt_hint``
      - out
      - Counter pulses (protected writes, hints)

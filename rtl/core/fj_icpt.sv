@@ -93,12 +93,13 @@ module fj_icpt
     input  mem_r_t i_dram_r,
 
     // Status
-    output logic o_idle,
-    output logic o_cnt_write,
-    output logic o_cnt_hint,
-    input  logic i_scrub_tick,
-    output logic o_ecc_corr,
-    output logic o_ecc_uncorr
+    output logic                               o_idle,
+    output logic [WR_ENTRIES+HINT_ENTRIES-1:0] o_line_free,
+    output logic                               o_cnt_write,
+    output logic                               o_cnt_hint,
+    input  logic                               i_scrub_tick,
+    output logic                               o_ecc_corr,
+    output logic                               o_ecc_uncorr
 );
 
   localparam int unsigned REL_ENTRIES = WR_ENTRIES + HINT_ENTRIES;
@@ -206,6 +207,9 @@ module fj_icpt
   end
 
   assign hint_retire = hint_valid & (hint_released_r | hint_release) & hint_clear;
+
+  // An entry's old-line read may go once nothing older is left on its line
+  assign o_line_free = {hint_clear, wr_clear};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -198,6 +198,9 @@ module fj_cpr_top
   logic                         claim_ready;
   logic       [CLAIM_ENTRIES-1:0] claim_granted;
   logic                         icpt_idle;
+  logic [WR_ENTRIES+HINT_ENTRIES-1:0] line_free;
+  logic                         log_free;
+  logic                         log_valid_free;
 
   // Undo-log writer
   seg_t                         seg_list  [RETAINED];
@@ -457,6 +460,7 @@ module fj_cpr_top
       .i_dram_r_valid    (d_r_valid[DSRC_L2]),
       .i_dram_r          (d_r),
       .o_idle            (icpt_idle),
+      .o_line_free       (line_free),
       .o_cnt_write       (cnt_write),
       .o_cnt_hint        (cnt_hint),
       .i_scrub_tick      (scrub_tick),
@@ -511,7 +515,7 @@ module fj_cpr_top
       .o_fill_valid      (fill_valid),
       .o_fill            (fill),
       .o_log_valid       (log_valid),
-      .i_log_ready       (log_ready),
+      .i_log_ready       (log_ready && log_free),
       .o_log             (log_req),
       .i_abort           (1'b0),
       .i_pclaim_valid    (1'b0),
@@ -549,6 +553,12 @@ module fj_cpr_top
   // ===========================================================================
   // Undo-log writer
   // ===========================================================================
+  // A log request waits until every older write on its line has its DRAM B
+  // response, so the old-line read sees the newest data. Older entries never
+  // wait for younger ones, so holding the stream here cannot deadlock.
+  assign log_free       = (log_req.kind == DEC_MARK) || line_free[log_req.ent];
+  assign log_valid_free = log_valid && log_free;
+
   // The writer opens its first segment with the epoch the scheduler takes at
   // the same start pulse.
   always_comb begin
@@ -565,7 +575,7 @@ module fj_cpr_top
       .i_enable        (enable),
       .i_start         (start),
       .i_start_epoch   (start_epoch),
-      .i_log_valid     (log_valid),
+      .i_log_valid     (log_valid_free),
       .o_log_ready     (log_ready),
       .i_log           (log_req),
       .o_rel_valid     (rel_undo_valid),

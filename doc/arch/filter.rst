@@ -73,8 +73,12 @@ no lookup uses the read port and, one cycle later, writes an invalid entry
 to every way that has a different itag or a non-zero syndrome. ``i_clear``
 starts the same walk in clear mode, which invalidates every way. While a
 clear runs, ``o_dec_ready`` is low. ``o_busy`` is high while any walk runs. A
-mark or clear during a walk restarts it from set 0. A clear also overrides
-a running sweep.
+mark or clear during a walk does not rewind it. The walk goes on from the set
+it has reached and runs a full lap of 512 sets from there, with the new tag or
+in clear mode. A clear also overrides a running sweep. While a walk runs,
+lookups give up one read cycle in eight (``o_dec_ready`` is held low for one
+cycle after seven lookups in a row), so every set is visited within a few
+intervals under any load and an 8-bit tag never lives long enough to repeat.
 
 The walk takes 514 cycles when idle. With one decision every four cycles it
 took about 700 cycles in the unit test, well within the shortest interval

@@ -221,8 +221,9 @@ preceded by page ``ring_pages - 1``. A record's byte address is
 
 Each record is read with one five-beat INCR burst. Up to eight reads are
 outstanding, each with its own ID (0 to 7), and data may return in any
-order. Read data goes into an eight-entry reorder buffer in flops
-(8 x 80 bytes), and a running CRC-32C is kept per entry as beats arrive.
+order. Read data is registered once and then goes into an eight-entry
+reorder buffer in flops (8 x 80 bytes), and a running CRC-32C is kept per
+entry as beats arrive.
 Records are checked strictly in replay order. A record passes when every
 check below holds, and a failing record sets each failing bit in the
 detail of ``EV_RECORD_BAD``.
@@ -304,11 +305,11 @@ overall figure runs from the first record read to ``o_rb_done``.
      - Overall
      - Write pass
    * - ``REDO_EN = 1``
-     - 7.03
-     - 7.03
+     - 7.13
+     - 7.13
    * - ``REDO_EN = 0``
-     - 13.24
-     - 7.00
+     - 13.53
+     - 7.13
 
 The undo-only build reads every record twice, so its overall rate does not
 meet one line every 10 cycles. Its write pass alone does.

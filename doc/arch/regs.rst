@@ -198,10 +198,16 @@ the first rule that applies decides.
      - Condition
      - Result
    * - ``CHECKPOINT``
-     - Not On
+     - Checking or Starting
+     - ``PERR_BUSY``
+   * - ``CHECKPOINT``
+     - Off
      - ``PERR_NOT_ENABLED``
    * - ``CHECKPOINT``
-     - On
+     - ``i_rollback`` high
+     - ``PERR_BUSY``
+   * - ``CHECKPOINT``
+     - Otherwise
      - ``o_sw_ckpt``
    * - ``ROLLBACK``
      - Checking or Starting

@@ -545,7 +545,7 @@ module fj_recov
 
         SQ_STOP: begin
           if (!rp_busy) begin
-            ev1_r         <= make_ev(EV_ROLLBACK_ABANDON, 16'(deeper_depth_r));
+            ev1_r         <= make_ev(EV_ROLLBACK_ABANDON, 16'(run_depth_r));
             ev2_valid_r   <= 1'b0;
             after_setup_r <= 1'b1;
             run_depth_r   <= deeper_depth_r;
@@ -619,7 +619,7 @@ module fj_recov
     end
   end
 
-  assign o_rb_req         = (sq_state_r != SQ_IDLE);
+  assign o_rb_req         = (sq_state_r != SQ_IDLE) || rb_done_r;
   assign o_active         = (sq_state_r != SQ_IDLE);
   assign o_block          = (sq_state_r != SQ_IDLE) && (sq_state_r != SQ_QUIESCE);
   assign o_rb_done        = rb_done_r;

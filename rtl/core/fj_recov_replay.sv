@@ -121,6 +121,20 @@ module fj_recov_replay
   // ---------------------------------------------------------------------------
   // Read data and running CRC
   // ---------------------------------------------------------------------------
+  // R is registered before the CRC step to keep the 128-bit XOR tree off the
+  // DRAM input pins and the ID decode.
+  logic   r_valid_r;
+  mem_r_t r_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) r_valid_r <= 1'b0;
+    else r_valid_r <= i_dram_r_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dram_r_valid) r_r <= i_dram_r;
+  end
+
   idx_t        r_idx;
   logic  [2:0] r_beat;
   logic        r_last;
@@ -128,12 +142,12 @@ module fj_recov_replay
   beat_t       r_crc_data;
   crc_t        r_crc;
 
-  assign r_idx      = i_dram_r.id[ROB_IDX_W-1:0];
+  assign r_idx      = r_r.id[ROB_IDX_W-1:0];
   assign r_beat     = rob_beats_r[r_idx];
-  assign r_last     = i_dram_r_valid && i_dram_r.last;
+  assign r_last     = r_valid_r && r_r.last;
   assign r_crc_in   = (r_beat == '0) ? CRC_INIT : rob_crc_r[r_idx];
   // The header's CRC field counts as zero
-  assign r_crc_data = (r_beat == '0) ? {32'h0, i_dram_r.data[95:0]} : i_dram_r.data;
+  assign r_crc_data = (r_beat == '0) ? {32'h0, r_r.data[95:0]} : r_r.data;
   assign r_crc      = crc32c_beat(r_crc_in, r_crc_data);
 
   // ---------------------------------------------------------------------------
@@ -331,14 +345,14 @@ module fj_recov_replay
       else if (!ar_done && r_last) rd_out_r <= rd_out_r - 1'b1;
 
       // Read data into the reorder buffer
-      if (i_dram_r_valid) begin
+      if (r_valid_r) begin
         rob_beats_r[r_idx] <= r_beat + 3'd1;
         rob_crc_r[r_idx]   <= r_crc;
-        if (r_beat == '0) rob_hdr_r[r_idx] <= i_dram_r.data;
-        if ((i_dram_r.resp != AXI_OKAY) || (i_dram_r.last != (r_beat == LAST_REC_BEAT))) begin
+        if (r_beat == '0) rob_hdr_r[r_idx] <= r_r.data;
+        if ((r_r.resp != AXI_OKAY) || (r_r.last != (r_beat == LAST_REC_BEAT))) begin
           rob_err_r[r_idx] <= 1'b1;
         end
-        if (i_dram_r.last) rob_done_r[r_idx] <= 1'b1;
+        if (r_r.last) rob_done_r[r_idx] <= 1'b1;
       end
 
       // Check, two cycles a record
@@ -402,8 +416,8 @@ module fj_recov_replay
 
   // Line storage holds no control state
   always_ff @(posedge i_clk) begin
-    if (i_dram_r_valid && (r_beat != '0) && (r_beat <= 3'(LINE_BEATS))) begin
-      rob_data_r[r_idx][2'(r_beat-3'd1)] <= i_dram_r.data;
+    if (r_valid_r && (r_beat != '0) && (r_beat <= 3'(LINE_BEATS))) begin
+      rob_data_r[r_idx][2'(r_beat-3'd1)] <= r_r.data;
     end
     if (w_load) begin
       w_r.data <= rob_data_r[w_idx][w_beat_r];
@@ -445,13 +459,12 @@ module fj_recov_replay
 
   a_r_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_dram_r_valid || (!rob_done_r[r_idx] && (rd_out_r != '0) &&
+      !r_valid_r || (!rob_done_r[r_idx] && (rd_out_r != '0) &&
       (ptr_t'(iss_ptr_r - chk_ptr_r) > {1'b0, r_rel})))
   else $error("fj_recov_replay: read data for an entry not outstanding");
 
   a_r_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_dram_r_valid || (r_beat <= LAST_REC_BEAT))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !r_valid_r || (r_beat <= LAST_REC_BEAT))
   else $error("fj_recov_replay: record longer than five beats");
 
   a_write_pass_only :

@@ -278,7 +278,9 @@ module fj_regs
     end else if (cmd_write && ($countones(cmd_bits) > 1)) begin
       apb_perr = PERR_BUSY;
     end else if (cmd_write && cmd_bits[CMD_CHECKPOINT]) begin
-      if (en_state_r != EN_ON) apb_perr = PERR_NOT_ENABLED;
+      if ((en_state_r == EN_CHECK) || (en_state_r == EN_STARTING)) apb_perr = PERR_BUSY;
+      else if (en_state_r == EN_OFF) apb_perr = PERR_NOT_ENABLED;
+      else if (i_rollback) apb_perr = PERR_BUSY;
       else do_ckpt = 1'b1;
     end else if (cmd_write && cmd_bits[CMD_ROLLBACK]) begin
       if ((en_state_r == EN_CHECK) || (en_state_r == EN_STARTING)) apb_perr = PERR_BUSY;
@@ -501,7 +503,8 @@ module fj_regs
 
   assign log_sel       = i_apb_paddr[3:2] - REG_ERRLOG_DATA0[3:2];
   assign log_word      = log_rd_data[32*log_sel+:32];
-  assign o_apb_pready  = !(access && !i_apb_pwrite && is_log_data && !wait_r);
+  // PREADY is held low in reset like every other handshake output
+  assign o_apb_pready  = i_rst_n && !(access && !i_apb_pwrite && is_log_data && !wait_r);
   assign o_apb_prdata  = !access ? '0 : wait_r ? (held_r ? log_word : '0) : read_r;
   assign o_apb_pslverr = access && o_apb_pready && !mapped;
 

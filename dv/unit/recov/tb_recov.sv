@@ -373,6 +373,7 @@ module tb_recov;
     end else begin
       if (rb_req) rb_req_cycles++;
       if (rb_done) begin
+        check(rb_req, "quiesce request low in the release cycle");
         rb_quiesced <= 1'b0;
         quiesce_delay = 0;
       end else if (rb_req && !rb_quiesced) begin
@@ -1039,7 +1040,7 @@ module tb_recov;
     idn = find_ev(EV_ROLLBACK_DONE, 0);
     ifz = find_ev(EV_FREEZE, 0);
     check(count_ev(EV_ERR_INTAKE) == 3, "three error events logged");
-    check(count_ev(EV_ROLLBACK_ABANDON) == 1 && ev_detail[ia] == 16'd4, "one ABANDON to 4");
+    check(count_ev(EV_ROLLBACK_ABANDON) == 1 && ev_detail[ia] == 16'd2, "one ABANDON of depth 2");
     check(idn > ia && ev_detail[idn] == 16'd4, "DONE with depth 4 after ABANDON");
     check(ifz > idn, "FREEZE logged before the rollback ended");
     check(freeze_rise_cycle >= done_cycle, "freeze raised during the rollback");

@@ -661,6 +661,8 @@ module tb_regs;
     rollback = 1'b1;
     wr32(12'h00C, 32'h0000_0102);
     expect_rd(12'h014, 32'd12, "rollback while one runs");
+    wr32(12'h00C, 32'h1);
+    expect_rd(12'h014, 32'd12, "checkpoint while a rollback runs");
     wr32(12'h008, 32'h0);
     expect_rd(12'h014, 32'd12, "disable during a rollback");
     check(enable, "disabled during a rollback");
@@ -683,6 +685,9 @@ module tb_regs;
     repeat (40) step();
     wr32(12'h00C, 32'h0000_0102);
     expect_rd(12'h014, 32'd12, "rollback while starting");
+    wr32(12'h00C, 32'h1);
+    expect_rd(12'h014, 32'd12, "checkpoint while starting");
+    check(n_ckpt == 1, "no checkpoint pulse while starting");
     stop_engine();
   endtask
 

@@ -1,0 +1,256 @@
+.. ============================================================================
+.. verification.rst : top-level test plan
+.. ============================================================================
+
+==========================================
+Fornjot-CPR Top-Level Verification
+==========================================
+
+1 Testbench
+===========
+
+The top-level testbench ``tb_top`` places ``fj_cpr_top`` between
+bus-functional models of its peers. It is module-based SystemVerilog with
+tasks, and it runs on Verilator 5.052 and Icarus Verilog 13. Every model and
+check is written from the interface specification and the top-level ports.
+
+The models are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - File
+     - Function
+   * - L2 master
+     - ``dv/bfm/fj_axi_l2_master.sv``
+     - Full-line, partial, INCR, WRAP and illegal bursts, reads, 64 IDs,
+       up to 64 transactions outstanding, random valid gaps and ready
+       backpressure. Answers the quiesce handshake: stalls new requests,
+       flushes its dirty lines in ``CHECKPOINT`` mode, acknowledges after
+       their AW and W handshakes and drops them on a ``ROLLBACK`` exit. The
+       acknowledge can be delayed or held back.
+   * - DRAM and MRAM memories
+     - ``dv/bfm/fj_axi_mem.sv``
+     - AXI4 slaves over a 4 MB window (DRAM) that aliases higher addresses.
+       Fixed or random latency, random ready and valid gaps on every
+       channel, responses out of order across IDs and in order per ID, error
+       responses by source, address and count, bit flips in the store and on
+       read beats.
+   * - APB driver
+     - ``dv/bfm/fj_apb_driver.sv``
+     - Read, write with strobes, wait-state count and PSLVERR
+   * - Hint driver
+     - ``dv/bfm/fj_hint_driver.sv``
+     - Queued ownership hints
+   * - Error-intake driver
+     - ``dv/bfm/fj_err_driver.sv``
+     - One-cycle events on one or two lines with a class
+   * - Direct harness
+     - ``dv/tb/fj_tb_direct.sv``
+     - A second L2 master wired straight to its own DRAM model, for the
+       latency baseline
+
+Latency in the DRAM model is counted from the AR handshake to the first read
+beat, and from the last W handshake to the B response.
+
+2 Reference model and monitors
+==============================
+
+The reference model (``dv/tb/fj_ref_model.sv``) watches the L2 slave port.
+It keeps a shadow copy of the first megabyte of DRAM, applies every legal
+write with its strobes once its data is in, and never applies an illegal
+burst. A read is expected to return the shadow contents after every write
+accepted before it. At every interval boundary (the end of a quiesce
+handshake that had an acknowledge) it takes a snapshot of the lowest 256 KB,
+where the tests place their regions. After a rollback of depth d the
+protected lines of the shadow are replaced by the snapshot taken at the start
+of the d-th newest interval, and DRAM must then equal the shadow exactly,
+unprotected lines included.
+
+The model also predicts the interval numbers, the records owed (one per
+protected line written or hinted in an interval that is not aborted), ring
+overflow and wrap drops from ``RING_PAGES`` x 51 slots, and the largest
+available depth, which it compares with ``STATUS.RETAINED``.
+
+The DRAM monitor (``dv/tb/fj_dram_monitor.sv``) attributes every DRAM
+transaction by the top two ID bits and checks the invariants below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Logged before landing
+     - An L2 write to a protected line is issued to DRAM only after a record
+       for that line and the write's interval has an OKAY response, unless
+       that interval is aborted
+   * - L2 writes match
+     - Every source-0 DRAM write matches an accepted legal L2 write to the
+       same line, within two cycles
+   * - Records
+     - Five-beat INCR burst on a slot of the ring, CRC-32C correct, line
+       inside a region, interval owed, sequence one above the previous,
+       position next after the previous, at most one per line and interval.
+       After a rollback both continue from the end of the retained part.
+   * - Record count
+     - At test end every unaborted interval since the start has exactly the
+       records the model owes it
+   * - Engine ranges
+     - Undo writer inside the ring, trie walker inside the three slots,
+       recovery writes inside the regions and only during a rollback
+       quiesce; old-line reads inside the regions, replay reads inside the
+       ring
+   * - Same-line order
+     - No L2 write to a line with another write or a read of it open, no
+       L2 read or old-line read of a line with an L2 write open
+   * - Ready
+     - BREADY and RREADY high outside reset. The first cycle after reset is
+       checked in the tests run with ``+STRICT_READY``.
+
+In the tests run with ``+STRICT_RESET`` the top level checks that every
+valid, ready, quiesce and interrupt output is low from the second reset cycle
+on. Every test checks that the MRAM port stays idle. A test passes only when every check ran and none failed. Each test
+prints one final line, ``TEST <name> PASS`` or ``TEST <name> FAIL: <reason>``,
+and a watchdog (``+WATCHDOG``, 400,000 cycles by default) ends a hung test.
+
+3 Tests
+=======
+
+Tests are selected with ``+TEST=<name>`` and seeded with ``+SEED=<n>``. The
+default layout is one region at address 0, the ring at 0x10_0000 and the
+metadata area at 0x20_0000 with the smallest slot that passes the check.
+The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - passthrough
+     - Random legal traffic with the engine disabled
+     - Read data, DRAM contents, no records
+   * - smoke
+     - Start, 64 protected and 16 unprotected writes, partial writes, reads
+     - Records, counters 0 and 2, read data, DRAM contents
+   * - reg_reset
+     - Reads after reset, writes to RO registers and unlisted offsets, PSTRB,
+       W1C
+     - Reset values, PSLVERR with zero data, wait states, ``o_irq``, first
+       cycle ready rule
+   * - prog_errors
+     - Every programming check, check order, commands while disabled, busy
+       and out of range, configuration writes while enabled
+     - ``PROG_ERR`` codes, ``CTRL.ENABLE``, events, interrupt
+   * - fast_path
+     - Logged lines rewritten one at a time through the engine and the
+       direct harness, then 128 back-to-back lines
+     - Added latency, throughput
+   * - first_write_seq, first_write_page
+     - 512 sequential first writes, or 64 writes each on a new page, at
+       DRAM latency 40
+     - First-write rate, one record each
+   * - rollback_basic
+     - Four intervals, rollbacks of depth 1, 2 and 3 with writes between
+     - Snapshot compare, ``RETAINED``, ``GIN``, replay rate
+   * - rollback_random
+     - Six rounds of random writes, reads, hints and flushed dirty lines
+       with random latency and backpressure, random depths including
+       unavailable ones (seeds 1 to 3)
+     - Snapshot compare, refusals
+   * - hint_then_write
+     - Hints, then writes to the same lines, then writes then hints
+     - One record per line and interval, hint counter
+   * - filter_evict_rewrite
+     - Eight lines of one filter set written three times, then in a second
+       interval
+     - One record per line and interval, trie hits
+   * - same_line_collisions
+     - Writes, reads and hints to four lines with a checkpoint in flight
+     - Read data, ordering monitor, snapshot compare
+   * - illegal_bursts
+     - FIXED, crossing, long, narrow and three-beat WRAP bursts
+     - SLVERR, nothing written or logged
+   * - ring_overflow, ring_wrap_drop
+     - 900 lines in one interval, or 500 in each of two, on a 16-page ring
+     - Events, interrupts, ``RETAINED``, refusal, rollback of depth 1
+   * - axi_err_old_read, axi_err_record_write
+     - One error response on the old-line read or the record write
+     - ``UNDO_AXI_ERR`` detail, forced checkpoint, depth 2 refused
+   * - record_corrupt
+     - One bit or a 32-bit burst flipped in a record, then a rollback
+     - ``RECORD_BAD`` with the CRC bit and the record address,
+       ``ROLLBACK_ESCALATE``, interrupt
+   * - trie_corrupt
+     - One bit flipped in every trie sector with entries, then rewrites
+     - ``TRIE_LOST``, ``TRACKING_LOST``, rollback refused
+   * - quiesce_timeout
+     - Acknowledge held back past ``QUIESCE_TIMEOUT``
+     - Event, interrupt, request held, advance once acknowledged
+   * - freeze
+     - Class 2 event with policy FREEZE, a write while frozen, UNFREEZE
+     - ``STATUS.FROZEN``, write held, no advance
+   * - error_intake_order
+     - Two lines in one cycle twice, a masked line
+     - Log order by class and line, counter 10
+   * - error_during_rollback
+     - Class 1 event with UNDO depth 3 during a depth-1 rollback, class 0
+       event with IRQ during a depth-2 rollback
+     - ``ROLLBACK_ABANDON``, final depth, snapshot compare
+   * - reset_mid_traffic
+     - Reset with traffic in flight, APB read and AXI write from the first
+       cycle after
+     - Outputs low in reset, APB without wait states, write accepted within
+       256 cycles and not logged
+   * - random_init
+     - smoke from random (Verilator) or X (Icarus) initial state
+     - Outputs known after reset, then as smoke
+
+4 Performance figures
+=====================
+
+The tests print each figure on a line that starts with ``FIGURE`` and fail
+when a target is missed. The targets and their measurement are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Test
+     - Measurement
+     - Target
+   * - Added write latency
+     - fast_path
+     - Worst AW-to-B difference against the direct harness, DRAM latency 10
+     - 2 cycles
+   * - Logged-write throughput
+     - fast_path
+     - Spacing of B handshakes over 128 full-line writes
+     - 4 cycles per line
+   * - First writes
+     - first_write_seq, first_write_page
+     - Spacing of B handshakes over 512 sequential lines or 64 new pages
+       (the figure from the first AW is printed too)
+     - 12 cycles per line
+   * - Undo replay
+     - rollback_basic, rollback_random
+     - First recovery read to last recovery B, divided by the lines written
+       back
+     - 10 cycles per line
+
+5 Running
+=========
+
+``dv/run_tests.py`` builds each simulator once and runs every line of
+``dv/tests.list`` (name, simulators, seed, plusargs and an optional
+``known_fail:`` reason). The options are ``--sim``, ``--filter``, ``-j``,
+``--build``, ``--list``, ``--timeout`` and ``--no-dut``, which wires the L2
+master straight to DRAM to check the models alone. A missing final line, a
+crash or a timeout counts as a failure. Known failures are reported apart and
+do not set the exit code, but a failed build does.
+
+Icarus builds the design without ``FJ_ASSERT`` because it rejects the
+design's concurrent assertions, and runs a smaller subset of the list.
+Verilator compiles the testbench with ``-O0`` because every test task is
+inlined into one coroutine.

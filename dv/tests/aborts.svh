@@ -1,0 +1,150 @@
+// =============================================================================
+// aborts.svh : ring limits, AXI errors and corruption
+// =============================================================================
+
+task automatic wait_advance(input int prior, input string what);
+  int n;
+  n = 0;
+  while (u_ref.advances == prior && n < 50000) begin
+    @(posedge clk);
+    n++;
+  end
+  check(u_ref.advances != prior, {what, ": no checkpoint"});
+endtask
+
+task automatic t_ring_overflow();
+  int prior;
+  basic_start(32, 16);
+  prior = u_ref.advances;
+  for (int i = 0; i < 900; i++) write_rand_line(i % 16, DATA_BASE + 36'(i * 64));
+  l2_idle();
+  check(u_ref.overflows == 1, "model saw no overflow");
+  wait_advance(prior, "ring overflow");
+  expect_event(EV_RING_OVERFLOW, -1, "ring overflow");
+  irq_expect(IRQ_INTERVAL_ABORTED, 1, "ring overflow");
+  expect_retained("after overflow");
+  rollback(2, 0);
+  for (int i = 0; i < 50; i++) write_rand_line(i % 16, DATA_BASE + 36'(i * 64));
+  l2_idle();
+  rollback(1, 1);
+  compare_dram("after overflow");
+  end_checks();
+endtask
+
+task automatic t_ring_wrap_drop();
+  basic_start(32, 16);
+  for (int i = 0; i < 500; i++) write_rand_line(i % 16, DATA_BASE + 36'(i * 64));
+  l2_idle();
+  checkpoint();
+  for (int i = 0; i < 500; i++) write_rand_line(i % 16, DATA_BASE + 36'((1000 + i) * 64));
+  l2_idle();
+  check(u_ref.dropped == 1, "model dropped no interval");
+  expect_event(EV_CKPT_DROPPED, -1, "wrap");
+  irq_expect(IRQ_CKPT_DROPPED, 1, "wrap");
+  reg_expect(R_CNT0 + 12'd36, 32'd1, 32'hFFFF_FFFF, "intervals dropped");
+  expect_retained("after wrap");
+  rollback(2, 0);
+  rollback(1, 1);
+  compare_dram("after wrap");
+  end_checks();
+endtask
+
+task automatic axi_err_run(input bit on_write);
+  int prior, errs;
+  logic [35:0] a;
+  basic_start(16, 32);
+  for (int i = 0; i < 20; i++) write_rand_line(i % 16, DATA_BASE + 36'(i * 64));
+  l2_idle();
+  checkpoint();
+  a = DATA_BASE + 36'(200 * 64);
+  u_dram.add_err(on_write, 1, a, on_write, 1);
+  prior = u_ref.advances;
+  errs  = u_dram.n_err_resp;
+  write_rand_line(3, a);
+  for (int i = 0; i < 20; i++) write_rand_line(i % 16, DATA_BASE + 36'((300 + i) * 64));
+  while (u_dram.n_err_resp == errs) @(posedge clk);
+  u_ref.abort_current();
+  l2_idle();
+  wait_advance(prior, "AXI error");
+  expect_event(EV_UNDO_AXI_ERR, on_write ? 1 : 0, "AXI error");
+  irq_expect(IRQ_INTERVAL_ABORTED, 1, "AXI error");
+  expect_retained("after AXI error");
+  rollback(2, 0);
+  for (int i = 0; i < 20; i++) write_rand_line(i % 16, DATA_BASE + 36'(i * 64));
+  l2_idle();
+  rollback(1, 1);
+  compare_dram("after AXI error");
+  end_checks();
+endtask
+
+task automatic t_axi_err_old_read();
+  axi_err_run(0);
+endtask
+
+task automatic t_axi_err_record_write();
+  axi_err_run(1);
+endtask
+
+// Corrupt one record of the newest interval, then roll back over it
+task automatic corrupt_rollback(input int first_bit, input int nbits, input string what);
+  int prior, pick;
+  bit found;
+  logic [31:0] d0, addr;
+  logic [35:0] rec;
+  for (int i = 0; i < 40; i++) write_rand_line(i % 16, DATA_BASE + 36'((urand(1024)) * 64));
+  l2_idle();
+  pick = u_mon.h_n - 1 - urand(8);
+  rec  = u_mon.h_pos[pick%8192];
+  u_dram.flip_bits(rec, first_bit, nbits);
+  prior = u_ref.advances;
+  irq_clear_all();
+  u_ref.rb_depth = 1;
+  u_ref.rb_expect_fail = 1;
+  reg_write(R_CMD, 32'h102);
+  wait_advance(prior, what);
+  wait_cycles(8);
+  find_event(EV_RECORD_BAD, -1, 8, found, d0, addr);
+  check(found && d0[16] == 1'b1, $sformatf("%s: no RECORD_BAD with the CRC bit", what));
+  check(!found || addr == rec[31:0], $sformatf(
+        "%s: RECORD_BAD address %h, record at %h", what, addr, rec));
+  expect_event(EV_ROLLBACK_ESCALATE, -1, what);
+  irq_expect(IRQ_ROLLBACK_FAILED, 1, what);
+  u_ref.resync();
+endtask
+
+task automatic t_record_corrupt();
+  basic_start(16, 32);
+  corrupt_rollback(128 + 77, 1, "single bit in old data");
+  corrupt_rollback(3, 1, "single bit in header");
+  corrupt_rollback(256 + 40, 32, "32-bit burst");
+  corrupt_rollback(20, 32, "32-bit burst across header fields");
+  compare_dram("after corrupt rollbacks");
+  l2_idle();
+endtask
+
+task automatic t_trie_corrupt();
+  int flipped;
+  logic [35:0] leaf_base;
+  basic_start(64, 32);
+  for (int p = 0; p < 64; p++) write_rand_line(p % 16, DATA_BASE + 36'(p * 4096 + 128));
+  l2_idle();
+  checkpoint();
+  flipped = 0;
+  for (int i = 0; i < u_mon.trie_n; i++) begin
+    if (u_mon.trie_nz[i]) begin
+      u_dram.flip_bits(u_mon.trie_addr[i], 2, 1);
+      flipped++;
+    end
+  end
+  check(flipped > 0, "the trie wrote no sector with entries to DRAM");
+  u_ref.lose_trie();
+  for (int p = 0; p < 64; p++) write_rand_line(p % 16, DATA_BASE + 36'(p * 4096 + 128));
+  l2_idle();
+  wait_cycles(2000);
+  expect_event(EV_TRIE_LOST, -1, "trie");
+  irq_expect(IRQ_TRACKING_LOST, 1, "trie");
+  reg_expect(R_STATUS, 32'h20, 32'h20, "TRACKING_LOST");
+  rollback(1, 0);
+  compare_dram("after trie loss");
+  l2_idle();
+endtask

@@ -474,3 +474,32 @@ through a small event queue into the error log RAM.
 The formats seen in memory are specified in the interface specification.
 Inside the engine the node cache keeps sectors exactly as they are stored
 (96 bits of entries and a CRC-32C), so a write-back needs no conversion.
+
+5 Unit datasheets
+=================
+
+Each unit has its own datasheet beside this document, listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Datasheet
+   * - Common library (SECDED, RAM wrappers, FIFO, skid buffer, arbiter)
+     - ``arch/common.rst``
+   * - Memory master port
+     - ``arch/mem_port.rst``
+   * - Write interceptor
+     - ``arch/icpt.rst``
+   * - First-write filter
+     - ``arch/filter.rst``
+   * - Trie walker and node cache
+     - ``arch/trie.rst``
+   * - Undo-log writer
+     - ``arch/undo_wr.rst``
+   * - Interval scheduler
+     - ``arch/sched.rst``
+   * - Recovery sequencer
+     - ``arch/recov.rst``
+   * - Registers and error log
+     - ``arch/regs.rst``

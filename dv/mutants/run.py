@@ -8,6 +8,7 @@ A build error, a time-out or a missing line is reported, never counted as a
 kill. Deliberate test bugs live only in temporary copies of the tree.
 """
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -68,7 +69,8 @@ def main():
     parser.add_argument("--units", default="",
                         help="comma-separated units to run (default all)")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("-j", type=int, default=2)
     args = parser.parse_args()
 
     waived = {}
@@ -85,8 +87,10 @@ def main():
     counts = {"killed": 0, "survived": 0, "error": 0, "timeout": 0,
               "line-gone": 0}
     bad = 0
-    for row in rows:
-        verdict, output = run_one(row, os.getcwd(), args.timeout)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
+        results = list(pool.map(
+            lambda row: run_one(row, os.getcwd(), args.timeout), rows))
+    for row, (verdict, output) in zip(rows, results):
         counts[verdict] += 1
         note = ""
         if verdict == "survived" and row["id"] in waived:

@@ -924,3 +924,18 @@ it:
   64-byte line) and trie arenas follow "KIMA: Hybrid Checkpointing for
   Recovery from a Wide Range of Errors" (section 4) with the node format of
   section 5.2 and whole-node headers generated at commit.
+* The copier starts only after the interval mark that opens the new
+  generation has passed the trie walker, and it sends a previous-trie claim
+  only after the interceptor has granted its line claim.
+* Previous-trie claims are served by the trie walker even while its
+  operation path waits for the undo-log writer.
+* A rollback that crosses a redo boundary first aborts the checkpoint in
+  progress, waiting for all of its MRAM B responses, or writes the superblock
+  that drops the crossed trie to both slots. Replay starts only after those B
+  responses.
+* After a redo recovery the superblock that cuts the chain is written to both
+  slots before the quiesce is released.
+* A base apply checks every source line's tag before copying it, and the old
+  base area stays a recovery point while the apply is marked.
+* The free-list ring holds at least the pool lines plus the protected lines,
+  and start rejects a smaller ring.

@@ -40,7 +40,9 @@ test:
 	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) --build $(BUILD)/sim
 
 model:
-	bash model/run.sh all $(BUILD)/model
+	bash model/run.sh write_path $(BUILD)/model
+	bash model/run.sh commit_recovery $(BUILD)/model
+	bash model/run.sh commit_recovery $(BUILD)/model BOUNDS=3 LOST_BUDGET=1
 
 clean:
 	rm -rf $(BUILD)

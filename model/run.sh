@@ -10,7 +10,7 @@ set -euo pipefail
 
 model=${1:?usage: run.sh MODEL [BUILD_DIR] [NAME=VALUE ...]}
 shift
-build=/work/build/h7
+build=$(cd "$(dirname "$0")/.." && pwd)/build/model
 if [[ $# -gt 0 && $1 != *=* ]]; then
   build=$1
   shift

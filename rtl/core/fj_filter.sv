@@ -176,7 +176,16 @@ module fj_filter
   logic     [ FLT_WAYS-1:0]            fill_way_hot;
   flt_ent_t                            fill_ent;
 
-  assign fill_en        = i_fill_valid && init_done;
+  // A fill decided before the last mark carries an older tag and is dropped,
+  // because the sweep may already have passed its set.
+  logic     [   ITAG_W-1:0]            cur_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cur_tag_r <= '0;
+    else if (dec_fire) cur_tag_r <= i_dec.epoch.gin[ITAG_W-1:0];
+  end
+
+  assign fill_en        = i_fill_valid && init_done && (i_fill.tag == cur_tag_r);
   assign fill_set       = i_fill.line[FLT_SET_W-1:0];
   assign fill_way       = fill_ptr_r[fill_set];
   assign fill_way_hot   = fill_en ? (FLT_WAYS'(1) << fill_way) : '0;
@@ -217,7 +226,7 @@ module fj_filter
   logic                 wb_last;
 
   assign walk_start = mark_fire || i_clear;
-  assign walk_rd    = init_done && walk_active_r && (walk_left_r != '0) && !lookup_rd && !walk_start;
+  assign walk_rd = init_done && walk_active_r && (walk_left_r != '0) && !lookup_rd && !walk_start;
 
   for (genvar w = 0; w < FLT_WAYS; w++) begin : g_walk
     assign wb_need[w] = wb_valid_r && !wb_skip_r[w] && !walk_start &&
@@ -225,7 +234,7 @@ module fj_filter
          (ram_raw[w].valid && (ram_raw[w].itag != walk_tag_r)));
   end
 
-  assign wb_write = wb_need & ~fill_way_hot;
+  assign wb_write    = wb_need & ~fill_way_hot;
   assign wb_conflict = ((wb_need & fill_way_hot) != '0) && (fill_set != wb_set_r);
   assign wb_last     = wb_valid_r && !walk_start && (walk_left_r == '0) && !wb_conflict;
 

@@ -169,10 +169,10 @@ module tb_filter;
   // ===========================================================================
   localparam int unsigned DEC_BITS = $bits(dec_req_t);
 
-  logic     [DEC_BITS-1:0] exp_miss_q       [$];
+  logic     [DEC_BITS-1:0] exp_miss_q          [$];
   dec_req_t                exp_head;
-  line_t                   fill_line_q      [$];
-  logic     [         7:0] fill_tag_q       [$];
+  line_t                   fill_line_q         [$];
+  logic     [         7:0] fill_tag_q          [$];
 
   gin_t                    gin;
   logic                    prev_fire;
@@ -182,6 +182,8 @@ module tb_filter;
   int                      misses;
   int                      marks;
   int                      fills;
+  int                      stale_fills;
+  logic     [         7:0] last_dec_tag = 8'd0;
   int                      cnt_hits;
   int                      corr_pulses;
   int                      uncorr_pulses;
@@ -227,6 +229,7 @@ module tb_filter;
     logic           pop_now;
     dec_req_t       miss_now;
     logic           busy_now;
+    logic     [7:0] tag_seen;
 
     @(negedge clk);
     // Release for last cycle's handshake
@@ -270,8 +273,10 @@ module tb_filter;
     busy_now  = busy;
 
     @(posedge clk);
-    fire = dec_valid && ready_now;
-    hit  = 1'b0;
+    fire     = dec_valid && ready_now;
+    hit      = 1'b0;
+    tag_seen = last_dec_tag;
+    if (fire) last_dec_tag = dec.epoch.gin[7:0];
     if (fire) begin
       if (dec.kind == DEC_MARK) begin
         exp_miss_q.push_back(dec);
@@ -298,8 +303,13 @@ module tb_filter;
     if (do_fill) begin
       f_line = fill_line_q.pop_front();
       f_tag  = fill_tag_q.pop_front();
-      model_fill(f_line, f_tag);
-      fills++;
+      // Fills older than the last decision's interval are dropped
+      if (f_tag == tag_seen) begin
+        model_fill(f_line, f_tag);
+        fills++;
+      end else begin
+        stale_fills++;
+      end
     end
 
     if (pop_now) begin
@@ -573,7 +583,8 @@ module tb_filter;
     test_clear();
     compare_contents("after clear");
 
-    $display("filter: %0d hits, %0d misses, %0d marks, %0d fills", hits, misses, marks, fills);
+    $display("filter: %0d hits, %0d misses, %0d marks, %0d fills, %0d stale fills dropped", hits,
+             misses, marks, fills, stale_fills);
     $display("sweep cycles: %0d idle, %0d at one decision in four, %0d longest under random load",
              idle_sweep, light_sweep, sweep_cycles_max);
     check(hits > 1000 && misses > 1000 && marks > 10 && fills > 1000, "traffic mix");

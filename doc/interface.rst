@@ -238,7 +238,8 @@ for the first interval.
 
 An event on line k is a rising edge of ``i_err_valid[k]`` while
 ``ERR_MASK[k]`` is set, with the class taken from ``i_err_class[2k+1:2k]`` in
-that cycle. Classes are 0 lockstep mismatch, 1 uncorrectable ECC, 2 watchdog
+that cycle. A line that is high when reset ends gives an event in the first
+cycle after reset. Classes are 0 lockstep mismatch, 1 uncorrectable ECC, 2 watchdog
 and 3 power warning, in rising order of severity. Each line holds one pending
 event with the most severe class seen since it was last served. Pending events
 are served one at a time, most severe class first and lowest line next. Every

@@ -428,23 +428,28 @@ module fj_mem_port
     else $error("fj_mem_port: client %0d dropped AW before ready", c);
   end
 
-  // W beats on the master against the lengths of the master AWs, in order
-  logic [7:0] check_len_q [$];
+  // W beats on the master against the lengths of the master AWs, in order.
+  // A burst whose last beat leaves before its AW is taken is not queued.
+  logic [7:0] check_len_q   [$];
   logic [8:0] check_beats;
+  logic       check_early_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       check_len_q.delete();
-      check_beats <= '0;
+      check_beats   <= '0;
+      check_early_r <= 1'b0;
     end else begin
-      logic [7:0] expected;
-      int unsigned done_bursts;
+      logic        [7:0] expected;
+      logic              aw_done;
+      int unsigned       done_bursts;
       done_bursts = 0;
+      aw_done     = o_m_awvalid && i_m_awready;
       if (o_m_wvalid && i_m_wready) begin
         if (check_len_q.size() > 0) expected = check_len_q[0];
         else begin
           a_w_early_needs_aw :
-          assert (o_m_awvalid)
+          assert (o_m_awvalid && !check_early_r)
           else $error("fj_mem_port: W beat with no AW presented or accepted");
           expected = o_m_awlen;
         end
@@ -458,8 +463,12 @@ module fj_mem_port
           check_beats <= check_beats + 1'b1;
         end
       end
-      if (o_m_awvalid && i_m_awready) check_len_q.push_back(o_m_awlen);
-      if (done_bursts == 1) void'(check_len_q.pop_front());
+      if (aw_done && !check_early_r) check_len_q.push_back(o_m_awlen);
+      if (aw_done) check_early_r <= 1'b0;
+      if (done_bursts == 1) begin
+        if (check_len_q.size() > 0) void'(check_len_q.pop_front());
+        else check_early_r <= 1'b1;
+      end
     end
   end
 `endif

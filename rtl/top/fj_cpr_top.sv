@@ -630,7 +630,8 @@ module fj_cpr_top
   // ===========================================================================
   // Recovery sequencer
   // ===========================================================================
-  // A lost trie leaves no interval that can be rolled back until a new start.
+  // A lost trie or a stop leaves no interval that can be rolled back until a
+  // new start.
   fj_recov #(
       .REDO_EN(REDO_EN)
   ) u_recov (
@@ -650,7 +651,7 @@ module fj_cpr_top
       .i_undo_idle     (undo_idle),
       .i_trie_idle     (trie_idle),
       .i_seg           (seg_table),
-      .i_seg_count     (tracking_lost_r ? '0 : seg_count),
+      .i_seg_count     ((tracking_lost_r || !enable) ? '0 : seg_count),
       .i_wr_pos        (wr_pos),
       .i_next_seq      (next_seq),
       .i_epoch         (epoch),

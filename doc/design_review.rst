@@ -45,7 +45,7 @@ The findings of the first review are listed below.
      - Critical
      - A 64-byte slot per read entry; the memory masters hold RREADY and
        BREADY high outside reset
-     - Top-level monitor on every test; unit test ``icpt``
+     - DRAM monitor in every top-level test; unit test ``icpt``
    * - DR-3
      - A committed T(n) dropped by a rollback across its boundary was never
        folded, so its lines missed every later checkpoint
@@ -64,7 +64,7 @@ The findings of the first review are listed below.
      - Major
      - Before the first record read, the recovery sequencer waits for the
        interceptor, trie walker and undo-log writer to be idle
-     - Top-level ``hint_then_write``, ``rollback_random``
+     - Top-level ``hint_then_write``, ``rollback_basic``, ``rollback_random``
    * - DR-6
      - Commit ran ahead of a forward whose line was not yet written
      - Minor
@@ -98,19 +98,19 @@ The findings of the first review are listed below.
        that does not exist
      - Minor
      - The undo-only build checks every record of the target before writing
-     - Unit test ``recov``; top-level ``record_corrupt`` (undo-only build)
+     - Unit test ``recov`` (both builds); top-level ``record_corrupt`` on both builds
    * - DR-12
      - The filter read, SECDED decode and compare did not fit one cycle
      - Critical
      - 512-deep RAM per way, raw compare, syndrome in parallel, non-zero
        syndrome is a miss
-     - Unit test ``filter``; ``make synth`` timing not yet run
+     - Unit test ``filter``; timing in ``doc/synthesis.rst``
    * - DR-13
      - First writes on a new page each time cost 45 write beats a line
      - Major
      - Sectored node cache, formatted build slots; with R2-4 each sector
        carries its own CRC, so no header moves
-     - Top-level ``first_write_page``
+     - Top-level ``first_write_page``, unit test ``trie``
    * - DR-14
      - Two copier claims could not copy a full redo set in time
      - Major
@@ -186,3 +186,54 @@ plan as written.
      - Per-sector CRC removes header write-backs: 4 + 5 + 1 + 1 = 11 beats
      - Forwarding not built; top-level ``first_write_page`` covers the case
        outside the window
+
+4 Model findings
+================
+
+The Murphi models (``doc/models.rst``) worked the write path and the commit
+and recovery protocol at their smallest colliding sizes. Each fault below was
+found with the fix taken out again and passes with it in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - WP-1
+     - An old-line read overtook an older, released write to its line that
+       had no B response yet, so the record held stale data
+     - Critical
+     - A log request enters the undo-log writer only once every older entry
+       on its line has retired (``o_line_free``)
+     - Model ``write_path``; top-level ``same_line_collisions``,
+       ``old_read_order``, ``rollback_random``
+   * - WP-2
+     - The copier started before the trie walker swapped roles and missed a
+       line stamped late into the previous trie
+     - Critical
+     - Copier starts after the generation's mark passes the walker
+     - Not built (copier); rule in the interface specification
+   * - WP-3
+     - The copier's previous-trie claim overtook an older write's decision
+     - Critical
+     - Claim the trie entry only after the interceptor grant
+     - Not built (copier); rule in the interface specification
+   * - WP-4
+     - A filter fill decided before a mark arrived after the sweep with the
+       old tag
+     - Minor
+     - The filter drops fills whose tag is older than the last decision
+     - Unit test ``filter``; top-level ``filter_fill_advance``
+   * - CR-1 to CR-7
+     - Replay before the crossed trie is dropped, a fall-back superblock still
+       offering a dropped trie, resume before the chain cut lands, an abort
+       with MRAM writes in flight, a corrupt source line in a base apply, a
+       lost base image during a marked apply, a free ring too small for the
+       fall-back
+     - Critical to minor
+     - Rules in section 10 of the interface specification
+     - Not built (redo path); model ``commit_recovery``

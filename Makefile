@@ -46,3 +46,6 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and static timing on IHP SG13G2, outside CI
+include syn/Makefile.synth

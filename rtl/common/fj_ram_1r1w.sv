@@ -32,15 +32,29 @@ module fj_ram_1r1w #(
   // ---------------------------------------------------------------------------
   // Array
   // ---------------------------------------------------------------------------
-  // Each word is {ecc, data}. The testbench may flip bits of mem directly.
-  logic [WORD_W-1:0] mem         [DEPTH];
-
   logic              array_we;
   logic [ADDR_W-1:0] array_waddr;
   logic [WORD_W-1:0] array_wword;
   logic              array_re;
   logic [ADDR_W-1:0] array_raddr;
   logic [WORD_W-1:0] array_rword;
+
+`ifdef FJ_SRAM_MACRO
+  fj_ram_macro_1r1w #(
+      .WORD_W(WORD_W),
+      .DEPTH (DEPTH)
+  ) u_macro (
+      .i_clk       (i_clk),
+      .i_write_en  (array_we),
+      .i_write_addr(array_waddr),
+      .i_write_word(array_wword),
+      .i_read_en   (array_re),
+      .i_read_addr (array_raddr),
+      .o_read_word (array_rword)
+  );
+`else
+  // Each word is {ecc, data}. The testbench may flip bits of mem directly.
+  logic [WORD_W-1:0] mem[DEPTH];
 
   always_ff @(posedge i_clk) begin
     if (array_we) mem[array_waddr] <= array_wword;
@@ -49,6 +63,7 @@ module fj_ram_1r1w #(
   always_ff @(posedge i_clk) begin
     if (array_re) array_rword <= mem[array_raddr];
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Init sweep

@@ -31,16 +31,18 @@ module fj_ram_sp #(
   // ---------------------------------------------------------------------------
   // Array
   // ---------------------------------------------------------------------------
-  // Each word is {ecc, data}. The testbench may flip bits of mem directly.
-  logic [WORD_W-1:0] mem         [DEPTH];
-
   logic              array_we;
   logic [ADDR_W-1:0] array_waddr;
   logic [WORD_W-1:0] array_wword;
 
+`ifndef FJ_SRAM_MACRO
+  // Each word is {ecc, data}. The testbench may flip bits of mem directly.
+  logic [WORD_W-1:0] mem[DEPTH];
+
   always_ff @(posedge i_clk) begin
     if (array_we) mem[array_waddr] <= array_wword;
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Init sweep
@@ -86,9 +88,11 @@ module fj_ram_sp #(
       .o_ecc (user_ecc)
   );
 
+`ifndef FJ_SRAM_MACRO
   always_ff @(posedge i_clk) begin
     if (user_rd) read_word_r <= mem[i_addr];
   end
+`endif
 
   // The any-error flag is not needed here, single and double cover it
   /* verilator lint_off PINCONNECTEMPTY */
@@ -150,9 +154,11 @@ module fj_ram_sp #(
       .o_ecc (scrub_fixed_ecc)
   );
 
+`ifndef FJ_SRAM_MACRO
   always_ff @(posedge i_clk) begin
     if (scrub_rd) scrub_word_r <= mem[scrub_next_r];
   end
+`endif
 
   always_ff @(posedge i_clk) begin
     if (scrub_check_r) wb_word_r <= {scrub_fixed_ecc, scrub_fixed};
@@ -216,6 +222,28 @@ module fj_ram_sp #(
   task automatic flip_bit(input logic [ADDR_W-1:0] addr, input logic [BIT_W-1:0] bit_index);
     mem[addr][bit_index] <= ~mem[addr][bit_index];
   endtask
+`endif
+
+  // ---------------------------------------------------------------------------
+  // SRAM macro
+  // ---------------------------------------------------------------------------
+`ifdef FJ_SRAM_MACRO
+  fj_ram_macro_sp #(
+      .WORD_W(WORD_W),
+      .DEPTH (DEPTH)
+  ) u_macro (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_write_en  (array_we),
+      .i_write_addr(array_waddr),
+      .i_write_word(array_wword),
+      .i_user_read (user_rd),
+      .i_user_addr (i_addr),
+      .o_user_word (read_word_r),
+      .i_scrub_read(scrub_rd),
+      .i_scrub_addr(scrub_next_r),
+      .o_scrub_word(scrub_word_r)
+  );
 `endif
 
   // ---------------------------------------------------------------------------

@@ -112,17 +112,35 @@ module fj_recov
   logic [SEG_CNT_W-1:0] retained_r;
 
   logic [ RETAINED-1:0] seg_aborted;
+  logic                 mark_due;
+  logic [ RETAINED-1:0] depth_aborted;
+  logic [  SEG_CNT_W:0] depth_count;
 
   for (genvar k = 0; k < RETAINED; k++) begin : g_aborted
     assign seg_aborted[k] = i_seg[k].aborted;
+  end
+
+  // The new interval counts as depth 1 from the advance, but the writer opens
+  // its segment only when the mark arrives. Until then the table is read one
+  // place deeper, so the retained count does not lag the advance.
+  assign mark_due = (i_seg_count != '0) && (i_epoch.gin != i_seg[0].gin);
+
+  always_comb begin
+    if (mark_due) begin
+      depth_aborted = {seg_aborted[RETAINED-2:0], 1'b0};
+      depth_count   = {1'b0, i_seg_count} + 1'b1;
+    end else begin
+      depth_aborted = seg_aborted;
+      depth_count   = {1'b0, i_seg_count};
+    end
   end
 
   always_comb begin
     logic clean;
     clean = 1'b1;
     for (int d = 1; d <= RETAINED; d++) begin
-      clean = clean && !seg_aborted[d-1];
-      depth_ok[d-1] = clean && (SEG_CNT_W'(d) <= i_seg_count) && (7'(d) <= i_cfg.redo_ratio);
+      clean = clean && !depth_aborted[d-1];
+      depth_ok[d-1] = clean && ((SEG_CNT_W + 1)'(d) <= depth_count) && (7'(d) <= i_cfg.redo_ratio);
     end
   end
 

@@ -709,6 +709,7 @@ module fj_trie_walk
   // ---------------------------------------------------------------------------
   logic                   fmt_start;
   logic [BUILD_SLOTS-1:0] fmt_start_mask;
+  logic                   fwd_close;
   pa_t                    meta_base;
   pa_t                    slot_bytes;
   pa_t                    int_bytes;
@@ -716,6 +717,11 @@ module fj_trie_walk
   assign meta_base  = {i_cfg.meta_base, 12'h0};
   assign slot_bytes = PA_W'({i_cfg.meta_slot_pages, 12'h0});
   assign int_bytes  = PA_W'({i_cfg.meta_int_nodes, 10'h0});
+
+  // Close only an open window, because the copier done input is a level and
+  // is tied high without a copier. Otherwise the previous slot is flushed in
+  // every cycle and the walker never reports idle.
+  assign fwd_close  = REDO_EN && i_fwd_done && fwd_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -785,11 +791,11 @@ module fj_trie_walk
           fmt_slot_r    <= prev_slot_r;
         end
       end
-      if (i_fwd_done && REDO_EN) begin
+      if (fwd_close) begin
         fwd_open_r <= 1'b0;
         if (prev_used_r) flush_mask_r[prev_slot_r] <= 1'b1;
       end
-      if (flush_mask_r != '0 && !i_flush_busy && !swap && !i_fwd_done) flush_mask_r <= '0;
+      if (flush_mask_r != '0 && !i_flush_busy && !swap && !fwd_close) flush_mask_r <= '0;
 
       // Formatting
       if (fmt_start) begin

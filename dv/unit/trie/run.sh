@@ -34,6 +34,6 @@ for redo in on off; do
 
   iverilog -g2012 "${defs[@]}" -o "$build/tb_trie_$redo.vvp" -s tb_trie "${rtl[@]}" "$tb" \
     2> "$build/icarus_build_$redo.log" || { cat "$build/icarus_build_$redo.log"; exit 1; }
-  vvp -n "$build/tb_trie_$redo.vvp" | tee "$build/icarus_run_$redo.log"
+  vvp -n "$build/tb_trie_$redo.vvp" +intervals=6 | tee "$build/icarus_run_$redo.log"
   grep -q "^PASS" "$build/icarus_run_$redo.log"
 done

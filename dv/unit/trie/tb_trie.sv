@@ -30,6 +30,8 @@ module tb_trie;
   localparam int unsigned POOL_LINES = POOL_PAGES * 64;
   localparam int unsigned MAX_ENT = 20;
   localparam int unsigned MAX_BURSTS = 64;
+
+  int n_intervals;
   localparam longint WATCHDOG = 3_000_000;
 
   logic clk;
@@ -970,8 +972,10 @@ module tb_trie;
     prev_slot_tb  = 2;
     $display("start: three slots formatted, %0d format beats", fmt_beats);
 
-    // Random streams over intervals and generations
-    for (int interval = 0; interval < 24; interval++) begin
+    // Random streams over intervals and generations; the slower simulator
+    // runs fewer intervals
+    if (!$value$plusargs("intervals=%d", n_intervals)) n_intervals = 24;
+    for (int interval = 0; interval < n_intervals; interval++) begin
       bit new_gen;
       random_ops(40 + rnd(60));
       new_gen = (interval % 5 == 4);

@@ -225,9 +225,10 @@ write position returns to the start of the target interval, event
 ``ROLLBACK_DONE`` (detail d) is logged with its interrupt, and the quiesce ends
 with an interval advance. The new interval has a new ``GIN`` and a new stamp,
 so no filter entry or trie stamp of a rolled-back interval can match it, and
-every line is logged again on its first write. The new interval counts in
-``STATUS.RETAINED`` from the advance, so after a rollback of depth d from R
-available depths, R - d + 1 are available.
+every line is logged again on its first write. The rolled-back intervals no
+longer count in ``STATUS.RETAINED``, and the new interval counts from its
+advance. With H intervals held before a rollback of depth d, H - d + 1 are
+held after it, and the usual cap at ``REDO_RATIO`` applies to the result.
 
 After the rollback every protected line equals its contents at the start of
 the target interval, that is at the advance that began it, or at the start

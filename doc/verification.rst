@@ -36,16 +36,17 @@ The models are listed below.
        Fixed or random latency, random ready and valid gaps on every
        channel, responses out of order across IDs and in order per ID, error
        responses by source, address and count, bit flips in the store and on
-       read beats.
+       read beats. One write can be held back, so that its data reaches the
+       store only with its late B response.
    * - APB driver
      - ``dv/bfm/fj_apb_driver.sv``
      - Read, write with strobes, wait-state count and PSLVERR
    * - Hint driver
      - ``dv/bfm/fj_hint_driver.sv``
-     - Queued ownership hints
+     - Queued ownership hints, optionally presented through a reset
    * - Error-intake driver
      - ``dv/bfm/fj_err_driver.sv``
-     - One-cycle events on one or two lines with a class
+     - One-cycle events on one, two or any set of lines with a class
    * - Direct harness
      - ``dv/tb/fj_tb_direct.sv``
      - A second L2 master wired straight to its own DRAM model, for the
@@ -68,10 +69,15 @@ protected lines of the shadow are replaced by the snapshot taken at the start
 of the d-th newest interval, and DRAM must then equal the shadow exactly,
 unprotected lines included.
 
-The model also predicts the interval numbers, the records owed (one per
-protected line written or hinted in an interval that is not aborted), ring
-overflow and wrap drops from ``RING_PAGES`` x 51 slots, and the largest
-available depth, which it compares with ``STATUS.RETAINED``.
+The model also predicts the interval numbers, the stamp and the redo
+generation, the records owed (one per protected line written or hinted in an
+interval that is not aborted), ring overflow and wrap drops from
+``RING_PAGES`` x 51 slots, and the largest available depth, which it compares
+with ``STATUS.RETAINED``. A rollback of depth d from R available depths leaves
+R - d + 1, because the interval that the rollback opens counts from its
+advance. The stamp after a rollback is only required to be new, so the tests
+that follow the redo rhythm across a rollback read it back and continue from
+there.
 
 The DRAM monitor (``dv/tb/fj_dram_monitor.sv``) attributes every DRAM
 transaction by the top two ID bits and checks the invariants below.
@@ -92,7 +98,9 @@ transaction by the top two ID bits and checks the invariants below.
      - Five-beat INCR burst on a slot of the ring, CRC-32C correct, line
        inside a region, interval owed, sequence one above the previous,
        position next after the previous, at most one per line and interval.
-       After a rollback both continue from the end of the retained part.
+       Each old-line read that got an error response allows one skipped
+       position and sequence number. After a rollback both continue from the
+       end of the retained part.
    * - Record count
      - At test end every unaborted interval since the start has exactly the
        records the model owes it
@@ -117,7 +125,9 @@ and a watchdog (``+WATCHDOG``, 400,000 cycles by default) ends a hung test.
 3 Tests
 =======
 
-Tests are selected with ``+TEST=<name>`` and seeded with ``+SEED=<n>``. The
+Tests are selected with ``+TEST=<name>`` and seeded with ``+SEED=<n>``.
+``+TRACE_LINE=<hex address>`` prints every L2 write, DRAM transaction, record
+and snapshot that touches one line. The
 default layout is one region at address 0, the ring at 0x10_0000 and the
 metadata area at 0x20_0000 with the smallest slot that passes the check.
 The tests are listed below.
@@ -180,8 +190,9 @@ The tests are listed below.
      - ``UNDO_AXI_ERR`` detail, forced checkpoint, depth 2 refused
    * - record_corrupt
      - One bit or a 32-bit burst flipped in a record, then a rollback
-     - ``RECORD_BAD`` with the CRC bit and the record address,
-       ``ROLLBACK_ESCALATE``, interrupt
+     - ``RECORD_BAD`` with the CRC bit and the record address, interrupt.
+       Full build: ``ROLLBACK_ESCALATE``. Undo-only build:
+       ``ROLLBACK_REFUSED`` (detail 2), no recovery write, DRAM unchanged
    * - trie_corrupt
      - One bit flipped in every trie sector with entries, then rewrites
      - ``TRIE_LOST``, ``TRACKING_LOST``, rollback refused
@@ -206,6 +217,55 @@ The tests are listed below.
    * - random_init
      - smoke from random (Verilator) or X (Icarus) initial state
      - Outputs known after reset, then as smoke
+   * - undo_period
+     - ``UNDO_PERIOD`` of 2,000 cycles and no ``CMD.CHECKPOINT``, writes in
+       every interval, then a rollback of depth 3
+     - Request 2,000 cycles (within 16) after each advance, ``GIN``,
+       ``STAMP``, ``GEN``, snapshot compare
+   * - redo_boundary
+     - ``REDO_RATIO`` of 3, seven checkpoints, rollback of depth 3 across a
+       boundary, one of depth 2, four more checkpoints, a depth-2 rollback,
+       a rollback command of depth 4 and a depth-1 rollback
+     - ``STAMP`` back to 0 and ``GEN`` up by one every third advance,
+       ``RETAINED`` capped at 3, ``DEPTH_RANGE``, refusal, snapshot compare
+   * - policy_redo_refused
+     - Class 1 with policy REDO on line 2
+     - ``ERR_INTAKE``, ``ROLLBACK_REFUSED`` (detail 4), ``ROLLBACK_FAILED``
+       without ``ERR_EVENT``, no quiesce, ``GIN`` unchanged, later rollback
+   * - intake_merge
+     - All 16 lines at once (lines 0 to 14 class 3, line 15 class 0), then
+       line 15 again with class 1 two cycles later
+     - 16 log entries in service order, line 15 once with class 1,
+       counter 10
+   * - hint_reset
+     - Reset with hints and writes in flight, a hint held valid through the
+       reset, then a start and hints before writes
+     - Hint ready low in reset, hint accepted within 256 cycles and not
+       logged, one record per hinted line after the start
+   * - stop_restart
+     - ``CTRL.ENABLE`` 1, 0 with 200 writes in flight, 100 writes while
+       stopped, 1 again
+     - No record while stopped, DRAM contents, ``NOT_ENABLED``, new ``GIN``,
+       ``RETAINED`` of 1, first record at the ring base, rollback
+   * - old_read_order
+     - Logged line written again (W0) with its B held 200 cycles,
+       checkpoint, then a first write of the new interval to the line
+     - Record of the new interval holds W0, rollback restores W0
+   * - filter_fill_advance
+     - First write to a line at DRAM latency 200, checkpoint before its
+       decision, two writes to the line in the new interval
+     - No hit for the first of them, a hit for the second, one record per
+       interval, the new record holds the first write
+   * - hint_alone
+     - One hint with no traffic behind it, 1,000 idle cycles, checkpoint
+     - One record for the line, in the interval that accepted the hint
+
+The undo-only part (``REDO_EN`` = 0) is a second build of the testbench. It
+runs rollback_basic and record_corrupt. old_read_order and
+filter_fill_advance come from the counterexamples of the write-path model
+(old-line read overtaking an older write, filter fill carrying an old tag).
+The counterexamples of the commit and recovery model concern the MRAM path,
+which is idle in this release, so they have no top-level test yet.
 
 4 Performance figures
 =====================
@@ -242,15 +302,78 @@ when a target is missed. The targets and their measurement are given below.
 5 Running
 =========
 
-``dv/run_tests.py`` builds each simulator once and runs every line of
-``dv/tests.list`` (name, simulators, seed, plusargs and an optional
-``known_fail:`` reason). The options are ``--sim``, ``--filter``, ``-j``,
-``--build``, ``--list``, ``--timeout`` and ``--no-dut``, which wires the L2
-master straight to DRAM to check the models alone. A missing final line, a
-crash or a timeout counts as a failure. Known failures are reported apart and
-do not set the exit code, but a failed build does.
+``dv/run_tests.py`` runs every line of ``dv/tests.list``. A top-level line
+gives the test name, the simulators, the seed, optional plusargs and an
+optional ``known_fail:`` reason. The token ``build=undo`` selects the
+undo-only build, in which ``tb_top`` passes ``REDO_EN`` = 0 and
+``CONSOLIDATOR_EN`` = 0 to the design (``-GREDO_EN=0`` on Verilator,
+``-Ptb_top.REDO_EN=0`` on Icarus). Each pair of simulator and build is built
+once and shared by its tests. A line of the form ``unit <name> <command>`` is
+run as a shell command from the repository root, with ``BUILD`` replaced by
+a folder of its own. It passes when the command exits with 0 and counts in the
+same totals. Unit lines run in parallel with the builds and the top-level
+tests, which take precedence once their build is ready.
+
+The options are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+   * - ``--sim``
+     - ``verilator``, ``icarus`` or ``both`` (default)
+   * - ``--filter``
+     - Regular expression on test and unit names
+   * - ``-j``
+     - Parallel jobs, also passed to the Verilator C++ build (default 2)
+   * - ``--build``
+     - Build and log folder
+   * - ``--list``
+     - Test list
+   * - ``--timeout``
+     - Seconds per test or unit line (default 600)
+   * - ``--no-unit``
+     - Skip the unit lines
+   * - ``--no-dut``
+     - Wire the L2 master straight to DRAM to check the models alone
+
+A missing final line, a crash or a timeout counts as a failure. Known
+failures are counted apart on the line before the last. The last line is
+``N passed, N failed``, and the exit code is not zero when a test without a
+marker failed, a build failed or nothing ran.
 
 Icarus builds the design without ``FJ_ASSERT`` because it rejects the
-design's concurrent assertions, and runs a smaller subset of the list.
-Verilator compiles the testbench with ``-O0`` because every test task is
-inlined into one coroutine.
+design's concurrent assertions, and runs a smaller subset of the list because
+it is slow on the full design. Each test body runs from its own ``initial``
+block, so Verilator generates one coroutine per test and can split the C++
+into many files. The C++ is compiled without optimization because the build,
+not the runs, dominates the time.
+
+6 Results
+=========
+
+The whole list was run on Verilator 5.052 and Icarus Verilog 13 with
+``dv/run_tests.py -j 2``. Every top-level test without a marker passes on
+every simulator it is listed for, and so does every unit line. The tests
+below carry a ``known_fail:`` marker because the design departs from the
+interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Departure
+   * - prog_errors, stop_restart
+     - ``STATUS.RETAINED`` is not 0 after ``CTRL.ENABLE`` = 0
+   * - rollback_random (seeds 1 to 3)
+     - A line written by a flush in the checkpoint quiesce is logged but
+       not restored by a later rollback
+   * - undo_period
+     - ``STATUS.RETAINED`` stops at 7 with eight intervals held
+   * - rollback_basic (undo-only build)
+     - Replay at 10.5 cycles per line, because the figure includes the pass
+       that checks every record first
+   * - redo_boundary
+     - A depth-2 rollback runs although ``RETAINED`` reads 1, and a rollback
+       that follows a command refused with ``DEPTH_RANGE`` does not finish

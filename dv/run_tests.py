@@ -1,14 +1,16 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_tests.py : build and run the top-level tests
+# run_tests.py : build and run the top-level and unit tests
 # =============================================================================
 
 import argparse
-import concurrent.futures
+import heapq
 import os
 import re
+import resource
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -26,7 +28,18 @@ TB_FILES = [
     "dv/tb/tb_top.sv",
 ]
 
+# Design builds: name, top-level parameters
+VARIANTS = {
+    "full": {},
+    "undo": {"REDO_EN": 0},
+}
 
+PRIO_BUILD, PRIO_TEST, PRIO_UNIT = 0, 1, 2
+
+
+# -----------------------------------------------------------------------------
+# Test list
+# -----------------------------------------------------------------------------
 def rtl_files():
     with open(os.path.join(ROOT, "rtl", "fj_cpr.f")) as handle:
         return [line.strip() for line in handle if line.strip() and not line.startswith(("#", "//"))]
@@ -44,54 +57,88 @@ def parse_list(path):
                 line, known = line.split("known_fail:", 1)
                 known = known.strip() or "known failure"
             fields = line.split()
+            if fields[0] == "unit":
+                if len(fields) < 3:
+                    sys.exit(f"{path}:{number}: expected unit, name and command")
+                tests.append({"kind": "unit", "name": fields[1], "command": " ".join(fields[2:]), "known": known})
+                continue
             if len(fields) < 3:
                 sys.exit(f"{path}:{number}: expected name, simulators and seed")
+            variant = "full"
+            plusargs = []
+            for field in fields[3:]:
+                if field.startswith("build="):
+                    variant = field.split("=", 1)[1]
+                    if variant not in VARIANTS:
+                        sys.exit(f"{path}:{number}: unknown build {variant}")
+                else:
+                    plusargs.append(field)
             tests.append({
+                "kind": "top",
                 "name": fields[0],
                 "sims": fields[1].split(","),
                 "seed": int(fields[2]),
-                "plusargs": fields[3:],
+                "variant": variant,
+                "plusargs": plusargs,
                 "known": known,
             })
     return tests
 
 
-def build(sim, build_dir, no_dut):
-    out = os.path.join(build_dir, sim)
+def tag_of(test, sim=None):
+    if test["kind"] == "unit":
+        return f"unit.{test['name']}"
+    suffix = "" if test["variant"] == "full" else f"-{test['variant']}"
+    return f"{test['name']}.{sim}{suffix}.{test['seed']}"
+
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+def build(sim, variant, build_dir, no_dut, jobs):
+    out = os.path.join(build_dir, sim if variant == "full" else f"{sim}-{variant}")
     os.makedirs(out, exist_ok=True)
     sources = TB_FILES if no_dut else rtl_files() + TB_FILES
+    params = VARIANTS[variant]
     # Icarus 13 rejects the design's concurrent assertions, so only Verilator runs them
     defines = (["FJ_ASSERT"] if sim == "verilator" else []) + (["FJ_TB_NO_DUT"] if no_dut else [])
     if sim == "verilator":
+        # Compile time dominates the short test runs, so the C++ is not optimized
         cmd = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert",
                "-Irtl/common", "-Idv/tests", "--top-module", "tb_top", "-Mdir", os.path.join(out, "obj"),
-               "-o", "tb", "-j", "4",
+               "-o", "tb", "-j", str(jobs), "--output-split", "20000",
                "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+        cmd += [f"-G{name}={value}" for name, value in params.items()]
         cmd += [f"+define+{d}" for d in defines] + sources
         binary = [os.path.join(out, "obj", "tb")]
     else:
         cmd = ["iverilog", "-g2012", "-Idv/tests", "-s", "tb_top", "-o", os.path.join(out, "tb.vvp")]
+        cmd += [f"-Ptb_top.{name}={value}" for name, value in params.items()]
         cmd += [f"-D{d}" for d in defines] + sources
         binary = ["vvp", "-n", os.path.join(out, "tb.vvp")]
     start = time.time()
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    seconds = time.time() - start
     with open(os.path.join(out, "build.log"), "w") as log:
         log.write(" ".join(cmd) + "\n" + result.stdout + result.stderr)
     if result.returncode != 0:
-        print(f"BUILD {sim} FAILED ({time.time() - start:.0f} s), see {out}/build.log")
-        print("\n".join((result.stdout + result.stderr).splitlines()[-20:]))
-        return None
-    print(f"BUILD {sim} ok ({time.time() - start:.0f} s)")
-    return binary
+        print(f"BUILD {sim}-{variant} FAILED ({seconds:.0f} s), see {out}/build.log", flush=True)
+        print("\n".join((result.stdout + result.stderr).splitlines()[-20:]), flush=True)
+        return None, seconds
+    print(f"BUILD {sim}-{variant} ok ({seconds:.0f} s)", flush=True)
+    return binary, seconds
 
 
-def run_one(test, sim, binary, build_dir, timeout):
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+def run_top(test, sim, binary, build_dir, timeout):
     args = binary + [f"+TEST={test['name']}", f"+SEED={test['seed']}"] + test["plusargs"]
     if sim == "verilator":
         args.append(f"+verilator+seed+{test['seed']}")
     else:
         args = [a for a in args if not a.startswith("+verilator+")]
-    tag = f"{test['name']}.{sim}.{test['seed']}"
+    tag = tag_of(test, sim)
     log_path = os.path.join(build_dir, "logs", tag + ".log")
     start = time.time()
     try:
@@ -99,7 +146,7 @@ def run_one(test, sim, binary, build_dir, timeout):
         output = result.stdout + result.stderr
         crashed = result.returncode
     except subprocess.TimeoutExpired as exc:
-        output = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        output = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
         output += f"\nrunner: timeout after {timeout} s\n"
         crashed = "timeout"
     with open(log_path, "w") as log:
@@ -117,14 +164,82 @@ def run_one(test, sim, binary, build_dir, timeout):
     return tag, verdict, reason, time.time() - start, figures
 
 
+def run_unit(test, build_dir, timeout):
+    tag = tag_of(test)
+    unit_dir = os.path.join(build_dir, "unit", test["name"])
+    os.makedirs(unit_dir, exist_ok=True)
+    command = test["command"].replace("BUILD", unit_dir)
+    log_path = os.path.join(build_dir, "logs", tag + ".log")
+    start = time.time()
+    try:
+        result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        output = result.stdout + result.stderr
+        verdict = "PASS" if result.returncode == 0 else "FAIL"
+        reason = "" if result.returncode == 0 else f"exit code {result.returncode}"
+    except subprocess.TimeoutExpired as exc:
+        output = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        verdict, reason = "FAIL", f"timeout after {timeout} s"
+    with open(log_path, "w") as log:
+        log.write(command + "\n" + output)
+    if verdict == "FAIL":
+        tail = [line for line in output.splitlines() if line.strip()][-1:]
+        if tail:
+            reason += f" ({tail[0][:100]})"
+    return tag, verdict, reason, time.time() - start, []
+
+
+# -----------------------------------------------------------------------------
+# Scheduler
+# -----------------------------------------------------------------------------
+class Pool:
+    """Worker threads that take the most urgent ready job first."""
+
+    def __init__(self, workers):
+        self.heap = []
+        self.order = 0
+        self.active = 0
+        self.lock = threading.Condition()
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+
+    def add(self, priority, job):
+        with self.lock:
+            heapq.heappush(self.heap, (priority, self.order, job))
+            self.order += 1
+            self.lock.notify()
+
+    def work(self):
+        while True:
+            with self.lock:
+                while not self.heap and self.active > 0:
+                    self.lock.wait()
+                if not self.heap:
+                    self.lock.notify_all()
+                    return
+                _, _, job = heapq.heappop(self.heap)
+                self.active += 1
+            try:
+                job()
+            finally:
+                with self.lock:
+                    self.active -= 1
+                    self.lock.notify_all()
+
+    def run(self):
+        for thread in self.threads:
+            thread.start()
+        for thread in self.threads:
+            thread.join()
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Build and run the top-level tests.")
+    parser = argparse.ArgumentParser(description="Build and run the top-level and unit tests.")
     parser.add_argument("--sim", choices=["verilator", "icarus", "both"], default="both")
     parser.add_argument("--filter", default="", help="regular expression on test names")
     parser.add_argument("-j", type=int, default=2)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "dv"))
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--no-unit", action="store_true", help="skip the unit-test lines")
     parser.add_argument("--no-dut", action="store_true", help="wire the L2 master straight to DRAM")
     args = parser.parse_args()
 
@@ -132,47 +247,76 @@ def main():
     os.makedirs(os.path.join(build_dir, "logs"), exist_ok=True)
     sims = ["verilator", "icarus"] if args.sim == "both" else [args.sim]
     tests = [t for t in parse_list(args.list) if re.search(args.filter, t["name"])]
+    if args.no_unit or args.no_dut:
+        tests = [t for t in tests if t["kind"] == "top"]
 
-    jobs = []
-    build_failed = False
-    for sim in sims:
-        chosen = [t for t in tests if sim in t["sims"]]
-        if not chosen:
-            continue
-        binary = build(sim, build_dir, args.no_dut)
-        build_failed = build_failed or binary is None
-        for test in chosen:
-            jobs.append((test, sim, binary))
+    results = []
+    timings = []
+    build_failed = []
+    lock = threading.Lock()
+    pool = Pool(max(1, args.j))
+    wall = time.time()
 
-    passed = failed = known = 0
-    figures = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
-        futures = {}
-        for test, sim, binary in jobs:
-            if binary is None:
-                futures[pool.submit(lambda t=test, s=sim: (f"{t['name']}.{s}.{t['seed']}", "FAIL", "build failed", 0.0,
-                                                         []))] = test
-            else:
-                futures[pool.submit(run_one, test, sim, binary, build_dir, args.timeout)] = test
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            tag, verdict, reason, seconds, figs = future.result()
-            figures += [f"{tag}: {f}" for f in figs]
+    def record(test, outcome):
+        with lock:
+            results.append((test, outcome))
+            tag, verdict, reason, seconds, _ = outcome
             if test["known"]:
-                known += 1
-                if verdict == "PASS":
-                    print(f"known-fail PASSED {tag:40s} {seconds:6.1f} s  (remove the marker: {test['known']})")
-                else:
-                    print(f"known-fail        {tag:40s} {seconds:6.1f} s  {reason}")
-            elif verdict == "PASS":
-                passed += 1
-                print(f"PASS              {tag:40s} {seconds:6.1f} s")
+                state = "known-fail PASSED" if verdict == "PASS" else "known-fail"
+                note = f"(remove the marker: {test['known']})" if verdict == "PASS" else reason
             else:
-                failed += 1
-                print(f"FAIL              {tag:40s} {seconds:6.1f} s  {reason}")
+                state, note = verdict, reason
+            print(f"{state:17s} {tag:44s} {seconds:6.1f} s  {note}".rstrip(), flush=True)
+
+    # Top-level tests wait for their build; the longest builds start first
+    groups = {}
+    for test in tests:
+        if test["kind"] != "top":
+            continue
+        for sim in sims:
+            if sim in test["sims"]:
+                groups.setdefault((sim, test["variant"]), []).append(test)
+
+    def build_job(sim, variant, chosen):
+        def job():
+            binary, seconds = build(sim, variant, build_dir, args.no_dut, max(1, args.j))
+            with lock:
+                timings.append((f"build {sim}-{variant}", seconds))
+                if binary is None:
+                    build_failed.append(f"{sim}-{variant}")
+            for test in chosen:
+                if binary is None:
+                    record(test, (tag_of(test, sim), "FAIL", "build failed", 0.0, []))
+                else:
+                    pool.add(PRIO_TEST, lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)))
+        return job
+
+    for (sim, variant), chosen in sorted(groups.items(), key=lambda item: item[0][0] != "verilator"):
+        pool.add(PRIO_BUILD, build_job(sim, variant, chosen))
+    for test in tests:
+        if test["kind"] == "unit":
+            pool.add(PRIO_UNIT, lambda t=test: record(t, run_unit(t, build_dir, args.timeout)))
+    pool.run()
+
+    # Summary
+    passed = failed = known = known_passed = 0
+    figures = []
+    for test, (tag, verdict, reason, seconds, figs) in results:
+        figures += [f"{tag}: {f}" for f in figs]
+        if test["known"]:
+            known += 1
+            known_passed += verdict == "PASS"
+        elif verdict == "PASS":
+            passed += 1
+        else:
+            failed += 1
     for line in sorted(figures):
         print(line)
-    print(f"{known} known-fail")
+    for name, seconds in timings:
+        print(f"{name:30s} {seconds:6.0f} s")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"wall time {time.time() - wall:.0f} s, processor time {usage.ru_utime + usage.ru_stime:.0f} s")
+    print(f"{known} known-fail ({known_passed} of them passed)")
     print(f"{passed} passed, {failed} failed")
     # A failed build fails the run even when every test on it is a known failure
     return 1 if failed or build_failed or (passed + known) == 0 else 0

@@ -277,6 +277,7 @@ module fj_axi_l2_master
         if (quiesce_req && !quiesce_mode && flush_en && dirty_count > 0 && !quiesce_ack && n_out < max_out) begin
           alloc_flush(seq);
           s = seq % CMDS;
+          present = 1;
           awvalid <= 1;
           awid <= c_id[s];
           awaddr <= c_addr[s];
@@ -402,7 +403,8 @@ module fj_axi_l2_master
         quiesce_ack <= 0;
         ack_wait = 0;
       end else if (!quiesce_ack) begin
-        if (!awvalid && !arvalid && wq_count == 0 && !wvalid &&
+        // An AW issued in this same step is not yet visible in awvalid
+        if (!present && !awvalid && !arvalid && wq_count == 0 && !wvalid &&
             (quiesce_mode || !flush_en || dirty_count == 0) && !ack_block) begin
           if (ack_wait >= ack_delay) begin
             quiesce_ack <= 1;

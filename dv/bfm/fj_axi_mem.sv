@@ -76,6 +76,17 @@ module fj_axi_mem
   logic   [     127:0] cor_mask     [RULES];
   int                  cor_left     [RULES];
 
+  // One write held back: its data reaches the store only with its late B
+  bit                  hold_on;
+  int                  hold_src;
+  logic   [      35:0] hold_line;
+  int                  hold_extra;
+  int                  holds_done;
+  logic   [ADDR_W-1:0] hold_addr    [   16];
+  logic   [     127:0] hold_data    [   16];
+  logic   [      15:0] hold_strb    [   16];
+  int                  hold_beats;
+
   // ---------------------------------------------------------------------------
   // Statistics
   // ---------------------------------------------------------------------------
@@ -93,6 +104,7 @@ module fj_axi_mem
   logic   [       7:0] aq_len       [ PEND];
   logic   [       1:0] aq_burst     [ PEND];
   bit                  aq_err       [ PEND];
+  bit                  aq_hold      [ PEND];
   int aq_head, aq_tail, aq_count, aq_beat;
 
   logic [127:0] wf_data[WFIFO];
@@ -103,6 +115,7 @@ module fj_axi_mem
   bit                  b_on    [PEND];
   logic   [  ID_W-1:0] b_id    [PEND];
   bit                  b_err   [PEND];
+  bit                  b_hold  [PEND];
   longint              b_time  [PEND];
   int                  b_seq   [PEND];
   int                  b_count;
@@ -234,6 +247,14 @@ module fj_axi_mem
       err_on[k] = 0;
       cor_on[k] = 0;
     end
+    hold_on = 0;
+  endtask
+
+  task automatic hold_write(input int src, input logic [35:0] addr, input int extra);
+    hold_on = 1;
+    hold_src = src;
+    hold_line = addr;
+    hold_extra = extra;
   endtask
 
   // Flip nbits consecutive stored bits, starting at bit first of the byte address
@@ -267,6 +288,8 @@ module fj_axi_mem
     cycle = 0;
     n_err_resp = 0;
     proto_errors = 0;
+    holds_done = 0;
+    hold_beats = 0;
     for (int i = 0; i < 4; i++) begin
       n_aw[i] = 0;
       n_ar[i] = 0;
@@ -321,6 +344,9 @@ module fj_axi_mem
         aq_len[aq_tail] = awlen;
         aq_burst[aq_tail] = awburst;
         aq_err[aq_tail] = take_err(1, awid, awaddr);
+        aq_hold[aq_tail] = hold_on && hold_src == int'(awid[ID_W-1:ID_W-2]) &&
+            hold_line[35:6] == 36'(awaddr) >> 6;
+        if (aq_hold[aq_tail]) hold_on = 0;
         aq_tail = (aq_tail + 1) % PEND;
         aq_count++;
         n_aw[awid[ID_W-1:ID_W-2]]++;
@@ -351,7 +377,12 @@ module fj_axi_mem
       // Write data into the store, beat by beat in AW order
       while (aq_count > 0 && wf_count > 0) begin
         ba = beat_addr(aq_addr[aq_head], aq_len[aq_head], aq_burst[aq_head], aq_beat);
-        if (!aq_err[aq_head]) begin
+        if (aq_hold[aq_head] && aq_beat < 16) begin
+          hold_addr[aq_beat] = ba;
+          hold_data[aq_beat] = wf_data[wf_head];
+          hold_strb[aq_beat] = aq_err[aq_head] ? 16'h0 : wf_strb[wf_head];
+          hold_beats = aq_beat + 1;
+        end else if (!aq_err[aq_head]) begin
           d = mem[word_index(ba)];
           for (int j = 0; j < 16; j++)
           if (wf_strb[wf_head][j]) d[8*j+:8] = wf_data[wf_head][8*j+:8];
@@ -370,7 +401,8 @@ module fj_axi_mem
           b_on[pick]   = 1;
           b_id[pick]   = aq_id[aq_head];
           b_err[pick]  = aq_err[aq_head];
-          b_time[pick] = cycle + latency();
+          b_hold[pick] = aq_hold[aq_head];
+          b_time[pick] = cycle + latency() + (aq_hold[aq_head] ? hold_extra : 0);
           b_seq[pick]  = b_issue[aq_id[aq_head]];
           b_issue[aq_id[aq_head]]++;
           b_count++;
@@ -385,6 +417,14 @@ module fj_axi_mem
       // Write response
       if (bvalid && bready) begin
         if (bresp != 2'b00) n_err_resp++;
+        if (b_hold[b_cur]) begin
+          for (int i = 0; i < hold_beats; i++) begin
+            d = mem[word_index(hold_addr[i])];
+            for (int j = 0; j < 16; j++) if (hold_strb[i][j]) d[8*j+:8] = hold_data[i][8*j+:8];
+            mem[word_index(hold_addr[i])] = d;
+          end
+          holds_done++;
+        end
         b_on[b_cur] = 0;
         b_next[b_id[b_cur]]++;
         b_count--;

@@ -33,6 +33,15 @@ module fj_err_driver (
     err_valid[line1] <= 1'b0;
   endtask
 
+  // Raise every line of the mask for one cycle, class of line k in classes[2k+1:2k]
+  task automatic pulse_mask(input logic [15:0] mask, input logic [31:0] classes);
+    @(posedge clk);
+    err_valid <= mask;
+    err_class <= classes;
+    @(posedge clk);
+    err_valid <= 16'd0;
+  endtask
+
   task automatic hold(input int line, input int cls, input bit level);
     @(posedge clk);
     err_valid[line] <= level;

@@ -15,12 +15,14 @@ module fj_hint_driver (
   logic [35:0] queue[DEPTH];
   int head, tail, count;
   int accepted;
+  bit keep_in_reset;
 
   initial begin
     head = 0;
     tail = 0;
     count = 0;
     accepted = 0;
+    keep_in_reset = 0;
   end
 
   task automatic push(input logic [35:0] addr);
@@ -35,7 +37,10 @@ module fj_hint_driver (
   endtask
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && keep_in_reset) begin
+      hint_valid <= count > 0;
+      hint_addr  <= queue[head];
+    end else if (!rst_n) begin
       hint_valid <= 0;
       head  = tail;
       count = 0;

@@ -80,6 +80,8 @@ module fj_dram_monitor
   int             log_gin_b          [SNAP_LINES];
   bit             was_enabled;
   int             seen_rb;
+  int             skips_owed;
+  logic   [ 35:0] trace_line;
 
   // Sectors written by the trie walker
   logic   [ 35:0] trie_addr          [  TRIE_LOG];
@@ -88,6 +90,8 @@ module fj_dram_monitor
 
   // Replay timing of the last rollback
   longint         cycle;
+  longint         last_trie_cycle;
+  int             recov_writes;
   longint         rb_first_rd;
   longint         rb_last_b;
   int             rb_lines;
@@ -187,7 +191,10 @@ module fj_dram_monitor
     range_checks = 0;
     ready_checks = 0;
     order_checks = 0;
+    if (!$value$plusargs("TRACE_LINE=%h", trace_line)) trace_line = '1;
     cycle = 0;
+    last_trie_cycle = 0;
+    recov_writes = 0;
     trie_n = 0;
     seen_rb = 0;
     was_enabled = 0;
@@ -209,6 +216,7 @@ module fj_dram_monitor
     h_n = 0;
     pos_known = 0;
     seq_known = 0;
+    skips_owed = 0;
     r_next = 0;
     pend_n = 0;
     for (int i = 0; i < 256; i++) begin
@@ -250,7 +258,7 @@ module fj_dram_monitor
     logic [639:0] rec;
     logic [127:0] hdr;
     logic [ 29:0] line;
-    int gin, li;
+    int gin, li, skip;
     logic [31:0] seq;
     rec  = {rec_beat[4], rec_beat[3], rec_beat[2], rec_beat[1], rec_beat[0]};
     hdr  = rec_beat[0];
@@ -287,6 +295,24 @@ module fj_dram_monitor
     end
     rec_last_gin[li] = gin;
     rec_seen[gin%256]++;
+    if (line == trace_line[35:6])
+      $display(
+          "[%0d] TRACE record at %h interval %0d sequence %0d old %h",
+          cycle,
+          addr,
+          gin,
+          seq,
+          rec[639:128]
+      );
+
+    // A failed old-line read leaves its slot and sequence number unused
+    skip = 0;
+    while (skip < skips_owed && pos_known && seq_known && addr != exp_pos && seq != exp_seq) begin
+      exp_pos = next_pos(exp_pos);
+      exp_seq = exp_seq + 1;
+      skip++;
+    end
+    skips_owed -= skip;
     if (seq_known && seq != exp_seq)
       fail($sformatf("record at %h: sequence %0d, expected %0d", addr, seq, exp_seq));
     if (pos_known && addr != exp_pos)
@@ -378,6 +404,8 @@ module fj_dram_monitor
       // Write address
       if (awvalid && awready) begin
         src = int'(awid[7:6]);
+        if (awaddr[35:6] == trace_line[35:6])
+          $display("[%0d] TRACE DRAM AW source %0d id %h addr %h", cycle, src, awid, awaddr);
         k = aw_tail % AQ;
         aw_id[k] = awid;
         aw_addr[k] = awaddr;
@@ -423,6 +451,7 @@ module fj_dram_monitor
               fail($sformatf("record at %h: len %0d burst %0d", awaddr, awlen, awburst));
           end
           SRC_TRIE: begin
+            last_trie_cycle = cycle;
             if (!tb_top.u_ref.in_meta(
                     awaddr
                 ) || !tb_top.u_ref.in_meta(
@@ -437,6 +466,7 @@ module fj_dram_monitor
               fail($sformatf("recovery write at %h outside a rollback", awaddr));
             if (in_data(awaddr)) out_w[li]++;
             rb_lines++;
+            recov_writes++;
           end
         endcase
       end
@@ -454,9 +484,10 @@ module fj_dram_monitor
         k   = aw_head % AQ;
         src = int'(aw_id[k][7:6]);
         if (src == SRC_UNDO && w_beat < 5) rec_beat[w_beat] = wdata_q;
-        if (src == SRC_TRIE && trie_n < TRIE_LOG) begin
+        // Formatting writes alone would fill the log, so keep sectors with entries only
+        if (src == SRC_TRIE && trie_n < TRIE_LOG && wdata_q[95:0] != 96'd0) begin
           trie_addr[trie_n] = {aw_addr[k][35:4], 4'h0} + 36'(16 * w_beat);
-          trie_nz[trie_n]   = wdata_q[95:0] != 96'd0;
+          trie_nz[trie_n]   = 1;
           trie_n++;
         end
         if (wlast_q != (w_beat == int'(aw_len[k])))
@@ -496,7 +527,9 @@ module fj_dram_monitor
       // Read address
       if (arvalid && arready) begin
         src = int'(arid[7:6]);
-        k   = r_next % AQ;
+        if (araddr[35:6] == trace_line[35:6])
+          $display("[%0d] TRACE DRAM AR source %0d id %h addr %h", cycle, src, arid, araddr);
+        k = r_next % AQ;
         r_next++;
         r_addr[k] = araddr;
         r_src[k] = src;
@@ -509,9 +542,11 @@ module fj_dram_monitor
           SRC_UNDO:
           if (!tb_top.u_ref.is_protected(araddr))
             fail($sformatf("old-line read outside the regions at %h", araddr));
-          SRC_TRIE:
-          if (!tb_top.u_ref.in_meta(araddr))
-            fail($sformatf("trie read outside the metadata area at %h", araddr));
+          SRC_TRIE: begin
+            last_trie_cycle = cycle;
+            if (!tb_top.u_ref.in_meta(araddr))
+              fail($sformatf("trie read outside the metadata area at %h", araddr));
+          end
           default: begin
             if (!tb_top.u_ref.in_ring(araddr))
               fail($sformatf("recovery read outside the ring at %h", araddr));
@@ -535,6 +570,7 @@ module fj_dram_monitor
         end else begin
           k = rqi[id][rq_head[id]%64];
           rq_head[id]++;
+          if (r_src[k] == SRC_UNDO && rresp != 2'b00) skips_owed++;
           if (in_data(
                   r_addr[k]
               ) && (r_src[k] == SRC_L2 || r_src[k] == SRC_UNDO) && out_r[r_addr[k][19:6]] > 0)

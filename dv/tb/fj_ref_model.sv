@@ -67,6 +67,7 @@ module fj_ref_model
   int           cur_gin;
   int           start_gin;
   int           stamp;
+  int           gen;
   bit           trie_lost;
   int           ret_n;
   int           ret_gin        [    MAXRET];
@@ -119,18 +120,19 @@ module fj_ref_model
   bit           rq_ready [RQ];
   logic [511:0] rq_line  [RQ];
   int rq_head_resolve, rq_tail;
-  int ro             [NID] [64];
-  int ro_head        [NID];
-  int ro_tail        [NID];
-  int r_beat         [NID];
-  int reads_checked;
-  int writes_applied;
-  int errors;
-  int seq_clock;
+  int          ro             [NID] [64];
+  int          ro_head        [NID];
+  int          ro_tail        [NID];
+  int          r_beat         [NID];
+  int          reads_checked;
+  int          writes_applied;
+  int          errors;
+  int          seq_clock;
+  logic [35:0] trace_line;
 
-  bit q_seen_ack;
-  bit q_mode_ack;
-  bit q_req_prev;
+  bit          q_seen_ack;
+  bit          q_mode_ack;
+  bit          q_req_prev;
 
   // ---------------------------------------------------------------------------
   // Address classes
@@ -222,6 +224,7 @@ module fj_ref_model
     cur_gin++;
     start_gin = cur_gin;
     stamp = 0;
+    gen = (gen + 1) % 65536;
     ret_n = 0;
     for (int i = 0; i < MAXRET; i++) snap_used[i] = 0;
     for (int i = 0; i < SNAP_LINES; i++) begin
@@ -253,6 +256,15 @@ module fj_ref_model
     while (snap_used[slot]) slot++;
     snap_used[slot] = 1;
     for (int i = 0; i < SNAP_LINES; i++) snap[slot][i] = shadow[i];
+    if (in_window(trace_line))
+      $display(
+          "[%0d] TRACE snapshot of interval %0d: %h",
+          tb_top.cycle,
+          cur_gin,
+          shadow[line_index(
+              trace_line
+          )]
+      );
     ret_gin[ret_n] = cur_gin;
     ret_slot[ret_n] = slot;
     ret_records[ret_n] = 0;
@@ -277,7 +289,10 @@ module fj_ref_model
     cur_gin++;
     advances++;
     stamp++;
-    if (stamp >= cfg_ratio) stamp = 0;
+    if (stamp >= cfg_ratio) begin
+      stamp = 0;
+      gen   = (gen + 1) % 65536;
+    end
     push_interval();
   endtask
 
@@ -342,6 +357,7 @@ module fj_ref_model
     enabled = 0;
     cur_gin = 0;
     stamp = 0;
+    gen = 0;
     trie_lost = 0;
     ret_n = 0;
     rb_depth = 0;
@@ -377,6 +393,7 @@ module fj_ref_model
     cfg_slot_pages = 64;
     cfg_int_nodes = 32;
     cfg_ratio = 100;
+    if (!$value$plusargs("TRACE_LINE=%h", trace_line)) trace_line = '1;
     errors = 0;
     reads_checked = 0;
     writes_applied = 0;
@@ -440,6 +457,16 @@ module fj_ref_model
         wt_legal[k] = legal_burst(awaddr, awlen, awsize, awburst);
         wt_tail++;
         aw_total++;
+        if (awaddr[35:6] == trace_line[35:6])
+          $display(
+              "[%0d] TRACE L2 AW id %h addr %h len %0d burst %0d interval %0d",
+              tb_top.cycle,
+              awid,
+              awaddr,
+              awlen,
+              awburst,
+              cur_gin
+          );
         if (wt_legal[k]) begin
           idx = -1;
           for (int i = 0; i < PW; i++) if (!pw_on[i] && idx < 0) idx = i;
@@ -469,6 +496,10 @@ module fj_ref_model
               apply_beat(beat_addr(wt_addr[k], wt_len[k], wt_burst[k], i), wbuf_data[i],
                          i == 0 ? wbuf_strb[i] & (16'hFFFF << wt_addr[k][3:0]) : wbuf_strb[i]);
             if (wt_legal[k]) writes_applied++;
+            if (wt_addr[k][35:6] == trace_line[35:6])
+              $display(
+                  "[%0d] TRACE L2 write applied: %h", tb_top.cycle, shadow[line_index(trace_line)]
+              );
             wt_head++;
             wt_beat = 0;
             applied++;
@@ -481,6 +512,8 @@ module fj_ref_model
 
       // Hint
       if (hint_valid && hint_ready && is_protected(hint_addr)) note_logged(hint_addr);
+      if (hint_valid && hint_ready && hint_addr[35:6] == trace_line[35:6])
+        $display("[%0d] TRACE hint interval %0d", tb_top.cycle, cur_gin);
 
       // Read address
       if (arvalid && arready) begin

@@ -4,7 +4,9 @@
 
 `timescale 1ns / 1ps
 
-module tb_top;
+module tb_top #(
+    parameter int REDO_EN = 1
+);
   import fj_tb_pkg::*;
 
   logic clk;
@@ -331,7 +333,9 @@ module tb_top;
   assign irq = 1'b0;
 `else
   fj_cpr_top #(
-      .S_ID_W(6)
+      .REDO_EN        (REDO_EN),
+      .CONSOLIDATOR_EN(REDO_EN),
+      .S_ID_W         (6)
   ) u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -546,6 +550,8 @@ module tb_top;
     @(posedge clk);
   endtask
 
+  bit tests_go;
+
   `include "fj_test_lib.svh"
   `include "fj_tests.svh"
 
@@ -557,6 +563,7 @@ module tb_top;
     reset_checks = 0;
     rst_low_cycles = 0;
     finished = 0;
+    tests_go = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 400000;
@@ -568,8 +575,11 @@ module tb_top;
     u_mon.ready_checks = -1;
 `endif
     do_reset(10);
-    run_test();
-    finish_test();
+    if (!test_known(test_name)) begin
+      fail({"unknown test ", test_name});
+      finish_test();
+    end
+    tests_go = 1;
   end
 
 endmodule

@@ -87,7 +87,7 @@ endtask
 
 // Corrupt one record of the newest interval, then roll back over it
 task automatic corrupt_rollback(input int first_bit, input int nbits, input string what);
-  int prior, pick;
+  int prior, pick, writes;
   bit found;
   logic [31:0] d0, addr;
   logic [35:0] rec;
@@ -96,7 +96,8 @@ task automatic corrupt_rollback(input int first_bit, input int nbits, input stri
   pick = u_mon.h_n - 1 - urand(8);
   rec  = u_mon.h_pos[pick%8192];
   u_dram.flip_bits(rec, first_bit, nbits);
-  prior = u_ref.advances;
+  prior  = u_ref.advances;
+  writes = u_mon.recov_writes;
   irq_clear_all();
   u_ref.rb_depth = 1;
   u_ref.rb_expect_fail = 1;
@@ -107,9 +108,20 @@ task automatic corrupt_rollback(input int first_bit, input int nbits, input stri
   check(found && d0[16] == 1'b1, $sformatf("%s: no RECORD_BAD with the CRC bit", what));
   check(!found || addr == rec[31:0], $sformatf(
         "%s: RECORD_BAD address %h, record at %h", what, addr, rec));
-  expect_event(EV_ROLLBACK_ESCALATE, -1, what);
   irq_expect(IRQ_ROLLBACK_FAILED, 1, what);
-  u_ref.resync();
+
+  // The undo-only part checks every record before it writes a line
+  if (REDO_EN != 0) begin
+    expect_event(EV_ROLLBACK_ESCALATE, -1, what);
+    u_ref.resync();
+  end else begin
+    expect_event(EV_ROLLBACK_REFUSED, 2, what);
+    expect_no_event(EV_ROLLBACK_ESCALATE, what);
+    check(u_mon.recov_writes == writes, $sformatf(
+          "%s: %0d lines written by a refused rollback", what, u_mon.recov_writes - writes));
+    u_ref.shadow_valid = 1;
+    compare_dram({what, ": nothing written"});
+  end
 endtask
 
 task automatic t_record_corrupt();
@@ -124,6 +136,7 @@ endtask
 
 task automatic t_trie_corrupt();
   int flipped;
+  bit seen;
   logic [35:0] leaf_base;
   basic_start(64, 32);
   for (int p = 0; p < 64; p++) write_rand_line(p % 16, DATA_BASE + 36'(p * 4096 + 128));
@@ -131,7 +144,9 @@ task automatic t_trie_corrupt();
   checkpoint();
   flipped = 0;
   for (int i = 0; i < u_mon.trie_n; i++) begin
-    if (u_mon.trie_nz[i]) begin
+    seen = 0;
+    for (int j = 0; j < i; j++) if (u_mon.trie_addr[j] == u_mon.trie_addr[i]) seen = 1;
+    if (u_mon.trie_nz[i] && !seen) begin
       u_dram.flip_bits(u_mon.trie_addr[i], 2, 1);
       flipped++;
     end

@@ -170,23 +170,97 @@ endtask
 
 // Run from random or X initial state, then check every output is known after reset
 task automatic t_random_init();
-  check(!$isunknown(
-        {
-          s_awready,
-          s_wready,
-          s_bvalid,
-          s_arready,
-          s_rvalid,
-          d_awvalid,
-          d_wvalid,
-          d_arvalid,
-          d_bready,
-          d_rready,
-          hint_ready,
-          quiesce_req,
-          pready,
-          irq
-        }
-        ), "output unknown after reset");
+  logic [13:0] outputs;
+  outputs = {
+    s_awready,
+    s_wready,
+    s_bvalid,
+    s_arready,
+    s_rvalid,
+    d_awvalid,
+    d_wvalid,
+    d_arvalid,
+    d_bready,
+    d_rready,
+    hint_ready,
+    quiesce_req,
+    pready,
+    irq
+  };
+
+  // Icarus 13 returns 1 from $isunknown of a known concatenation, so reduce with XOR instead
+  check((^outputs) !== 1'bx, $sformatf("output unknown after reset: %b (s_awready .. irq)", outputs
+        ));
   t_smoke();
+endtask
+
+task automatic t_policy_redo_refused();
+  int gin, prior_adv, prior_rb;
+  bit found;
+  logic [31:0] d0, a;
+  basic_start(16, 32);
+  for (int c = 0; c < 4; c++) reg_write(R_POLICY0 + 12'(4 * c), 32'(ACT_LOG));
+  reg_write(R_POLICY0 + 12'd4, 32'(ACT_REDO) | 32'h100);
+  for (int i = 0; i < 40; i++) write_rand_line(i % 16, DATA_BASE + 36'(i * 64));
+  l2_idle();
+  checkpoint();
+  for (int i = 0; i < 40; i++) write_rand_line(i % 16, DATA_BASE + 36'(i * 128));
+  l2_idle();
+
+  // Class 1 on line 2 asks for a redo recovery
+  gin = u_ref.cur_gin;
+  prior_adv = u_ref.advances;
+  prior_rb = u_ref.rb_done;
+  irq_clear_all();
+  reg_write(R_ERRLOG_CLEAR, 0);
+  u_err.pulse(2, 1);
+  wait_cycles(300);
+  check(
+      u_ref.advances == prior_adv && u_ref.rb_done == prior_rb && q_rise_cycle < u_mon.cycle - 300,
+      "REDO policy raised a quiesce");
+  find_event(EV_ERR_INTAKE, -1, 4, found, d0, a);
+  check(found && d0[11:8] == 4'd2 && d0[13:12] == 2'd1, $sformatf(
+        "ERR_INTAKE entry %h for line 2 class 1", d0));
+  expect_event(EV_ROLLBACK_REFUSED, 4, "REDO policy");
+  irq_expect(IRQ_ROLLBACK_FAILED, 1, "REDO policy");
+  irq_expect(IRQ_ERR_EVENT, 0, "REDO policy");
+  reg_expect(R_GIN, 32'(gin), 32'hFFFF_FFFF, "GIN after a refused redo");
+  expect_retained("after a refused redo");
+  compare_dram("refused redo");
+
+  // Logging and undo rollback carry on
+  for (int i = 0; i < 20; i++) write_rand_line(i % 16, DATA_BASE + 36'(i * 192));
+  l2_idle();
+  rollback(2, 1);
+  compare_dram("rollback after a refused redo");
+  end_checks();
+endtask
+
+// Line 15 is served last, so its second edge lands while the first is pending
+task automatic t_intake_merge();
+  logic [31:0] st, d0, classes;
+  int next;
+  basic_start(16, 32);
+  for (int c = 0; c < 4; c++) reg_write(R_POLICY0 + 12'(4 * c), 32'(ACT_LOG));
+  reg_write(R_ERRLOG_CLEAR, 0);
+  classes = 32'h3FFF_FFFF;
+  u_err.pulse_mask(16'hFFFF, classes);
+  u_err.pulse(15, 1);
+  wait_cycles(200);
+  reg_read(R_ERRLOG_STATUS, st);
+  check(st[6:0] == 7'd16, $sformatf("%0d log entries for 16 served events", st[6:0]));
+  check(st[16] == 1'b0, "error log overflow");
+  next = int'(st[13:8]);
+  for (int i = 0; i < 16; i++) begin
+    reg_write(R_ERRLOG_INDEX, 32'((next - 16 + i + 64) % 64));
+    reg_read(R_ERRLOG_DATA0, d0);
+    if (i < 15)
+      check(d0[7:0] == EV_ERR_INTAKE && d0[11:8] == 4'(i) && d0[13:12] == 2'd3, $sformatf(
+            "entry %0d: %h, expected line %0d class 3", i, d0, i));
+    else
+      check(d0[7:0] == EV_ERR_INTAKE && d0[11:8] == 4'd15 && d0[13:12] == 2'd1, $sformatf(
+            "merged entry: %h, expected line 15 class 1", d0));
+  end
+  reg_expect(R_CNT0 + 12'd40, 32'd16, 32'hFFFF_FFFF, "error-line events");
+  end_checks();
 endtask

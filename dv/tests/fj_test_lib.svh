@@ -344,3 +344,55 @@ task automatic end_checks();
   l2_idle();
   u_mon.final_check(u_ref.start_gin, u_ref.cur_gin);
 endtask
+
+// -----------------------------------------------------------------------------
+// Interval timing
+// -----------------------------------------------------------------------------
+longint q_rise_cycle;
+longint q_fall_cycle;
+longint q_gap_last;
+int     q_rises;
+logic   q_req_prev;
+
+initial begin
+  q_rise_cycle = -1;
+  q_fall_cycle = -1;
+  q_gap_last   = -1;
+  q_rises      = 0;
+  q_req_prev   = 0;
+end
+
+always @(posedge clk) begin
+  if (quiesce_req === 1'b1 && q_req_prev !== 1'b1) begin
+    q_rise_cycle = cycle;
+    q_rises++;
+    q_gap_last = q_fall_cycle >= 0 ? cycle - q_fall_cycle : -1;
+  end
+  if (quiesce_req !== 1'b1 && q_req_prev === 1'b1) q_fall_cycle = cycle;
+  q_req_prev = quiesce_req;
+end
+
+task automatic expect_stamp_gen(input string what);
+  reg_expect(R_STATUS, 32'(u_ref.stamp) << 16, 32'h007F_0000, {what, ": STAMP"});
+  reg_expect(R_GEN, 32'(u_ref.gen), 32'h0000_FFFF, {what, ": GEN"});
+endtask
+
+// Load the stamp and generation the design chose after a rollback
+task automatic adopt_stamp_gen();
+  logic [31:0] st, g;
+  reg_read(R_STATUS, st);
+  reg_read(R_GEN, g);
+  u_ref.stamp = int'(st[22:16]);
+  u_ref.gen   = int'(g[15:0]);
+endtask
+
+// The next redo boundary waits for slot formatting, so let the trie port go quiet first
+task automatic wait_trie_idle(input int quiet);
+  int n;
+  n = 0;
+  while (u_mon.cycle - u_mon.last_trie_cycle < quiet && n < 100000) begin
+    @(posedge clk);
+    n++;
+  end
+  check(n < 100000, "trie port never went quiet");
+endtask

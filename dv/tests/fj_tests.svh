@@ -12,32 +12,328 @@
 `include "intervals.svh"
 `include "aborts.svh"
 `include "control.svh"
+`include "periods.svh"
+`include "restart.svh"
+`include "ordering.svh"
 
-task automatic run_test();
-  if (test_name == "passthrough") t_passthrough();
-  else if (test_name == "smoke") t_smoke();
-  else if (test_name == "reg_reset") t_reg_reset();
-  else if (test_name == "prog_errors") t_prog_errors();
-  else if (test_name == "fast_path") t_fast_path();
-  else if (test_name == "first_write_seq") t_first_write_seq();
-  else if (test_name == "first_write_page") t_first_write_page();
-  else if (test_name == "rollback_basic") t_rollback_basic();
-  else if (test_name == "rollback_random") t_rollback_random();
-  else if (test_name == "hint_then_write") t_hint_then_write();
-  else if (test_name == "filter_evict_rewrite") t_filter_evict_rewrite();
-  else if (test_name == "same_line_collisions") t_same_line_collisions();
-  else if (test_name == "illegal_bursts") t_illegal_bursts();
-  else if (test_name == "ring_overflow") t_ring_overflow();
-  else if (test_name == "ring_wrap_drop") t_ring_wrap_drop();
-  else if (test_name == "axi_err_old_read") t_axi_err_old_read();
-  else if (test_name == "axi_err_record_write") t_axi_err_record_write();
-  else if (test_name == "record_corrupt") t_record_corrupt();
-  else if (test_name == "trie_corrupt") t_trie_corrupt();
-  else if (test_name == "quiesce_timeout") t_quiesce_timeout();
-  else if (test_name == "freeze") t_freeze();
-  else if (test_name == "error_intake_order") t_error_intake_order();
-  else if (test_name == "error_during_rollback") t_error_during_rollback();
-  else if (test_name == "reset_mid_traffic") t_reset_mid_traffic();
-  else if (test_name == "random_init") t_random_init();
-  else fail({"unknown test ", test_name});
-endtask
+// -----------------------------------------------------------------------------
+// Selection
+// -----------------------------------------------------------------------------
+// Each test runs from its own initial block, so that Verilator makes one small
+// coroutine per test instead of inlining every test into one.
+string test_names[$];
+
+function automatic bit test_known(input string name);
+  foreach (test_names[i]) if (test_names[i] == name) return 1;
+  return 0;
+endfunction
+
+initial begin
+  test_names.push_back("passthrough");
+  test_names.push_back("smoke");
+  test_names.push_back("reg_reset");
+  test_names.push_back("prog_errors");
+  test_names.push_back("fast_path");
+  test_names.push_back("first_write_seq");
+  test_names.push_back("first_write_page");
+  test_names.push_back("rollback_basic");
+  test_names.push_back("rollback_random");
+  test_names.push_back("hint_then_write");
+  test_names.push_back("filter_evict_rewrite");
+  test_names.push_back("same_line_collisions");
+  test_names.push_back("illegal_bursts");
+  test_names.push_back("ring_overflow");
+  test_names.push_back("ring_wrap_drop");
+  test_names.push_back("axi_err_old_read");
+  test_names.push_back("axi_err_record_write");
+  test_names.push_back("record_corrupt");
+  test_names.push_back("trie_corrupt");
+  test_names.push_back("quiesce_timeout");
+  test_names.push_back("freeze");
+  test_names.push_back("error_intake_order");
+  test_names.push_back("error_during_rollback");
+  test_names.push_back("reset_mid_traffic");
+  test_names.push_back("random_init");
+  test_names.push_back("undo_period");
+  test_names.push_back("redo_boundary");
+  test_names.push_back("policy_redo_refused");
+  test_names.push_back("intake_merge");
+  test_names.push_back("hint_reset");
+  test_names.push_back("stop_restart");
+  test_names.push_back("old_read_order");
+  test_names.push_back("filter_fill_advance");
+  test_names.push_back("hint_alone");
+end
+
+initial begin : run_passthrough
+  wait (tests_go);
+  if (test_name == "passthrough") begin
+    t_passthrough();
+    finish_test();
+  end
+end
+
+initial begin : run_smoke
+  wait (tests_go);
+  if (test_name == "smoke") begin
+    t_smoke();
+    finish_test();
+  end
+end
+
+initial begin : run_reg_reset
+  wait (tests_go);
+  if (test_name == "reg_reset") begin
+    t_reg_reset();
+    finish_test();
+  end
+end
+
+initial begin : run_prog_errors
+  wait (tests_go);
+  if (test_name == "prog_errors") begin
+    t_prog_errors();
+    finish_test();
+  end
+end
+
+initial begin : run_fast_path
+  wait (tests_go);
+  if (test_name == "fast_path") begin
+    t_fast_path();
+    finish_test();
+  end
+end
+
+initial begin : run_first_write_seq
+  wait (tests_go);
+  if (test_name == "first_write_seq") begin
+    t_first_write_seq();
+    finish_test();
+  end
+end
+
+initial begin : run_first_write_page
+  wait (tests_go);
+  if (test_name == "first_write_page") begin
+    t_first_write_page();
+    finish_test();
+  end
+end
+
+initial begin : run_rollback_basic
+  wait (tests_go);
+  if (test_name == "rollback_basic") begin
+    t_rollback_basic();
+    finish_test();
+  end
+end
+
+initial begin : run_rollback_random
+  wait (tests_go);
+  if (test_name == "rollback_random") begin
+    t_rollback_random();
+    finish_test();
+  end
+end
+
+initial begin : run_hint_then_write
+  wait (tests_go);
+  if (test_name == "hint_then_write") begin
+    t_hint_then_write();
+    finish_test();
+  end
+end
+
+initial begin : run_filter_evict_rewrite
+  wait (tests_go);
+  if (test_name == "filter_evict_rewrite") begin
+    t_filter_evict_rewrite();
+    finish_test();
+  end
+end
+
+initial begin : run_same_line_collisions
+  wait (tests_go);
+  if (test_name == "same_line_collisions") begin
+    t_same_line_collisions();
+    finish_test();
+  end
+end
+
+initial begin : run_illegal_bursts
+  wait (tests_go);
+  if (test_name == "illegal_bursts") begin
+    t_illegal_bursts();
+    finish_test();
+  end
+end
+
+initial begin : run_ring_overflow
+  wait (tests_go);
+  if (test_name == "ring_overflow") begin
+    t_ring_overflow();
+    finish_test();
+  end
+end
+
+initial begin : run_ring_wrap_drop
+  wait (tests_go);
+  if (test_name == "ring_wrap_drop") begin
+    t_ring_wrap_drop();
+    finish_test();
+  end
+end
+
+initial begin : run_axi_err_old_read
+  wait (tests_go);
+  if (test_name == "axi_err_old_read") begin
+    t_axi_err_old_read();
+    finish_test();
+  end
+end
+
+initial begin : run_axi_err_record_write
+  wait (tests_go);
+  if (test_name == "axi_err_record_write") begin
+    t_axi_err_record_write();
+    finish_test();
+  end
+end
+
+initial begin : run_record_corrupt
+  wait (tests_go);
+  if (test_name == "record_corrupt") begin
+    t_record_corrupt();
+    finish_test();
+  end
+end
+
+initial begin : run_trie_corrupt
+  wait (tests_go);
+  if (test_name == "trie_corrupt") begin
+    t_trie_corrupt();
+    finish_test();
+  end
+end
+
+initial begin : run_quiesce_timeout
+  wait (tests_go);
+  if (test_name == "quiesce_timeout") begin
+    t_quiesce_timeout();
+    finish_test();
+  end
+end
+
+initial begin : run_freeze
+  wait (tests_go);
+  if (test_name == "freeze") begin
+    t_freeze();
+    finish_test();
+  end
+end
+
+initial begin : run_error_intake_order
+  wait (tests_go);
+  if (test_name == "error_intake_order") begin
+    t_error_intake_order();
+    finish_test();
+  end
+end
+
+initial begin : run_error_during_rollback
+  wait (tests_go);
+  if (test_name == "error_during_rollback") begin
+    t_error_during_rollback();
+    finish_test();
+  end
+end
+
+initial begin : run_reset_mid_traffic
+  wait (tests_go);
+  if (test_name == "reset_mid_traffic") begin
+    t_reset_mid_traffic();
+    finish_test();
+  end
+end
+
+initial begin : run_random_init
+  wait (tests_go);
+  if (test_name == "random_init") begin
+    t_random_init();
+    finish_test();
+  end
+end
+
+initial begin : run_undo_period
+  wait (tests_go);
+  if (test_name == "undo_period") begin
+    t_undo_period();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_boundary
+  wait (tests_go);
+  if (test_name == "redo_boundary") begin
+    t_redo_boundary();
+    finish_test();
+  end
+end
+
+initial begin : run_policy_redo_refused
+  wait (tests_go);
+  if (test_name == "policy_redo_refused") begin
+    t_policy_redo_refused();
+    finish_test();
+  end
+end
+
+initial begin : run_intake_merge
+  wait (tests_go);
+  if (test_name == "intake_merge") begin
+    t_intake_merge();
+    finish_test();
+  end
+end
+
+initial begin : run_hint_reset
+  wait (tests_go);
+  if (test_name == "hint_reset") begin
+    t_hint_reset();
+    finish_test();
+  end
+end
+
+initial begin : run_stop_restart
+  wait (tests_go);
+  if (test_name == "stop_restart") begin
+    t_stop_restart();
+    finish_test();
+  end
+end
+
+initial begin : run_old_read_order
+  wait (tests_go);
+  if (test_name == "old_read_order") begin
+    t_old_read_order();
+    finish_test();
+  end
+end
+
+initial begin : run_filter_fill_advance
+  wait (tests_go);
+  if (test_name == "filter_fill_advance") begin
+    t_filter_fill_advance();
+    finish_test();
+  end
+end
+
+
+initial begin : run_hint_alone
+  wait (tests_go);
+  if (test_name == "hint_alone") begin
+    t_hint_alone();
+    finish_test();
+  end
+end

@@ -7,7 +7,7 @@ task automatic t_reg_reset();
   bit err;
   logic [31:0] unused;
   reg_expect(R_ID, 32'h464A_4350, 32'hFFFF_FFFF, "ID");
-  reg_expect(R_BUILD, 32'h0804_0103, 32'h0F0F_FF03, "BUILD");
+  reg_expect(R_BUILD, 32'h0804_0100 | (REDO_EN != 0 ? 32'h3 : 32'h0), 32'h0F0F_FF03, "BUILD");
   reg_expect(R_CTRL, 0, 32'hFFFF_FFFF, "CTRL");
   reg_expect(R_STATUS, 0, 32'hFFFF_FFFF, "STATUS");
   reg_expect(R_PROG_ERR, 0, 32'hFFFF_FFFF, "PROG_ERR");

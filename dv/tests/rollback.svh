@@ -13,14 +13,20 @@ task automatic write_burst_random(input int count, input int lines, input bit wi
   end
 endtask
 
-task automatic report_replay();
+// The target holds at a fixed DRAM latency with no backpressure, so a run with
+// random memory timing prints its figure without judging it.
+task automatic report_replay(input bit judge = 1'b1);
   real rate;
   if (u_mon.last_replay_lines > 0) begin
     rate = real'(u_mon.last_replay_cycles) / u_mon.last_replay_lines;
-    $display(
-        "FIGURE undo_replay %0.2f cycles per line (%0d lines in %0d cycles) target <= 10 : %s",
-        rate, u_mon.last_replay_lines, u_mon.last_replay_cycles, rate <= 10.0 ? "PASS" : "FAIL");
-    check(rate <= 10.0, $sformatf("undo replay %0.2f cycles per line, target 10", rate));
+    if (judge) begin
+      $display(
+          "FIGURE undo_replay %0.2f cycles per line (%0d lines in %0d cycles) target <= 10 : %s",
+          rate, u_mon.last_replay_lines, u_mon.last_replay_cycles, rate <= 10.0 ? "PASS" : "FAIL");
+      check(rate <= 10.0, $sformatf("undo replay %0.2f cycles per line, target 10", rate));
+    end else begin
+      $display("INFO undo_replay %0.2f cycles per line under random memory timing", rate);
+    end
   end
 endtask
 
@@ -78,7 +84,7 @@ task automatic t_rollback_random();
     depth = 1 + urand(ret + 1);
     if (depth > 8) depth = 8;
     rollback(depth, depth <= ret);
-    if (depth <= ret) report_replay();
+    if (depth <= ret) report_replay(1'b0);
     compare_dram($sformatf("round %0d depth %0d", round, depth));
   end
   end_checks();

@@ -505,6 +505,75 @@ module tb_filter;
     $display("clear: %0d cycles", guard);
   endtask
 
+  // Fill every way of a block of sets, mark, then fill one other set during
+  // the sweep. A fill that lands while the walk reads a different set must
+  // not keep the walk from invalidating that set.
+  task automatic test_fill_during_sweep();
+    localparam int unsigned FIRST_SET = 64;
+    localparam int unsigned BLOCK_SETS = 128;
+    localparam int unsigned FILL_SET = 5;
+    line_t line;
+    int    guard;
+    int    sweep_fills;
+
+    // Old-tag entries in every way
+    for (int s = FIRST_SET; s < FIRST_SET + BLOCK_SETS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        line = line_t'({$urandom, $urandom});
+        line[FLT_SET_W-1:0] = FLT_SET_W'(s);
+        @(negedge clk);
+        fill_valid = 1'b1;
+        fill.line  = line;
+        fill.tag   = gin[7:0];
+        @(posedge clk);
+        model_fill(line, gin[7:0]);
+      end
+    end
+    @(negedge clk);
+    fill_valid = 1'b0;
+
+    // Mark
+    guard = 0;
+    while (!dec_ready && guard < 100) begin
+      @(negedge clk);
+      guard++;
+    end
+    dec_valid     = 1'b1;
+    dec           = '0;
+    dec.kind      = DEC_MARK;
+    dec.epoch.gin = gin + 1;
+    @(posedge clk);
+    gin = gin + 1;
+    model_sweep(gin[7:0]);
+    last_dec_tag = gin[7:0];
+    @(negedge clk);
+    dec_valid = 1'b0;
+
+    // Random fills of one set while the walk runs
+    guard       = 0;
+    sweep_fills = 0;
+    while (busy && guard < 8 * SWEEP_LIMIT) begin
+      fill_valid = ($urandom_range(2) == 0);
+      line = line_t'({$urandom, $urandom});
+      line[FLT_SET_W-1:0] = FLT_SET_W'(FILL_SET);
+      fill.line = line;
+      fill.tag  = gin[7:0];
+      @(posedge clk);
+      if (fill_valid) begin
+        model_fill(line, gin[7:0]);
+        sweep_fills++;
+      end
+      guard++;
+      @(negedge clk);
+    end
+    fill_valid = 1'b0;
+    check(!busy, "sweep with fills did not end");
+    check(sweep_fills > 50, $sformatf("only %0d fills during the sweep", sweep_fills));
+    repeat (3) @(negedge clk);
+    compare_contents("after fills during a sweep");
+    $display("fill during sweep: %0d fills in %0d cycles", sweep_fills, guard);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -582,6 +651,7 @@ module tb_filter;
     test_ecc();
     test_clear();
     compare_contents("after clear");
+    test_fill_during_sweep();
 
     $display("filter: %0d hits, %0d misses, %0d marks, %0d fills, %0d stale fills dropped", hits,
              misses, marks, fills, stale_fills);

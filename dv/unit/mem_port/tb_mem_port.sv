@@ -528,6 +528,52 @@ module tb_mem_port;
     c_w_valid[0]  = 1'b0;
   endtask
 
+  // Client 1 sends a one-beat burst while its AW is stalled on the master.
+  // The beat may leave at once, but the W of its next burst must wait, since
+  // that burst has no AW on the master yet.
+  task automatic test_early_w_stops();
+    int waited;
+    force m_awready = 1'b0;
+    force m_wready = 1'b1;
+    @(negedge clk);
+    force c_aw_valid[1] = 1'b1;
+    force c_aw[1] = {WIN_BASE, 8'h20, 4'h0, 8'd0, 6'd7};
+    force c_w_valid[1] = 1'b1;
+    force c_w[1] = {128'h5151, 16'hFFFF, 1'b1};
+
+    // First beat leaves before its AW
+    waited = 0;
+    #1;
+    while (!c_w_ready[1] && waited < 20) begin
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    check(c_w_ready[1] && m_wvalid && m_wlast && m_wdata == 128'h5151,
+          "early W beat not sent while AW stalled");
+
+    // Next burst held back
+    @(negedge clk);
+    force c_w[1] = {128'h6262, 16'hFFFF, 1'b1};
+    repeat (8) begin
+      #1;
+      check(m_awvalid && m_awid[M_ID_W-1-:SRC_W] == 2'd1, "stalled AW withdrawn");
+      check(!m_wvalid && !c_w_ready[1], "W of the next burst sent before its AW");
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic release_early_w();
+    release m_awready;
+    release m_wready;
+    release c_aw_valid[1];
+    release c_aw[1];
+    release c_w_valid[1];
+    release c_w[1];
+    c_aw_valid[1] = 1'b0;
+    c_w_valid[1]  = 1'b0;
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -633,6 +679,16 @@ module tb_mem_port;
     release c_ar_valid[3];
     c_aw_valid[1] = 1'b0;
     c_ar_valid[3] = 1'b0;
+
+    // Early W after a clean reset, the stalled AW withdrawn under reset
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    test_early_w_stops();
+    rst_n = 1'b0;
+    release_early_w();
+    repeat (3) @(negedge clk);
 
     if (errors == 0) begin
       $display("PASS: tb_mem_port");

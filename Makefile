@@ -27,7 +27,7 @@ lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) \
 	  $(addprefix -G,$(PARAMS_$*)) rtl/lint_waivers.vlt
 	slang --top $(TOP) -f $(RTL_F) $(addprefix -G,$(PARAMS_$*)) \
-	  --error-limit=20 -Weverything -Wno-unused -Wno-implicit-conv -q
+	  --error-limit=20 -Werror -q
 
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -4,7 +4,7 @@ set -euo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
-build="${1:-/work/build/h2/icpt}"
+build="${1:-$root/build/unit/icpt}"
 seed="${SEED:-1}"
 mkdir -p "$build"
 

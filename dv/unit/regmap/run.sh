@@ -3,7 +3,7 @@
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
-build="${1:-/work/build/h5/regmap}"
+build="${1:-$root/build/unit/regmap}"
 mkdir -p "$build"
 
 verilator --binary -j 2 -Wno-fatal --top-module tb_regmap --Mdir "$build/obj_vl" \

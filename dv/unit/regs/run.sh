@@ -3,7 +3,7 @@
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
-build="${1:-/work/build/h5/regs}"
+build="${1:-$root/build/unit/regs}"
 mkdir -p "$build"
 rtl=(
   "$root/rtl/common/fj_cpr_pkg.sv"

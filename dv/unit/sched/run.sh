@@ -3,7 +3,7 @@
 set -e
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
-build=${1:-/work/build/h4/sched}
+build=${1:-$root/build/unit/sched}
 mkdir -p "$build"
 
 src=(

@@ -3,7 +3,7 @@
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
-build="${1:-/work/build/h3/trie}"
+build="${1:-$root/build/unit/trie}"
 mkdir -p "$build"
 rtl=(
   "$root/rtl/common/fj_cpr_pkg.sv"

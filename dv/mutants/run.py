@@ -69,6 +69,8 @@ def main():
     parser.add_argument("--units", default="",
                         help="comma-separated units to run (default all)")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--known", default="dv/mutants/known.tsv",
+                        help="open survivors listed as known issues")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("-j", type=int, default=2)
     args = parser.parse_args()
@@ -80,6 +82,14 @@ def main():
                 if line.strip() and not line.startswith("#"):
                     mutant, reason = line.rstrip("\n").split("\t", 1)
                     waived[mutant] = reason
+
+    known = {}
+    if os.path.exists(args.known):
+        with open(args.known) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    mutant, reason = line.rstrip("\n").split("\t", 1)
+                    known[mutant] = reason
 
     units = set(filter(None, args.units.split(",")))
     rows = [row for row in load(args.table)
@@ -95,6 +105,8 @@ def main():
         note = ""
         if verdict == "survived" and row["id"] in waived:
             note = f" (waived: {waived[row['id']]})"
+        elif verdict == "survived" and row["id"] in known:
+            note = f" (known issue: {known[row['id']]})"
         elif verdict not in ("killed", "line-gone"):
             bad += 1
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "

@@ -547,7 +547,7 @@ module tb_filter;
     model_sweep(gin[7:0]);
     last_dec_tag = gin[7:0];
     @(negedge clk);
-    dec_valid = 1'b0;
+    dec_valid   = 1'b0;
 
     // Random fills of one set while the walk runs
     guard       = 0;
@@ -557,7 +557,7 @@ module tb_filter;
       line = line_t'({$urandom, $urandom});
       line[FLT_SET_W-1:0] = FLT_SET_W'(FILL_SET);
       fill.line = line;
-      fill.tag  = gin[7:0];
+      fill.tag = gin[7:0];
       @(posedge clk);
       if (fill_valid) begin
         model_fill(line, gin[7:0]);

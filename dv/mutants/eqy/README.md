@@ -1,0 +1,24 @@
+# Equivalence proofs for waived mutants
+
+Each `<id>.eqy` file proves that the row of `mutants.tsv` with that id leaves
+its module unchanged at the ports. The gold design is read from `rtl`, and the
+gate design is the same file with the row applied by `sed` into `/tmp`. Run it
+from the repository root:
+
+```
+eqy -f -d /tmp/eqy_M02 dv/mutants/eqy/M02.eqy
+```
+
+## M02
+
+The mutant changes the reset value of `scrub_stale_r` in `fj_ram_1r1w`. The
+flag is read only while `scrub_check_r` is high, and `scrub_check_r` is high
+only in the cycle after a scrub read, which loads the flag. The reset value
+therefore never reaches a port. The proof uses a small instance (`DATA_W` = 8,
+`DEPTH` = 4) so that the array maps to flops. The logic around the stale flag
+does not depend on either parameter. Both registers are excluded from name
+matching, so the sby strategy proves the partition that contains them by
+induction.
+
+A negative control, in which the scrub read loads the flag with 1, fails the
+same proof in partition `wb_pending_r`.

@@ -353,27 +353,72 @@ not the runs, dominates the time.
 6 Results
 =========
 
-The whole list was run on Verilator 5.052 and Icarus Verilog 13 with
-``dv/run_tests.py -j 2``. Every top-level test without a marker passes on
-every simulator it is listed for, and so does every unit line. The tests
-below carry a ``known_fail:`` marker because the design departs from the
-interface specification.
+The whole list was run with ``make test`` (``dv/run_tests.py``) on Verilator
+5.052 and Icarus Verilog 13: 56 lines passed and none failed. One line carries
+a ``known_fail:`` marker, because the design misses a target of the interface
+specification.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Departure
-   * - prog_errors, stop_restart
-     - ``STATUS.RETAINED`` is not 0 after ``CTRL.ENABLE`` = 0
-   * - rollback_random (seeds 1 to 3)
-     - A line written by a flush in the checkpoint quiesce is logged but
-       not restored by a later rollback
-   * - undo_period
-     - ``STATUS.RETAINED`` stops at 7 with eight intervals held
    * - rollback_basic (undo-only build)
-     - Replay at 10.5 cycles per line, because the figure includes the pass
-       that checks every record first
-   * - redo_boundary
-     - A depth-2 rollback runs although ``RETAINED`` reads 1, and a rollback
-       that follows a command refused with ``DEPTH_RANGE`` does not finish
+     - Replay at 10.52 cycles per line against 10, because the undo-only
+       build reads and checks every record before it writes any line
+
+7 Cases for parts not built
+===========================
+
+The cases below belong to the redo path, which this release does not
+contain. Their rules are in section 10 of the interface specification, and
+each becomes a directed test when its unit lands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - Corrupt pool or base line
+     - Commit a redo checkpoint, flip one bit of a pool line and of a base
+       line, power loss, redo recovery
+     - The validate pass reports the corrupt checkpoint and falls back, and
+       DRAM is not written from it
+   * - Line never written after start
+     - Load line X, start on blank MRAM, commit checkpoints without writing
+       X, power loss
+     - Recovery restores X, or reports that no recovery point exists before
+       the first full checkpoint commits
+   * - Lost trie
+     - Write A, inject a leaf-fill CRC error, next redo boundary, power loss
+     - A's newest data is restored
+   * - Interrupted base apply
+     - Reset in the middle of a base apply with a corrupt node in the
+       applied trie
+     - Recovery restores the previous base image, never a mixture
+   * - First writes in the forwarding window
+     - New page per write inside the forwarding window, DRAM latency 40
+     - One line every 12 cycles
+   * - Copier before the role swap
+     - REDO_RATIO 1, a write decided late into the previous trie
+     - The line is copied or forwarded
+   * - Copier claim before the grant
+     - Copier claim and a write to the same line in the forwarding window
+     - The MRAM copy holds the line as at the redo boundary
+   * - Rollback across a committed boundary
+     - Superblock B delayed, rollback across the boundary, reset after the
+       first replay write
+     - Recovery lands on the earlier boundary
+   * - Fall-back superblock after a drop
+     - Drop a committed trie, corrupt the newer superblock, power loss
+     - No superblock offers the dropped trie
+   * - Resume before the chain cut
+     - Delay the B of the cut superblock after a redo recovery
+     - The L2 stays quiesced until the B
+   * - Abort with writes in flight
+     - MRAM B delayed 500 cycles, rollback during a commit
+     - No MRAM write lands on a line after it is allocated again
+   * - Free ring too small
+     - Program a free ring of exactly the pool lines
+     - Start is rejected

@@ -34,8 +34,10 @@ verilator --binary --timing --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-s
 if "$build/vl/tb_icpt" +seed="$seed" | tee "$build/vl_run.log" | grep -q "^PASS"; then
   echo "Verilator: PASS"
 else
+  # A failure on Verilator decides the result, so Icarus is not run to its
+  # much slower watchdog.
   echo "Verilator: FAIL"
-  status=1
+  exit 1
 fi
 
 # Icarus runs a shorter random phase because it is much slower, and it

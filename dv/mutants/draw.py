@@ -56,6 +56,13 @@ def shuf(lines, count, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def was_drawn(root, key, taken):
+    _, path, number = key.split(":")
+    with open(os.path.join(root, path)) as handle:
+        text = handle.read().splitlines()[int(number) - 1]
+    return (path, text.strip()) in taken
+
+
 def in_assertion_block(lines, index):
     depth = 0
     for text in lines[:index]:
@@ -101,15 +108,25 @@ def main():
         specs = [line.split() for line in handle
                  if line.strip() and not line.startswith("#")]
 
-    next_id = len(rows) + 1
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
     for unit, count, test, *files in specs:
-        if any(row[1] == unit for row in rows):
+        # A unit keeps its share: rows whose line is gone are replaced by a
+        # new draw from the lines not drawn before
+        held = [row for row in rows if row[1] == unit]
+        need = int(count) - len(held)
+        if need <= 0:
             continue
         control, data = candidates(args.root, unit, files)
-        count = int(count)
-        half = count // 2
-        picks = shuf(control, count - half, args.seed + unit)
-        picks += shuf(data, half, args.seed + unit + "data")
+        taken = {(row[2], row[6]) for row in held}
+        control = [key for key in control if not was_drawn(args.root, key, taken)]
+        data = [key for key in data if not was_drawn(args.root, key, taken)]
+        held_control = sum(1 for row in held if row[4] == "control")
+        want_control = max(0, (int(count) + 1) // 2 - held_control)
+        want_control = min(want_control, need)
+        round_tag = "" if not held else f"-{len(held)}"
+        picks = shuf(control, want_control, args.seed + unit + round_tag)
+        picks += shuf(data, need - want_control,
+                      args.seed + unit + "data" + round_tag)
         for key in picks:
             _, path, number = key.split(":")
             with open(os.path.join(args.root, path)) as handle:

@@ -94,7 +94,7 @@ The Murphi models pass at their documented sizes (`make model`, see
 | Undo-only replay rate missed | The undo-only build reads and checks every record before it writes any line, so two passes share the read channel: 10.52 cycles per line against the specification's 10 (`make test`, `rollback_basic` on the undo-only build, listed as known-fail). The write pass alone runs at 7.1 cycles per line (unit test `recov`). |
 | Timing at 96 MHz not established | `make synth` completes on IHP SG13G2 with the SRAM macros, but nets of several thousand loads (reset, the trie cache's request and frame tables) are left unbuffered by the hierarchical synthesis, so its slack figures (WNS -359 ns) describe fan-out, not logic depth. No placement has been run, and `make pnr` does not exist yet. The trie cache's frame tables should be rewritten as packed vectors with decoded enables. |
 | Coverage and formal targets not built | `make coverage` and `make formal` are not written yet. |
-| Two open mutant survivors | M12 (`o_idle` of the undo-log writer during reset is unspecified) and M22 (a one-cycle W delay in a rare buffer state, not checked by any test) survive their unit tests and are listed in `dv/mutants/known.tsv`. M02 is proved equivalent with eqy and waived. |
+| Three open mutant survivors | M12 (`o_idle` of the undo-log writer during reset is unspecified), M22 (a one-cycle W delay in a rare buffer state, not checked by any test) and M31 (the replay engine's done flag in reset, which looks equivalent but is not proved) survive their unit tests and are listed in `dv/mutants/known.tsv`. M02 is proved equivalent with eqy and waived. |
 | CI time | A clean-clone run of `.ci/run` took about 25 minutes on 8 cores, most of it `make mutants`; on 2 cores `make test` alone took about 30 minutes. The aim is 10 minutes on 2 cores. |
 | Icarus and assertions | Icarus does not run the concurrent assertions, so they are checked only in the Verilator runs. |
 | Trie claim path | Previous-trie claims are served one at a time and have not been checked against the copier's needs, because the copier is not built. |

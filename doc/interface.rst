@@ -15,8 +15,8 @@ Before the first write to each 64-byte line in an undo interval lands in
 DRAM, the engine reads the old copy of the line and appends it as a record to
 an undo ring in DRAM. A rollback replays the ring backwards, checking every
 record, and returns the protected regions to their contents at the start of a
-chosen interval. Redo checkpoints to MRAM are specified in section 10 and are
-not part of this release.
+chosen interval. In redo builds the engine also copies the lines changed in
+each redo interval to MRAM as a chain of checkpoints (section 10).
 
 The block has one clock ``i_clk`` (96 MHz) and one synchronous active-low
 reset ``i_rst_n``. Lines are 64 bytes, four beats of 128 bits. Physical
@@ -47,8 +47,9 @@ The top level ``fj_cpr_top`` has the parameters below.
      - ID width of the L2 slave port
 
 The DRAM and MRAM master ID width is 8 bits. The top two bits name the source
-inside the engine (0 L2 traffic, 1 undo writer, 2 trie walker, 3 recovery on
-DRAM), so that a monitor can attribute every memory transaction.
+inside the engine (DRAM: 0 L2 traffic, 1 undo writer, 2 trie walker,
+3 recovery; MRAM: 0 forwards, 1 copier, 2 committer and free list, 3 base
+apply), so that a monitor can attribute every memory transaction.
 
 2.2 Ports
 ---------
@@ -96,7 +97,7 @@ QoS, region, user) are not carried. AxSIZE is always 16 bytes at the masters.
    * - MRAM master
      - ``o_m_mram_axi_*`` / ``i_m_mram_axi_*``, as the DRAM master with
        30-bit addresses
-     - Idle in this release
+     - Idle in the undo-only build
    * - Ownership hint
      - ``i_hint_valid``, ``o_hint_ready``, ``i_hint_addr[36]``
      - Valid/ready
@@ -196,8 +197,13 @@ acknowledge is high.
 Every completed handshake advances the interval exactly once, except a freeze
 (section 7.3). ``GIN`` increases by one at each advance. The 7-bit stamp
 (``STATUS.STAMP``) increases by one, and returns to 0 at a redo boundary,
-which happens after ``REDO_RATIO`` intervals (later if the next build slot is
-still being formatted). ``GEN`` increases by one at each redo boundary. If
+which happens after ``REDO_RATIO`` intervals. The redo boundary is postponed
+one interval at a time while the next build slot is still being formatted
+and, in redo builds, while the checkpoint of the previous trie is not
+committed or a fold or base apply runs (section 10). An advance that would
+take the stamp past 127 waits instead until the redo boundary can be taken.
+A redo boundary is also forced at the next advance after a redo abort and at
+once after a lost trie. ``GEN`` increases by one at each redo boundary. If
 ``i_quiesce_ack`` has not risen ``QUIESCE_TIMEOUT`` cycles after the request,
 event ``QUIESCE_TIMEOUT`` is logged, its interrupt is raised and the request
 stays high.
@@ -259,8 +265,8 @@ class's policy then applies:
    * - UNDO
      - Interrupt ``ERR_EVENT`` and an undo rollback of the policy's depth
    * - REDO
-     - Not available in this release: event ``ROLLBACK_REFUSED`` (detail 4)
-       and interrupt ``ROLLBACK_FAILED``
+     - Recovery from MRAM is not in this release: event
+       ``ROLLBACK_REFUSED`` (detail 4) and interrupt ``ROLLBACK_FAILED``
    * - FREEZE
      - The quiesce is raised in ``CHECKPOINT`` mode and held with no advance
        until ``CMD.UNFREEZE``. ``STATUS.FROZEN``, event ``FREEZE`` and
@@ -294,7 +300,8 @@ resource.
    * - Hint after write, same line
      - The hint waits for the write; it is dropped if the line is logged
    * - Write and copier claim
-     - Not in this release (section 10)
+     - A write waits while the copier holds a claim on its line, and the
+       copier's claim waits for older writes on the line (10.10)
    * - Interval advance with writes in flight
      - Writes accepted up to the advance cycle belong to the old interval,
        are logged in its ring segment and finish normally
@@ -584,12 +591,38 @@ write while ``CTRL.ENABLE`` is 1 or the start is running is ignored and sets
        MRAM_RING_PAGES, MRAM_POOL_BASE, MRAM_POOL_LINES, MRAM_TAG_BASE
      - RW*
      - 0
-     - MRAM layout (section 10), byte addresses [29:0]
+     - MRAM layout (10.2): bases are byte addresses [29:0],
+       ``MRAM_ARENA_PAGES`` and ``MRAM_RING_PAGES`` [17:0] pages,
+       ``MRAM_POOL_LINES`` [23:0] lines
    * - 0x100 + 4n
-     - CNT0 to CNT10
+     - CNT0 to CNT15
      - RO
      - 0
      - Counters (6.6)
+   * - 0x140
+     - REDO_STATUS
+     - RO
+     - 0
+     - [2:0] chain length, [3] base valid, [4] base area in use, [5] apply
+       mark, [6] forwarding window open, [7] copying, [8] committing,
+       [9] applying, [10] folding, [11] full capture running, [12] slot of
+       the newest superblock written
+   * - 0x144, 0x148
+     - SB_SEQ_LO, SB_SEQ_HI
+     - RO
+     - 0
+     - Sequence number of the newest superblock that completed without error
+   * - 0x14C
+     - REDO_GEN
+     - RO
+     - 0
+     - [15:0] last generation of the newest chain entry, [31:16] base
+       generation
+   * - 0x150
+     - FREE_PLACES
+     - RO
+     - 0
+     - Ring places from the head to the limit (10.6)
 
 6.3 Programming checks
 ----------------------
@@ -637,16 +670,22 @@ interrupt ``PROG_ERR``.
      - DEPTH_RANGE
      - A policy with action UNDO and a depth of 0, above 8 or above
        ``REDO_RATIO``
+   * - 15
+     - MRAM_LAYOUT
+     - Redo builds: an MRAM area base with bits [11:0] not zero, or two
+       areas of 10.2 overlapping or passing the top of the 30-bit space
    * - 10
      - MRAM_TOO_SMALL
-     - Redo builds: MRAM areas overlap, or the pool holds fewer than twice
-       the protected lines
+     - Redo builds: the pool holds fewer than 2P + 1 lines, an arena holds
+       fewer than ``META_SLOT_PAGES`` + ceil(N / 256) pages, where N is
+       ``META_INT_NODES`` plus the leaves per slot, or the ring holds fewer
+       than ``MRAM_POOL_LINES`` + P places
 
 Other codes: 9 ``CHANGE_ENABLED`` (6.2), 12 ``BUSY`` (a command during a
 rollback or start, or more than one command bit), 13 ``NOT_ENABLED``
 (``CHECKPOINT`` or ``ROLLBACK`` while not enabled), 7 ``DEPTH_RANGE`` (a
 rollback command with depth 0, above 8 or above ``REDO_RATIO``) and
-14 ``NOT_BUILT`` (``RESTORE`` in this release).
+14 ``NOT_BUILT`` (``RESTORE``, which is not in this release).
 
 6.4 Interrupts
 --------------
@@ -696,12 +735,21 @@ The interrupt status bits are set by the events below and cleared by writing
    * - 11
      - START_DONE
      - The start finished
-   * - 12 to 15
-     - REDO_COMMIT, REDO_ABORT, RESTORE_DONE, RESTORE_FAILED
-     - Redo path (section 10)
+   * - 12
+     - REDO_COMMIT
+     - A redo checkpoint was committed
+   * - 13
+     - REDO_ABORT
+     - A redo checkpoint was aborted, or a superblock write failed
+   * - 14, 15
+     - RESTORE_DONE, RESTORE_FAILED
+     - Reserved for recovery from MRAM
    * - 16
      - LOG_OVERFLOW
      - The error log lost an entry
+   * - 17
+     - POINT_LOST
+     - A recovery point was lost (10.7, 10.8)
 
 6.5 Error log
 -------------
@@ -779,6 +827,23 @@ The event codes are listed below.
    * - 0x0F
      - ROLLBACK_ABANDON
      - Depth of the abandoned rollback
+   * - 0x10
+     - REDO_ABORT
+     - Cause (10.8); address 0
+   * - 0x11
+     - REDO_COMMIT
+     - Generation of the committed trie; address = superblock sequence
+       number [35:0]
+   * - 0x14
+     - RING_LINE_BAD
+     - MRAM address of the ring line
+   * - 0x15
+     - POINT_LOST
+     - 1 bad source line in an apply (address = line address), 2 apply
+       forced by exhaustion (address 0)
+   * - 0x16
+     - BASE_APPLIED
+     - Base generation after the apply
 
 6.6 Counters
 ------------
@@ -812,6 +877,16 @@ The counters are 32 bits, saturate, and are cleared at start.
      - Intervals dropped by the ring wrap
    * - 10
      - Error-line events
+   * - 11
+     - Lines forwarded to MRAM
+   * - 12
+     - Lines copied to MRAM by the copier
+   * - 13
+     - Redo checkpoints committed
+   * - 14
+     - Redo checkpoints aborted
+   * - 15
+     - Free-ring lines skipped
 
 7 Reset and special states
 ==========================
@@ -862,11 +937,11 @@ interrupt.
      - As above, event ``RING_OVERFLOW``
    * - Ring wrap into the oldest retained interval
      - That interval is dropped, event ``CKPT_DROPPED``
-   * - Error response or CRC failure on a trie sector read, or an
-       uncorrectable error in the node cache
-     - Trie lost: the current interval is aborted and every later interval
-       too (``STATUS.TRACKING_LOST``) until the next start. Event
-       ``TRIE_LOST``
+   * - Error response or CRC failure on a trie sector read, an error
+       response on a trie write, or an uncorrectable error in the node cache
+     - Trie lost: the current interval is aborted and a checkpoint that is
+       also a redo boundary is forced (10.8). ``STATUS.TRACKING_LOST`` is
+       high until that boundary. Event ``TRIE_LOST``
    * - Uncorrectable error in the write data buffer
      - That beat is written with no strobes and the write gets SLVERR
    * - Uncorrectable error in the filter
@@ -902,42 +977,459 @@ at a fixed latency and random backpressure off.
      - One line every 10 cycles
      - Lines restored per cycle during replay
 
-10 Redo path
-============
+10 Redo checkpoints
+===================
 
-The MRAM redo path (copier, free-list manager, committer, consolidator and
-redo recovery) is not part of this release. The rules below are fixed for
-it:
+10.1 Operation
+--------------
 
-* Every MRAM data-pool line and base-image line has a tag in the tag array at
-  ``MRAM_TAG_BASE``: the CRC-32C of the line and its line address. The
-  validate pass of a redo recovery checks every tag before DRAM is written,
-  and a failure makes the checkpoint corrupt.
-* A build slot is formatted during the redo interval after it is retired,
-  and the next redo boundary waits for it, so a slot needed by a rollback that
-  crosses a boundary is still intact.
-* At start, and after a lost trie, every protected line is entered in the
-  current trie as folded. On blank MRAM no recovery point exists until that
-  first checkpoint commits.
-* A base apply writes the updated base into the second base-image area,
-  copying unchanged lines too, and switches to it with one superblock write.
-  The old area is not reused until the following superblock is written.
-* Superblocks, the free-list ring (fifteen 24-bit pointers and a CRC-32C per
-  64-byte line) and trie arenas follow "KIMA: Hybrid Checkpointing for
-  Recovery from a Wide Range of Errors" (section 4) with the node format of
-  section 5.2 and whole-node headers generated at commit.
-* The copier starts only after the interval mark that opens the new
-  generation has passed the trie walker, and it sends a previous-trie claim
-  only after the interceptor has granted its line claim.
-* Previous-trie claims are served by the trie walker even while its
-  operation path waits for the undo-log writer.
-* A rollback that crosses a redo boundary first aborts the checkpoint in
-  progress, waiting for all of its MRAM B responses, or writes the superblock
-  that drops the crossed trie to both slots. Replay starts only after those B
-  responses.
-* After a redo recovery the superblock that cuts the chain is written to both
-  slots before the quiesce is released.
-* A base apply checks every source line's tag before copying it, and the old
-  base area stays a recovery point while the apply is marked.
-* The free-list ring holds at least the pool lines plus the protected lines,
-  and start rejects a smaller ring.
+Redo checkpoints exist in builds with ``REDO_EN`` = 1. Redo interval g
+(``GEN`` = g) builds trie T(g) in the current build slot. Every line that is
+logged in interval g, and every line folded into T(g) (10.8), is a valid
+entry of T(g). At the redo boundary into g+1, T(g) becomes the previous trie
+and a checkpoint of T(g) starts. It holds every line of T(g) with its
+contents at that boundary, and it proceeds as follows:
+
+1. Forwarding. From the first write decision of generation g+1 until the
+   copier has finished T(g), a first write (or hint) in g+1 to a line that
+   is valid in T(g) with pointer 0 takes a pool line from the free list. The
+   pointer is written into T(g), and the old line is written to that pool
+   line and its tag, besides the undo record. The write is released only
+   after the record's B response, as for every first write. The forward's
+   MRAM writes need not be complete when the write is released.
+2. Copying. After ``floor(REDO_RATIO / 2)`` undo advances of g+1 (at once
+   for a ratio of 1) the copier walks T(g) in address order. For every
+   valid entry with pointer 0 it claims the line, takes a pool line, reads
+   the line from DRAM and writes it and its tag to MRAM. Entries that a
+   forward has reached first are skipped. The forwarding window closes when
+   the copier has finished.
+3. Commit. When every pool line written for T(g) has its MRAM B response,
+   T(g) is copied from its build slot to a free arena (10.5), and a
+   superblock that appends T(g) to the chain is written (10.6). Event
+   ``REDO_COMMIT`` and its interrupt follow the superblock's B response.
+
+Every pool line of a committed checkpoint of T(g) holds the contents of its
+line at the boundary into g+1, and no other pool line carries that line in
+that checkpoint. A line written again in g+1 before being copied or
+forwarded is forwarded with its old contents, so the copier never reads a
+line that has changed since the boundary.
+
+The chain in the newest superblock is the base image followed by up to four
+committed checkpoints, oldest first. When a commit makes it five, the oldest
+is applied to the base image (10.7). Consolidation into minute and hour
+levels is not performed in this release, and builds with
+``CONSOLIDATOR_EN`` = 1 behave as builds without it. Recovery from MRAM
+(``CMD.RESTORE`` and the REDO policy) is not in this release; section 10.11
+defines the recovery points that it will use.
+
+10.2 MRAM map
+-------------
+
+MRAM holds the areas below. Every base is a byte address and a multiple of
+4 KB, and P is the number of protected lines (64 times the sum of the used
+regions' ``PAGES``). No two areas may overlap, and none may pass the top of
+the 30-bit space (6.3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Base
+     - Size
+   * - Superblock slots 0 and 1
+     - 0x0000 and 0x1000
+     - 8 KB in all; each superblock uses the first 256 bytes of its slot
+   * - Base-image areas 0 and 1
+     - ``MRAM_BASE_IMAGE`` and ``MRAM_BASE_IMAGE`` + P x 64
+     - P x 64 bytes each. Protected line j (regions in order 0 to 3, lines in
+       address order) is at offset j x 64
+   * - Trie arenas 0 to 7
+     - ``MRAM_ARENA_BASE`` + a x ``MRAM_ARENA_PAGES`` x 4 KB
+     - ``MRAM_ARENA_PAGES`` pages each
+   * - Free-list ring
+     - ``MRAM_RING_BASE``
+     - ``MRAM_RING_PAGES`` pages of 64 ring lines
+   * - Data-line pool
+     - ``MRAM_POOL_BASE``
+     - ``MRAM_POOL_LINES`` lines; pool line p is at p x 64, and line 0 is
+       never used
+   * - Line tags
+     - ``MRAM_TAG_BASE``
+     - (``MRAM_POOL_LINES`` + 2P) x 16 bytes. The tag of pool line p is at
+       p x 16, and that of base line j of area a at
+       (``MRAM_POOL_LINES`` + a x P + j) x 16
+
+10.3 Formats
+------------
+
+Every CRC in this section is the CRC-32C of section 5.1.1, taken over the
+bytes named, in address order, with the CRC field itself read as zero.
+
+10.3.1 Line tag
+~~~~~~~~~~~~~~~
+
+Each pool line and base-image line has a 16-byte tag. Its CRC is taken over
+the 64 bytes of the line followed by the 16 tag bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [29:0]
+     - Line address of the data (PA[35:6])
+   * - [31:30]
+     - Zero
+   * - [55:32]
+     - Pool pointer p of the tagged line (0 for a base-image line)
+   * - [95:56]
+     - Zero
+   * - [127:96]
+     - CRC
+
+10.3.2 Free-ring line
+~~~~~~~~~~~~~~~~~~~~~
+
+A ring line holds sixteen 32-bit words. Words 0 to 14 each hold a pool
+pointer in bits [23:0] with bits [31:24] zero, and a word of zero is an
+unused place. Word 15 is the CRC over bytes 0 to 63. Ring line k of the ring
+is at ``MRAM_RING_BASE`` + k x 64, and place s of it (0 to 14) is ring
+position (k, s).
+
+10.3.3 Arena node
+~~~~~~~~~~~~~~~~~
+
+An arena is laid out as a build slot (5.2): interior node n at n x 1024 and
+leaf n at ``META_INT_NODES`` x 1024 + n x 512, each copied sector for sector
+with its sector CRC. After the slot image, at offset ``META_SLOT_PAGES`` x
+4 KB, is an array of 16-byte node headers: interior node n at n x 16 and
+leaf n at (``META_INT_NODES`` + n) x 16. The header CRC is taken over the
+node's bytes (1024 or 512) followed by the 16 header bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [1:0]
+     - Level: 0 leaf, 1 level 2 (PA[19:12]), 2 level 1 (PA[27:20]), 3 root
+   * - [7:2]
+     - Zero
+   * - [31:8]
+     - Prefix PA[35:12] that the node covers, with the bits below its level
+       zero (all zero for the root)
+   * - [55:32]
+     - Node number in its pool
+   * - [63:56]
+     - Zero
+   * - [79:64]
+     - Generation g of the trie
+   * - [95:80]
+     - Zero
+   * - [127:96]
+     - CRC
+
+In a committed arena every valid leaf entry has a pointer from 1 to
+``MRAM_POOL_LINES`` - 1, and every interior entry that is not zero is below
+the trie's node count for its pool.
+
+10.3.4 Superblock
+~~~~~~~~~~~~~~~~~
+
+A superblock is 256 bytes, written as one 16-beat burst. Its CRC is taken
+over the 256 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - [63:0]
+     - Sequence number
+   * - 0
+     - [95:64], [103:96]
+     - Magic 0x464A5342, version 1
+   * - 1
+     - [31:0], [63:32], [95:64]
+     - Free-list head, tail and limit, each a ring position: [3:0] place,
+       [30:4] ring line, [31] lap (flips at each wrap of the ring)
+   * - 2, 3
+     - [47:0], [95:48]
+     - Regions 0 and 1 (beat 2), 2 and 3 (beat 3): [23:0] ``PAGES``,
+       [47:24] base page
+   * - 4
+     - [0], [1]
+     - Base image valid, base-image area in use
+   * - 4
+     - [2], [5:3]
+     - Apply mark, and the chain entry being applied
+   * - 4
+     - [8:6]
+     - Chain length, 0 to 6
+   * - 4
+     - [31:16]
+     - Base generation: the base image holds memory at the boundary that
+       ends this generation
+   * - 5 to 10
+     - [127:0]
+     - Chain entries 0 (oldest) to 5
+   * - 15
+     - [127:96]
+     - CRC
+
+A chain entry has the fields below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - Valid (entries below the chain length)
+   * - [2:1]
+     - Level: 0 second, 1 minute, 2 hour
+   * - [3]
+     - Full: the trie holds every protected line
+   * - [6:4]
+     - Arena
+   * - [31:16], [47:32]
+     - First and last generation merged into the trie (both g for a second
+       checkpoint of T(g))
+   * - [71:48], [95:72]
+     - Interior node count and leaf count of the trie (one past the highest
+       node number used)
+
+Other bits of every beat are zero. A superblock is valid when its CRC,
+magic and version match and its fields are in range. The valid superblock
+with the higher sequence number is the current one.
+
+10.4 Start
+----------
+
+In a redo build the start (3.1) also runs the steps below before
+``STATUS.ENABLED`` is set.
+
+1. Both superblock slots are read. S is the highest sequence number of a
+   valid one, or 0 if neither is valid.
+2. The free-list ring is written with the pointers 1 to ``MRAM_POOL_LINES``
+   - 1 in order, fifteen to a ring line, the unused places of the last line
+   zero. The head is (0, 0) and the tail and limit are the place after the
+   last pointer.
+3. A superblock with an empty chain, the base image not valid and the new
+   free list is written to slot (S + 1) mod 2 with sequence S + 1, and the
+   same with sequence S + 2 to the other slot. Both must complete without
+   error, otherwise the start fails (event ``REDO_ABORT``, detail 7) and
+   ``CTRL.ENABLE`` returns to 0.
+
+The new current trie then has every protected line folded into it (10.8),
+so its checkpoint is marked full. Until that checkpoint is committed no
+recovery point exists.
+
+10.5 Commit order
+-----------------
+
+The committer takes the lowest free arena and copies T(g) into it: leaves
+1 to the leaf count - 1 in order, then interior nodes 1 to the interior
+count - 1, then the root. Each node is read from the build slot, every
+sector is checked against its sector CRC, every valid leaf entry must have a
+pointer inside the pool, and the node and then its header are written to
+the arena. When every arena write has its B response, the superblock is
+written. A check that fails, or an error response, aborts the checkpoint
+(10.8).
+
+Superblock k (sequence number k) is written to slot k mod 2, except after a
+superblock write that got an error response (below). It records the chain
+with T(g) appended, and the free list as it stands after the return of every
+line freed by it. Before it is written, a partly filled tail ring line is
+written with its unused places zero, so every place before the tail is in
+MRAM. Later returns fill the same ring line and write it whole again.
+
+A superblock write with an error response is treated as possibly written,
+because the data may have landed. The next superblock takes the next
+sequence number and is written to the same slot, and it is issued at once
+with the same contents. The chain state is kept as if the write had
+succeeded. Event ``REDO_ABORT`` (detail 7) is logged for each such error.
+After three consecutive errors no further superblock is issued until the
+next commit, which again uses that slot.
+
+10.6 Free list
+--------------
+
+Pool lines are taken at the head and returned at the tail. The allocator
+reads ring lines ahead of the head, checks each line's CRC and each word for
+a pointer from 1 to ``MRAM_POOL_LINES`` - 1. A ring line that fails its CRC
+or holds a pointer out of range is skipped whole, its pointers are lost to
+the pool, and event ``RING_LINE_BAD`` (address = ring line) is logged.
+Unused places are skipped.
+
+The limit is the tail recorded by the older of the two slots' newest
+superblocks that completed without error, so a line returned before
+superblock k becomes allocatable only once superblocks k and k+1, or later
+ones, have completed in both slots. The allocator never passes the limit,
+and meeting it while a line is needed is exhaustion (10.8). An arena left
+by a superblock follows the same rule. The head that a superblock records is
+the position after the last pointer taken for a committed checkpoint, and an
+aborted checkpoint returns the head to it, which returns every line taken
+for it.
+
+10.7 Base apply
+---------------
+
+A commit that makes the chain five entries long is followed by an apply of
+entry 0:
+
+1. A superblock with the apply mark set on entry 0 is written.
+2. Every protected line j is copied in order into base line j of the area
+   not in use: from the pool line that entry 0 points to if it holds the
+   line, otherwise from base line j of the area in use. Every source line's
+   tag is checked (CRC, line address and pointer) before it is copied, and
+   the new tag is written with it.
+3. Every pool line of entry 0 is returned at the tail, and a superblock is
+   written with the other area in use, the base valid, the base generation
+   set to entry 0's last generation, entry 0 removed and the mark cleared.
+
+The area that was in use is not written again before the superblock after
+this one has completed, because an older superblock may still use it. A
+source line that fails its check is folded into the current trie so that
+the next checkpoint takes it again, event ``POINT_LOST`` (detail 1, line
+address) is logged, and the apply goes on. The chain is never such that the
+base image is not valid and entry 0 is not full.
+
+10.8 Aborts, folds and lost tries
+---------------------------------
+
+A fold sets every line of a trie as a valid folded entry of the current
+trie where the current trie has no valid entry for it, so the next
+checkpoint copies it again. A full capture folds every protected line. A
+node of the folded trie that fails its sector CRC or cannot be read turns
+the fold into a full capture.
+
+The redo checkpoint in progress is aborted by the causes below. Each abort
+logs ``REDO_ABORT`` with the cause as detail and raises interrupt
+``REDO_ABORT``, waits for every MRAM B response of the checkpoint, returns
+the free-list head to the committed head, closes the forwarding window,
+folds T(g) into the current trie and then ends the current redo interval at
+the next undo boundary, which waits until the fold is finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detail
+     - Cause
+     - Further effect
+   * - 1
+     - Error response on an MRAM write of the checkpoint
+     - 
+   * - 2
+     - Free-list exhaustion
+     - After the fold, entry 0 is applied (10.7) and removed, one at a time,
+       while the chain is not empty and fewer than P places lie between
+       head and limit. Each apply logs ``POINT_LOST`` (detail 2)
+   * - 3
+     - A sector CRC, pointer or node-count check failed during commit
+     - The fold is a full capture
+   * - 4
+     - Overrun: the next redo boundary came due with T(g) not committed
+       (7-bit stamp at 127, 3.5)
+     - 
+   * - 5
+     - An undo rollback crossing the boundary into g+1 (3.6)
+     - 
+   * - 6
+     - Lost trie
+     - No fold; the new trie takes a full capture
+   * - 7
+     - Error response on a superblock write
+     - 10.5; no fold
+
+A lost trie (section 8) forces a checkpoint that is also a redo boundary.
+The interval in which it is lost is aborted as in section 8, the
+checkpoint in progress is aborted, the new trie starts in a formatted slot
+with a full capture, the filter is cleared, and undo logging goes on from
+the new interval. ``STATUS.TRACKING_LOST`` is high from the loss to that
+boundary.
+
+An undo rollback whose target lies before the current redo boundary first
+aborts a checkpoint of T(g) in progress, or, if T(g) is committed, writes a
+superblock that drops it from the chain and returns its lines, to both
+slots. Replay starts only after those B responses, and T(g) is folded into
+the current trie after the replay.
+
+10.9 Power loss
+---------------
+
+A power loss is a reset with DRAM contents lost and MRAM contents kept.
+MRAM then holds what the table below gives. In every case one of the two
+slots decodes to a chain whose every trie, pool line and base line passes
+its checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loss during
+     - Left in MRAM
+   * - Forwarding, copying or arena writes of T(g)
+     - Both superblocks as before. Lines and arenas written are not yet
+       referenced by any superblock
+   * - The superblock write of T(g)
+     - The other slot's superblock is valid and current if the write did
+       not complete; otherwise the new one is current
+   * - A base apply, step 2
+     - The marked superblock is current. The area in use and the chain are
+       intact, and the other area is partly written
+   * - Returning lines at the tail
+     - The returned lines are beyond the limit of both superblocks
+   * - The start's superblock writes
+     - The slot written first holds an empty chain; the other holds either
+       the new empty chain or the old superblock, which no longer has a
+       valid free list behind it. Software must run a start again
+
+10.10 Meeting requests
+----------------------
+
+The table below gives the outcome wherever requests of the redo path meet on
+one line, trie entry, MRAM line or superblock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - First write and copier, same line of T(g)
+     - Whichever reaches the trie walker first takes the pool line. A write
+       that arrives while the copier holds its line claim waits until the
+       copier's DRAM read data is buffered. The pool line always holds the
+       contents at the boundary
+   * - Two first writes in g+1, same line
+     - The first forwards; the second is not a first write
+   * - Write in g+1 to a line not valid in T(g)
+     - No forward; the line is logged in T(g+1) only
+   * - Fold and write, same line of the current trie
+     - If the write's entry is valid first, the fold leaves it. If the fold
+       is first, the write finds a folded entry, is logged and sets its stamp
+   * - Forward and abort
+     - A forward whose allocation meets exhaustion is not made, and its
+       write is logged normally
+   * - Two superblocks
+     - Written one at a time, each after the previous one's B response
+   * - Pool line returned and allocated
+     - A returned line is allocated only after the limit passes it (10.6)
+   * - Base apply and commit
+     - Run one at a time. The next redo boundary waits for an apply in
+       progress
+   * - Rollback and checkpoint of T(g)
+     - 10.8
+
+10.11 Recovery points
+---------------------
+
+A superblock with chain entries 0 to L-1 gives the recovery points below.
+Prefix i (0 to L) is the base image followed by entries 0 to i-1 applied
+oldest first, where applying an entry writes each of its lines' pool lines.
+Prefix i is a recovery point when the base image is valid or i is at least
+1 and some entry below i is full. It restores memory as it was at the redo
+boundary that ends the last generation of entry i-1 (or the base
+generation for prefix 0), that is at the advance at which ``GEN`` became that
+generation plus one.

@@ -133,7 +133,7 @@ package fj_cpr_pkg;
   localparam logic [SRC_W-1:0] MSRC_FWD    = 2'd0;
   localparam logic [SRC_W-1:0] MSRC_COPY   = 2'd1;
   localparam logic [SRC_W-1:0] MSRC_COMMIT = 2'd2;
-  localparam logic [SRC_W-1:0] MSRC_CONS   = 2'd3;
+  localparam logic [SRC_W-1:0] MSRC_BASE   = 2'd3;
 
   // ---------------------------------------------------------------------------
   // Write-path decision stream
@@ -169,7 +169,10 @@ package fj_cpr_pkg;
     logic [7:0] tag;
   } flt_fill_t;
 
-  // Previous-trie claim (copier) and its answer
+  // Previous-trie claim (copier) and its answer, matched by tag
+  localparam int unsigned CLAIM_TAG_W = $clog2(CLAIM_ENTRIES);
+  typedef logic [CLAIM_TAG_W-1:0] claim_tag_t;
+
   typedef enum logic [1:0] {
     CLAIM_SKIP  = 2'd0,
     CLAIM_ALLOC = 2'd1,
@@ -179,7 +182,15 @@ package fj_cpr_pkg;
   typedef struct packed {
     claim_rsp_e rsp;
     mptr_t      ptr;
+    claim_tag_t tag;
   } claim_rsp_t;
+
+  // Fold into the current trie: one leaf sector, a mask of its two lines
+  typedef struct packed {
+    page_t      page;
+    logic [4:0] sector;
+    logic [1:0] mask;
+  } fold_req_t;
 
   // ---------------------------------------------------------------------------
   // Ring position and segment table
@@ -250,23 +261,125 @@ package fj_cpr_pkg;
     logic [5:0] sector;
   } sec_pos_t;
 
-  // ---------------------------------------------------------------------------
-  // Free-ring line (MRAM)
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    crc_t            crc;
-    logic [7:0]      rsvd;
-    mptr_t [14:0]    ptr;
-  } ring_line_t;
-
-  // ---------------------------------------------------------------------------
-  // Configuration from the register block
-  // ---------------------------------------------------------------------------
+  // Protected region as programmed and as recorded in a superblock
   typedef struct packed {
     page_t       base;
     logic [23:0] pages;
   } region_t;
 
+  // ---------------------------------------------------------------------------
+  // MRAM formats
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ARENAS          = 8;
+  localparam int unsigned CHAIN_MAX       = 6;
+  localparam int unsigned CHAIN_MAX_NOCONS = 4;
+  localparam int unsigned SB_BEATS        = 16;
+  localparam int unsigned RING_PTRS       = 15;
+  localparam int unsigned NODE_HDR_BYTES  = 16;
+  localparam int unsigned MTAG_BYTES      = 16;
+  localparam ma_t         SB_ADDR0        = 30'h0000_0000;
+  localparam ma_t         SB_ADDR1        = 30'h0000_1000;
+  localparam ma_t         SB_AREA_END     = 30'h0000_2000;
+  localparam logic [31:0] SB_MAGIC        = 32'h464A_5342;
+  localparam logic [7:0]  SB_VERSION      = 8'h01;
+
+  typedef logic [2:0] arena_t;
+
+  // Free-ring position: lap bit, ring line, pointer slot 0 to 14
+  typedef struct packed {
+    logic        lap;
+    logic [26:0] line;
+    logic [3:0]  slot;
+  } fpos_t;
+
+  // Free-ring line: fifteen pointer words and a CRC over bytes 0 to 59
+  typedef struct packed {
+    crc_t               crc;
+    logic [14:0][31:0]  word;
+  } ring_line_t;
+
+  // Line tag: CRC over the four data beats and this beat with the CRC zero
+  typedef struct packed {
+    crc_t        crc;
+    logic [39:0] rsvd;
+    mptr_t       ptr;
+    logic [1:0]  rsvd0;
+    line_t       line;
+  } mtag_t;
+
+  // Arena node header: CRC over the node bytes and this beat with the CRC zero
+  typedef struct packed {
+    crc_t        crc;
+    logic [15:0] rsvd1;
+    gen_t        gen;
+    logic [7:0]  rsvd0;
+    node_t       node;
+    page_t       prefix;
+    logic [5:0]  rsvd;
+    logic [1:0]  level;
+  } node_hdr_t;
+
+  // Checkpoint levels in the chain
+  localparam logic [1:0] CKLVL_SECOND = 2'd0;
+  localparam logic [1:0] CKLVL_MINUTE = 2'd1;
+  localparam logic [1:0] CKLVL_HOUR   = 2'd2;
+
+  typedef struct packed {
+    logic [31:0] rsvd1;
+    node_t       leaves;
+    node_t       ints;
+    gen_t        last_gen;
+    gen_t        first_gen;
+    logic [8:0]  rsvd0;
+    arena_t      arena;
+    logic        full;
+    logic [1:0]  level;
+    logic        valid;
+  } chain_ent_t;
+
+  // Superblock beats 0, 1 and 4; beats 2 and 3 hold the regions
+  typedef struct packed {
+    logic [23:0] rsvd;
+    logic [7:0]  version;
+    logic [31:0] magic;
+    logic [63:0] seq;
+  } sb_head_t;
+
+  typedef struct packed {
+    logic [31:0] rsvd;
+    fpos_t       limit;
+    fpos_t       tail;
+    fpos_t       head;
+  } sb_free_t;
+
+  typedef struct packed {
+    logic [95:0] rsvd1;
+    gen_t        base_gen;
+    logic [6:0]  rsvd0;
+    logic [2:0]  chain_len;
+    logic [2:0]  apply_idx;
+    logic        apply_mark;
+    logic        base_area;
+    logic        base_valid;
+  } sb_state_t;
+
+  // Whole superblock, beat 0 in the low bits
+  typedef struct packed {
+    crc_t                         crc;
+    logic [4*DATA_W+95:0]         rsvd;
+    chain_ent_t [CHAIN_MAX-1:0]   chain;
+    sb_state_t                    state;
+    logic [31:0]                  rsvd_r23;
+    region_t [1:0]                region_hi;
+    logic [31:0]                  rsvd_r01;
+    region_t [1:0]                region_lo;
+    sb_free_t                     free;
+    sb_head_t                     head;
+  } sb_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration from the register block
+  // ---------------------------------------------------------------------------
   typedef struct packed {
     region_t [NUM_REGIONS-1:0] region;
     page_t                     ring_base;
@@ -356,10 +469,15 @@ package fj_cpr_pkg;
   localparam logic [11:0] REG_MRAM_POOL_LINES = 12'h0F8;
   localparam logic [11:0] REG_MRAM_TAG_BASE   = 12'h0FC;
   localparam logic [11:0] REG_CNT0            = 12'h100;
+  localparam logic [11:0] REG_REDO_STATUS     = 12'h140;
+  localparam logic [11:0] REG_SB_SEQ_LO       = 12'h144;
+  localparam logic [11:0] REG_SB_SEQ_HI       = 12'h148;
+  localparam logic [11:0] REG_REDO_GEN        = 12'h14C;
+  localparam logic [11:0] REG_FREE_PLACES     = 12'h150;
 
   // Region block: BASE_LO, BASE_HI, PAGES at 16-byte steps
   localparam int unsigned REGION_STRIDE = 16;
-  localparam int unsigned NUM_COUNTERS  = 11;
+  localparam int unsigned NUM_COUNTERS  = 16;
 
   localparam logic [31:0] ID_VALUE = 32'h464A_4350;
   localparam logic [7:0]  VERSION  = 8'h01;
@@ -405,7 +523,8 @@ package fj_cpr_pkg;
   localparam int unsigned IRQ_RESTORE_DONE     = 14;
   localparam int unsigned IRQ_RESTORE_FAILED   = 15;
   localparam int unsigned IRQ_LOG_OVERFLOW     = 16;
-  localparam int unsigned IRQ_W                = 17;
+  localparam int unsigned IRQ_POINT_LOST       = 17;
+  localparam int unsigned IRQ_W                = 18;
 
   // Counters, in register order from REG_CNT0
   localparam int unsigned CNT_WRITES     = 0;
@@ -419,6 +538,24 @@ package fj_cpr_pkg;
   localparam int unsigned CNT_ECC_UNCORR = 8;
   localparam int unsigned CNT_DROPPED    = 9;
   localparam int unsigned CNT_ERR_EVENTS = 10;
+  localparam int unsigned CNT_FORWARDED  = 11;
+  localparam int unsigned CNT_COPIED     = 12;
+  localparam int unsigned CNT_COMMITS    = 13;
+  localparam int unsigned CNT_REDO_ABORTS = 14;
+  localparam int unsigned CNT_RING_BAD   = 15;
+
+  // REDO_STATUS
+  localparam int unsigned RST_CHAIN_LSB  = 0;
+  localparam int unsigned RST_BASE_VALID = 3;
+  localparam int unsigned RST_BASE_AREA  = 4;
+  localparam int unsigned RST_APPLY_MARK = 5;
+  localparam int unsigned RST_WINDOW     = 6;
+  localparam int unsigned RST_COPYING    = 7;
+  localparam int unsigned RST_COMMITTING = 8;
+  localparam int unsigned RST_APPLYING   = 9;
+  localparam int unsigned RST_FOLDING    = 10;
+  localparam int unsigned RST_CAPTURE    = 11;
+  localparam int unsigned RST_SB_SLOT    = 12;
 
   // Programming error codes (PROG_ERR)
   typedef enum logic [7:0] {
@@ -436,7 +573,8 @@ package fj_cpr_pkg;
     PERR_NO_REGION       = 8'd11,
     PERR_BUSY            = 8'd12,
     PERR_NOT_ENABLED     = 8'd13,
-    PERR_NOT_BUILT       = 8'd14
+    PERR_NOT_BUILT       = 8'd14,
+    PERR_MRAM_LAYOUT     = 8'd15
   } perr_e;
 
   // Error log event codes
@@ -460,8 +598,23 @@ package fj_cpr_pkg;
     EV_REDO_ABORT        = 8'h10,
     EV_REDO_COMMIT       = 8'h11,
     EV_RESTORE_DONE      = 8'h12,
-    EV_RESTORE_FAILED    = 8'h13
+    EV_RESTORE_FAILED    = 8'h13,
+    EV_RING_LINE_BAD     = 8'h14,
+    EV_POINT_LOST        = 8'h15,
+    EV_BASE_APPLIED      = 8'h16
   } event_e;
+
+  // Redo abort causes (detail field of EV_REDO_ABORT)
+  typedef enum logic [2:0] {
+    RABORT_NONE    = 3'd0,
+    RABORT_MRAM    = 3'd1,
+    RABORT_EXHAUST = 3'd2,
+    RABORT_CHECK   = 3'd3,
+    RABORT_OVERRUN = 3'd4,
+    RABORT_ROLLBACK = 3'd5,
+    RABORT_LOST    = 3'd6,
+    RABORT_SB_ERR  = 3'd7
+  } rabort_e;
 
   // Record check failures (detail field of EV_RECORD_BAD)
   localparam int unsigned RBAD_CRC      = 0;

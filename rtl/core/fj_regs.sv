@@ -107,7 +107,7 @@ module fj_regs
       (i_apb_paddr[3:2] != 2'd3);
   assign is_policy = aligned && (i_apb_paddr[11:4] == REG_POLICY0[11:4]);
   assign is_counter = aligned && (i_apb_paddr[11:6] == REG_CNT0[11:6]) &&
-      (counter < 4'(NUM_COUNTERS));
+      (5'(counter) < 5'(NUM_COUNTERS));
   assign is_log_data = aligned &&
       (i_apb_paddr[11:2] >= REG_ERRLOG_DATA0[11:2]) &&
       (i_apb_paddr[11:2] <= REG_ERRLOG_DATA0[11:2] + 10'd3);

@@ -32,7 +32,12 @@ module fj_sched
     // Redo boundary
     input  logic i_slot_ready,
     input  logic i_redo_hold,
+    input  logic i_hold_commit,
+    input  logic i_force_redo,
+    input  logic i_force_lost,
     output logic o_redo_boundary,
+    output logic o_mid,
+    output logic o_overrun,
 
     output logic o_timeout,
     output logic o_quiescing
@@ -63,6 +68,11 @@ module fj_sched
   logic          rb_quiesced_r;
   logic          started_r;
   logic          pend_r;
+  logic          force_redo_r;
+  logic          lost_r;
+  logic          mid_r;
+  logic          overrun_r;
+  logic          overrun_sent_r;
   logic   [31:0] period_count_r;
   logic   [31:0] wait_count_r;
   logic          timeout_fired_r;
@@ -81,16 +91,19 @@ module fj_sched
   logic          do_ckpt_adv;
   logic          do_rb_adv;
 
-  assign running      = i_enable && started_r;
-  assign period_due   = ({1'b0, period_count_r} + 33'd1) >= {1'b0, i_cfg.undo_period};
-  assign boundary_due = ({1'b0, epoch_r.stamp} + 8'd1) >= {1'b0, i_cfg.redo_ratio};
-  assign boundary_ok  = i_slot_ready && !i_redo_hold;
-  assign stamp_full   = (epoch_r.stamp == LAST_STAMP);
-  assign ckpt_want    = running && (period_due || pend_r);
+  assign running = i_enable && started_r;
+  assign period_due = ({1'b0, period_count_r} + 33'd1) >= {1'b0, i_cfg.undo_period};
+  assign boundary_due = (({1'b0, epoch_r.stamp} + 8'd1) >= {1'b0, i_cfg.redo_ratio}) ||
+      force_redo_r || lost_r;
+  assign boundary_ok = i_slot_ready && !i_redo_hold && !i_hold_commit;
+  assign stamp_full = (epoch_r.stamp == LAST_STAMP);
+  assign ckpt_want = running && (period_due || pend_r || lost_r);
 
   // At the last stamp the interval is lengthened until a new generation can
-  // start, because the stamp must never wrap within a generation.
-  assign ckpt_allowed = !stamp_full || boundary_ok;
+  // start, because the stamp must never wrap within a generation. The
+  // checkpoint forced by a lost trie waits the same way, because only a new
+  // generation restarts tracking.
+  assign ckpt_allowed = (!stamp_full && !lost_r) || boundary_ok;
 
   // ---------------------------------------------------------------------------
   // Handshake
@@ -208,6 +221,11 @@ module fj_sched
       epoch_r         <= '0;
       advance_r       <= 1'b0;
       boundary_r      <= 1'b0;
+      force_redo_r    <= 1'b0;
+      lost_r          <= 1'b0;
+      mid_r           <= 1'b0;
+      overrun_r       <= 1'b0;
+      overrun_sent_r  <= 1'b0;
       rb_quiesced_r   <= 1'b0;
       started_r       <= 1'b0;
       pend_r          <= 1'b0;
@@ -216,12 +234,32 @@ module fj_sched
       timeout_fired_r <= 1'b0;
       timeout_r       <= 1'b0;
     end else begin
-      state_r       <= state_nxt;
-      mode_r        <= mode_nxt;
-      epoch_r       <= epoch_nxt;
-      advance_r     <= do_ckpt_adv || do_rb_adv;
-      boundary_r    <= boundary_nxt;
+      state_r <= state_nxt;
+      mode_r <= mode_nxt;
+      epoch_r <= epoch_nxt;
+      advance_r <= do_ckpt_adv || do_rb_adv;
+      boundary_r <= boundary_nxt;
       rb_quiesced_r <= (state_nxt == S_RB_HELD);
+      mid_r <= (do_ckpt_adv || do_rb_adv) && (epoch_nxt.stamp == stamp_t'(i_cfg.redo_ratio >> 1));
+
+      // Forced redo boundaries
+      if (i_start || boundary_nxt) begin
+        force_redo_r <= 1'b0;
+        lost_r       <= 1'b0;
+      end else begin
+        if (i_force_redo) force_redo_r <= 1'b1;
+        if (i_force_lost) lost_r <= 1'b1;
+      end
+
+      // Overrun: the boundary is due at the last stamp with the previous
+      // checkpoint still open
+      overrun_r <= 1'b0;
+      if (i_start || boundary_nxt) begin
+        overrun_sent_r <= 1'b0;
+      end else if (running && stamp_full && i_hold_commit && !overrun_sent_r) begin
+        overrun_r      <= 1'b1;
+        overrun_sent_r <= 1'b1;
+      end
 
       // Start and pending requests
       if (i_start) started_r <= 1'b0;
@@ -254,6 +292,8 @@ module fj_sched
   assign o_epoch         = epoch_r;
   assign o_advance       = advance_r;
   assign o_redo_boundary = boundary_r;
+  assign o_mid           = mid_r;
+  assign o_overrun       = overrun_r;
   assign o_quiesce_req   = (state_r != S_IDLE) && (state_r != S_DROP);
   assign o_quiesce_mode  = mode_r;
   assign o_rb_quiesced   = rb_quiesced_r;

@@ -365,7 +365,12 @@ module fj_cpr_top
       .i_freeze       (freeze),
       .i_slot_ready   (slot_ready),
       .i_redo_hold    (1'b0),
+      .i_hold_commit  (1'b0),
+      .i_force_redo   (1'b0),
+      .i_force_lost   (1'b0),
       .o_redo_boundary(redo_boundary),
+      .o_mid          (),
+      .o_overrun      (),
       .o_timeout      (sched_timeout),
       .o_quiescing    (quiescing)
   );

@@ -69,6 +69,11 @@ module tb_sched;
   logic   freeze;
   logic   slot_ready;
   logic   redo_hold;
+  logic   hold_commit;
+  logic   force_redo;
+  logic   force_lost;
+  logic   mid;
+  logic   overrun;
   logic   boundary;
   logic   timeout;
   logic   quiescing;
@@ -93,7 +98,12 @@ module tb_sched;
       .i_freeze       (freeze),
       .i_slot_ready   (slot_ready),
       .i_redo_hold    (redo_hold),
+      .i_hold_commit  (hold_commit),
+      .i_force_redo   (force_redo),
+      .i_force_lost   (force_lost),
       .o_redo_boundary(boundary),
+      .o_mid          (mid),
+      .o_overrun      (overrun),
       .o_timeout      (timeout),
       .o_quiescing    (quiescing)
   );
@@ -135,6 +145,13 @@ module tb_sched;
   epoch_t ref_epoch;
   logic   prev_slot_ready;
   logic   prev_redo_hold;
+  logic   prev_hold_commit;
+  logic   ref_force;
+  logic   ref_lost;
+  logic   ref_overrun_sent;
+  logic   mid_due;
+  int     mids;
+  int     overruns;
   logic   prev_start;
   logic   prev_qreq;
   int     last_adv;
@@ -156,6 +173,11 @@ module tb_sched;
       ref_epoch       = '0;
       prev_slot_ready = 1'b0;
       prev_redo_hold  = 1'b0;
+      prev_hold_commit = 1'b0;
+      ref_force       = 1'b0;
+      ref_lost        = 1'b0;
+      ref_overrun_sent = 1'b0;
+      mid_due         = 1'b0;
       prev_start      = 1'b0;
       prev_qreq       = 1'b0;
       adv_in_quiesce  = 0;
@@ -165,9 +187,19 @@ module tb_sched;
         ref_epoch.stamp = '0;
         ref_epoch.gen   = ref_epoch.gen + 1;
       end
+      if (mid && !advance) fail("o_mid without an advance");
+      if (overrun) begin
+        overruns = overruns + 1;
+        if (ref_overrun_sent) fail("second overrun pulse in one generation");
+        if (ref_epoch.stamp != 7'd127) fail("overrun below stamp 127");
+        ref_overrun_sent = 1'b1;
+      end
       if (advance) begin
-        due     = ({1'b0, ref_epoch.stamp} + 8'd1) >= {1'b0, cfg.redo_ratio};
-        allowed = prev_slot_ready && !prev_redo_hold;
+        due     = (({1'b0, ref_epoch.stamp} + 8'd1) >= {1'b0, cfg.redo_ratio}) ||
+            ref_force || ref_lost;
+        allowed = prev_slot_ready && !prev_redo_hold && !prev_hold_commit;
+        if (ref_lost && !allowed && qmode != QMODE_ROLLBACK)
+          fail("forced boundary of a lost trie taken as a plain advance");
         if (qmode == QMODE_ROLLBACK) begin
           new_gen = (ref_epoch.stamp == 7'd127) || (due && allowed);
           rb_advances = rb_advances + 1;
@@ -180,9 +212,15 @@ module tb_sched;
         if (new_gen) begin
           ref_epoch.stamp = '0;
           ref_epoch.gen   = ref_epoch.gen + 1;
+          ref_force       = 1'b0;
+          ref_lost        = 1'b0;
+          ref_overrun_sent = 1'b0;
         end else begin
           ref_epoch.stamp = ref_epoch.stamp + 1;
         end
+        mid_due = (ref_epoch.stamp == 7'(cfg.redo_ratio >> 1));
+        if (mid != mid_due) fail("o_mid differs from the reference");
+        if (mid_due) mids = mids + 1;
         if (boundary != new_gen) fail("redo boundary pulse differs from the reference");
         if (!qreq || !qack) fail("advance outside an acknowledged quiesce");
         last_adv = cyc;
@@ -223,6 +261,14 @@ module tb_sched;
       if (quiescing != (qreq || qack)) fail("o_quiescing wrong");
       prev_slot_ready = slot_ready;
       prev_redo_hold  = redo_hold;
+      prev_hold_commit = hold_commit;
+      if (force_redo) ref_force = 1'b1;
+      if (force_lost) ref_lost = 1'b1;
+      if (prev_start) begin
+        ref_force        = 1'b0;
+        ref_lost         = 1'b0;
+        ref_overrun_sent = 1'b0;
+      end
       prev_start      = start;
       prev_qreq       = qreq;
     end
@@ -295,6 +341,11 @@ module tb_sched;
     start_done          = 1'b0;
     sw_ckpt             = 1'b0;
     force_ckpt          = 1'b0;
+    hold_commit         = 1'b0;
+    force_redo          = 1'b0;
+    force_lost          = 1'b0;
+    mids                = 0;
+    overruns            = 0;
     rb_req              = 1'b0;
     rb_done             = 1'b0;
     freeze              = 1'b0;
@@ -544,8 +595,66 @@ module tb_sched;
     wait_advances(1, 200);
     wait_quiet();
 
-    $display("advances %0d (checkpoint %0d, rollback %0d), boundaries %0d, timeouts %0d", advances,
-             ck_advances, rb_advances, boundaries, timeouts);
+    // Redo-path requests
+    $display("[11] forced boundaries, commit hold and overrun");
+    cfg.undo_period <= PERIOD;
+    cfg.redo_ratio  <= 7'd6;
+    ack_delay = 4;
+    wait_quiet();
+    while (epoch.stamp != 7'd1) wait_advances(1, 4 * PERIOD);
+    n = boundaries;
+    force_redo <= 1'b1;
+    @(posedge clk);
+    force_redo <= 1'b0;
+    wait_advances(1, 4 * PERIOD);
+    if (boundaries != n + 1) fail("forced redo boundary not taken at the next advance");
+    wait_advances(1, 4 * PERIOD);
+    hold_commit <= 1'b1;
+    force_redo  <= 1'b1;
+    @(posedge clk);
+    force_redo <= 1'b0;
+    n = boundaries;
+    wait_advances(3, 8 * PERIOD);
+    if (boundaries != n) fail("boundary taken with the commit hold high");
+    hold_commit <= 1'b0;
+    wait_advances(1, 4 * PERIOD);
+    if (boundaries != n + 1) fail("held forced boundary not taken after the hold fell");
+
+    // Lost trie: the forced checkpoint waits for the boundary to be allowed
+    wait_quiet();
+    slot_ready <= 1'b0;
+    n = advances;
+    a0 = boundaries;
+    force_lost <= 1'b1;
+    @(posedge clk);
+    force_lost <= 1'b0;
+    cycles(3 * PERIOD);
+    if (advances != n) fail("lost-trie checkpoint advanced without a slot");
+    slot_ready <= 1'b1;
+    wait_advances(1, 4 * PERIOD);
+    if (boundaries != a0 + 1 || epoch.stamp != 0) fail("lost trie did not force a redo boundary");
+    if (cyc - last_adv > PERIOD) fail("lost-trie boundary was late");
+
+    // Overrun at stamp 127
+    cfg.redo_ratio <= 7'd127;
+    wait_quiet();
+    hold_commit <= 1'b1;
+    n = overruns;
+    while (epoch.stamp != 7'd127) wait_advances(1, 4 * PERIOD);
+    cycles(4);
+    if (overruns != n + 1) fail("no overrun pulse at stamp 127 with the commit hold");
+    cycles(3 * PERIOD);
+    if (overruns != n + 1) fail("overrun pulsed more than once");
+    a0 = boundaries;
+    hold_commit <= 1'b0;
+    wait_advances(1, 4 * PERIOD);
+    if (boundaries != a0 + 1) fail("no boundary after the overrun hold fell");
+    wait_quiet();
+    cfg.redo_ratio <= 7'd3;
+    if (mids == 0) fail("o_mid never pulsed");
+
+    $display("advances %0d (checkpoint %0d, rollback %0d), boundaries %0d, timeouts %0d, mids %0d, overruns %0d",
+             advances, ck_advances, rb_advances, boundaries, timeouts, mids, overruns);
     if (errors == 0) begin
       $display("PASS: tb_sched");
       $finish;

@@ -47,9 +47,14 @@
 #define FJ_CPR_REG_MRAM_POOL_LINES  0x0F8u
 #define FJ_CPR_REG_MRAM_TAG_BASE    0x0FCu
 #define FJ_CPR_REG_CNT0             0x100u
+#define FJ_CPR_REG_REDO_STATUS      0x140u
+#define FJ_CPR_REG_SB_SEQ_LO        0x144u
+#define FJ_CPR_REG_SB_SEQ_HI        0x148u
+#define FJ_CPR_REG_REDO_GEN         0x14Cu
+#define FJ_CPR_REG_FREE_PLACES      0x150u
 
 #define FJ_CPR_REGION_STRIDE        16u
-#define FJ_CPR_NUM_COUNTERS         11u
+#define FJ_CPR_NUM_COUNTERS         16u
 
 #define FJ_CPR_REG_POLICY(c)        (FJ_CPR_REG_POLICY0 + 4u * (c))
 #define FJ_CPR_REG_ERRLOG_DATA(k)   (FJ_CPR_REG_ERRLOG_DATA0 + 4u * (k))
@@ -128,7 +133,8 @@
 #define FJ_CPR_IRQ_RESTORE_DONE     14u
 #define FJ_CPR_IRQ_RESTORE_FAILED   15u
 #define FJ_CPR_IRQ_LOG_OVERFLOW     16u
-#define FJ_CPR_IRQ_W                17u
+#define FJ_CPR_IRQ_POINT_LOST       17u
+#define FJ_CPR_IRQ_W                18u
 
 /* -----------------------------------------------------------------------------
  * POLICYc, error classes and actions
@@ -188,6 +194,28 @@
 #define FJ_CPR_CNT_ECC_UNCORR       8u
 #define FJ_CPR_CNT_DROPPED          9u
 #define FJ_CPR_CNT_ERR_EVENTS       10u
+#define FJ_CPR_CNT_FORWARDED        11u
+#define FJ_CPR_CNT_COPIED           12u
+#define FJ_CPR_CNT_COMMITS          13u
+#define FJ_CPR_CNT_REDO_ABORTS      14u
+#define FJ_CPR_CNT_RING_BAD         15u
+
+/* -----------------------------------------------------------------------------
+ * REDO_STATUS
+ * -----------------------------------------------------------------------------
+ */
+#define FJ_CPR_RST_CHAIN_POS        0u
+#define FJ_CPR_RST_CHAIN_MSK        (0x7u << FJ_CPR_RST_CHAIN_POS)
+#define FJ_CPR_RST_BASE_VALID_POS   3u
+#define FJ_CPR_RST_BASE_AREA_POS    4u
+#define FJ_CPR_RST_APPLY_MARK_POS   5u
+#define FJ_CPR_RST_WINDOW_POS       6u
+#define FJ_CPR_RST_COPYING_POS      7u
+#define FJ_CPR_RST_COMMITTING_POS   8u
+#define FJ_CPR_RST_APPLYING_POS     9u
+#define FJ_CPR_RST_FOLDING_POS      10u
+#define FJ_CPR_RST_CAPTURE_POS      11u
+#define FJ_CPR_RST_SB_SLOT_POS      12u
 
 /* -----------------------------------------------------------------------------
  * Programming error codes (PROG_ERR)
@@ -208,6 +236,7 @@
 #define FJ_CPR_PERR_BUSY            12u
 #define FJ_CPR_PERR_NOT_ENABLED     13u
 #define FJ_CPR_PERR_NOT_BUILT       14u
+#define FJ_CPR_PERR_MRAM_LAYOUT     15u
 
 /* -----------------------------------------------------------------------------
  * Error log event codes
@@ -233,6 +262,18 @@
 #define FJ_CPR_EV_REDO_COMMIT       0x11u
 #define FJ_CPR_EV_RESTORE_DONE      0x12u
 #define FJ_CPR_EV_RESTORE_FAILED    0x13u
+#define FJ_CPR_EV_RING_LINE_BAD     0x14u
+#define FJ_CPR_EV_POINT_LOST        0x15u
+#define FJ_CPR_EV_BASE_APPLIED      0x16u
+
+/* Detail values of EV_REDO_ABORT */
+#define FJ_CPR_RABORT_MRAM          1u
+#define FJ_CPR_RABORT_EXHAUST       2u
+#define FJ_CPR_RABORT_CHECK         3u
+#define FJ_CPR_RABORT_OVERRUN       4u
+#define FJ_CPR_RABORT_ROLLBACK      5u
+#define FJ_CPR_RABORT_LOST          6u
+#define FJ_CPR_RABORT_SB_ERR        7u
 
 /* Detail bits of EV_RECORD_BAD */
 #define FJ_CPR_RBAD_CRC             0u

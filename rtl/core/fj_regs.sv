@@ -49,7 +49,11 @@ module fj_regs
     input  logic     [        N_EV-1:0] i_ev_valid,
     input  log_ent_t [        N_EV-1:0] i_ev,
     input  logic     [NUM_COUNTERS-1:0] i_cnt,
-    input  logic     [       IRQ_W-1:0] i_irq_set
+    input  logic     [       IRQ_W-1:0] i_irq_set,
+    input  logic     [            15:0] i_redo_status,
+    input  logic     [            63:0] i_sb_seq,
+    input  logic     [            31:0] i_redo_gen,
+    input  logic     [            31:0] i_free_places
 );
 
   localparam int unsigned N_SRC = N_EV + 2;
@@ -129,7 +133,8 @@ module fj_regs
     unique case (i_apb_paddr)
       REG_ID, REG_BUILD, REG_CTRL, REG_CMD, REG_STATUS, REG_PROG_ERR, REG_GIN, REG_GEN,
       REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_QUIESCE_TIMEOUT, REG_SCRUB_PERIOD, REG_ERR_MASK,
-      REG_ERRLOG_STATUS, REG_ERRLOG_INDEX, REG_ERRLOG_CLEAR:
+      REG_ERRLOG_STATUS, REG_ERRLOG_INDEX, REG_ERRLOG_CLEAR, REG_REDO_STATUS, REG_SB_SEQ_LO,
+      REG_SB_SEQ_HI, REG_REDO_GEN, REG_FREE_PLACES:
       mapped = 1'b1;
       default: ;
     endcase
@@ -483,6 +488,11 @@ module fj_regs
         REG_MRAM_POOL_BASE:   read_value = 32'(mram_pool_base_r);
         REG_MRAM_POOL_LINES:  read_value = 32'(mram_pool_lines_r);
         REG_MRAM_TAG_BASE:    read_value = 32'(mram_tag_base_r);
+        REG_REDO_STATUS:      read_value = 32'(i_redo_status);
+        REG_SB_SEQ_LO:        read_value = i_sb_seq[31:0];
+        REG_SB_SEQ_HI:        read_value = i_sb_seq[63:32];
+        REG_REDO_GEN:         read_value = i_redo_gen;
+        REG_FREE_PLACES:      read_value = i_free_places;
         default:              read_value = '0;
       endcase
     end

@@ -13,7 +13,7 @@ module fj_regs_check
     input  logic                      i_quiesce_busy,
     input  logic                      i_unaligned,
     // verilator lint_off UNUSEDSIGNAL
-    // Timeouts, scrub period and the tag base are not checked.
+    // Timeouts and the scrub period are not checked.
     input  cfg_t                      i_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  policy_t [ERR_CLASSES-1:0] i_policy,
@@ -21,9 +21,9 @@ module fj_regs_check
     output perr_e                     o_code
 );
 
-  localparam int unsigned RANGES = 10;
+  localparam int unsigned RANGES = 12;
   localparam int unsigned DRAM_RANGES = 6;
-  localparam int unsigned PAIRS = 21;
+  localparam int unsigned PAIRS = 30;
   localparam int unsigned ADDR_X = 40;
   localparam int unsigned SUM_W = 32;
 
@@ -37,7 +37,7 @@ module fj_regs_check
     CK_FINAL
   } ck_state_e;
 
-  // Pairs of ranges that must not overlap: DRAM ranges 0..5, MRAM ranges 6..9
+  // Pairs of ranges that must not overlap: DRAM ranges 0..5, MRAM ranges 6..11
   function automatic logic [PAIRS*8-1:0] pair_table();
     logic [PAIRS*8-1:0] table_bits;
     int unsigned k;
@@ -86,25 +86,33 @@ module fj_regs_check
       range_used[r]  = (region.pages != '0);
     end
     range_start[4] = page_addr({2'b0, i_cfg.ring_base});
-    range_end[4]   = range_start[4] + page_addr({2'b0, i_cfg.ring_pages});
-    range_used[4]  = (i_cfg.ring_pages != '0);
+    range_end[4] = range_start[4] + page_addr({2'b0, i_cfg.ring_pages});
+    range_used[4] = (i_cfg.ring_pages != '0);
     range_start[5] = page_addr({2'b0, i_cfg.meta_base});
-    range_end[5]   = range_start[5] + page_addr(meta_pages);
-    range_used[5]  = (meta_pages != '0);
+    range_end[5] = range_start[5] + page_addr(meta_pages);
+    range_used[5] = (meta_pages != '0);
 
-    // MRAM: base image, arenas, free ring, line pool (byte addresses)
-    range_start[6] = ADDR_X'(i_cfg.mram_base_image);
-    range_end[6]   = range_start[6] + {sum_pages_r[ADDR_X-13:0], 12'b0};
-    range_used[6]  = (sum_pages_r != '0);
-    range_start[7] = ADDR_X'(i_cfg.mram_arena_base);
-    range_end[7]   = range_start[7] + {10'b0, i_cfg.mram_arena_pages, 12'b0};
-    range_used[7]  = (i_cfg.mram_arena_pages != '0);
-    range_start[8] = ADDR_X'(i_cfg.mram_ring_base);
-    range_end[8]   = range_start[8] + {10'b0, i_cfg.mram_ring_pages, 12'b0};
-    range_used[8]  = (i_cfg.mram_ring_pages != '0);
-    range_start[9] = ADDR_X'(i_cfg.mram_pool_base);
-    range_end[9]   = range_start[9] + {10'b0, i_cfg.mram_pool_lines, 6'b0};
-    range_used[9]  = (i_cfg.mram_pool_lines != '0);
+    // MRAM: superblocks, two base images, eight arenas, free ring, line
+    // pool and tag array (byte addresses)
+    range_start[6] = '0;
+    range_end[6] = ADDR_X'(SB_AREA_END);
+    range_used[6] = 1'b1;
+    range_start[7] = ADDR_X'(i_cfg.mram_base_image);
+    range_end[7] = range_start[7] + {sum_pages_r[ADDR_X-14:0], 13'b0};
+    range_used[7] = (sum_pages_r != '0);
+    range_start[8] = ADDR_X'(i_cfg.mram_arena_base);
+    range_end[8] = range_start[8] + {7'b0, i_cfg.mram_arena_pages, 15'b0};
+    range_used[8] = (i_cfg.mram_arena_pages != '0);
+    range_start[9] = ADDR_X'(i_cfg.mram_ring_base);
+    range_end[9] = range_start[9] + {10'b0, i_cfg.mram_ring_pages, 12'b0};
+    range_used[9] = (i_cfg.mram_ring_pages != '0);
+    range_start[10] = ADDR_X'(i_cfg.mram_pool_base);
+    range_end[10] = range_start[10] + {10'b0, i_cfg.mram_pool_lines, 6'b0};
+    range_used[10] = (i_cfg.mram_pool_lines != '0);
+    range_start[11] = ADDR_X'(i_cfg.mram_tag_base);
+    range_end[11]   = range_start[11] + {12'b0, i_cfg.mram_pool_lines, 4'b0} +
+        {sum_pages_r[ADDR_X-12:0], 11'b0};
+    range_used[11] = 1'b1;
 
     for (int k = 0; k < RANGES; k++) begin
       range_top[k] = (k < DRAM_RANGES) ? (ADDR_X'(1) << PA_W) : (ADDR_X'(1) << MA_W);
@@ -121,6 +129,7 @@ module fj_regs_check
   logic                            meta_bad_r;
   logic                            dram_overlap_r;
   logic                            mram_overlap_r;
+  logic                            mram_small_r;
   logic                            done_r;
   perr_e                           code_r;
 
@@ -173,7 +182,23 @@ module fj_regs_check
     end
   end
 
-  assign pool_small = ({8'b0, i_cfg.mram_pool_lines} < {sum_pages_r[SUM_W-8:0], 7'b0});
+  // MRAM sizes: pool of 2P + 1 lines, arenas holding the worst-case trie
+  // with its headers, ring places for the pool and the protected lines
+  logic             mram_unaligned;
+  logic [SUM_W-1:0] slot_nodes;
+  logic [SUM_W-1:0] arena_needed;
+  logic [SUM_W-1:0] ring_places;
+  logic [SUM_W-1:0] ring_needed;
+
+  assign mram_unaligned = (i_cfg.mram_base_image[11:0] != '0) ||
+      (i_cfg.mram_arena_base[11:0] != '0) || (i_cfg.mram_ring_base[11:0] != '0) ||
+      (i_cfg.mram_pool_base[11:0] != '0) || (i_cfg.mram_tag_base[11:0] != '0);
+  assign pool_small = ({8'b0, i_cfg.mram_pool_lines} < {sum_pages_r[SUM_W-8:0], 7'b0} + 32'd1);
+  assign slot_nodes = leaf_room + {8'b0, i_cfg.meta_int_nodes};
+  assign arena_needed = {8'b0, i_cfg.meta_slot_pages} + ((slot_nodes + 32'd255) >> 8);
+  assign ring_places = ({14'b0, i_cfg.mram_ring_pages} << 10) -
+      ({14'b0, i_cfg.mram_ring_pages} << 6);
+  assign ring_needed = {8'b0, i_cfg.mram_pool_lines} + {sum_pages_r[SUM_W-7:0], 6'b0};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -184,6 +209,7 @@ module fj_regs_check
       meta_bad_r     <= 1'b0;
       dram_overlap_r <= 1'b0;
       mram_overlap_r <= 1'b0;
+      mram_small_r   <= 1'b0;
       sum_pages_r    <= '0;
       sum_upper_r    <= '0;
       sum_lower_r    <= '0;
@@ -219,6 +245,8 @@ module fj_regs_check
         CK_META: begin
           meta_bad_r <= ({8'b0, i_cfg.meta_int_nodes} > int_room) ||
               ({8'b0, i_cfg.meta_int_nodes} < int_needed) || (leaf_room < 32'd1 + sum_pages_r);
+          mram_small_r <= pool_small || ({14'b0, i_cfg.mram_arena_pages} < arena_needed) ||
+              (ring_places < ring_needed);
           state_r <= CK_PAIRS;
         end
 
@@ -244,7 +272,8 @@ module fj_regs_check
           else if (i_cfg.undo_period < MIN_UNDO_PERIOD) code_r <= PERR_PERIOD_RANGE;
           else if (i_cfg.redo_ratio == '0) code_r <= PERR_RATIO_RANGE;
           else if (depth_bad) code_r <= PERR_DEPTH_RANGE;
-          else if (REDO_EN && (mram_overlap_r || pool_small)) code_r <= PERR_MRAM_TOO_SMALL;
+          else if (REDO_EN && (mram_unaligned || mram_overlap_r)) code_r <= PERR_MRAM_LAYOUT;
+          else if (REDO_EN && mram_small_r) code_r <= PERR_MRAM_TOO_SMALL;
           else code_r <= PERR_NONE;
         end
 

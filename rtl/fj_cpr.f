@@ -23,6 +23,8 @@ rtl/core/fj_trie_wb.sv
 rtl/core/fj_trie_fmt.sv
 rtl/core/fj_trie_walk.sv
 rtl/core/fj_trie.sv
+rtl/core/fj_undo_seg.sv
+rtl/core/fj_undo_fwd.sv
 rtl/core/fj_undo_wr.sv
 rtl/core/fj_sched.sv
 rtl/core/fj_recov_intake.sv

@@ -28,6 +28,21 @@ holds the entry number until the B response. Buffers are freed once their last
 W beat has been issued, so a buffer is held for about one DRAM latency and a
 tracker for another.
 
+The unit is split into the modules below.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``fj_undo_wr``
+     - Intake, request decision, forward decisions, buffers, old-line reads,
+       record writes, trackers and release, aborts
+   * - ``fj_undo_seg``
+     - Ring position, sequence number and segment table
+   * - ``fj_undo_fwd``
+     - Forward of old lines and their tags to MRAM
+
 The ring address of a record is::
 
    ((ring_base + page) << 12) + slot * 80
@@ -83,7 +98,8 @@ architecture document.
      - Meaning
    * - ``i_cfg``
      - in
-     - ``ring_base`` and ``ring_pages`` are used
+     - ``ring_base``, ``ring_pages``, ``mram_pool_base``, ``mram_tag_base``
+       and ``mram_pool_lines`` are used
    * - ``i_enable``
      - in
      - Logging on. When low, record requests are released with no record
@@ -102,10 +118,12 @@ architecture document.
      - Old-line reads and record writes
    * - ``o_mram_*``, ``i_mram_*``
      - 
-     - Forwarded old lines. AR is never used
-   * - ``i_mram_pool_base``
+     - Forwarded old lines and their tags. AR is never used
+   * - ``i_fwd_valid``, ``i_fwd_ent``, ``i_fwd``, ``i_fwd_ptr``
      - in
-     - MRAM byte address of pool line 0
+     - Forward decision for the request of entry ``i_fwd_ent``: forward to
+       pool line ``i_fwd_ptr`` or not. Exactly one for each request with
+       ``fwd`` set, before or after the request itself
    * - ``o_seg[RETAINED]``, ``o_seg_count``
      - out
      - Segment table, ``o_seg[0]`` is the current segment
@@ -127,12 +145,20 @@ architecture document.
    * - ``o_fwd_error``
      - out
      - Pulse when a forward cannot be written correctly
+   * - ``o_fwd_idle``
+     - out
+     - No forward decision held and every decided forward has its MRAM B
+       responses
    * - ``o_idle``
      - out
-     - No request held, every buffer and tracker free, every MRAM B received
+     - No request held, every buffer and tracker free, every MRAM B
+       received. Low during reset and in the first cycle after it
    * - ``o_cnt_record``
      - out
      - Pulse with the release of a record whose write returned OKAY
+   * - ``o_cnt_fwd``
+     - out
+     - Pulse for each forward issued to MRAM
 
 3 Segments
 ==========
@@ -158,7 +184,8 @@ until the ring wraps onto it.
 
 The current segment is aborted by the three causes below. Once it is
 aborted, record requests are released at once with no record until the next
-mark. ``o_abort`` pulses only on the change to aborted, so later errors in the
+mark, except requests with ``fwd`` set, which still read their old line and
+forward it (4.2). ``o_abort`` pulses only on the change to aborted, so later errors in the
 same segment are not reported again. An error that arrives after a mark aborts
 the new current segment, which makes every rollback through the failed record
 impossible.
@@ -192,11 +219,26 @@ after the B response. An interval therefore holds at most
 4.2 Forwarding
 --------------
 
-When ``fwd`` is set the old line is also written as one 4-beat burst to MRAM
-address ``i_mram_pool_base + fwd_ptr * 64`` (ID 0). The release does not wait
-for it, but ``o_idle`` does. A forward whose old-line read failed is not
-written, and ``o_fwd_error`` pulses for it and for every MRAM write error
-response, so that the redo checkpoint can be aborted.
+A request with ``fwd`` set waits for its forward decision, which the trie
+walker sends on its own channel because the previous-trie lookup runs in
+parallel with the current-trie walk. A decision that arrives before its
+request is held in a table by entry and moves into the buffer when the
+request is allocated. A later one is matched by entry against the buffers
+still waiting. The request's write is released only after its decision is
+in, so an entry number is never reused while a decision for it is on the
+way.
+
+A decision to forward writes the old line as one 4-beat burst to
+``mram_pool_base + ptr * 64`` (ID 0) and then its tag as one beat to
+``mram_tag_base + ptr * 16`` (ID 1). The tag holds the line address, the
+pointer and a CRC-32C over the 64 line bytes and the tag beat with its CRC
+field zero, computed as the beats stream out. A request with ``fwd`` set is
+read and forwarded even when no record is written (logging off, the segment
+aborted, or overflow), and its write is released once the old line is
+buffered. The release does not wait for the MRAM writes, but ``o_fwd_idle``
+and ``o_idle`` do. A forward whose old-line read failed is not written, and
+``o_fwd_error`` pulses for it and for every MRAM write error response, so
+that the redo checkpoint can be aborted.
 
 4.3 Truncation
 --------------
@@ -221,14 +263,17 @@ The module carries the concurrent assertions below under ``FJ_ASSERT``.
      - Valid and payload stay stable until ready on every channel
    * - ``a_record_in_page``
      - A record AW never starts past byte 4,000 of a page
-   * - ``a_slot_range``
+   * - ``a_slot_range`` (``fj_undo_seg``)
      - The write slot never exceeds 50
    * - ``a_release_once``, ``a_request_unique``
      - Exactly one release per record request
-   * - ``a_seq_step``
+   * - ``a_seq_step`` (``fj_undo_seg``)
      - The sequence number steps by one per record
-   * - ``a_r_expected``, ``a_r_last``, ``a_b_expected``, ``a_mram_b_expected``
+   * - ``a_r_expected``, ``a_r_last``, ``a_b_expected``, ``a_b_expected``
+       (``fj_undo_fwd``)
      - Responses match an outstanding request
+   * - ``a_pointer_in_pool`` (``fj_undo_fwd``)
+     - A forward pointer lies inside the pool
    * - ``a_truncate_idle``
      - Truncation only while idle and within the table
    * - ``a_gin_matches``
@@ -244,7 +289,11 @@ writes. Every record written is decoded and checked against a reference model
 in the testbench for address, header fields, CRC (computed bytewise in the
 testbench), old data and sequence number. The model also checks the segment
 table, drops on wrap, overflow, the read and write error aborts, truncation,
-forwards, and that every release follows its record's B response.
+forwards and their tags (CRC computed bytewise in the testbench), forward
+decisions sent at random times before and after their requests, including
+decisions not to forward, forwards while logging is off, that every release
+follows its record's B response and its forward decision, and that
+``o_idle`` is low during reset.
 
 The measured record rate with back-to-back first writes, a fixed latency of
 40 cycles and no backpressure is given below.

@@ -10,8 +10,7 @@ module fj_undo_wr
     parameter  int unsigned TRACKERS = 8,
     localparam int unsigned BUF_W    = $clog2(BUFFERS),
     localparam int unsigned TRK_W    = $clog2(TRACKERS),
-    localparam int unsigned SEG_CNT_W = $clog2(RETAINED + 1),
-    localparam int unsigned SEG_IDX_W = $clog2(RETAINED)
+    localparam int unsigned SEG_CNT_W = $clog2(RETAINED + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -57,7 +56,12 @@ module fj_undo_wr
     output mem_a_t o_mram_ar,
     input  logic   i_mram_r_valid,
     input  mem_r_t i_mram_r,
-    input  ma_t    i_mram_pool_base,
+
+    // Forward decisions, joined to their requests by entry
+    input logic  i_fwd_valid,
+    input ent_t  i_fwd_ent,
+    input logic  i_fwd,
+    input mptr_t i_fwd_ptr,
 
     // Ring state
     output seg_t                      o_seg           [RETAINED],
@@ -66,6 +70,7 @@ module fj_undo_wr
     output seq_t                      o_next_seq,
     input  logic                      i_truncate_valid,
     input  logic      [          3:0] i_truncate_depth,
+    input  logic                      i_seg_abort,
 
     // Events
     output logic        o_abort,
@@ -74,21 +79,21 @@ module fj_undo_wr
     output logic        o_aborted,
     output logic        o_dropped,
     output logic        o_fwd_error,
+    output logic        o_fwd_idle,
     output logic        o_idle,
-    output logic        o_cnt_record
+    output logic        o_cnt_record,
+    output logic        o_cnt_fwd
 );
 
   localparam int unsigned PTR_W = BUF_W + 1;
   localparam int unsigned TPTR_W = TRK_W + 1;
-  localparam int unsigned MOUT_W = 6;
-  localparam logic [5:0] LAST_SLOT = 6'(RECORDS_PER_PAGE - 1);
+  localparam int unsigned ENTS = WR_ENTRIES + HINT_ENTRIES;
   localparam logic [2:0] REC_LAST_BEAT = 3'(RECORD_BEATS - 1);
   localparam logic [1:0] LINE_LAST_BEAT = 2'(LINE_BEATS - 1);
   localparam logic [7:0] REC_LEN = 8'(RECORD_BEATS - 1);
   localparam logic [7:0] LINE_LEN = 8'(LINE_BEATS - 1);
   localparam logic [PTR_W-1:0] BUF_FULL = PTR_W'(BUFFERS);
   localparam logic [TPTR_W-1:0] TRK_FULL = TPTR_W'(TRACKERS);
-  localparam logic [SEG_CNT_W-1:0] SEG_FULL = SEG_CNT_W'(RETAINED);
 
   // ---------------------------------------------------------------------------
   // Request intake
@@ -122,19 +127,11 @@ module fj_undo_wr
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  seg_t      [ RETAINED-1:0] seg_r;
-  seg_t      [ RETAINED-1:0] seg_nxt;
-  logic      [SEG_CNT_W-1:0] seg_count_r;
-  logic      [SEG_CNT_W-1:0] seg_count_nxt;
-  ring_pos_t                 wr_pos_r;
-  seq_t                      next_seq_r;
-
   // Record buffers, allocated and freed in ring order
   line_t                     buf_line      [           BUFFERS];
   gin_t                      buf_gin       [           BUFFERS];
   seq_t                      buf_seq       [           BUFFERS];
   ent_t                      buf_ent       [           BUFFERS];
-  logic                      buf_fwd       [           BUFFERS];
   mptr_t                     buf_fwd_ptr   [           BUFFERS];
   pa_t                       buf_addr      [           BUFFERS];
   crc_t                      buf_crc       [           BUFFERS];
@@ -142,6 +139,9 @@ module fj_undo_wr
   logic      [          1:0] buf_beat      [           BUFFERS];
   logic      [  BUFFERS-1:0] buf_rdone_r;
   logic      [  BUFFERS-1:0] buf_rerr_r;
+  logic      [  BUFFERS-1:0] buf_rec_r;
+  logic      [  BUFFERS-1:0] buf_wait_r;
+  logic      [  BUFFERS-1:0] buf_do_r;
   logic      [    PTR_W-1:0] alloc_p_r;
   logic      [    PTR_W-1:0] read_p_r;
   logic      [    PTR_W-1:0] write_p_r;
@@ -151,6 +151,7 @@ module fj_undo_wr
   // Write trackers, from AW to release
   ent_t                      trk_ent       [          TRACKERS];
   pa_t                       trk_addr      [          TRACKERS];
+  logic      [    BUF_W-1:0] trk_buf       [          TRACKERS];
   logic      [ TRACKERS-1:0] trk_record_r;
   logic      [ TRACKERS-1:0] trk_ok_r;
   logic      [ TRACKERS-1:0] trk_pend_r;
@@ -159,76 +160,91 @@ module fj_undo_wr
   logic      [   TPTR_W-1:0] trk_free_p_r;
 
   // ---------------------------------------------------------------------------
-  // Ring position
+  // Ring position and segment table
   // ---------------------------------------------------------------------------
-  ring_pos_t                 next_pos;
+  ring_pos_t                 wr_pos;
   pa_t                       rec_addr;
-  logic      [         11:0] slot_offset;
+  seq_t                      next_seq;
+  logic                      overflow_hit;
+  logic                      drop_hit;
+  seg_t                      cur_seg;
+  logic      [SEG_CNT_W-1:0] seg_count;
+  logic                      act_mark;
+  logic                      act_drop;
+  logic                      act_record;
+  logic                      abort_fire;
 
-  always_comb begin
-    next_pos = wr_pos_r;
-    if (wr_pos_r.slot == LAST_SLOT) begin
-      next_pos.slot = '0;
-      if (wr_pos_r.page + 24'd1 == i_cfg.ring_pages) next_pos.page = '0;
-      else next_pos.page = wr_pos_r.page + 24'd1;
-    end else begin
-      next_pos.slot = wr_pos_r.slot + 6'd1;
-    end
-  end
+  fj_undo_seg u_seg (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_start         (i_start),
+      .i_start_epoch   (i_start_epoch),
+      .i_mark          (act_mark),
+      .i_mark_gin      (req.epoch.gin),
+      .i_drop          (act_drop),
+      .i_record        (act_record),
+      .i_abort         (abort_fire || i_seg_abort),
+      .i_truncate_valid(i_truncate_valid),
+      .i_truncate_depth(i_truncate_depth),
+      .o_wr_pos        (wr_pos),
+      .o_rec_addr      (rec_addr),
+      .o_next_seq      (next_seq),
+      .o_overflow_hit  (overflow_hit),
+      .o_drop_hit      (drop_hit),
+      .o_cur_seg       (cur_seg),
+      .o_seg           (o_seg),
+      .o_seg_count     (seg_count),
+      .o_dropped       (o_dropped)
+  );
 
-  // Slot offset is slot * 80, which stays below 4 KB
-  assign slot_offset = {wr_pos_r.slot, 6'd0} + {2'd0, wr_pos_r.slot, 4'd0};
-  assign rec_addr = {i_cfg.ring_base + page_t'(wr_pos_r.page), slot_offset};
+  assign o_seg_count = seg_count;
+  assign o_wr_pos    = wr_pos;
+  assign o_next_seq  = next_seq;
+  assign o_aborted   = cur_seg.valid && cur_seg.aborted;
 
   // ---------------------------------------------------------------------------
   // Request decision
   // ---------------------------------------------------------------------------
-  seg_t                 cur_seg;
-  seg_t                 oldest_seg;
   logic                 is_mark;
   logic                 log_off;
-  logic                 overflow_hit;
-  logic                 drop_hit;
   logic                 buf_room;
-  logic                 rel_busy;
-  logic                 act_mark;
   logic                 act_imm;
   logic                 act_overflow;
-  logic                 act_drop;
   logic                 act_alloc;
   logic     [BUF_W-1:0] alloc_idx;
   rec_hdr_t             alloc_hdr;
 
-  assign cur_seg = seg_r[0];
-  assign oldest_seg = seg_r[SEG_IDX_W'(seg_count_r-1'b1)];
-  assign is_mark = (req.kind == DEC_MARK);
-  assign log_off = !i_enable || !cur_seg.valid || cur_seg.aborted;
-  assign overflow_hit = (next_pos == cur_seg.start);
-
-  // A segment is lost only when this record lands on its start one full lap
-  // later. An empty segment sharing the position with a newer one survives.
-  assign drop_hit = (seg_count_r >= SEG_CNT_W'(2)) && (wr_pos_r == oldest_seg.start) &&
-      (next_seq_r != oldest_seg.seq);
-
+  assign is_mark  = (req.kind == DEC_MARK);
+  assign log_off  = !i_enable || !cur_seg.valid || cur_seg.aborted;
   assign buf_room = (alloc_p_r - free_p_r) != BUF_FULL;
-  assign rel_busy = (trk_pend_r != '0);
+  logic rel_any;
 
+  // A line that must be forwarded is read even when no record is written,
+  // because its old contents are owed to the previous trie's checkpoint.
   always_comb begin
     act_mark     = 1'b0;
     act_imm      = 1'b0;
     act_overflow = 1'b0;
     act_drop     = 1'b0;
     act_alloc    = 1'b0;
+    act_record   = 1'b0;
     if (req_valid && !i_start && !i_truncate_valid) begin
       if (is_mark) begin
         act_mark = 1'b1;
       end else if (log_off || overflow_hit) begin
-        act_imm      = !rel_busy;
-        act_overflow = !rel_busy && !log_off;
+        if (req.fwd) begin
+          act_alloc    = buf_room;
+          act_overflow = buf_room && !log_off;
+        end else begin
+          act_imm      = !rel_any;
+          act_overflow = !rel_any && !log_off;
+        end
       end else if (drop_hit) begin
         act_drop = 1'b1;
       end else begin
-        act_alloc = buf_room;
+        act_alloc  = buf_room;
+        act_record = buf_room;
       end
     end
   end
@@ -240,7 +256,57 @@ module fj_undo_wr
     alloc_hdr      = '0;
     alloc_hdr.line = req.line;
     alloc_hdr.gin  = req.epoch.gin;
-    alloc_hdr.seq  = next_seq_r;
+    alloc_hdr.seq  = next_seq;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Forward decisions
+  // ---------------------------------------------------------------------------
+  // A decision that arrives before its request is held by entry, and moves
+  // into the buffer when the request is allocated. A later one finds its
+  // buffer by entry among the buffers still waiting.
+  logic  [   ENTS-1:0] early_valid_r;
+  logic  [   ENTS-1:0] early_do_r;
+  mptr_t               early_ptr_r   [ENTS];
+  logic                dec_to_alloc;
+  logic                dec_early;
+  logic  [BUFFERS-1:0] dec_hit;
+  logic                alloc_known;
+  logic                alloc_do;
+  mptr_t               alloc_ptr;
+
+  assign dec_to_alloc = i_fwd_valid && act_alloc && req.fwd && (i_fwd_ent == req.ent);
+
+  always_comb begin
+    dec_hit = '0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      dec_hit[b] = i_fwd_valid && buf_wait_r[b] && (buf_ent[b] == i_fwd_ent);
+    end
+  end
+
+  assign dec_early = i_fwd_valid && !dec_to_alloc && (dec_hit == '0);
+
+  always_comb begin
+    alloc_known = early_valid_r[req.ent] || dec_to_alloc;
+    alloc_do    = dec_to_alloc ? i_fwd : early_do_r[req.ent];
+    alloc_ptr   = dec_to_alloc ? i_fwd_ptr : early_ptr_r[req.ent];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      early_valid_r <= '0;
+      early_do_r    <= '0;
+    end else begin
+      if (act_alloc && req.fwd) early_valid_r[req.ent] <= 1'b0;
+      if (dec_early) begin
+        early_valid_r[i_fwd_ent] <= 1'b1;
+        early_do_r[i_fwd_ent]    <= i_fwd;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dec_early) early_ptr_r[i_fwd_ent] <= i_fwd_ptr;
   end
 
   // ---------------------------------------------------------------------------
@@ -324,9 +390,9 @@ module fj_undo_wr
   assign trk_idx = trk_alloc_p_r[TRK_W-1:0];
   assign write_ready = !wr_busy_r && (write_p_r != alloc_p_r) && buf_rdone_r[write_idx];
   assign trk_room = (trk_alloc_p_r - trk_free_p_r) != TRK_FULL;
-  assign wr_skip = write_ready && trk_room && buf_rerr_r[write_idx];
+  assign wr_skip = write_ready && trk_room && (buf_rerr_r[write_idx] || !buf_rec_r[write_idx]);
   assign wr_start    = write_ready && trk_room && !buf_rerr_r[write_idx] &&
-      (!aw_valid_r || i_dram_aw_ready);
+      buf_rec_r[write_idx] && (!aw_valid_r || i_dram_aw_ready);
   assign w_load = wr_busy_r && (!w_valid_r || i_dram_w_ready);
 
   always_comb begin
@@ -383,80 +449,45 @@ module fj_undo_wr
   // ---------------------------------------------------------------------------
   // Forward to MRAM
   // ---------------------------------------------------------------------------
-  logic                maw_valid_r;
-  mem_a_t              maw_r;
-  logic                mw_valid_r;
-  mem_w_t              mw_r;
-  logic                fwd_busy_r;
-  logic   [       1:0] fwd_beat_r;
-  logic   [MOUT_W-1:0] mram_out_r;
-  logic   [ BUF_W-1:0] fwd_idx;
-  logic                fwd_ready;
-  logic                fwd_skip;
-  logic                fwd_start;
-  logic                mw_load;
-  logic                mram_b_err;
-  logic                fwd_error_r;
+  logic [BUF_W-1:0] fwd_idx;
+  logic             fwd_done;
+  logic [      1:0] fwd_beat;
+  logic             fwd_engine_idle;
 
   assign fwd_idx = fwd_p_r[BUF_W-1:0];
-  assign fwd_ready = !fwd_busy_r && (fwd_p_r != alloc_p_r) && buf_rdone_r[fwd_idx];
-  assign fwd_skip = fwd_ready && (!buf_fwd[fwd_idx] || buf_rerr_r[fwd_idx]);
-  assign fwd_start = fwd_ready && buf_fwd[fwd_idx] && !buf_rerr_r[fwd_idx] &&
-      (!maw_valid_r || i_mram_aw_ready) && (mram_out_r != '1);
-  assign mw_load = fwd_busy_r && (!mw_valid_r || i_mram_w_ready);
-  assign mram_b_err = i_mram_b_valid && (i_mram_b.resp != AXI_OKAY) &&
-      (i_mram_b.resp != AXI_EXOKAY);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      maw_valid_r <= 1'b0;
-      mw_valid_r  <= 1'b0;
-      fwd_busy_r  <= 1'b0;
-      fwd_beat_r  <= '0;
-      mram_out_r  <= '0;
-      fwd_error_r <= 1'b0;
-    end else begin
-      if (fwd_start) maw_valid_r <= 1'b1;
-      else if (i_mram_aw_ready) maw_valid_r <= 1'b0;
+  fj_undo_fwd u_fwd (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
+      .i_head_valid   ((fwd_p_r != alloc_p_r) && buf_rdone_r[fwd_idx]),
+      .i_head_wait    (buf_wait_r[fwd_idx]),
+      .i_head_do      (buf_do_r[fwd_idx]),
+      .i_head_rerr    (buf_rerr_r[fwd_idx]),
+      .i_head_line    (buf_line[fwd_idx]),
+      .i_head_ptr     (buf_fwd_ptr[fwd_idx]),
+      .o_head_done    (fwd_done),
+      .o_rd_beat      (fwd_beat),
+      .i_rd_data      (buf_data[{fwd_idx, fwd_beat}]),
+      .o_mram_aw_valid(o_mram_aw_valid),
+      .i_mram_aw_ready(i_mram_aw_ready),
+      .o_mram_aw      (o_mram_aw),
+      .o_mram_w_valid (o_mram_w_valid),
+      .i_mram_w_ready (i_mram_w_ready),
+      .o_mram_w       (o_mram_w),
+      .i_mram_b_valid (i_mram_b_valid),
+      .i_mram_b       (i_mram_b),
+      .o_fwd_error    (o_fwd_error),
+      .o_idle         (fwd_engine_idle),
+      .o_cnt_fwd      (o_cnt_fwd)
+  );
 
-      if (mw_load) mw_valid_r <= 1'b1;
-      else if (i_mram_w_ready) mw_valid_r <= 1'b0;
-
-      if (fwd_start) begin
-        fwd_busy_r <= 1'b1;
-        fwd_beat_r <= '0;
-      end else if (mw_load) begin
-        fwd_beat_r <= fwd_beat_r + 2'd1;
-        if (fwd_beat_r == LINE_LAST_BEAT) fwd_busy_r <= 1'b0;
-      end
-
-      if (fwd_start && !i_mram_b_valid) mram_out_r <= mram_out_r + 1'b1;
-      else if (!fwd_start && i_mram_b_valid) mram_out_r <= mram_out_r - 1'b1;
-
-      fwd_error_r <= (fwd_skip && buf_fwd[fwd_idx]) || mram_b_err;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fwd_start) begin
-      maw_r.addr <= {(PA_W - MA_W)'(0), ma_t'(i_mram_pool_base + {buf_fwd_ptr[fwd_idx], 6'd0})};
-      maw_r.len  <= LINE_LEN;
-      maw_r.id   <= '0;
-    end
-    if (mw_load) begin
-      mw_r.data <= buf_data[{fwd_idx, fwd_beat_r}];
-      mw_r.strb <= '1;
-      mw_r.last <= (fwd_beat_r == LINE_LAST_BEAT);
-    end
-  end
-
-  assign o_mram_aw_valid = maw_valid_r;
-  assign o_mram_aw       = maw_r;
-  assign o_mram_w_valid  = mw_valid_r;
-  assign o_mram_w        = mw_r;
   assign o_mram_ar_valid = 1'b0;
-  assign o_mram_ar       = '0;
-  assign o_fwd_error     = fwd_error_r;
+  assign o_mram_ar = '0;
+
+  // Every decided forward has its MRAM responses
+  assign o_fwd_idle = fwd_engine_idle && (buf_do_r == '0) && (buf_wait_r == '0) &&
+      (early_valid_r == '0);
 
   // ---------------------------------------------------------------------------
   // Buffer pointers and storage
@@ -474,20 +505,33 @@ module fj_undo_wr
       free_p_r    <= '0;
       buf_rdone_r <= '0;
       buf_rerr_r  <= '0;
+      buf_rec_r   <= '0;
+      buf_wait_r  <= '0;
+      buf_do_r    <= '0;
     end else begin
       if (act_alloc) alloc_p_r <= alloc_p_r + 1'b1;
       if (ar_load) read_p_r <= read_p_r + 1'b1;
       if (wr_skip || (w_load && wr_beat_r == REC_LAST_BEAT)) write_p_r <= write_p_r + 1'b1;
-      if (fwd_skip || (mw_load && fwd_beat_r == LINE_LAST_BEAT)) fwd_p_r <= fwd_p_r + 1'b1;
+      if (fwd_done) fwd_p_r <= fwd_p_r + 1'b1;
       if (buf_free) free_p_r <= free_p_r + 1'b1;
 
       if (r_valid_r) begin
         if (r_err) buf_rerr_r[r_idx] <= 1'b1;
         if (r_last) buf_rdone_r[r_idx] <= 1'b1;
       end
+      if (fwd_done) buf_do_r[fwd_idx] <= 1'b0;
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (dec_hit[b]) begin
+          buf_wait_r[b] <= 1'b0;
+          buf_do_r[b]   <= i_fwd;
+        end
+      end
       if (act_alloc) begin
         buf_rdone_r[alloc_idx] <= 1'b0;
         buf_rerr_r[alloc_idx]  <= 1'b0;
+        buf_rec_r[alloc_idx]   <= act_record;
+        buf_wait_r[alloc_idx]  <= req.fwd && !alloc_known;
+        buf_do_r[alloc_idx]    <= req.fwd && alloc_known && alloc_do;
       end
     end
   end
@@ -496,13 +540,15 @@ module fj_undo_wr
     if (act_alloc) begin
       buf_line[alloc_idx]    <= req.line;
       buf_gin[alloc_idx]     <= req.epoch.gin;
-      buf_seq[alloc_idx]     <= next_seq_r;
+      buf_seq[alloc_idx]     <= next_seq;
       buf_ent[alloc_idx]     <= req.ent;
-      buf_fwd[alloc_idx]     <= req.fwd;
-      buf_fwd_ptr[alloc_idx] <= req.fwd_ptr;
+      buf_fwd_ptr[alloc_idx] <= alloc_ptr;
       buf_addr[alloc_idx]    <= rec_addr;
       buf_crc[alloc_idx]     <= crc32c_beat(CRC_INIT, alloc_hdr);
       buf_beat[alloc_idx]    <= '0;
+    end
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (dec_hit[b]) buf_fwd_ptr[b] <= i_fwd_ptr;
     end
     if (r_valid_r) begin
       buf_data[{r_idx, r_beat}] <= r_r.data;
@@ -539,10 +585,17 @@ module fj_undo_wr
   assign write_fail = b_valid_r && b_err;
   assign trk_head   = trk_free_p_r[TRK_W-1:0];
 
+  // A write is released only once its forward decision is in, so that its
+  // entry cannot be reused while a decision for it is still on the way
+  logic [TRACKERS-1:0] trk_ready;
+
   always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      trk_ready[i] = trk_pend_r[i] && !buf_wait_r[trk_buf[i]];
+    end
     pick_idx = '0;
     for (int i = TRACKERS - 1; i >= 0; i--) begin
-      if (trk_pend_r[i]) pick_idx = TRK_W'(i);
+      if (trk_ready[i]) pick_idx = TRK_W'(i);
     end
   end
 
@@ -574,9 +627,9 @@ module fj_undo_wr
       end
 
       // Release, trackers ahead of immediate releases
-      rel_valid_r  <= rel_busy || act_imm;
-      cnt_record_r <= rel_busy && trk_record_r[pick_idx] && trk_ok_r[pick_idx];
-      if (rel_busy) begin
+      rel_valid_r  <= rel_any || act_imm;
+      cnt_record_r <= rel_any && trk_record_r[pick_idx] && trk_ok_r[pick_idx];
+      if (rel_any) begin
         rel_ent_r            <= trk_ent[pick_idx];
         trk_pend_r[pick_idx] <= 1'b0;
         trk_done_r[pick_idx] <= 1'b1;
@@ -595,8 +648,11 @@ module fj_undo_wr
     if (wr_start || wr_skip) begin
       trk_ent[trk_idx]  <= buf_ent[write_idx];
       trk_addr[trk_idx] <= buf_addr[write_idx];
+      trk_buf[trk_idx]  <= write_idx;
     end
   end
+
+  assign rel_any = (trk_ready != '0);
 
   assign o_rel_valid  = rel_valid_r;
   assign o_rel_ent    = rel_ent_r;
@@ -605,13 +661,12 @@ module fj_undo_wr
   // ---------------------------------------------------------------------------
   // Aborts
   // ---------------------------------------------------------------------------
-  logic        abort_fire;
   logic        abort_r;
   undo_abort_e abort_cause_r;
   pa_t         abort_addr_r;
 
-  assign abort_fire = (read_fail || write_fail || act_overflow) && cur_seg.valid &&
-      !cur_seg.aborted;
+  assign abort_fire = ((read_fail && buf_rec_r[r_idx]) || write_fail || act_overflow) &&
+      cur_seg.valid && !cur_seg.aborted;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -640,90 +695,6 @@ module fj_undo_wr
   assign o_abort_addr  = abort_addr_r;
 
   // ---------------------------------------------------------------------------
-  // Segment table
-  // ---------------------------------------------------------------------------
-  seg_t                 open_seg;
-  seg_t                 trunc_seg;
-  logic [SEG_IDX_W-1:0] trunc_idx;
-  logic                 dropped_r;
-
-  assign trunc_idx = SEG_IDX_W'(i_truncate_depth - 4'd1);
-  assign trunc_seg = seg_r[trunc_idx];
-
-  always_comb begin
-    open_seg       = '0;
-    open_seg.valid = 1'b1;
-    if (i_start) begin
-      open_seg.gin = i_start_epoch.gin;
-    end else begin
-      open_seg.start = wr_pos_r;
-      open_seg.seq   = next_seq_r;
-      open_seg.gin   = req.epoch.gin;
-    end
-  end
-
-  always_comb begin
-    seg_nxt       = seg_r;
-    seg_count_nxt = seg_count_r;
-    if (abort_fire) seg_nxt[0].aborted = 1'b1;
-
-    if (i_start) begin
-      seg_nxt       = '0;
-      seg_nxt[0]    = open_seg;
-      seg_count_nxt = SEG_CNT_W'(1);
-    end else if (i_truncate_valid) begin
-      for (int i = 0; i < RETAINED; i++) begin
-        seg_nxt[i] = '0;
-        for (int k = 1; k <= RETAINED; k++) begin
-          if (i + k < RETAINED && i_truncate_depth == 4'(k)) seg_nxt[i] = seg_r[i+k];
-        end
-      end
-      seg_count_nxt = seg_count_r - SEG_CNT_W'(i_truncate_depth);
-    end else if (act_mark) begin
-      for (int i = RETAINED - 1; i > 0; i--) seg_nxt[i] = seg_nxt[i-1];
-      seg_nxt[0] = open_seg;
-      if (seg_count_r != SEG_FULL) seg_count_nxt = seg_count_r + 1'b1;
-    end else if (act_drop) begin
-      seg_nxt[SEG_IDX_W'(seg_count_r-1'b1)] = '0;
-      seg_count_nxt = seg_count_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seg_r       <= '0;
-      seg_count_r <= '0;
-      wr_pos_r    <= '0;
-      next_seq_r  <= '0;
-      dropped_r   <= 1'b0;
-    end else begin
-      seg_r       <= seg_nxt;
-      seg_count_r <= seg_count_nxt;
-      dropped_r   <= act_drop;
-      if (i_start) begin
-        wr_pos_r   <= '0;
-        next_seq_r <= '0;
-      end else if (i_truncate_valid) begin
-        wr_pos_r   <= trunc_seg.start;
-        next_seq_r <= trunc_seg.seq;
-      end else if (act_alloc) begin
-        wr_pos_r   <= next_pos;
-        next_seq_r <= next_seq_r + 1'b1;
-      end
-    end
-  end
-
-  for (genvar g = 0; g < RETAINED; g++) begin : g_seg_out
-    assign o_seg[g] = seg_r[g];
-  end
-
-  assign o_seg_count = seg_count_r;
-  assign o_wr_pos    = wr_pos_r;
-  assign o_next_seq  = next_seq_r;
-  assign o_aborted   = cur_seg.valid && cur_seg.aborted;
-  assign o_dropped   = dropped_r;
-
-  // ---------------------------------------------------------------------------
   // Idle
   // ---------------------------------------------------------------------------
   logic idle_r;
@@ -732,8 +703,8 @@ module fj_undo_wr
     if (!i_rst_n) begin
       idle_r <= 1'b0;
     end else begin
-      idle_r <= !req_valid && !(i_log_valid && o_log_ready) && (alloc_p_r == free_p_r) && (trk_alloc_p_r == trk_free_p_r) &&
-          (mram_out_r == '0) && !maw_valid_r && !mw_valid_r && !rel_valid_r;
+      idle_r <= !req_valid && !(i_log_valid && o_log_ready) && (alloc_p_r == free_p_r) &&
+          (trk_alloc_p_r == trk_free_p_r) && fwd_engine_idle && !rel_valid_r;
     end
   end
 
@@ -742,8 +713,7 @@ module fj_undo_wr
   // Inputs and fields that this unit does not need
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_cfg, i_start_epoch, i_mram_b.id, i_mram_ar_ready, i_mram_r_valid,
-      i_mram_r, cur_seg, oldest_seg, trunc_seg, r_r.last};
+  assign unused_inputs = ^{i_mram_ar_ready, i_mram_r_valid, i_mram_r, r_r.last, req, cur_seg};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -800,28 +770,11 @@ module fj_undo_wr
   )))
   else $error("fj_undo_wr: DRAM AR changed while stalled");
 
-  a_mram_aw_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_mram_aw_valid && !i_mram_aw_ready) |=> (o_mram_aw_valid && $stable(
-      o_mram_aw
-  )))
-  else $error("fj_undo_wr: MRAM AW changed while stalled");
-
-  a_mram_w_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_mram_w_valid && !i_mram_w_ready) |=> (o_mram_w_valid && $stable(
-      o_mram_w
-  )))
-  else $error("fj_undo_wr: MRAM W changed while stalled");
 
   a_record_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dram_aw_valid |-> (o_dram_aw.addr[11:0] <= 12'(4096 - RECORD_BYTES)))
   else $error("fj_undo_wr: record crosses a 4 KB boundary");
-
-  a_slot_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_pos_r.slot <= LAST_SLOT)
-  else $error("fj_undo_wr: slot past the last record of a page");
 
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rel_valid |-> ent_open_r[o_rel_ent])
@@ -831,13 +784,6 @@ module fj_undo_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       log_accept |-> !ent_open_r[i_log.ent] || (o_rel_valid && o_rel_ent == i_log.ent))
   else $error("fj_undo_wr: second request for an open entry");
-
-  a_seq_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (act_alloc && !i_start && !i_truncate_valid) |=> (next_seq_r == $past(
-      next_seq_r
-  ) + 1))
-  else $error("fj_undo_wr: sequence did not step by one");
 
   a_r_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_r |-> buf_reading_r[r_idx])
@@ -854,19 +800,15 @@ module fj_undo_wr
       !trk_pend_r[b_idx] && !trk_done_r[b_idx]))
   else $error("fj_undo_wr: write response for an idle tracker");
 
-  a_mram_b_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mram_b_valid |-> (mram_out_r != '0))
-  else $error("fj_undo_wr: MRAM response with nothing outstanding");
-
   a_truncate_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_truncate_valid |-> (o_idle && i_truncate_depth >= 4'd1 &&
-      SEG_CNT_W'(i_truncate_depth) <= seg_count_r))
+      SEG_CNT_W'(i_truncate_depth) <= seg_count))
   else $error("fj_undo_wr: truncate while busy or deeper than the table");
 
   a_gin_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act_alloc |-> (req.epoch.gin == cur_seg.gin))
+      act_record |-> (req.epoch.gin == cur_seg.gin))
   else $error("fj_undo_wr: record interval differs from the current segment");
 `endif
 

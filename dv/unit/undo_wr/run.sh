@@ -10,6 +10,8 @@ src=(
   "$root/rtl/common/fj_cpr_pkg.sv"
   "$root/rtl/core/fj_undo_wr_pkg.sv"
   "$root/rtl/common/fj_skid.sv"
+  "$root/rtl/core/fj_undo_seg.sv"
+  "$root/rtl/core/fj_undo_fwd.sv"
   "$root/rtl/core/fj_undo_wr.sv"
   "$here/tb_undo_wr.sv"
 )

@@ -16,6 +16,7 @@ module tb_undo_wr;
   localparam int WATCHDOG = 2_000_000;
   localparam logic [23:0] RING_BASE = 24'h00_0400;
   localparam logic [29:0] POOL_BASE = 30'h0100_0000;
+  localparam logic [29:0] TAG_BASE = 30'h0200_0000;
   localparam logic [29:0] LINE_BASE = 30'h0010_0000;
 
   // ---------------------------------------------------------------------------
@@ -144,6 +145,7 @@ module tb_undo_wr;
   ring_pos_t         wr_pos;
   seq_t              next_seq;
   logic              trunc_valid;
+  logic              seg_abort;
   logic        [3:0] trunc_depth;
   logic              abort;
   undo_abort_e       abort_cause;
@@ -151,8 +153,14 @@ module tb_undo_wr;
   logic              aborted;
   logic              dropped;
   logic              fwd_error;
+  logic              fwd_idle;
   logic              idle;
   logic              cnt_record;
+  logic              cnt_fwd;
+  logic              dec_valid;
+  ent_t              dec_ent;
+  logic              dec_do;
+  mptr_t             dec_ptr;
 
   fj_undo_wr u_dut (
       .i_clk           (clk),
@@ -192,21 +200,27 @@ module tb_undo_wr;
       .o_mram_ar       (mram_ar),
       .i_mram_r_valid  (1'b0),
       .i_mram_r        ('0),
-      .i_mram_pool_base(POOL_BASE),
+      .i_fwd_valid     (dec_valid),
+      .i_fwd_ent       (dec_ent),
+      .i_fwd           (dec_do),
+      .i_fwd_ptr       (dec_ptr),
       .o_seg           (seg_out),
       .o_seg_count     (seg_count),
       .o_wr_pos        (wr_pos),
       .o_next_seq      (next_seq),
       .i_truncate_valid(trunc_valid),
       .i_truncate_depth(trunc_depth),
+      .i_seg_abort     (seg_abort),
       .o_abort         (abort),
       .o_abort_cause   (abort_cause),
       .o_abort_addr    (abort_addr),
       .o_aborted       (aborted),
       .o_dropped       (dropped),
       .o_fwd_error     (fwd_error),
+      .o_fwd_idle      (fwd_idle),
       .o_idle          (idle),
-      .o_cnt_record    (cnt_record)
+      .o_cnt_record    (cnt_record),
+      .o_cnt_fwd       (cnt_fwd)
   );
 
   // ---------------------------------------------------------------------------
@@ -238,6 +252,13 @@ module tb_undo_wr;
   // Forward expectations by pointer
   line_t       f_line          [      256];
   logic        f_open          [      256];
+
+  // Forward decisions not yet given, by entry
+  logic        d_pend          [       32];
+  logic        d_do            [       32];
+  mptr_t       d_ptr           [       32];
+  int          d_due           [       32];
+  int          got_cnt_fwd;
 
   // Event bookkeeping
   int          exp_aborts;
@@ -458,9 +479,14 @@ module tb_undo_wr;
   int  mb_head;
   int  mb_tail;
 
+  logic [7:0] maq_len[MAX_WR];
+  beat_t fwd_beats[4];
+
   always @(posedge clk) begin
     int ptr;
     line_t l;
+    logic [639:0] crc_in;
+    mtag_t t;
     if (!rst_n) begin
       maq_head = 0;
       maq_tail = 0;
@@ -473,31 +499,52 @@ module tb_undo_wr;
     end else begin
       if (mram_aw_valid && mram_aw_ready) begin
         maq_addr[maq_tail%MAX_WR] = mram_aw.addr;
+        maq_len[maq_tail%MAX_WR]  = mram_aw.len;
         maq_tail                  = maq_tail + 1;
-        if (mram_aw.len != 8'd3) fail("forward is not four beats");
+        if (mram_aw.len != 8'd3 && mram_aw.len != 8'd0) fail("forward burst is neither a line nor a tag");
       end
       mram_aw_ready <= backpressure ? (rnd() % 2 != 0) : 1'b1;
 
       if (mram_w_valid && mram_w_ready) begin
-        ptr = int'((maq_addr[maq_head%MAX_WR] - {6'd0, POOL_BASE}) >> 6);
-        if (ptr < 0 || ptr > 255 || !f_open[ptr]) begin
-          fail($sformatf("forward to unexpected address %h", maq_addr[maq_head%MAX_WR]));
-        end else begin
-          l = f_line[ptr];
-          if (mram_w.data != old_beat({l, 6'd0} + pa_t'(16 * mw_count))) begin
-            fail($sformatf("forward ptr %0d beat %0d data wrong", ptr, mw_count));
+        if (maq_len[maq_head%MAX_WR] == 8'd3) begin
+          // Line burst: four beats of the old line
+          ptr = int'((maq_addr[maq_head%MAX_WR] - {6'd0, POOL_BASE}) >> 6);
+          if (ptr < 0 || ptr > 255 || !f_open[ptr]) begin
+            fail($sformatf("forward to unexpected address %h", maq_addr[maq_head%MAX_WR]));
+          end else begin
+            l = f_line[ptr];
+            if (mram_w.data != old_beat({l, 6'd0} + pa_t'(16 * mw_count))) begin
+              fail($sformatf("forward ptr %0d beat %0d data wrong", ptr, mw_count));
+            end
           end
-        end
-        if (mram_w.last != (mw_count == 3)) fail("forward WLAST in the wrong beat");
-        if (mw_count == 3) begin
-          if (ptr >= 0 && ptr <= 255) f_open[ptr] = 1'b0;
+          fwd_beats[mw_count] = mram_w.data;
+          if (mram_w.last != (mw_count == 3)) fail("forward WLAST in the wrong beat");
+          if (mw_count == 3) begin
+            mb_time[mb_tail%MAX_WR] <= cyc + MRAM_LAT;
+            mb_tail <= mb_tail + 1;
+            maq_head = maq_head + 1;
+            mw_count <= 0;
+          end else begin
+            mw_count <= mw_count + 1;
+          end
+        end else begin
+          // Tag burst: line address, pointer and CRC over line and tag
+          ptr = int'((maq_addr[maq_head%MAX_WR] - {6'd0, TAG_BASE}) >> 4);
+          t = mram_w.data;
+          if (ptr < 0 || ptr > 255 || !f_open[ptr]) begin
+            fail($sformatf("tag at unexpected address %h", maq_addr[maq_head%MAX_WR]));
+          end else begin
+            if (t.line != f_line[ptr] || t.ptr != mptr_t'(ptr)) fail($sformatf("tag of ptr %0d has wrong line or pointer", ptr));
+            crc_in = {32'd0, mram_w.data[95:0], fwd_beats[3], fwd_beats[2], fwd_beats[1], fwd_beats[0]};
+            if (t.crc != crc_bytes(crc_in)) fail($sformatf("tag CRC of ptr %0d wrong", ptr));
+            if (t.rsvd != '0 || t.rsvd0 != '0) fail("tag reserved bits not zero");
+            f_open[ptr] = 1'b0;
+          end
+          if (!mram_w.last) fail("tag beat without WLAST");
           fwd_writes = fwd_writes + 1;
           mb_time[mb_tail%MAX_WR] <= cyc + MRAM_LAT;
           mb_tail <= mb_tail + 1;
           maq_head = maq_head + 1;
-          mw_count <= 0;
-        end else begin
-          mw_count <= mw_count + 1;
         end
       end
       mram_w_ready <= (maq_tail != maq_head) && (backpressure ? (rnd() % 2 != 0) : 1'b1);
@@ -513,10 +560,36 @@ module tb_undo_wr;
   end
 
   // ---------------------------------------------------------------------------
+  // Forward decisions, given at a random time before or after the request
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    int pick;
+    if (!rst_n) begin
+      dec_valid <= 1'b0;
+    end else begin
+      dec_valid <= 1'b0;
+      pick = -1;
+      for (int e = 0; e < 32; e++) begin
+        if (d_pend[e] && d_due[e] <= cyc && pick < 0) pick = e;
+      end
+      if (pick >= 0) begin
+        dec_valid    <= 1'b1;
+        dec_ent      <= ent_t'(pick);
+        dec_do       <= d_do[pick];
+        dec_ptr      <= d_ptr[pick];
+        d_pend[pick] = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Output monitors
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst_n) begin
+      if (rel_valid && d_pend[rel_ent]) begin
+        fail($sformatf("entry %0d released before its forward decision", rel_ent));
+      end
       if (rel_valid) begin
         if (!e_busy[rel_ent]) begin
           fail($sformatf("release of entry %0d with no open request", rel_ent));
@@ -541,8 +614,11 @@ module tb_undo_wr;
       if (dropped) got_drops = got_drops + 1;
       if (fwd_error) got_fwd_errors = got_fwd_errors + 1;
       if (cnt_record) got_cnt_records = got_cnt_records + 1;
+      if (cnt_fwd) got_cnt_fwd = got_cnt_fwd + 1;
       if (mram_b_valid) mram_out = mram_out - 1;
       if (mram_aw_valid && mram_aw_ready) mram_out = mram_out + 1;
+    end else if (cyc > 0 && idle) begin
+      fail("o_idle high in reset");
     end
   end
 
@@ -607,11 +683,6 @@ module tb_undo_wr;
     x_written[m_seq%SEQ_SLOTS] = 1'b0;
     x_bdone[m_seq%SEQ_SLOTS]   = 1'b0;
     x_rfail[m_seq%SEQ_SLOTS]   = err_read_on && (r.line == err_read_line);
-    if (r.fwd && !x_rfail[m_seq%SEQ_SLOTS]) begin
-      f_open[r.fwd_ptr[7:0]] = 1'b1;
-      f_line[r.fwd_ptr[7:0]] = r.line;
-    end
-    if (r.fwd && x_rfail[m_seq%SEQ_SLOTS]) exp_fwd_errors = exp_fwd_errors + 1;
     if (x_rfail[m_seq%SEQ_SLOTS]) model_abort(UABORT_READ, {r.line, 6'd0});
     if (err_write_on && m_seq == err_write_seq) model_abort(UABORT_WRITE, slot_addr(m_seq));
     placed = 1'b1;
@@ -673,9 +744,22 @@ module tb_undo_wr;
     r.line = line;
     r.epoch.gin = cur_gin;
     r.fwd = use_fwd;
+
+    // The decision follows on its own channel, and one in four says no
     if (use_fwd) begin
-      r.fwd_ptr = mptr_t'(next_fwd_ptr % 256);
-      next_fwd_ptr = next_fwd_ptr + 1;
+      d_pend[e] = 1'b1;
+      d_do[e]   = (rnd() % 4 != 0) || (err_read_on && line == err_read_line);
+      d_ptr[e]  = mptr_t'(1 + next_fwd_ptr % 255);
+      d_due[e]  = cyc + int'(rnd() % 48);
+      if (d_do[e]) begin
+        next_fwd_ptr = next_fwd_ptr + 1;
+        if (err_read_on && line == err_read_line) begin
+          exp_fwd_errors = exp_fwd_errors + 1;
+        end else begin
+          f_open[d_ptr[e][7:0]] = 1'b1;
+          f_line[d_ptr[e][7:0]] = line;
+        end
+      end
     end
     send(r);
   endtask
@@ -828,12 +912,18 @@ module tb_undo_wr;
     cfg             = '0;
     cfg.ring_base   = RING_BASE;
     cfg.ring_pages  = 24'd16;
+    cfg.mram_pool_base = POOL_BASE;
+    cfg.mram_pool_lines = 24'd256;
+    cfg.mram_tag_base = TAG_BASE;
+    got_cnt_fwd     = 0;
+    for (int i = 0; i < 32; i++) d_pend[i] = 1'b0;
     enable          = 1'b1;
     start           = 1'b0;
     start_epoch     = '0;
     log_valid       = 1'b0;
     log_req         = '0;
     trunc_valid     = 1'b0;
+    seg_abort       = 1'b0;
     trunc_depth     = '0;
     backpressure    = 1'b0;
     jitter          = 1'b0;
@@ -986,12 +1076,35 @@ module tb_undo_wr;
     $display("[8] logging disabled");
     enable <= 1'b0;
     for (int i = 0; i < 10; i++) send_line(random_line(), 1'b0);
+    for (int i = 0; i < 10; i++) send_line(random_line(), 1'b1);
     check_state("disabled");
     enable <= 1'b1;
     for (int i = 0; i < 10; i++) send_line(random_line(), 1'b0);
     check_state("enabled");
     check_written();
 
+    // Abort of the current segment from outside, with no abort event
+    $display("[9] external segment abort");
+    mark();
+    for (int i = 0; i < 10; i++) send_line(random_line(), 1'b0);
+    wait_idle();
+    seg_abort <= 1'b1;
+    @(posedge clk);
+    seg_abort <= 1'b0;
+    if (m_valid[0]) m_aborted[0] = 1'b1;
+    for (int i = 0; i < 10; i++) send_line(random_line(), rnd() % 2 == 0);
+    check_state("externally aborted");
+    mark();
+    for (int i = 0; i < 10; i++) send_line(random_line(), 1'b0);
+    check_state("after external abort");
+    check_written();
+
+    wait_idle();
+    for (int i = 0; i < 256; i++) begin
+      if (f_open[i]) fail($sformatf("forward to pointer %0d never written", i));
+    end
+    if (got_cnt_fwd != fwd_writes) fail($sformatf("forward count %0d, forwards written %0d", got_cnt_fwd, fwd_writes));
+    if (!fwd_idle) fail("o_fwd_idle low at the end");
     $display("forwards written: %0d", fwd_writes);
     if (errors == 0) begin
       $display("PASS: tb_undo_wr");

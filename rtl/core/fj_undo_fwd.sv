@@ -1,0 +1,202 @@
+// =============================================================================
+// fj_undo_fwd.sv : forward of old lines and tags to MRAM
+// =============================================================================
+
+module fj_undo_fwd
+  import fj_cpr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input cfg_t i_cfg,
+
+    // Oldest buffer not yet forwarded
+    input  logic        i_head_valid,
+    input  logic        i_head_wait,
+    input  logic        i_head_do,
+    input  logic        i_head_rerr,
+    input  line_t       i_head_line,
+    input  mptr_t       i_head_ptr,
+    output logic        o_head_done,
+    output logic  [1:0] o_rd_beat,
+    input  beat_t       i_rd_data,
+
+    // MRAM client, writes only
+    output logic   o_mram_aw_valid,
+    input  logic   i_mram_aw_ready,
+    output mem_a_t o_mram_aw,
+    output logic   o_mram_w_valid,
+    input  logic   i_mram_w_ready,
+    output mem_w_t o_mram_w,
+    input  logic   i_mram_b_valid,
+    input  mem_b_t i_mram_b,
+
+    output logic o_fwd_error,
+    output logic o_idle,
+    output logic o_cnt_fwd
+);
+
+  localparam int unsigned OUT_W = 6;
+  localparam logic [2:0] TAG_BEAT = 3'(LINE_BEATS);
+  localparam logic [7:0] LINE_LEN = 8'(LINE_BEATS - 1);
+  localparam iid_t IID_LINE = iid_t'(0);
+  localparam iid_t IID_TAG = iid_t'(1);
+
+  logic               maw_valid_r;
+  mem_a_t             maw_r;
+  logic               tag_aw_r;
+  logic               mw_valid_r;
+  mem_w_t             mw_r;
+  logic               busy_r;
+  logic   [      2:0] beat_r;
+  line_t              line_r;
+  mptr_t              ptr_r;
+  crc_t               crc_r;
+  logic   [OUT_W-1:0] out_r;
+  logic               error_r;
+  logic               cnt_r;
+
+  // ---------------------------------------------------------------------------
+  // Head decision
+  // ---------------------------------------------------------------------------
+  logic               head_ready;
+  logic               head_skip;
+  logic               head_bad;
+  logic               start;
+  logic               w_load;
+  logic               b_err;
+
+  // Two bursts per line: the line, then its tag
+  assign head_ready = i_head_valid && !i_head_wait && !busy_r;
+  assign head_skip = head_ready && !i_head_do;
+  assign head_bad = head_ready && i_head_do && i_head_rerr;
+  assign start = head_ready && i_head_do && !i_head_rerr && !maw_valid_r &&
+      (out_r < OUT_W'((1 << OUT_W) - 2));
+  assign w_load = busy_r && (!mw_valid_r || i_mram_w_ready);
+  assign b_err = i_mram_b_valid && (i_mram_b.resp != AXI_OKAY) && (i_mram_b.resp != AXI_EXOKAY);
+
+  assign o_head_done = head_skip || head_bad || (w_load && beat_r == TAG_BEAT);
+  assign o_rd_beat = beat_r[1:0];
+
+  // ---------------------------------------------------------------------------
+  // Tag beat
+  // ---------------------------------------------------------------------------
+  mtag_t tag;
+  beat_t tag_zero;
+
+  always_comb begin
+    tag      = '0;
+    tag.line = line_r;
+    tag.ptr  = ptr_r;
+    tag_zero = tag;
+    tag.crc  = crc32c_beat(crc_r, tag_zero) ^ CRC_XOROUT;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bursts
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maw_valid_r <= 1'b0;
+      tag_aw_r    <= 1'b0;
+      mw_valid_r  <= 1'b0;
+      busy_r      <= 1'b0;
+      beat_r      <= '0;
+      out_r       <= '0;
+      error_r     <= 1'b0;
+      cnt_r       <= 1'b0;
+    end else begin
+      if (start) begin
+        maw_valid_r <= 1'b1;
+        tag_aw_r    <= 1'b1;
+      end else if (maw_valid_r && i_mram_aw_ready) begin
+        maw_valid_r <= tag_aw_r;
+        tag_aw_r    <= 1'b0;
+      end
+
+      if (w_load) mw_valid_r <= 1'b1;
+      else if (i_mram_w_ready) mw_valid_r <= 1'b0;
+
+      if (start) begin
+        busy_r <= 1'b1;
+        beat_r <= '0;
+      end else if (w_load) begin
+        beat_r <= beat_r + 3'd1;
+        if (beat_r == TAG_BEAT) busy_r <= 1'b0;
+      end
+
+      out_r   <= out_r + (start ? OUT_W'(2) : OUT_W'(0)) - OUT_W'(i_mram_b_valid);
+
+      error_r <= head_bad || b_err;
+      cnt_r   <= start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      maw_r.addr <= PA_W'(ma_t'(i_cfg.mram_pool_base + {i_head_ptr, 6'd0}));
+      maw_r.len  <= LINE_LEN;
+      maw_r.id   <= IID_LINE;
+      line_r     <= i_head_line;
+      ptr_r      <= i_head_ptr;
+      crc_r      <= CRC_INIT;
+    end else if (maw_valid_r && i_mram_aw_ready && tag_aw_r) begin
+      maw_r.addr <= PA_W'(ma_t'(i_cfg.mram_tag_base + MA_W'({ptr_r, 4'd0})));
+      maw_r.len  <= '0;
+      maw_r.id   <= IID_TAG;
+    end
+    if (w_load) begin
+      if (beat_r == TAG_BEAT) begin
+        mw_r.data <= tag;
+        mw_r.last <= 1'b1;
+      end else begin
+        mw_r.data <= i_rd_data;
+        mw_r.last <= (beat_r == 3'(LINE_BEATS - 1));
+        crc_r     <= crc32c_beat(crc_r, i_rd_data);
+      end
+      mw_r.strb <= '1;
+    end
+  end
+
+  assign o_mram_aw_valid = maw_valid_r;
+  assign o_mram_aw       = maw_r;
+  assign o_mram_w_valid  = mw_valid_r;
+  assign o_mram_w        = mw_r;
+  assign o_fwd_error     = error_r;
+  assign o_cnt_fwd       = cnt_r;
+  assign o_idle          = (out_r == '0) && !busy_r && !maw_valid_r && !mw_valid_r;
+
+  // Fields this unit does not need
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_cfg, i_mram_b.id};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef FJ_ASSERT
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_mram_aw_valid && !i_mram_aw_ready) |=> (o_mram_aw_valid && $stable(
+      o_mram_aw
+  )))
+  else $error("fj_undo_fwd: MRAM AW changed while stalled");
+
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_mram_w_valid && !i_mram_w_ready) |=> (o_mram_w_valid && $stable(
+      o_mram_w
+  )))
+  else $error("fj_undo_fwd: MRAM W changed while stalled");
+
+  a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mram_b_valid |-> (out_r != '0))
+  else $error("fj_undo_fwd: MRAM response with nothing outstanding");
+
+  a_pointer_in_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start |-> ((i_head_ptr != '0) && (i_head_ptr < i_cfg.mram_pool_lines)))
+  else $error("fj_undo_fwd: forward pointer outside the pool");
+`endif
+
+endmodule

@@ -1,0 +1,378 @@
+.. ============================================================================
+.. commit.rst : commit controller and metadata committer datasheet
+.. ============================================================================
+
+=======================================================
+fj_commit Redo Commit Controller and Metadata Committer
+=======================================================
+
+1 Design
+========
+
+The commit cluster runs the redo checkpoint of each generation and owns the
+MRAM superblocks, the trie arenas and the free list. Its controller is a
+sequencer that starts one job at a time (a copier job, a node copy, a
+superblock write or a base apply). Each job is pipelined on its own, so the
+sequencing adds only a few cycles per step.
+
+A checkpoint of T(g) begins at the redo boundary into g+1 and raises
+``o_hold_commit``. At ``i_mid``, once the walker reports the previous trie of
+generation g as synced, a COPY job is sent to the copier with the slot and
+node counts of T(g). When the copier reports OK, ``o_fwd_done`` closes the
+forwarding window. The controller waits eight cycles so that the walker can
+drop ``o_prev_synced`` for its write-back, and then waits for
+``i_fwd_idle`` and ``i_prev_synced``. The node mover copies T(g) from its
+build slot into the lowest free arena, the partly filled tail ring line is
+flushed, and the superblock that appends T(g) to the chain is written. Its
+B response publishes the commit (event ``REDO_COMMIT``), ``o_prev_drop`` is
+pulsed, and a chain of five entries starts the base apply.
+
+The cluster is split into the modules below.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``fj_commit``
+     - Controller, chain state, slot records, limit and arena choice,
+       superblock images, status
+   * - ``fj_commit_node``
+     - Node mover: build slot to arena with checks and node headers
+   * - ``fj_commit_sb``
+     - Superblock scan at start and superblock writes with the error rule
+   * - ``fj_commit_mux``
+     - Merge of the three MRAM sub-clients, W in AW order, responses by
+       IID[5:4]
+   * - ``fj_commit_ev``
+     - One event queue per source and the output register
+   * - ``fj_freelist``
+     - Free-list ring, allocator and return packer (own datasheet)
+
+The MRAM client carries three sub-clients, told apart by IID[5:4] as listed
+below. The DRAM read client is the node mover alone and uses IID[5:4] = 11.
+
+.. list-table:: MRAM sub-clients
+   :header-rows: 1
+
+   * - IID[5:4]
+     - Sub-client
+     - Traffic
+   * - 0
+     - Node mover
+     - Node bursts of 32 or 64 beats, each followed by a one-beat header
+   * - 1
+     - Superblock
+     - 16-beat writes and reads of the two slots
+   * - 2
+     - Free list
+     - Ring line reads and writes
+
+1.1 Node mover
+--------------
+
+The mover walks T(g) depth first in address order from the root. Each node
+is read as one burst (64 beats for an interior node, 32 for a leaf), so no
+burst crosses a 4 KB boundary. As the beats arrive they are checked against
+their sector CRC, every valid leaf entry must point into the pool (1 to
+``MRAM_POOL_LINES`` - 1), and every non-zero interior entry must be below the
+interior count (root and level 1) or the leaf count (level 2). The running
+CRC over the node bytes is kept per beat, and the header CRC is finished one
+cycle after the last beat.
+
+Beats are written into a 128-beat store (``fj_ram_1r1w``) and leave through
+a three-deep output queue at one beat per cycle. Because read data cannot be
+refused, a read is issued only when the store and the header queue have room
+for all of it, so up to three leaves are in flight. The entries of the
+interior node being walked at each level are kept in a 192-word list RAM,
+and a 256-bit mask per level marks the non-zero children, so the next child
+is found by a priority encoder and never by a search of the RAM. A child is
+taken as soon as its sector has arrived, and a level is left only once its
+whole node is in. The node burst AW and its header AW are issued after the
+node has arrived, in read order.
+
+Every node is written after its parent, and the root first, because the
+mover takes the node level and prefix for the header from the path. This
+differs from the order of interface section 10.5 (leaves, interior nodes,
+root), which cannot give a leaf its prefix without a map of every node. The
+arena is referenced by no superblock until every arena write has its B
+response, so the order is not visible after a power loss.
+
+1.2 Superblocks
+---------------
+
+Every superblock is built from the engine chain state, the free-list head
+and tail, the limit in force and the regions. A superblock write first
+flushes the tail ring line and waits for ``o_ret_idle``. The image is then
+passed to ``fj_commit_sb``, which takes 16 cycles for the CRC over the
+image and then issues one 16-beat burst.
+
+Superblock k is written to the slot that the previous good write did not
+use. A write with an error response logs ``REDO_ABORT`` (detail 7), and the
+same image with the next sequence number is issued at once to the same slot.
+After three consecutive errors no further write is issued until the next
+superblock. The chain state is taken as written in every case.
+
+The start and the drop of a committed trie write the image twice, once to
+each slot. A start write with an error response is not retried and fails the
+start.
+
+1.3 Limit and arenas
+--------------------
+
+A record is kept per slot of the newest superblock that completed without
+error: its sequence number, its tail and the arenas of its chain. The limit
+given to the free list is the tail of the record with the lower sequence
+number. A write with an error response leaves the record of its slot as it
+was, except that the arenas of the failed image are added, because the data
+may have landed. An arena is free when neither slot record and not the
+engine chain names it, and a commit takes the lowest free arena.
+
+1.4 Base apply
+--------------
+
+A commit that makes the chain five entries long, and each pass of the
+exhaustion loop, runs the sequence below:
+
+1. The mark superblock (apply mark on entry 0) is written.
+2. ``o_apply_start`` is pulsed with entry 0, the base valid flag and the
+   area in use. The apply engine returns every pointer of entry 0 through
+   the return port while it runs.
+3. The tail is flushed and the final superblock is written with entry 0
+   removed, the other area in use, the base valid and the base generation
+   set to entry 0's last generation. Event ``BASE_APPLIED`` follows.
+
+2 Ports
+=======
+
+The unit has the ports listed below, besides ``i_clk`` and ``i_rst_n``. The
+memory clients follow the engine memory client port of the architecture
+document.
+
+.. list-table:: fj_commit ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - Regions, metadata area and MRAM layout
+   * - ``i_enable``
+     - in
+     - Low holds the controller off and clears its state
+   * - ``i_start``, ``o_start_done``, ``o_start_fail``
+     - in, out
+     - Start job of interface section 10.4
+   * - ``i_redo_boundary``, ``i_gen``, ``i_mid``
+     - in
+     - Redo boundary into ``i_gen`` and the copy start point
+   * - ``o_hold_commit``
+     - out
+     - A checkpoint of the previous trie is not committed
+   * - ``o_hold_job``
+     - out
+     - A fold, capture, drop or apply is pending or running
+   * - ``i_overrun``, ``o_force_redo``
+     - in, out
+     - Overrun abort, and end of the redo interval after an abort
+   * - ``i_prev_*``
+     - in
+     - Previous trie of the walker: valid, slot, generation, counts, synced
+   * - ``o_fwd_done``, ``o_prev_drop``, ``i_trie_lost``
+     - out, out, in
+     - Forwarding window closed, previous slot dropped, trie lost
+   * - ``o_alloc_*``, ``i_alloc_take``
+     - out, in
+     - Allocator head of the free list, passed to the walker
+   * - ``o_cjob_*``, ``i_cjob_*``, ``o_cabort``
+     - both
+     - Copier job port
+   * - ``o_apply_*``, ``i_apply_*``
+     - both
+     - Apply engine port. ``i_apply_lost_line`` gives the line of each
+       ``i_apply_lost`` pulse
+   * - ``i_ret_valid``, ``o_ret_ready``, ``i_ret_ptr``
+     - in, out, in
+     - Returns from the copier and the apply engine
+   * - ``i_fwd_idle``, ``i_fwd_err``, ``i_fwd_exhausted``
+     - in
+     - Forward writes of the undo-log writer
+   * - ``i_rb_cross``, ``o_rb_cross_done``, ``i_rb_done``
+     - in, out, in
+     - Rollback across the redo boundary
+   * - ``o_redo_status``, ``o_sb_seq``, ``o_redo_gen``, ``o_free_places``
+     - out
+     - Registers ``REDO_STATUS``, ``SB_SEQ``, ``REDO_GEN``, ``FREE_PLACES``
+   * - ``o_ev_valid``, ``i_ev_ready``, ``o_ev``
+     - out, in, out
+     - Events ``REDO_COMMIT``, ``REDO_ABORT``, ``RING_LINE_BAD``,
+       ``POINT_LOST``, ``BASE_APPLIED``; ``gin`` is left zero for the top
+   * - ``o_irq_*``, ``o_cnt_*``
+     - out
+     - Interrupt and counter pulses
+   * - ``o_mram_*``, ``i_mram_*``
+     - both
+     - MRAM client (source 2)
+   * - ``o_dram_ar_*``, ``i_dram_r_*``
+     - both
+     - DRAM read client (source 3, IID[5:4] = 11)
+   * - ``o_idle``
+     - out
+     - No job pending or running and no ring write open
+
+3 Aborts and folds
+==================
+
+An abort is taken only while the checkpoint is in progress and its
+superblock write has not started. The first cause seen is kept. The abort
+raises ``o_fwd_done``, stops a running COPY job with ``o_cabort``, lets a
+running node copy drain, and waits for ``i_fwd_idle`` and
+``i_prev_synced``. It then resets the free-list head to the committed head
+and logs ``REDO_ABORT``. The follow-up of each cause is given below.
+
+.. list-table:: Abort causes
+   :header-rows: 1
+
+   * - Detail
+     - Cause
+     - Follow-up
+   * - 1
+     - Error response on a node write, a forward, a copier write or a ring
+       access
+     - FOLD of T(g), ``o_force_redo``
+   * - 2
+     - Copier or forward exhaustion, or no free arena
+     - FOLD, ``o_force_redo``, then the exhaustion loop
+   * - 3
+     - Sector CRC, pointer or count check of the node mover, or
+       ``NODE_BAD`` from the COPY job
+     - CAPTURE into the current trie, ``o_force_redo``
+   * - 4
+     - ``i_overrun``
+     - FOLD, ``o_force_redo``
+   * - 5
+     - ``i_rb_cross``
+     - ``o_rb_cross_done``, FOLD after ``i_rb_done``, ``o_force_redo``
+   * - 6
+     - ``i_trie_lost``
+     - No fold
+
+The exhaustion loop applies entry 0 while the chain is not empty and
+``o_free_places`` is below P, and each pass logs ``POINT_LOST`` (detail 2).
+Note that the limit moves only after the superblock following a final
+superblock, so the loop can apply one entry more than needed.
+
+A rollback across a committed T(g) writes the drop superblock to both slots,
+pulses ``o_rb_cross_done`` and runs FOLD_FREE of T(g) after ``i_rb_done``. A
+rollback that meets the superblock write of T(g) waits for it and then
+drops. With no checkpoint in progress, ``o_rb_cross_done`` is given at once
+and T(g) is folded after ``i_rb_done`` if its slot was copied.
+
+A capture runs after the start and after the boundary that follows a lost
+trie. A capture, or a FOLD that ends in ``NODE_BAD``, marks the current trie
+full, and its checkpoint carries the full flag.
+
+An apply whose engine reports an MRAM error leaves the marked superblock
+current. The controller then halts: it logs ``REDO_ABORT`` (detail 1),
+writes no further superblock, keeps the forwarding window closed and starts
+no checkpoint until the next start. The returned pointers of entry 0 are
+never published, so no referenced line is handed out again.
+
+4 Assertions
+============
+
+The modules carry the concurrent assertions below under ``FJ_ASSERT``.
+
+.. list-table:: Assertions
+   :header-rows: 1
+
+   * - Name
+     - Property
+   * - ``a_*_hold`` (all modules)
+     - Valid and payload stay stable until ready on AW, W, AR, the job port
+       and the event port
+   * - ``a_r_expected``, ``a_r_last``, ``a_b_expected``
+     - Responses match an outstanding request and its length
+   * - ``a_store_room`` (``fj_commit_node``)
+     - The beat store never overflows
+   * - ``a_chain_len``, ``a_drop_nonempty``
+     - The chain holds at most five entries, and a drop has one to remove
+   * - ``a_arena_free``
+     - A node copy never targets an arena that a slot or the chain names
+   * - ``a_base_rule``
+     - A chain with the base not valid has a full entry 0
+   * - ``a_job_done_expected``, ``a_apply_done_expected``
+     - Done pulses only while the job runs
+
+5 Verification
+==============
+
+The unit testbench (``dv/unit/commit``) runs the unit with the real free list
+against an MRAM model and a DRAM model with random latency up to 40 cycles
+and random ready backpressure. MRAM contents are kept across an engine
+reset. The testbench builds each trie T(g) in its DRAM build slot with its
+own generator (random lines, shuffled node numbers, sector CRCs computed
+bytewise). A copier stand-in takes pointers from the allocator port, writes
+them into the slot and answers jobs after random delays with a chosen
+status. An apply stand-in returns the pointers of entry 0. Every superblock
+written is decoded by the testbench and checked for CRC, magic, sequence,
+slot rule, regions, chain against the testbench model, head, tail and limit.
+Every arena node and header written by a commit is checked against the
+source slot.
+
+The cases run, each with three seeds, are listed below.
+
+.. list-table:: Unit test cases
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - ``normal``
+     - Nine commits, chain reaching five and four or more applies
+   * - ``node_err``
+     - Error on an arena write: abort 1, fold, forced boundary, later commits
+   * - ``sb_err``
+     - Two superblock errors: retries in the same slot, two detail-7 events
+   * - ``bad_sector``
+     - Sector CRC failure during commit: abort 3 and capture
+   * - ``exhaust``
+     - Pool exhaustion: abort 2, fold, applies with ``POINT_LOST`` until P
+       places are free or the chain is empty
+   * - ``overrun``
+     - Overrun during the copy: abort 4
+   * - ``rb_progress``
+     - Rollback during the checkpoint: abort 5, fold only after the replay
+   * - ``rb_committed``
+     - Rollback after the commit: drop written to both slots, FOLD_FREE
+   * - ``lost``
+     - Lost trie: abort 6, no fold, capture after its boundary, full flag
+   * - ``reset``
+     - Reset at the superblock AW after the arena writes: the previous
+       superblock stays current, and a new start continues its sequence
+   * - ``apply_err``
+     - Apply with an MRAM error: abort 1, the marked superblock stays
+       current, no later superblock or checkpoint
+   * - ``copy_status``
+     - COPY jobs ending in ``MRAM_ERR`` (abort 1) and ``NODE_BAD`` (abort 3
+       and capture)
+   * - ``perf``
+     - Node copy rate at a fixed latency of 40 cycles with no backpressure
+
+The node copy rate is measured from the first build slot read to the last
+arena beat of each commit, over four commits of tries with 60 to 120 valid
+lines. These tries have five leaves and six interior nodes, so each level of
+the walk waits one read latency, and interior nodes, which are mostly empty,
+carry most of the beats. The result is given below.
+
+.. list-table:: Node copy rate
+   :header-rows: 1
+
+   * - Simulator
+     - Arena beats
+     - Cycles
+     - Beats per cycle
+   * - Verilator 5.052
+     - 2,220
+     - 3,120
+     - 0.71

@@ -1,0 +1,44 @@
+#!/bin/bash
+# Commit controller unit test on Verilator
+set -e
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${1:-$root/build/unit/commit}
+mkdir -p "$build"
+
+src=(
+  "$root/rtl/common/fj_cpr_pkg.sv"
+  "$root/rtl/core/fj_copier_pkg.sv"
+  "$root/rtl/common/fj_secded_enc.sv"
+  "$root/rtl/common/fj_secded_dec.sv"
+  "$root/rtl/common/fj_ram_1r1w.sv"
+  "$root/rtl/common/fj_fifo.sv"
+  "$root/rtl/core/fj_freelist.sv"
+  "$root/rtl/core/fj_commit_mux.sv"
+  "$root/rtl/core/fj_commit_ev.sv"
+  "$root/rtl/core/fj_commit_sb.sv"
+  "$root/rtl/core/fj_commit_node.sv"
+  "$root/rtl/core/fj_commit.sv"
+  "$here/tb_commit.sv"
+)
+
+tests=(normal node_err sb_err bad_sector exhaust overrun rb_progress rb_committed lost reset apply_err copy_status perf)
+seeds=(1 2 3)
+
+verilator --binary --timing -j 0 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
+  --top-module tb_commit -Mdir "$build/verilator" -o tb_commit "${src[@]}" > "$build/verilator_build.log" 2>&1 \
+  || { echo "FAIL: Verilator build (see $build/verilator_build.log)"; exit 1; }
+
+status=0
+for t in "${tests[@]}"; do
+  for s in "${seeds[@]}"; do
+    log="$build/$t.$s.log"
+    if "$build/verilator/tb_commit" +TEST="$t" +SEED="$s" > "$log" 2>&1 && grep -q "^PASS" "$log"; then
+      echo "verilator $t seed $s: $(grep -E '^PASS|^rate:' "$log" | tr '\n' ' ')"
+    else
+      echo "FAIL: Verilator $t seed $s (see $log)"; status=1
+    fi
+  done
+done
+
+exit $status

@@ -1,0 +1,1530 @@
+// =============================================================================
+// tb_commit.sv : unit testbench for the commit controller
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_commit;
+  import fj_cpr_pkg::*;
+  import fj_copier_pkg::*;
+
+  localparam int WATCHDOG = 3_000_000;
+
+  // Layout
+  localparam logic [23:0] REG0_BASE = 24'h0000FE;
+  localparam int REG0_PAGES = 4;
+  localparam logic [23:0] REG1_BASE = 24'h050000;
+  localparam int REG1_PAGES = 1;
+  localparam int P = 64 * (REG0_PAGES + REG1_PAGES);
+  localparam logic [23:0] META_BASE = 24'h010000;
+  localparam int SLOT_PAGES = 8;
+  localparam int INT_NODES = 16;
+  localparam int ARENA_PAGES = 9;
+  localparam int RING_PAGES = 2;
+  localparam int RING_LINES = RING_PAGES * 64;
+  localparam int POOL_LINES = 2 * P + 1;
+  localparam logic [29:0] BASE_IMAGE = 30'h0000_2000;
+  localparam logic [29:0] ARENA_BASE = 30'h0001_0000;
+  localparam logic [29:0] RING_BASE = 30'h0006_0000;
+  localparam logic [29:0] POOL_BASE = 30'h0007_0000;
+  localparam logic [29:0] TAG_BASE = 30'h0008_0000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and random numbers
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  int cyc;
+  int errors;
+  logic [31:0] rng_state;
+  string test;
+  logic verbose;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG) begin
+      $display("FAIL: watchdog at cycle %0d", cyc);
+      $fatal(1);
+    end
+  end
+
+  function automatic logic [31:0] rnd();
+    logic [31:0] x;
+    x = rng_state;
+    x = x ^ (x << 13);
+    x = x ^ (x >> 17);
+    x = x ^ (x << 5);
+    rng_state = x;
+    return x;
+  endfunction
+
+  function automatic int urand(int lo, int hi);
+    return lo + int'(rnd() % 32'(hi - lo + 1));
+  endfunction
+
+  task automatic fail(input string msg);
+    errors = errors + 1;
+    $display("ERROR @%0d: %s", cyc, msg);
+    if (errors > 20) begin
+      $display("FAIL: too many errors");
+      $fatal(1);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CRC-32C, byte at a time
+  // ---------------------------------------------------------------------------
+  function automatic logic [31:0] crc_byte(logic [31:0] c, logic [7:0] b);
+    c = c ^ {24'd0, b};
+    for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'h82F63B78) : (c >> 1);
+    return c;
+  endfunction
+
+  function automatic logic [31:0] crc_beat(logic [31:0] c, logic [127:0] beat);
+    for (int k = 0; k < 16; k++) c = crc_byte(c, beat[8*k+:8]);
+    return c;
+  endfunction
+
+  function automatic logic [31:0] sec_crc(logic [95:0] payload, logic [1:0] pool, int node,
+                                          int sector);
+    logic [31:0] pos;
+    pos = {pool, 24'(node), 6'(sector)};
+    return crc_beat(32'hFFFF_FFFF, {pos, payload}) ^ 32'hFFFF_FFFF;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Memories: DRAM and MRAM, kept across engine resets
+  // ---------------------------------------------------------------------------
+  logic [127:0] dram[longint];
+  logic [127:0] mram[longint];
+
+  function automatic logic [127:0] mram_rd(longint addr);
+    return mram.exists(addr >> 4) ? mram[addr>>4] : '0;
+  endfunction
+
+  function automatic logic [127:0] dram_rd(longint addr);
+    return dram.exists(addr >> 4) ? dram[addr>>4] : '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  cfg_t              cfg;
+  logic              enable;
+  logic              start;
+  logic              start_done;
+  logic              start_fail;
+  logic              redo_boundary;
+  gen_t              gen;
+  logic              mid;
+  logic              hold_commit;
+  logic              hold_job;
+  logic              overrun;
+  logic              force_redo;
+  logic              prev_valid;
+  slot_t             prev_slot;
+  gen_t              prev_gen;
+  node_t             prev_ints;
+  node_t             prev_leaves;
+  logic              prev_synced;
+  logic              fwd_done;
+  logic              prev_drop;
+  logic              trie_lost;
+  logic              alloc_valid;
+  mptr_t             alloc_ptr;
+  logic              alloc_exhausted;
+  logic              alloc_take;
+  logic              cjob_valid;
+  logic              cjob_ready;
+  copy_job_t         cjob;
+  logic              cjob_done;
+  copy_stat_e        cjob_status;
+  logic              cabort;
+  logic              apply_start;
+  chain_ent_t        apply_entry;
+  logic              apply_base_valid;
+  logic              apply_base_area;
+  logic              apply_done;
+  logic              apply_mram_err;
+  logic              apply_lost;
+  logic              ret_valid;
+  logic              ret_ready;
+  mptr_t             ret_ptr;
+  logic              rb_cross;
+  logic              rb_cross_done;
+  logic              rb_done;
+  logic       [15:0] redo_status;
+  logic       [63:0] sb_seq;
+  logic       [31:0] redo_gen;
+  logic       [31:0] free_places;
+  logic              ev_valid;
+  logic              ev_ready;
+  log_ent_t          ev;
+  logic              irq_commit;
+  logic              irq_abort;
+  logic              irq_point_lost;
+  logic              cnt_commit;
+  logic              cnt_abort;
+  logic              cnt_ring_bad;
+  logic              maw_valid;
+  logic              maw_ready;
+  mem_a_t            maw;
+  logic              mw_valid;
+  logic              mw_ready;
+  mem_w_t            mw;
+  logic              mb_valid;
+  mem_b_t            mb;
+  logic              mar_valid;
+  logic              mar_ready;
+  mem_a_t            mar;
+  logic              mr_valid;
+  mem_r_t            mr;
+  logic              dar_valid;
+  logic              dar_ready;
+  mem_a_t            dar;
+  logic              dr_valid;
+  mem_r_t            dr;
+  logic              idle;
+
+  fj_commit dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_enable          (enable),
+      .i_start           (start),
+      .o_start_done      (start_done),
+      .o_start_fail      (start_fail),
+      .i_redo_boundary   (redo_boundary),
+      .i_gen             (gen),
+      .i_mid             (mid),
+      .o_hold_commit     (hold_commit),
+      .o_hold_job        (hold_job),
+      .i_overrun         (overrun),
+      .o_force_redo      (force_redo),
+      .i_prev_valid      (prev_valid),
+      .i_prev_slot       (prev_slot),
+      .i_prev_gen        (prev_gen),
+      .i_prev_int_count  (prev_ints),
+      .i_prev_leaf_count (prev_leaves),
+      .i_prev_synced     (prev_synced),
+      .o_fwd_done        (fwd_done),
+      .o_prev_drop       (prev_drop),
+      .i_trie_lost       (trie_lost),
+      .o_alloc_valid     (alloc_valid),
+      .o_alloc_ptr       (alloc_ptr),
+      .o_alloc_exhausted (alloc_exhausted),
+      .i_alloc_take      (alloc_take),
+      .o_cjob_valid      (cjob_valid),
+      .i_cjob_ready      (cjob_ready),
+      .o_cjob            (cjob),
+      .i_cjob_done       (cjob_done),
+      .i_cjob_status     (cjob_status),
+      .o_cabort          (cabort),
+      .o_apply_start     (apply_start),
+      .o_apply_entry     (apply_entry),
+      .o_apply_base_valid(apply_base_valid),
+      .o_apply_base_area (apply_base_area),
+      .i_apply_done      (apply_done),
+      .i_apply_mram_err  (apply_mram_err),
+      .i_apply_node_bad  (1'b0),
+      .i_apply_lost      (apply_lost),
+      .i_apply_lost_line ('0),
+      .i_ret_valid       (ret_valid),
+      .o_ret_ready       (ret_ready),
+      .i_ret_ptr         (ret_ptr),
+      .i_fwd_idle        (1'b1),
+      .i_fwd_err         (1'b0),
+      .i_fwd_exhausted   (1'b0),
+      .i_rb_cross        (rb_cross),
+      .o_rb_cross_done   (rb_cross_done),
+      .i_rb_done         (rb_done),
+      .o_redo_status     (redo_status),
+      .o_sb_seq          (sb_seq),
+      .o_redo_gen        (redo_gen),
+      .o_free_places     (free_places),
+      .o_ev_valid        (ev_valid),
+      .i_ev_ready        (ev_ready),
+      .o_ev              (ev),
+      .o_irq_commit      (irq_commit),
+      .o_irq_abort       (irq_abort),
+      .o_irq_point_lost  (irq_point_lost),
+      .o_cnt_commit      (cnt_commit),
+      .o_cnt_abort       (cnt_abort),
+      .o_cnt_ring_bad    (cnt_ring_bad),
+      .o_mram_aw_valid   (maw_valid),
+      .i_mram_aw_ready   (maw_ready),
+      .o_mram_aw         (maw),
+      .o_mram_w_valid    (mw_valid),
+      .i_mram_w_ready    (mw_ready),
+      .o_mram_w          (mw),
+      .i_mram_b_valid    (mb_valid),
+      .i_mram_b          (mb),
+      .o_mram_ar_valid   (mar_valid),
+      .i_mram_ar_ready   (mar_ready),
+      .o_mram_ar         (mar),
+      .i_mram_r_valid    (mr_valid),
+      .i_mram_r          (mr),
+      .o_dram_ar_valid   (dar_valid),
+      .i_dram_ar_ready   (dar_ready),
+      .o_dram_ar         (dar),
+      .i_dram_r_valid    (dr_valid),
+      .i_dram_r          (dr),
+      .o_idle            (idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Protected lines and trie images
+  // ---------------------------------------------------------------------------
+  // Protected line j: region 0 pages first, then region 1
+  function automatic logic [23:0] line_page(int j);
+    if (j < 64 * REG0_PAGES) return REG0_BASE + 24'(j / 64);
+    return REG1_BASE + 24'((j - 64 * REG0_PAGES) / 64);
+  endfunction
+
+  typedef struct {
+    logic [1:0]  pool;
+    int          num;
+    logic [1:0]  level;
+    logic [23:0] prefix;
+  } node_rec_t;
+
+  // Per generation: valid lines, pointers, nodes, counts
+  int        tr_lines  [int] [$];
+  int        tr_ptr    [int] [int];
+  node_rec_t tr_nodes  [int] [$];
+  int        tr_ints   [int];
+  int        tr_leaves [int];
+  int        tr_leaf_of[int] [int];
+
+  function automatic int slot_of(int g);
+    return g % 3;
+  endfunction
+
+  function automatic longint slot_addr(int g);
+    return (longint'(META_BASE) << 12) + longint'(slot_of(g)) * SLOT_PAGES * 4096;
+  endfunction
+
+  function automatic longint node_off(logic [1:0] pool, int num);
+    if (pool == POOL_INT) return longint'(num) * 1024;
+    return longint'(INT_NODES) * 1024 + longint'(num) * 512;
+  endfunction
+
+  // Rewrite one leaf sector of generation g from the model
+  task automatic write_leaf_sector(int g, int leaf, logic [23:0] page, int sector);
+    logic [127:0] beat;
+    beat = '0;
+    for (int h = 0; h < 2; h++) begin
+      int j;
+      j = -1;
+      foreach (tr_lines[g][i]) begin
+        int l;
+        l = tr_lines[g][i];
+        if (line_page(l) == page && (l % 64) == sector * 2 + h) j = l;
+      end
+      if (j >= 0) begin
+        beat[h*48] = 1'b1;
+        beat[h*48+2+:7] = 7'(urand(0, 127));
+        beat[h*48+9+:24] = tr_ptr[g].exists(j) ? 24'(tr_ptr[g][j]) : 24'd0;
+      end
+    end
+    beat[127:96] = sec_crc(beat[95:0], POOL_LEAF, leaf, sector);
+    dram[(slot_addr(g)+node_off(POOL_LEAF, leaf)+sector*16)>>4] = beat;
+  endtask
+
+  // Build T(g) with n random valid lines in its DRAM slot
+  task automatic build_trie(int g, int n);
+    int          seen      [int];
+    logic [23:0] pages     [$];
+    int          l1_of     [logic [23:0]];
+    int          l2_of     [logic [23:0]];
+    int          leaf_of   [logic [23:0]];
+    logic [23:0] ent       [int]          [int];
+    int          next_int;
+    int          next_leaf;
+
+    tr_lines[g].delete();
+    tr_ptr[g].delete();
+    tr_nodes[g].delete();
+    tr_leaf_of[g].delete();
+    while (tr_lines[g].size() < n) begin
+      int j;
+      j = urand(0, P - 1);
+      if (!seen.exists(j)) begin
+        seen[j] = 1;
+        tr_lines[g].push_back(j);
+      end
+    end
+    tr_lines[g].sort();
+
+    // Pages in a shuffled order, so node numbers do not follow addresses
+    foreach (tr_lines[g][i]) begin
+      logic [23:0] pg;
+      pg = line_page(tr_lines[g][i]);
+      if (pages.size() == 0 || pages[$] != pg) pages.push_back(pg);
+    end
+    pages.shuffle();
+
+    next_int  = 1;
+    next_leaf = 1;
+    tr_nodes[g].push_back('{POOL_INT, 0, LVL_ROOT, 24'd0});
+    foreach (pages[i]) begin
+      logic [23:0] l1;
+      logic [23:0] l2;
+      l1 = {pages[i][23:16], 16'd0};
+      l2 = {pages[i][23:8], 8'd0};
+      if (!l1_of.exists(l1)) begin
+        l1_of[l1] = next_int;
+        tr_nodes[g].push_back('{POOL_INT, next_int, LVL_L1, l1});
+        next_int++;
+      end
+      if (!l2_of.exists(l2)) begin
+        l2_of[l2] = next_int;
+        tr_nodes[g].push_back('{POOL_INT, next_int, LVL_L2, l2});
+        next_int++;
+      end
+      leaf_of[pages[i]] = next_leaf;
+      tr_leaf_of[g][int'(pages[i])] = next_leaf;
+      tr_nodes[g].push_back('{POOL_LEAF, next_leaf, LVL_LEAF, pages[i]});
+      next_leaf++;
+      ent[0][int'(pages[i][23:16])] = 24'(l1_of[l1]);
+      ent[l1_of[l1]][int'(pages[i][15:8])] = 24'(l2_of[l2]);
+      ent[l2_of[l2]][int'(pages[i][7:0])] = 24'(leaf_of[pages[i]]);
+    end
+    tr_ints[g]   = next_int;
+    tr_leaves[g] = next_leaf;
+
+    // Interior nodes, every sector
+    for (int nd = 0; nd < next_int; nd++) begin
+      for (int s = 0; s < INT_SECTORS; s++) begin
+        logic [127:0] beat;
+        beat = '0;
+        for (int e = 0; e < 4; e++) begin
+          if (ent.exists(nd) && ent[nd].exists(s * 4 + e)) beat[e*24+:24] = ent[nd][s*4+e];
+        end
+        beat[127:96] = sec_crc(beat[95:0], POOL_INT, nd, s);
+        dram[(slot_addr(g)+node_off(POOL_INT, nd)+s*16)>>4] = beat;
+      end
+    end
+
+    // Leaves, every sector
+    foreach (pages[i]) begin
+      for (int s = 0; s < LEAF_SECTORS; s++) write_leaf_sector(g, leaf_of[pages[i]], pages[i], s);
+    end
+  endtask
+
+  task automatic set_pointer(int g, int j, int p);
+    logic [23:0] pg;
+    tr_ptr[g][j] = p;
+    pg = line_page(j);
+    write_leaf_sector(g, tr_leaf_of[g][int'(pg)], pg, (j % 64) / 2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MRAM model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint addr;
+    int     len;
+    iid_t   id;
+    int     due;
+  } burst_t;
+
+  typedef struct {
+    iid_t       id;
+    logic [1:0] resp;
+    int         due;
+  } bresp_t;
+
+  burst_t         m_aw_q           [$];
+  burst_t         m_ar_q           [$];
+  bresp_t         m_b_q            [$];
+  logic   [127:0] m_wbuf           [$];
+  int             m_rbeat;
+  int             lat_max;
+  logic           fast;
+  int             copy_first;
+  int             copy_beats;
+  int             copy_last;
+  int             perf_beats;
+  int             perf_cycles;
+
+  // Error and power-loss injection
+  int             err_arena_writes;
+  int             err_sb_writes;
+  logic           kill_on_sb;
+  logic           killed;
+
+  function automatic logic is_sb(longint addr);
+    return (addr == 0) || (addr == 'h1000);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_aw_q.delete();
+      m_ar_q.delete();
+      m_b_q.delete();
+      m_wbuf.delete();
+      m_rbeat <= 0;
+    end else begin
+      // AW, unless power is lost at a superblock write
+      if (maw_valid && maw_ready) begin
+        if (kill_on_sb && is_sb(longint'(maw.addr))) begin
+          killed = 1'b1;
+        end else begin
+          m_aw_q.push_back('{longint'(maw.addr), int'(maw.len), maw.id, 0});
+        end
+      end
+
+      // W lands at the last beat
+      if (mw_valid && mw_ready && !killed) begin
+        m_wbuf.push_back(mw.data);
+        if (m_aw_q.size() != 0 && m_aw_q[0].addr >= ARENA_BASE && m_aw_q[0].addr < RING_BASE) begin
+          copy_beats++;
+          copy_last = cyc;
+        end
+        if (mw.last) begin
+          burst_t       b;
+          logic   [1:0] resp;
+          if (m_aw_q.size() == 0) fail("MRAM W with no AW");
+          else begin
+            b = m_aw_q.pop_front();
+            if (m_wbuf.size() != b.len + 1) fail("MRAM W burst length differs from AW");
+            if (((b.addr & 'hFFF) + 16 * (b.len + 1)) > 4096) fail("MRAM burst crosses 4 KB");
+            resp = AXI_OKAY;
+            if (b.addr >= ARENA_BASE && b.addr < RING_BASE && err_arena_writes > 0) begin
+              err_arena_writes = err_arena_writes - 1;
+              resp = AXI_SLVERR;
+            end
+            if (is_sb(b.addr) && err_sb_writes > 0) begin
+              err_sb_writes = err_sb_writes - 1;
+              resp = AXI_SLVERR;
+            end
+            foreach (m_wbuf[k]) mram[(b.addr>>4)+k] = m_wbuf[k];
+            if (is_sb(b.addr)) check_sb(b.addr, resp);
+            m_b_q.push_back('{b.id, resp, fast ? cyc + lat_max : cyc + urand(2, lat_max)});
+          end
+          m_wbuf.delete();
+        end
+      end
+
+      if (mar_valid && mar_ready) begin
+        m_ar_q.push_back('{longint'(mar.addr), int'(mar.len), mar.id,
+                         fast ? cyc + lat_max : cyc + urand(2, lat_max)});
+      end
+    end
+  end
+
+  // Responses in order, read beats at random gaps
+  always @(posedge clk) begin
+    #1;
+    mb_valid = 1'b0;
+    mr_valid = 1'b0;
+    mb = '0;
+    mr = '0;
+    if (rst_n) begin
+      if (m_b_q.size() != 0 && m_b_q[0].due <= cyc) begin
+        bresp_t r;
+        r = m_b_q.pop_front();
+        mb_valid = 1'b1;
+        mb.id = r.id;
+        mb.resp = r.resp;
+      end
+      if (m_ar_q.size() != 0 && m_ar_q[0].due <= cyc && (fast || urand(0, 3) != 0)) begin
+        mr_valid = 1'b1;
+        mr.id = m_ar_q[0].id;
+        mr.data = mram_rd(m_ar_q[0].addr + 16 * m_rbeat);
+        mr.resp = AXI_OKAY;
+        mr.last = (m_rbeat == m_ar_q[0].len);
+        if (mr.last) begin
+          void'(m_ar_q.pop_front());
+          m_rbeat = 0;
+        end else begin
+          m_rbeat = m_rbeat + 1;
+        end
+      end
+    end
+    maw_ready = fast || (urand(0, 3) != 0);
+    mw_ready  = fast || (urand(0, 4) != 0);
+    mar_ready = fast || (urand(0, 3) != 0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // DRAM read model
+  // ---------------------------------------------------------------------------
+  burst_t d_ar_q  [$];
+  int     d_rbeat;
+  int     d_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      d_ar_q.delete();
+    end else if (dar_valid && dar_ready) begin
+      if (dar.id[5:4] != 2'b11) fail("DRAM read without IID[5:4] = 11");
+      if (((dar.addr & 'hFFF) + 16 * (dar.len + 1)) > 4096) fail("DRAM burst crosses 4 KB");
+      d_ar_q.push_back('{longint'(dar.addr), int'(dar.len), dar.id,
+                       fast ? cyc + lat_max : cyc + urand(4, lat_max)});
+      if (copy_first < 0) copy_first = cyc;
+    end
+  end
+
+  always @(posedge clk) begin
+    #1;
+    dr_valid = 1'b0;
+    dr = '0;
+    if (rst_n && d_ar_q.size() != 0 && d_ar_q[0].due <= cyc && (fast || urand(0, 7) != 0)) begin
+      dr_valid = 1'b1;
+      dr.id = d_ar_q[0].id;
+      dr.data = dram_rd(d_ar_q[0].addr + 16 * d_rbeat);
+      dr.resp = AXI_OKAY;
+      dr.last = (d_rbeat == d_ar_q[0].len);
+      if (dr.last) begin
+        void'(d_ar_q.pop_front());
+        d_rbeat = 0;
+      end else begin
+        d_rbeat = d_rbeat + 1;
+      end
+    end
+    if (!rst_n) d_rbeat = 0;
+    dar_ready = fast || (urand(0, 2) != 0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Superblock checker
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int   gen;
+    logic full;
+    int   ints;
+    int   leaves;
+    int   arena;
+  } ent_rec_t;
+
+  ent_rec_t        exp_chain        [$];
+  logic            exp_base_valid;
+  logic            exp_base_area;
+  int              exp_base_gen;
+  logic            exp_mark;
+  longint          sb_last_seq;
+  int              sb_last_slot;
+  logic            sb_last_err;
+  logic            sb_expect_first;
+  longint          sb_first_seq;
+  logic            good_valid       [2];
+  longint          good_seq         [2];
+  logic     [31:0] good_tail        [2];
+  int              good_arenas      [2] [$];
+  int              sb_writes;
+  int              sb_commits;
+  int              sb_applies;
+  int              sb_drops;
+
+  // Commit expected next, and positions in ring places
+  logic            exp_commit_valid;
+  ent_rec_t        exp_commit;
+  int              alloc_pos;
+  int              committed_pos;
+  int              tail_pos;
+
+  function automatic logic [31:0] place_fpos(int k);
+    int line;
+    line = k / RING_PTRS;
+    return {1'((line / RING_LINES) % 2), 27'(line % RING_LINES), 4'(k % RING_PTRS)};
+  endfunction
+
+  function automatic ent_rec_t decode_ent(logic [127:0] b);
+    ent_rec_t e;
+    e.full   = b[3];
+    e.arena  = int'(b[6:4]);
+    e.gen    = int'(b[47:32]);
+    e.ints   = int'(b[71:48]);
+    e.leaves = int'(b[95:72]);
+    return e;
+  endfunction
+
+  // Arena image of a committed trie against its build slot
+  task automatic check_arena(int g, int a);
+    longint base;
+    longint hdr_base;
+    int     bad;
+    base = longint'(ARENA_BASE) + longint'(a) * ARENA_PAGES * 4096;
+    hdr_base = base + SLOT_PAGES * 4096;
+    bad = 0;
+    foreach (tr_nodes[g][i]) begin
+      node_rec_t         nd;
+      int                beats;
+      logic      [ 31:0] c;
+      logic      [127:0] hdr;
+      logic      [127:0] want;
+      nd = tr_nodes[g][i];
+      beats = (nd.pool == POOL_INT) ? 64 : 32;
+      c = 32'hFFFF_FFFF;
+      for (int s = 0; s < beats; s++) begin
+        logic [127:0] src;
+        src = dram_rd(slot_addr(g) + node_off(nd.pool, nd.num) + s * 16);
+        if (mram_rd(base + node_off(nd.pool, nd.num) + s * 16) != src) bad++;
+        c = crc_beat(c, src);
+      end
+      want = '0;
+      want[1:0] = nd.level;
+      want[31:8] = nd.prefix;
+      want[55:32] = 24'(nd.num);
+      want[79:64] = 16'(g);
+      want[127:96] = crc_beat(c, want) ^ 32'hFFFF_FFFF;
+      hdr = mram_rd(hdr_base + 16 * ((nd.pool == POOL_INT) ? nd.num : INT_NODES + nd.num));
+      if (hdr != want) begin
+        fail($sformatf(
+             "arena %0d: header of %s node %0d is %h, expected %h",
+             a,
+             (nd.pool == POOL_INT) ? "interior" : "leaf",
+             nd.num,
+             hdr,
+             want
+             ));
+      end
+    end
+    if (bad != 0)
+      fail($sformatf("arena %0d: %0d node beats differ from slot of T(%0d)", a, bad, g));
+  endtask
+
+  function automatic logic chain_equal(logic [127:0] img[16], int len);
+    if (len != exp_chain.size()) return 1'b0;
+    for (int i = 0; i < len; i++) begin
+      ent_rec_t e;
+      e = decode_ent(img[5+i]);
+      if (e.gen != exp_chain[i].gen || e.full != exp_chain[i].full || e.ints != exp_chain[i].ints ||
+          e.leaves != exp_chain[i].leaves || e.arena != exp_chain[i].arena ||
+          img[5+i][0] != 1'b1)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_sb(longint addr, logic [1:0] resp);
+    logic   [127:0] img        [16];
+    logic   [ 31:0] c;
+    longint         seq;
+    int             slot;
+    int             len;
+    logic           mark;
+    logic           base_valid;
+    logic           base_area;
+    int             base_gen;
+    logic   [ 31:0] limit;
+    logic           older;
+    string          kind;
+
+    for (int k = 0; k < 16; k++) img[k] = mram_rd(addr + 16 * k);
+    c = 32'hFFFF_FFFF;
+    for (int k = 0; k < 16; k++) c = crc_beat(c, (k == 15) ? {32'd0, img[k][95:0]} : img[k]);
+    c = c ^ 32'hFFFF_FFFF;
+    sb_writes++;
+    if (verbose)
+      $display("@%0d superblock slot %0d seq %0d resp %0d", cyc, addr >> 12, img[0][63:0], resp);
+    slot = (addr == 0) ? 0 : 1;
+    seq = longint'(img[0][63:0]);
+    len = int'(img[4][8:6]);
+    mark = img[4][2];
+    base_valid = img[4][0];
+    base_area = img[4][1];
+    base_gen = int'(img[4][31:16]);
+
+    if (c != img[15][127:96]) fail("superblock CRC wrong");
+    if (img[0][95:64] != 32'h464A5342 || img[0][103:96] != 8'h01)
+      fail("superblock magic or version wrong");
+
+    // Sequence and slot
+    if (sb_expect_first) begin
+      if (seq != sb_first_seq)
+        fail($sformatf("first superblock sequence %0d, expected %0d", seq, sb_first_seq));
+      if (slot != (sb_first_seq % 2)) fail("first superblock in the wrong slot");
+      sb_expect_first = 1'b0;
+    end else begin
+      if (seq != sb_last_seq + 1)
+        fail($sformatf("superblock sequence %0d after %0d", seq, sb_last_seq));
+      if (sb_last_err && slot != sb_last_slot)
+        fail("superblock after an error moved to the other slot");
+      if (!sb_last_err && slot == sb_last_slot) fail("superblock written to the same slot twice");
+    end
+
+    // Regions
+    if (img[2][23:0] != 24'(REG0_PAGES) || img[2][47:24] != REG0_BASE ||
+        img[2][71:48] != 24'(REG1_PAGES) || img[2][95:72] != REG1_BASE || img[3][95:0] != '0)
+      fail("superblock regions wrong");
+
+    // Free list
+    older = (good_seq[0] < good_seq[1]) ? 1'b0 : 1'b1;
+    limit = (good_valid[0] && good_valid[1]) ? good_tail[older] : place_fpos(tail_pos);
+    if (img[1][63:32] != place_fpos(tail_pos))
+      fail($sformatf("superblock tail %h, expected %h", img[1][63:32], place_fpos(tail_pos)));
+    if (img[1][95:64] != limit)
+      fail($sformatf("superblock limit %h, expected %h", img[1][95:64], limit));
+
+    // Chain against the model
+    if (len == exp_chain.size() + 1 && !mark) begin
+      ent_rec_t e;
+      kind = "commit";
+      e = decode_ent(img[5+len-1]);
+      if (!exp_commit_valid) fail("commit superblock with no commit expected");
+      else if (e.gen != exp_commit.gen || e.full != exp_commit.full || e.ints != exp_commit.ints ||
+               e.leaves != exp_commit.leaves)
+        fail($sformatf(
+             "new chain entry gen %0d full %0d counts %0d/%0d, expected %0d %0d %0d/%0d",
+             e.gen,
+             e.full,
+             e.ints,
+             e.leaves,
+             exp_commit.gen,
+             exp_commit.full,
+             exp_commit.ints,
+             exp_commit.leaves
+             ));
+      for (int s = 0; s < 2; s++) begin
+        foreach (good_arenas[s][i])
+        if (good_arenas[s][i] == e.arena) fail("commit into an arena still referenced");
+      end
+      if (img[1][31:0] != place_fpos(alloc_pos)) fail("commit superblock head wrong");
+      exp_commit.arena = e.arena;
+      exp_chain.push_back(exp_commit);
+      exp_commit_valid = 1'b0;
+      committed_pos = alloc_pos;
+      check_arena(e.gen, e.arena);
+      perf_beats += copy_beats;
+      perf_cycles += copy_last - copy_first + 1;
+      copy_beats = 0;
+      copy_first = -1;
+      sb_commits++;
+    end else begin
+      if (img[1][31:0] != place_fpos(committed_pos))
+        fail("superblock head is not the committed head");
+      if (mark && !exp_mark) begin
+        kind = "mark";
+        exp_mark = 1'b1;
+        if (img[4][5:3] != 3'd0) fail("apply mark on an entry other than 0");
+      end else if (len == exp_chain.size() - 1 && exp_mark) begin
+        kind = "final";
+        if (!base_valid || base_area == exp_base_area || base_gen != exp_chain[0].gen)
+          fail("final apply superblock base fields wrong");
+        exp_base_valid = 1'b1;
+        exp_base_area  = base_area;
+        exp_base_gen   = exp_chain[0].gen;
+        void'(exp_chain.pop_front());
+        exp_mark = 1'b0;
+        sb_applies++;
+      end else if (len == exp_chain.size() - 1) begin
+        kind = "drop";
+        void'(exp_chain.pop_back());
+        sb_drops++;
+      end else begin
+        kind = "same";
+      end
+    end
+    if (!chain_equal(img, len)) fail($sformatf("%s superblock chain differs from the model", kind));
+    if (mark != exp_mark) fail("apply mark wrong");
+    if (base_valid != exp_base_valid || base_area != exp_base_area || (base_valid && base_gen != exp_base_gen))
+      fail("superblock base fields differ from the model");
+    for (int k = 11; k < 15; k++) if (img[k] != '0) fail("superblock reserved beat not zero");
+
+    if (resp == AXI_OKAY) begin
+      good_valid[slot] = 1'b1;
+      good_seq[slot]   = seq;
+      good_tail[slot]  = img[1][63:32];
+      good_arenas[slot].delete();
+      for (int i = 0; i < len; i++) good_arenas[slot].push_back(int'(img[5+i][6:4]));
+    end else begin
+      for (int i = 0; i < len; i++) good_arenas[slot].push_back(int'(img[5+i][6:4]));
+    end
+    sb_last_seq  = seq;
+    sb_last_slot = slot;
+    sb_last_err  = (resp != AXI_OKAY);
+  endtask
+
+  // Newest valid superblock in MRAM, decoded here
+  function automatic longint current_seq(output int len);
+    longint best;
+    best = 0;
+    len  = -1;
+    for (int s = 0; s < 2; s++) begin
+      logic [127:0] img[16];
+      logic [ 31:0] c;
+      c = 32'hFFFF_FFFF;
+      for (int k = 0; k < 16; k++) img[k] = mram_rd(longint'(s) * 'h1000 + 16 * k);
+      for (int k = 0; k < 16; k++) c = crc_beat(c, (k == 15) ? {32'd0, img[k][95:0]} : img[k]);
+      if ((c ^ 32'hFFFF_FFFF) == img[15][127:96] && img[0][95:64] == 32'h464A5342 &&
+          longint'(img[0][63:0]) > best) begin
+        best = longint'(img[0][63:0]);
+        len  = int'(img[4][8:6]);
+      end
+    end
+    return best;
+  endfunction
+
+  // Empty superblock left by an earlier run
+  task automatic plant_sb(int slot, longint seq);
+    logic [127:0] img[16];
+    logic [ 31:0] c;
+    foreach (img[k]) img[k] = '0;
+    img[0] = {24'd0, 8'h01, 32'h464A5342, 64'(seq)};
+    c = 32'hFFFF_FFFF;
+    for (int k = 0; k < 16; k++) c = crc_beat(c, img[k]);
+    img[15][127:96] = c ^ 32'hFFFF_FFFF;
+    for (int k = 0; k < 16; k++) mram[longint'(slot)*'h100+k] = img[k];
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  log_ent_t ev_q         [$];
+  int       n_irq_commit;
+  int       n_irq_abort;
+  int       n_irq_point;
+  int       n_cnt_commit;
+  int       n_cnt_abort;
+  int       n_force;
+  int       n_prev_drop;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ev_valid && ev_ready) begin
+        ev_q.push_back(ev);
+        if (verbose)
+          $display("@%0d event %s detail %0d addr %h", cyc, ev.code.name(), ev.detail, ev.addr);
+        // An aborted checkpoint returns the head to the committed one
+        if (ev.code == EV_REDO_ABORT && ev.detail != 16'd7) begin
+          alloc_pos = committed_pos;
+          exp_commit_valid = 1'b0;
+        end
+      end
+      n_irq_commit <= n_irq_commit + int'(irq_commit);
+      n_irq_abort  <= n_irq_abort + int'(irq_abort);
+      n_irq_point  <= n_irq_point + int'(irq_point_lost);
+      n_cnt_commit <= n_cnt_commit + int'(cnt_commit);
+      n_cnt_abort  <= n_cnt_abort + int'(cnt_abort);
+      n_force      <= n_force + int'(force_redo);
+      n_prev_drop  <= n_prev_drop + int'(prev_drop);
+    end
+  end
+
+  always @(posedge clk) begin
+    #1;
+    ev_ready = (urand(0, 2) != 0);
+  end
+
+  function automatic int count_ev(event_e code, int detail);
+    int n;
+    n = 0;
+    foreach (ev_q[i])
+    if (ev_q[i].code == code && (detail < 0 || int'(ev_q[i].detail) == detail)) n++;
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Walker model: prev trie outputs and o_prev_synced
+  // ---------------------------------------------------------------------------
+  int   cur_gen;
+  logic fwd_done_q;
+  int   sync_gap;
+
+  always @(posedge clk) begin
+    #1;
+    if (fwd_done && !fwd_done_q) sync_gap = urand(2, 6);
+    if (sync_gap > 0) begin
+      prev_synced = 1'b0;
+      sync_gap--;
+    end else begin
+      prev_synced = 1'b1;
+    end
+    fwd_done_q = fwd_done;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Copier stand-in
+  // ---------------------------------------------------------------------------
+  copy_stat_e force_status;
+  logic       force_status_valid;
+  int         jobs               [4];
+  logic       abort_seen;
+  int         corrupt_gen;
+  int         full_set           [int];
+
+  always @(posedge clk) begin
+    if (cabort) abort_seen = 1'b1;
+  end
+
+  task automatic give_back(int p);
+    ret_ptr   = mptr_t'(p);
+    ret_valid = 1'b1;
+    do @(posedge clk); while (!ret_ready);
+    #1;
+    ret_valid = 1'b0;
+    tail_pos++;
+  endtask
+
+  function automatic int gen_of_slot(int s);
+    for (int g = cur_gen; g >= 0 && g > cur_gen - 3; g--) if (slot_of(g) == s) return g;
+    return -1;
+  endfunction
+
+  initial begin
+    cjob_ready = 1'b0;
+    cjob_done = 1'b0;
+    cjob_status = COPY_OK;
+    alloc_take = 1'b0;
+    ret_valid = 1'b0;
+    ret_ptr = '0;
+    forever begin
+      copy_job_t  job;
+      copy_stat_e st;
+      int         g;
+      @(posedge clk);
+      #1;
+      if (!(rst_n && cjob_valid)) continue;
+      job = cjob;
+      cjob_ready = 1'b1;
+      @(posedge clk);
+      #1;
+      cjob_ready = 1'b0;
+      abort_seen = 1'b0;
+      jobs[int'(job.mode)]++;
+      st = COPY_OK;
+      g  = gen_of_slot(int'(job.slot));
+      if (job.mode != JOB_CAPTURE && (g < 0 || g != cur_gen - 1 ||
+                                      int'(job.int_count) != tr_ints[g] ||
+                                      int'(job.leaf_count) != tr_leaves[g]))
+        fail($sformatf(
+             "job %0d for slot %0d with counts %0d/%0d does not match T(%0d)",
+             job.mode,
+             job.slot,
+             job.int_count,
+             job.leaf_count,
+             cur_gen - 1
+             ));
+      // A capture, or a fold that turned into one, makes the current trie full
+      if (job.mode == JOB_CAPTURE) full_set[cur_gen] = 1;
+      case (job.mode)
+        JOB_COPY: begin
+          foreach (tr_lines[g][i]) begin
+            int j;
+            j = tr_lines[g][i];
+            if (st != COPY_OK) break;
+            if (abort_seen) st = COPY_ABORTED;
+            while (st == COPY_OK && !alloc_valid) begin
+              if (alloc_exhausted) st = COPY_EXHAUSTED;
+              else begin
+                @(posedge clk);
+                #1;
+                if (abort_seen) st = COPY_ABORTED;
+              end
+            end
+            if (st == COPY_OK) begin
+              int p;
+              p = int'(alloc_ptr);
+              if (p < 1 || p >= POOL_LINES)
+                fail($sformatf("allocated pointer %0d out of range", p));
+              alloc_take = 1'b1;
+              @(posedge clk);
+              #1;
+              alloc_take = 1'b0;
+              alloc_pos++;
+              set_pointer(g, j, p);
+              if (abort_seen) st = COPY_ABORTED;
+            end
+          end
+          if (g == corrupt_gen) begin
+            longint a;
+            a = slot_addr(g) + node_off(POOL_LEAF, 1) + 16 * urand(0, 31);
+            dram[a>>4] = dram[a>>4] ^ 128'h1;
+          end
+          if (st == COPY_OK && force_status_valid) begin
+            st = force_status;
+            force_status_valid = 1'b0;
+          end
+          if (st == COPY_OK) begin
+            exp_commit_valid = 1'b1;
+            exp_commit.gen = g;
+            exp_commit.full = full_set.exists(g);
+            exp_commit.ints = tr_ints[g];
+            exp_commit.leaves = tr_leaves[g];
+          end
+        end
+        JOB_FOLD_FREE: begin
+          foreach (tr_lines[g][i]) begin
+            if (tr_ptr[g].exists(tr_lines[g][i])) give_back(tr_ptr[g][tr_lines[g][i]]);
+          end
+        end
+        default: ;
+      endcase
+      if (verbose)
+        $display(
+            "@%0d job %s slot %0d status %s valid %0d exhausted %0d free %0d",
+            cyc,
+            job.mode.name(),
+            job.slot,
+            st.name(),
+            alloc_valid,
+            alloc_exhausted,
+            free_places
+        );
+      repeat (urand(1, 30)) @(posedge clk);
+      #1;
+      cjob_done   = 1'b1;
+      cjob_status = st;
+      @(posedge clk);
+      #1;
+      cjob_done = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Apply stand-in
+  // ---------------------------------------------------------------------------
+  logic apply_fail;
+
+  initial begin
+    apply_done = 1'b0;
+    apply_mram_err = 1'b0;
+    apply_lost = 1'b0;
+    forever begin
+      int g;
+      @(posedge clk);
+      #1;
+      if (!(rst_n && apply_start)) continue;
+      g = int'(apply_entry.last_gen);
+      if (exp_chain.size() == 0 || g != exp_chain[0].gen || !exp_mark)
+        fail("apply started without a marked entry 0");
+      if (apply_base_valid != exp_base_valid || apply_base_area != exp_base_area)
+        fail("apply base fields differ from the model");
+      foreach (tr_lines[g][i])
+      if (tr_ptr[g].exists(tr_lines[g][i])) give_back(tr_ptr[g][tr_lines[g][i]]);
+      repeat (urand(1, 20)) @(posedge clk);
+      #1;
+      apply_done = 1'b1;
+      apply_mram_err = apply_fail;
+      @(posedge clk);
+      #1;
+      apply_done = 1'b0;
+      apply_mram_err = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scheduler
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_quiet();
+    int quiet;
+    quiet = 0;
+    while (quiet < 4) begin
+      @(posedge clk);
+      #1;
+      quiet = (!hold_commit && !hold_job) ? quiet + 1 : 0;
+      if (force_redo) quiet = 4;
+    end
+  endtask
+
+  // Boundary into cur_gen + 1 with T(cur_gen) built from n lines
+  task automatic boundary(int n_next, logic valid_prev);
+    wait_quiet();
+    prev_valid = valid_prev;
+    prev_slot = slot_t'(slot_of(cur_gen));
+    prev_gen = gen_t'(cur_gen);
+    prev_ints = node_t'(tr_ints[cur_gen]);
+    prev_leaves = node_t'(tr_leaves[cur_gen]);
+    cur_gen++;
+    gen = gen_t'(cur_gen);
+    redo_boundary = 1'b1;
+    mid = (urand(0, 3) == 0);
+    @(posedge clk);
+    #1;
+    redo_boundary = 1'b0;
+    build_trie(cur_gen, n_next);
+    if (!mid) begin
+      repeat (urand(1, 60)) @(posedge clk);
+      #1;
+      mid = 1'b1;
+    end
+    @(posedge clk);
+    #1;
+    mid = 1'b0;
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic wait_settled();
+    int quiet;
+    quiet = 0;
+    while (quiet < 50) begin
+      @(posedge clk);
+      #1;
+      quiet = (idle && !hold_commit && !hold_job) ? quiet + 1 : 0;
+    end
+  endtask
+
+  // Start from reset: scan, format, two superblocks, capture
+  task automatic do_start();
+    int len;
+    sb_first_seq = current_seq(len) + 1;
+    sb_expect_first = 1'b1;
+    exp_chain.delete();
+    exp_base_valid = 1'b0;
+    exp_base_area = 1'b0;
+    exp_base_gen = 0;
+    exp_mark = 1'b0;
+    exp_commit_valid = 1'b0;
+    good_valid[0] = 1'b0;
+    good_valid[1] = 1'b0;
+    good_seq[0] = 0;
+    good_seq[1] = 0;
+    good_arenas[0].delete();
+    good_arenas[1].delete();
+    alloc_pos = 0;
+    committed_pos = 0;
+    tail_pos = POOL_LINES - 1;
+    enable = 1'b1;
+    start = 1'b1;
+    step();
+    start = 1'b0;
+    while (!start_done && !start_fail) begin
+      @(posedge clk);
+      #1;
+    end
+    if (start_fail) fail("start failed");
+    wait_settled();
+    if (jobs[int'(JOB_CAPTURE)] == 0) fail("no capture after start");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic expect_ev(event_e code, int detail, int at_least);
+    if (count_ev(code, detail) < at_least)
+      fail($sformatf(
+           "expected %0d events %s detail %0d, saw %0d",
+           at_least,
+           code.name(),
+           detail,
+           count_ev(
+               code, detail
+           )
+           ));
+  endtask
+
+  task automatic run_normal(int gens, int lines);
+    for (int k = 0; k < gens; k++) begin
+      boundary(urand(lines / 2, lines), 1'b1);
+      wait_settled();
+    end
+  endtask
+
+  initial begin
+    rng_state = 32'h1234_5678;
+    if ($value$plusargs("SEED=%d", rng_state)) rng_state = rng_state ^ 32'h9E37_79B9;
+    if (rng_state == 0) rng_state = 1;
+    if (!$value$plusargs("TEST=%s", test)) test = "normal";
+    verbose = $test$plusargs("VERBOSE");
+    lat_max = 40;
+    fast = 1'b0;
+    copy_first = -1;
+    copy_beats = 0;
+    copy_last = 0;
+    perf_beats = 0;
+    perf_cycles = 0;
+
+    cfg = '0;
+    cfg.region[0].base = REG0_BASE;
+    cfg.region[0].pages = 24'(REG0_PAGES);
+    cfg.region[1].base = REG1_BASE;
+    cfg.region[1].pages = 24'(REG1_PAGES);
+    cfg.meta_base = META_BASE;
+    cfg.meta_slot_pages = 24'(SLOT_PAGES);
+    cfg.meta_int_nodes = 24'(INT_NODES);
+    cfg.redo_ratio = 7'd4;
+    cfg.mram_base_image = BASE_IMAGE;
+    cfg.mram_arena_base = ARENA_BASE;
+    cfg.mram_arena_pages = 18'(ARENA_PAGES);
+    cfg.mram_ring_base = RING_BASE;
+    cfg.mram_ring_pages = 18'(RING_PAGES);
+    cfg.mram_pool_base = POOL_BASE;
+    cfg.mram_pool_lines = 24'(POOL_LINES);
+    cfg.mram_tag_base = TAG_BASE;
+
+    rst_n = 1'b0;
+    enable = 1'b0;
+    start = 1'b0;
+    redo_boundary = 1'b0;
+    gen = '0;
+    mid = 1'b0;
+    overrun = 1'b0;
+    prev_valid = 1'b0;
+    prev_slot = '0;
+    prev_gen = '0;
+    prev_ints = '0;
+    prev_leaves = '0;
+    trie_lost = 1'b0;
+    rb_cross = 1'b0;
+    rb_done = 1'b0;
+    err_arena_writes = 0;
+    err_sb_writes = 0;
+    kill_on_sb = 1'b0;
+    killed = 1'b0;
+    force_status_valid = 1'b0;
+    corrupt_gen = -1;
+    apply_fail = 1'b0;
+    cur_gen = 0;
+    sync_gap = 0;
+    fwd_done_q = 1'b0;
+    errors = 0;
+
+    // Old superblocks from an earlier run, so the scan has something to find
+    plant_sb(0, 40);
+    build_trie(0, 8);
+
+    repeat (300) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    repeat (300) @(posedge clk);
+    #1;
+    do_start();
+
+    case (test)
+      // Commits over several generations, the chain reaches five and applies
+      "normal": begin
+        run_normal(9, 24);
+        if (sb_commits != 9) fail($sformatf("%0d commits, expected 9", sb_commits));
+        if (sb_applies < 4) fail($sformatf("%0d applies, expected at least 4", sb_applies));
+        expect_ev(EV_REDO_COMMIT, -1, 9);
+        expect_ev(EV_BASE_APPLIED, -1, 4);
+        if (count_ev(EV_REDO_ABORT, -1) != 0) fail("abort in a clean run");
+      end
+
+      // Error response on an arena write
+      "node_err": begin
+        run_normal(2, 20);
+        err_arena_writes = 1;
+        boundary(20, 1'b1);
+        wait_settled();
+        expect_ev(EV_REDO_ABORT, 1, 1);
+        if (jobs[int'(JOB_FOLD)] == 0) fail("no fold after an MRAM error");
+        if (n_force == 0) fail("no forced redo boundary after an abort");
+        alloc_pos = committed_pos;
+        run_normal(2, 20);
+        if (sb_commits != 4) fail($sformatf("%0d commits, expected 4", sb_commits));
+      end
+
+      // Superblock write errors: retries in the same slot
+      "sb_err": begin
+        run_normal(1, 20);
+        err_sb_writes = 2;
+        run_normal(2, 20);
+        expect_ev(EV_REDO_ABORT, 7, 2);
+        if (n_irq_abort < 2) fail("no abort interrupt for a superblock error");
+        if (sb_commits != 3) fail($sformatf("%0d commits, expected 3", sb_commits));
+      end
+
+      // A sector CRC failure in the build slot during commit
+      "bad_sector": begin
+        run_normal(1, 20);
+        corrupt_gen = cur_gen;
+        boundary(20, 1'b1);
+        wait_settled();
+        expect_ev(EV_REDO_ABORT, 3, 1);
+        if (jobs[int'(JOB_CAPTURE)] < 2) fail("no capture after a check failure");
+        alloc_pos = committed_pos;
+        run_normal(2, 20);
+        if (sb_commits != 3) fail($sformatf("%0d commits, expected 3", sb_commits));
+      end
+
+      // Pool exhaustion: fold, then applies until P places are free
+      "exhaust": begin
+        for (int k = 0; k < 6 && count_ev(EV_REDO_ABORT, 2) == 0; k++) begin
+          boundary(150, 1'b1);
+          wait_settled();
+        end
+        expect_ev(EV_REDO_ABORT, 2, 1);
+        expect_ev(EV_POINT_LOST, 2, 1);
+        if (n_irq_point == 0) fail("no point-lost interrupt");
+        if (exp_chain.size() != 0 && free_places < P) fail("apply loop stopped early");
+        alloc_pos = committed_pos;
+        run_normal(2, 20);
+      end
+
+      // Overrun during the copy
+      "overrun": begin
+        run_normal(1, 20);
+        boundary(20, 1'b1);
+        while (!redo_status[RST_COPYING]) begin
+          @(posedge clk);
+          #1;
+        end
+        overrun = 1'b1;
+        step();
+        overrun = 1'b0;
+        wait_settled();
+        expect_ev(EV_REDO_ABORT, 4, 1);
+        alloc_pos = committed_pos;
+        exp_commit_valid = 1'b0;
+        run_normal(1, 20);
+        if (sb_commits != 2) fail($sformatf("%0d commits, expected 2", sb_commits));
+      end
+
+      // Rollback across the boundary while the checkpoint runs
+      "rb_progress": begin
+        run_normal(1, 20);
+        boundary(20, 1'b1);
+        repeat (urand(0, 30)) @(posedge clk);
+        #1;
+        rb_cross = 1'b1;
+        step();
+        rb_cross = 1'b0;
+        while (!rb_cross_done) begin
+          @(posedge clk);
+          #1;
+        end
+        if (jobs[int'(JOB_FOLD)] != 0) fail("fold before the replay finished");
+        repeat (50) @(posedge clk);
+        #1;
+        rb_done = 1'b1;
+        step();
+        rb_done = 1'b0;
+        wait_settled();
+        expect_ev(EV_REDO_ABORT, 5, 1);
+        if (jobs[int'(JOB_FOLD)] == 0) fail("no fold after the replay");
+        alloc_pos = committed_pos;
+        exp_commit_valid = 1'b0;
+        run_normal(1, 20);
+      end
+
+      // Rollback across the boundary after the commit
+      "rb_committed": begin
+        run_normal(2, 20);
+        rb_cross = 1'b1;
+        step();
+        rb_cross = 1'b0;
+        while (!rb_cross_done) begin
+          @(posedge clk);
+          #1;
+        end
+        if (sb_drops != 1) fail("no drop superblock before rb_cross_done");
+        if (!(good_seq[0] == sb_last_seq || good_seq[1] == sb_last_seq) || sb_last_err)
+          fail("drop superblock not complete");
+        if (exp_chain.size() != 1) fail("dropped trie still in the chain");
+        rb_done = 1'b1;
+        step();
+        rb_done = 1'b0;
+        wait_settled();
+        if (jobs[int'(JOB_FOLD_FREE)] != 1) fail("no FOLD_FREE after the replay");
+        run_normal(2, 20);
+      end
+
+      // Lost trie during the checkpoint, capture after its boundary
+      "lost": begin
+        run_normal(1, 20);
+        boundary(20, 1'b1);
+        repeat (urand(0, 40)) @(posedge clk);
+        #1;
+        trie_lost = 1'b1;
+        step();
+        trie_lost = 1'b0;
+        wait_settled();
+        expect_ev(EV_REDO_ABORT, 6, 1);
+        if (jobs[int'(JOB_FOLD)] != 0) fail("fold after a lost trie");
+        alloc_pos = committed_pos;
+        exp_commit_valid = 1'b0;
+        boundary(20, 1'b0);
+        wait_settled();
+        if (jobs[int'(JOB_CAPTURE)] < 2) fail("no capture after the lost trie's boundary");
+        run_normal(2, 20);
+        if (sb_commits != 3) fail($sformatf("%0d commits, expected 3", sb_commits));
+      end
+
+      // Power loss between the arena writes and the superblock
+      "reset": begin
+        longint seq_before;
+        int     len_before;
+        int     len_after;
+        run_normal(2, 20);
+        seq_before = current_seq(len_before);
+        kill_on_sb = 1'b1;
+        boundary(20, 1'b1);
+        while (!killed) begin
+          @(posedge clk);
+          #1;
+        end
+        rst_n = 1'b0;
+        enable = 1'b0;
+        kill_on_sb = 1'b0;
+        repeat (300) @(posedge clk);
+        killed = 1'b0;
+        #1;
+        if (current_seq(len_after) != seq_before || len_after != len_before)
+          fail("the superblock from before the power loss is no longer current");
+        rst_n = 1'b1;
+        repeat (300) @(posedge clk);
+        #1;
+        cur_gen++;
+        build_trie(cur_gen, 10);
+        do_start();
+        run_normal(1, 20);
+      end
+
+      // Apply with an MRAM error: the marked superblock stays current
+      "apply_err": begin
+        int writes;
+        apply_fail = 1'b1;
+        run_normal(5, 20);
+        expect_ev(EV_REDO_ABORT, 1, 1);
+        if (sb_applies != 0 || !exp_mark) fail("apply with an error was published");
+        writes = sb_writes;
+        run_normal(2, 20);
+        if (sb_writes != writes) fail("superblock written after a failed apply");
+        if (jobs[int'(JOB_COPY)] != 5) fail("checkpoint started after a failed apply");
+      end
+
+      // Copier statuses MRAM_ERR and NODE_BAD
+      "copy_status": begin
+        run_normal(1, 20);
+        force_status = COPY_MRAM_ERR;
+        force_status_valid = 1'b1;
+        boundary(20, 1'b1);
+        wait_settled();
+        expect_ev(EV_REDO_ABORT, 1, 1);
+        force_status = COPY_NODE_BAD;
+        force_status_valid = 1'b1;
+        boundary(20, 1'b1);
+        wait_settled();
+        expect_ev(EV_REDO_ABORT, 3, 1);
+        if (jobs[int'(JOB_CAPTURE)] < 2) fail("no capture after NODE_BAD");
+        run_normal(2, 20);
+        if (sb_commits != 3) fail($sformatf("%0d commits, expected 3", sb_commits));
+      end
+
+      // Node copy rate at latency 40 with no backpressure
+      "perf": begin
+        fast = 1'b1;
+        run_normal(4, 120);
+        $display("rate: node copy %0d arena beats in %0d cycles, %0.2f beats per cycle",
+                 perf_beats, perf_cycles, real'(perf_beats) / real'(perf_cycles));
+      end
+
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    wait_settled();
+    if (n_cnt_commit != count_ev(EV_REDO_COMMIT, -1) || n_irq_commit != n_cnt_commit)
+      fail("commit counter, interrupt and events disagree");
+    if (errors == 0) begin
+      $display("PASS: tb_commit %s, %0d superblocks, %0d commits, %0d applies, %0d cycles", test,
+               sb_writes, sb_commits, sb_applies, cyc);
+      $finish;
+    end else begin
+      $display("FAIL: tb_commit %s, %0d errors", test, errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

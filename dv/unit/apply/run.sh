@@ -1,0 +1,48 @@
+#!/bin/bash
+# Base apply engine unit test on Verilator and Icarus
+set -e
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${1:-$root/build/unit/apply}
+mkdir -p "$build"
+
+src=(
+  "$root/rtl/common/fj_cpr_pkg.sv"
+  "$root/rtl/core/fj_apply_pkg.sv"
+  "$root/rtl/common/fj_secded_enc.sv"
+  "$root/rtl/common/fj_secded_dec.sv"
+  "$root/rtl/common/fj_ram_1r1w.sv"
+  "$root/rtl/common/fj_fifo.sv"
+  "$root/rtl/core/fj_apply_walk.sv"
+  "$root/rtl/core/fj_apply_copy.sv"
+  "$root/rtl/core/fj_apply.sv"
+  "$root/dv/unit/freelist/tb_mram.sv"
+  "$here/tb_apply.sv"
+)
+seeds=(1 2 3)
+
+status=0
+
+verilator --binary --timing -j 0 --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
+  --top-module tb_apply -Mdir "$build/verilator" -o tb_apply "${src[@]}" > "$build/verilator_build.log" 2>&1 \
+  || { echo "FAIL: Verilator build (see $build/verilator_build.log)"; exit 1; }
+for seed in "${seeds[@]}"; do
+  log="$build/verilator_seed$seed.log"
+  if "$build/verilator/tb_apply" +seed=$seed > "$log" 2>&1 && grep -q "^PASS" "$log"; then
+    echo "verilator seed $seed: $(grep -E '^PASS|rate:' "$log" | tr '\n' ' ')"
+  else
+    echo "FAIL: Verilator run, seed $seed (see $log)"; status=1
+  fi
+done
+
+# Icarus runs the fault cases only; the throughput case is left to Verilator
+iverilog -g2012 -o "$build/tb_apply.vvp" -s tb_apply "${src[@]}" > "$build/icarus_build.log" 2>&1 \
+  || { echo "FAIL: Icarus build (see $build/icarus_build.log)"; exit 1; }
+log="$build/icarus_seed1.log"
+if vvp -n "$build/tb_apply.vvp" +seed=1 +quick > "$log" 2>&1 && grep -q "^PASS" "$log"; then
+  echo "icarus seed 1: $(grep -E '^PASS' "$log" | tr '\n' ' ')"
+else
+  echo "FAIL: Icarus run, seed 1 (see $log)"; status=1
+fi
+
+exit $status

@@ -1,0 +1,40 @@
+#!/bin/bash
+# Free-list manager unit test on Verilator and Icarus
+set -e
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${1:-$root/build/unit/freelist}
+mkdir -p "$build"
+
+src=(
+  "$root/rtl/common/fj_cpr_pkg.sv"
+  "$root/rtl/core/fj_freelist.sv"
+  "$here/tb_mram.sv"
+  "$here/tb_freelist.sv"
+)
+seeds=(1 2 3 4)
+
+status=0
+
+verilator --binary --timing -j 0 --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
+  --top-module tb_freelist -Mdir "$build/verilator" -o tb_freelist "${src[@]}" > "$build/verilator_build.log" 2>&1 \
+  || { echo "FAIL: Verilator build (see $build/verilator_build.log)"; exit 1; }
+for seed in "${seeds[@]}"; do
+  log="$build/verilator_seed$seed.log"
+  if "$build/verilator/tb_freelist" +seed=$seed > "$log" 2>&1 && grep -q "^PASS" "$log"; then
+    echo "verilator seed $seed: $(grep -E '^PASS|rate:' "$log" | tr '\n' ' ')"
+  else
+    echo "FAIL: Verilator run, seed $seed (see $log)"; status=1
+  fi
+done
+
+iverilog -g2012 -o "$build/tb_freelist.vvp" -s tb_freelist "${src[@]}" > "$build/icarus_build.log" 2>&1 \
+  || { echo "FAIL: Icarus build (see $build/icarus_build.log)"; exit 1; }
+log="$build/icarus_seed1.log"
+if vvp -n "$build/tb_freelist.vvp" +seed=1 > "$log" 2>&1 && grep -q "^PASS" "$log"; then
+  echo "icarus seed 1: $(grep -E '^PASS|rate:' "$log" | tr '\n' ' ')"
+else
+  echo "FAIL: Icarus run, seed 1 (see $log)"; status=1
+fi
+
+exit $status

@@ -50,6 +50,18 @@ The figure below shows the units and the main paths.
                                       v  AXI4 to the DRAM controller
      fj_sched: timers, quiesce handshake, interval advance, redo boundary
 
+     fj_cpr_redo (redo builds)
+     +------------+  jobs  +-----------------------------+  +----------+
+     | fj_copier  |<-------| fj_commit: controller, node |->| fj_apply |
+     | copy, fold,|        | mover, superblocks,         |  | base     |
+     | capture    |        | fj_freelist                 |  | apply    |
+     +------------+        +-----------------------------+  +----------+
+       claims to fj_icpt and fj_trie, folds to fj_trie, reads on DRAM
+       source 3
+     +-----------------------------------------------------------------+
+     | fj_mem_port (MRAM): forwards, copier, committer, base apply     |
+     +-----------------------------------------------------------------+
+
 2 Decision pipeline
 ===================
 
@@ -468,6 +480,32 @@ and error-log logic and the counters. It drives ``o_cfg``, ``o_enable``,
 ``o_start`` and the command pulses, and takes event records from every unit
 through a small event queue into the error log RAM.
 
+3.10 Redo cluster
+-----------------
+
+``fj_cpr_redo`` holds the redo copier, the commit cluster (controller, node
+mover, superblock writer and the free-list manager) and the base apply
+engine. The controller is the only sequencer of redo jobs. It starts a copy
+of the previous trie at the scheduler's ``o_mid`` pulse, closes the
+forwarding window when the copier finishes, waits for every forward and copy
+write to have its MRAM B response and for the walker's ``o_prev_synced``, and
+then copies the trie to an arena and writes the superblock. Folds, full
+captures and base applies are jobs of the same controller, and one job runs
+at a time. The scheduler postpones a redo boundary while
+``o_hold_commit`` or ``o_hold_job`` is high.
+
+The trie walker orders every forward and every copier claim on a line, and
+the interceptor holds writes to a line while the copier's claim on it is
+granted and the line is not yet read. Forward decisions reach the undo-log
+writer on their own channel (``o_fwd_valid``, ``o_fwd_ent``) because the
+previous-trie lookup runs in parallel with the current-trie walk.
+
+The copier and the committer share DRAM source 3 with recovery. They only
+read, and the merge in the top level sets IID[5:4] to 2'b10 and 2'b11, while
+recovery keeps IID[5] clear. On the MRAM port the forwards (undo-log writer),
+the copier, the committer with the free list, and the base apply engine are
+clients 0 to 3, each with guard windows for the areas it may write.
+
 4 Storage formats
 =================
 
@@ -503,3 +541,11 @@ Each unit has its own datasheet beside this document, listed below.
      - ``arch/recov.rst``
    * - Registers and error log
      - ``arch/regs.rst``
+   * - Redo copier
+     - ``arch/copier.rst``
+   * - Commit controller, node mover and superblocks
+     - ``arch/commit.rst``
+   * - MRAM free-list manager
+     - ``arch/freelist.rst``
+   * - Base apply engine
+     - ``arch/apply.rst``

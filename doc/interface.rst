@@ -1297,6 +1297,11 @@ the next checkpoint takes it again, event ``POINT_LOST`` (detail 1, line
 address) is logged, and the apply goes on. The chain is never such that the
 base image is not valid and entry 0 is not full.
 
+An error response on an MRAM write during an apply leaves the marked
+superblock current and stops the redo path until the next start (event
+``REDO_ABORT``, detail 1), because the lines already returned at the tail
+cannot be taken back while entry 0 still uses them. Undo logging goes on.
+
 10.8 Aborts, folds and lost tries
 ---------------------------------
 

@@ -169,7 +169,10 @@ A hint names a line the L2 is about to make dirty. For a protected line the
 engine logs the old line as for a first write, with no data write. A hint
 for an unprotected line, or while the engine is not enabled, is accepted and
 dropped. A later write to the same line waits behind the hint and is then
-already logged.
+already logged. The AW of a hint's record is issued within 6L + 200 cycles of the hint
+handshake, where L is the DRAM read latency in cycles, except in the
+interval that follows a lost trie, whose first 600 cycles are taken by the
+clear of the filter (10.8).
 
 3.5 Intervals and quiesce
 -------------------------
@@ -757,7 +760,10 @@ The interrupt status bits are set by the events below and cleared by writing
 The error log holds the 64 newest events in a ring. ``COUNT`` gives the
 entries held and ``NEXT`` the index the next entry goes to, so the newest is
 at ``NEXT`` - 1. ``OVERFLOW`` is set when an entry is lost or an unread
-entry is overwritten. Each entry has four words:
+entry is overwritten. Events wait in a 16-entry queue and enter the log in arrival
+order, events of one cycle in source order. An event is lost, and
+``OVERFLOW`` set, only when the queue has no room for it, so a burst of up to
+16 events is never lost. Each entry has four words:
 
 .. list-table::
    :header-rows: 1

@@ -68,8 +68,16 @@ after the read request and is held until the next user read, including across
 scrubber reads. ``o_rdata`` is corrected, while ``o_rdata_raw``,
 ``o_rd_single`` and ``o_rd_double`` come from the same stored word, so a
 reader can compare raw bits while the syndrome is checked in parallel. A
-user write is encoded on the way in. In ``fj_ram_1r1w`` a read of the
-address written in the same cycle returns the old data.
+user write is encoded on the way in.
+
+The two-port SRAM macros of the PDK return undefined data when one word is
+read and written in the same cycle. A user of ``fj_ram_1r1w`` must therefore
+never read the word it writes in that cycle. It either drops the read and
+takes the written word instead, or holds the read off. The behavioural array
+makes such a read visible. It returns X in Icarus, and in Verilator, which
+has no X, it returns the old word with bits 0 and 1 inverted, which the
+decoder reports as a double error. An assertion flags every collision at the
+user ports and at the array.
 
 3.2 Initialisation
 ------------------
@@ -89,6 +97,12 @@ corrected on the next cycle in which the write port is idle. The write-back
 is cancelled if the user writes the same word at any point between the scrub
 read and the write-back, because the user data is newer. A double error is
 reported and left in place.
+
+The scrubber never collides with the user either. A step whose word is
+written by the user in the scrub read cycle does not read the array. The
+step still counts, reports nothing and arms no write-back, because the word
+has just been rewritten. A write-back waits while the user reads the word it
+is due to write.
 
 The scrub timing is summarised in the table below, with the scrub read in
 cycle *t*.
@@ -143,6 +157,11 @@ The concurrent assertions are listed below.
      - Property
    * - ``fj_ram_sp``, ``fj_ram_1r1w``
      - No access before ``o_init_done``
+   * - ``fj_ram_1r1w``
+     - No read of the word written in the same cycle, at the user ports and
+       at the array
+   * - ``fj_ram_sp``
+     - At most one array access a cycle
    * - ``fj_fifo``
      - No push when full, no pop when empty
    * - ``fj_skid``
@@ -158,5 +177,10 @@ The testbench ``dv/unit/common/tb_common.sv`` runs on Verilator and Icarus
 64-bit words and random double flips against the expected flags, runs random
 traffic on both RAM wrappers against an array model, injects single errors
 in data and check bits and a double error, and checks scrub correction,
-write-back cancellation and held read data. The FIFO (depth 3), skid buffer
-and arbiter are run with random traffic against queue and pointer models.
+write-back cancellation and held read data. The random traffic on
+``fj_ram_1r1w`` often writes the word the scrubber reads next, and directed
+cases check a skipped scrub step and a write-back held off by user reads.
+A second Verilator build without assertions, and the Icarus run, read a word
+in the cycle it is written and expect a double error and X respectively.
+The FIFO (depth 3), skid buffer and arbiter are run with random traffic
+against queue and pointer models.

@@ -115,6 +115,12 @@ the same ID has sent its last beat. The entry is freed when its last beat
 moves to the R output register, so up to 33 reads can be outstanding at the
 L2 port.
 
+Neither buffer reads a word in the cycle it is written, as the SRAM macros
+require. A slot is read only after its last DRAM R beat has been written,
+so the slot RAM cannot collide. The write buffer reads the next W beat
+ahead, and a read of the word being written in that cycle is dropped and
+made again in a later cycle.
+
 2.5 Responses
 -------------
 

@@ -262,7 +262,23 @@ and the next record read can then reuse it. The rollback completes after
 the B response of every write-back. ``o_cnt_restored`` pulses for each
 write-back that ends with an OKAY response.
 
-5.4 Failing records
+5.4 Check pass
+--------------
+
+The undo-only build checks every target record before it writes any, in a
+check pass that keeps no data. This pass reads the target records of one
+ring page with a single INCR burst, from the oldest of them to the newest,
+so a burst covers up to 51 records (255 beats) and never crosses a 4 KB
+boundary. Pages are taken from the newest back, every burst uses ID 0 and up
+to four bursts are outstanding. Records are checked as they stream in, one
+every five beats, with the checks of 5.2. The expected sequence number and
+interval of a record come from its distance to the newest record.
+``RBAD_AXI`` also flags a burst whose RLAST is not on its last beat. After a
+failing record no further burst is issued, the bursts already issued are
+checked to their end, and the failing record nearest to the newest is
+reported. The write pass then reads and checks every record again.
+
+5.5 Failing records
 -------------------
 
 The outcome of a failing record depends on the build, as shown below.
@@ -279,8 +295,7 @@ The outcome of a failing record depends on the build, as shown below.
        are logged and ``ROLLBACK_FAILED`` is raised. The rollback ends with
        ``o_filter_clear`` and ``o_rb_done`` but without truncation.
    * - ``REDO_EN = 0``
-     - A check pass reads and checks every target record before any write.
-       On a failure ``EV_RECORD_BAD`` and ``EV_ROLLBACK_REFUSED`` (detail 2)
+     - The check pass of 5.4 runs before any write. On a failure ``EV_RECORD_BAD`` and ``EV_ROLLBACK_REFUSED`` (detail 2)
        are logged, ``ROLLBACK_FAILED`` is raised and the quiesce is
        released with ``o_rb_done``. Nothing is written. Otherwise the
        write pass of 5.2 and 5.3 follows.
@@ -308,11 +323,13 @@ overall figure runs from the first record read to ``o_rb_done``.
      - 7.13
      - 7.13
    * - ``REDO_EN = 0``
-     - 13.53
+     - 12.21
      - 7.13
 
-The undo-only build reads every record twice, so its overall rate does not
-meet one line every 10 cycles. Its write pass alone does.
+The check pass of the undo-only build takes 5.08 cycles a line in this run,
+close to the five read beats of a record. The build reads every record
+twice, so its overall rate cannot meet one line every 10 cycles, while its
+write pass does.
 
 7 Assertions
 ============
@@ -336,6 +353,9 @@ The assertions below are compiled with ``FJ_ASSERT``.
      - AW and W only in the write pass, B only with a write-back outstanding
    * - ``fj_recov_replay``
      - Issue, check and write-back pointers stay in order
+   * - ``fj_recov_replay``
+     - Check pass data only with a burst outstanding and on ID 0, one
+       outstanding read per queued burst, every burst within its page
    * - ``fj_recov``
      - One replay at a time and only in the run states
    * - ``fj_recov``
@@ -349,8 +369,11 @@ The assertions below are compiled with ``FJ_ASSERT``.
 ==============
 
 ``dv/unit/recov/run.sh`` runs ``tb_recov`` for both builds on Verilator
-and Icarus. A DRAM model returns reads in random order after a fixed
-latency, with optional backpressure, and applies write-backs. The
+and Icarus. A DRAM model returns reads of different IDs in random order and
+reads of one ID in order, after a fixed latency, with optional
+backpressure, and applies write-backs. It accepts record reads of one record
+or of several whole records within a page, and an injected read error hits
+the beats of one record. The
 testbench fills the ring with records whose CRC comes from its own
 table-driven CRC-32C, keeps a shadow memory and snapshots it at each
 interval start. The cases are listed below.
@@ -385,4 +408,4 @@ interval start. The cases are listed below.
    * - Write-back error response
      - ``EV_RECORD_BAD`` with ``RBAD_AXI`` and the line, no truncation
    * - 600 records at latency 40
-     - Rates of section 6
+     - Rates of section 6, undo-only check pass read in page bursts

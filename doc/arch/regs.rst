@@ -267,13 +267,17 @@ which is twice the protected lines.
 5 Error log
 ===========
 
-Each event source has a one-entry holding register. A round-robin arbiter
-moves one held event a cycle into a four-entry queue, and the queue writes
-one entry a cycle into a 64 x 128-bit ``fj_ram_sp``. Two more sources
-inside the block carry its own ``EV_PROG_ERR`` events, one for the start
-checks and one for APB rejections. A pulse on a source whose holding
-register is still full is lost. The older entry is kept and
-``ERRLOG_STATUS.OVERFLOW`` is set.
+Events enter a 16-entry queue, which writes one entry a cycle into a
+64 x 128-bit ``fj_ram_sp``. Two more sources inside the block carry its own
+``EV_PROG_ERR`` events, one for the start checks and one for APB
+rejections, and take the two highest source numbers. Every source can post
+an event in every cycle. All events of a cycle enter the queue together,
+lowest source number first, so the log holds events in arrival order across
+all sources. The queue room in a cycle counts the entry written to the RAM
+in that cycle. When a cycle brings more events than there is room for, the
+events beyond the room are lost and ``ERRLOG_STATUS.OVERFLOW`` is set.
+A burst of up to 16 events into an empty queue is therefore never lost,
+whatever its spread over sources and cycles.
 
 A read of ``ERRLOG_DATA`` takes the RAM port in its first access cycle and
 the queue waits. An entry is held from its write until ``ERRLOG_CLEAR``.
@@ -312,8 +316,8 @@ The assertions below are compiled with ``FJ_ASSERT``.
    * - ``fj_regs``
      - ``o_enable`` only in On, at most one command outcome a write
    * - ``fj_regs_log``
-     - Count and queue bounds, queue push only from a held event, no log
-       read before the RAM is initialised
+     - Count and queue bounds, no event lost while the queue has room for
+       every source, no log read before the RAM is initialised
    * - ``fj_regs_check``
      - No start while checking, pair table in range
 
@@ -344,8 +348,17 @@ testbench. The cases are listed below.
      - Value kept, ``PERR_CHANGE_ENABLED``
    * - Commands in each state
      - Pulses or the codes of 3.3
-   * - Three sources in one cycle, one source in order, wrap, clear, loss
-     - Entry fields, serial numbers, ``COUNT``, ``NEXT``, ``OVERFLOW``
+   * - Three sources in one cycle, each source eight cycles back to back,
+       all sources five cycles back to back
+     - Entry fields and serial numbers in arrival order, then source order,
+       ``COUNT``, ``OVERFLOW`` clear
+   * - One source every cycle for 60 cycles with a start check failure and
+       an APB rejection
+     - 60 entries in order, both ``EV_PROG_ERR`` entries with their codes,
+       ``OVERFLOW`` clear
+   * - Wrap, clear, all sources every cycle for 12 cycles
+     - ``COUNT``, ``NEXT``, ``OVERFLOW``, the kept entries named by a queue
+       model of this section
    * - Counters, back-to-back pulses, saturation, clear at start
      - Exact counts
    * - Interrupt set, enable, W1C by lane

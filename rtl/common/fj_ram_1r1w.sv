@@ -38,6 +38,9 @@ module fj_ram_1r1w #(
   logic              array_re;
   logic [ADDR_W-1:0] array_raddr;
   logic [WORD_W-1:0] array_rword;
+  logic              collide;
+
+  assign collide = array_we && (array_waddr == array_raddr);
 
 `ifdef FJ_SRAM_MACRO
   fj_ram_macro_1r1w #(
@@ -60,8 +63,21 @@ module fj_ram_1r1w #(
     if (array_we) mem[array_waddr] <= array_wword;
   end
 
+  // The macro returns undefined data when one word is read and written in
+  // the same cycle. The model gives X there, and in Verilator, which has no X,
+  // the old word with two bits flipped so that SECDED flags it.
+  localparam logic [WORD_W-1:0] COLLIDE_FLIP = WORD_W'(3);
+
+  logic [WORD_W-1:0] collide_word;
+
+`ifdef VERILATOR
+  assign collide_word = mem[array_raddr] ^ COLLIDE_FLIP;
+`else
+  assign collide_word = 'x;
+`endif
+
   always_ff @(posedge i_clk) begin
-    if (array_re) array_rword <= mem[array_raddr];
+    if (array_re) array_rword <= collide ? collide_word : mem[array_raddr];
   end
 `endif
 
@@ -145,6 +161,8 @@ module fj_ram_1r1w #(
   logic [ADDR_W-1:0] scrub_addr_r;
   logic              scrub_stale_r;
   logic              user_hits_scrub;
+  logic              scrub_skip;
+  logic              wb_blocked;
   logic [DATA_W-1:0] scrub_fixed;
   logic              scrub_single;
   logic              scrub_double;
@@ -156,7 +174,15 @@ module fj_ram_1r1w #(
   assign scrub_rd = init_done_r && (tick_pending_r || i_scrub_tick) && !i_rd_en &&
       !scrub_check_r && !wb_pending_r;
   assign user_hits_scrub = i_wr_en && (i_wr_addr == scrub_addr_r);
-  assign wb_go = wb_pending_r && !i_wr_en;
+
+  // A step whose word the user writes in the same cycle does not read the
+  // array, because the read would collide. The word is new, so the step is
+  // counted as done with nothing to check.
+  assign scrub_skip = i_wr_en && (i_wr_addr == scrub_next_r);
+
+  // A write-back waits while the user reads the same word, for the same reason
+  assign wb_blocked = i_rd_en && (i_rd_addr == scrub_addr_r);
+  assign wb_go = wb_pending_r && !i_wr_en && !wb_blocked;
 
   // The any-error flag is not needed here, single and double cover it
   /* verilator lint_off PINCONNECTEMPTY */
@@ -194,8 +220,8 @@ module fj_ram_1r1w #(
       o_scrub_corr   <= 1'b0;
       o_scrub_uncorr <= 1'b0;
     end else begin
-      o_scrub_corr   <= scrub_check_r && scrub_single;
-      o_scrub_uncorr <= scrub_check_r && scrub_double;
+      o_scrub_corr   <= scrub_check_r && !scrub_stale_r && scrub_single;
+      o_scrub_uncorr <= scrub_check_r && !scrub_stale_r && scrub_double;
 
       // Step request
       if (scrub_rd) tick_pending_r <= 1'b0;
@@ -206,7 +232,7 @@ module fj_ram_1r1w #(
       if (scrub_rd) begin
         scrub_addr_r  <= scrub_next_r;
         scrub_next_r  <= (scrub_next_r == LAST_ADDR) ? '0 : scrub_next_r + 1'b1;
-        scrub_stale_r <= i_wr_en && (i_wr_addr == scrub_next_r);
+        scrub_stale_r <= scrub_skip;
       end
 
       // Check, then write back unless the user got there first
@@ -221,7 +247,7 @@ module fj_ram_1r1w #(
   // ---------------------------------------------------------------------------
   // Port mux
   // ---------------------------------------------------------------------------
-  assign array_re    = i_rd_en || scrub_rd;
+  assign array_re    = i_rd_en || (scrub_rd && !scrub_skip);
   assign array_raddr = i_rd_en ? i_rd_addr : scrub_next_r;
 
   always_comb begin
@@ -259,6 +285,15 @@ module fj_ram_1r1w #(
   a_no_read_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd_en && !init_done_r))
   else $error("fj_ram_1r1w: read before init done");
+
+  a_no_user_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_rd_en && i_wr_en && (i_rd_addr == i_wr_addr)))
+  else $error("fj_ram_1r1w: read and write of one address in one cycle");
+
+  a_no_array_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(array_re && collide))
+  else $error("fj_ram_1r1w: array read and write of one address in one cycle");
 `endif
 
 endmodule

@@ -254,6 +254,10 @@ module fj_ram_sp #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_req && !init_done_r))
   else $error("fj_ram_sp: access before init done");
 
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(array_we && (user_rd || scrub_rd)) && !(user_rd && scrub_rd))
+  else $error("fj_ram_sp: two array accesses in one cycle");
 `endif
 
 endmodule

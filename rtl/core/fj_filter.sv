@@ -53,6 +53,11 @@ module fj_filter
   flt_ent_t [ FLT_WAYS-1:0]                ram_wdata;
   logic                                    ram_rd_en;
   logic     [FLT_SET_W-1:0]                ram_rd_addr;
+  logic     [ FLT_WAYS-1:0]                way_rd_en;
+  logic     [ FLT_WAYS-1:0]                way_collide;
+  flt_ent_t [ FLT_WAYS-1:0]                way_raw;
+  logic     [ FLT_WAYS-1:0]                way_single;
+  logic     [ FLT_WAYS-1:0]                way_double;
   flt_ent_t [ FLT_WAYS-1:0]                ram_raw;
   logic     [ FLT_WAYS-1:0]                ram_single;
   logic     [ FLT_WAYS-1:0]                ram_double;
@@ -72,12 +77,12 @@ module fj_filter
         .i_wr_en       (ram_wr_en[w]),
         .i_wr_addr     (ram_wr_addr[w]),
         .i_wdata       (ram_wdata[w]),
-        .i_rd_en       (ram_rd_en),
+        .i_rd_en       (way_rd_en[w]),
         .i_rd_addr     (ram_rd_addr),
         .o_rdata       (),
-        .o_rdata_raw   (ram_raw[w]),
-        .o_rd_single   (ram_single[w]),
-        .o_rd_double   (ram_double[w]),
+        .o_rdata_raw   (way_raw[w]),
+        .o_rd_single   (way_single[w]),
+        .o_rd_double   (way_double[w]),
         .o_init_done   (ram_init_done[w]),
         .i_scrub_tick  (i_scrub_tick),
         .o_scrub_corr  (ram_scrub_corr[w]),
@@ -91,6 +96,34 @@ module fj_filter
 
   logic init_done;
   assign init_done = (ram_init_done == '1);
+
+  // ---------------------------------------------------------------------------
+  // Write forwarding
+  // ---------------------------------------------------------------------------
+  // A way whose set is written in the read cycle skips its RAM read, because
+  // the macro returns undefined data then. The written entry stands in for
+  // the read word in the next cycle.
+  logic     [FLT_WAYS-1:0] fwd_r;
+  flt_ent_t [FLT_WAYS-1:0] fwd_ent_r;
+
+  for (genvar w = 0; w < FLT_WAYS; w++) begin : g_forward
+    assign way_collide[w] = ram_rd_en && ram_wr_en[w] && (ram_wr_addr[w] == ram_rd_addr);
+    assign way_rd_en[w]   = ram_rd_en && !way_collide[w];
+    assign ram_raw[w]     = fwd_r[w] ? fwd_ent_r[w] : way_raw[w];
+    assign ram_single[w]  = !fwd_r[w] && way_single[w];
+    assign ram_double[w]  = !fwd_r[w] && way_double[w];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fwd_r <= '0;
+    else fwd_r <= way_collide;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < FLT_WAYS; w++) begin
+      if (way_collide[w]) fwd_ent_r[w] <= ram_wdata[w];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Lookup

@@ -296,16 +296,23 @@ module fj_icpt_wbuf
   ) + next_beat;
   assign next_avail = (rcvd_r[next_idx] > RCVD_W'(next_beat));
 
+  logic buf_rd_want;
+
   always_comb begin
-    buf_re    = 1'b0;
-    buf_raddr = {next_idx, next_pos};
+    buf_rd_want = 1'b0;
+    buf_raddr   = {next_idx, next_pos};
     if (next_valid && next_avail) begin
-      buf_re = 1'b1;
+      buf_rd_want = 1'b1;
     end else if (last_we_r && (dram_w_fire || !w_present)) begin
-      buf_re    = 1'b1;
-      buf_raddr = last_waddr_r;
+      buf_rd_want = 1'b1;
+      buf_raddr   = last_waddr_r;
     end
   end
+
+  // A read of the word being written is dropped, since the macro returns
+  // undefined data then. The tag does not move to that word, so it is read
+  // again in a later cycle.
+  assign buf_re = buf_rd_want && !(buf_we && buf_waddr == buf_raddr);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -317,7 +324,7 @@ module fj_icpt_wbuf
       last_we_r    <= buf_we;
       last_waddr_r <= buf_waddr;
       if (buf_re) begin
-        tag_valid_r <= !(buf_we && buf_waddr == buf_raddr);
+        tag_valid_r <= 1'b1;
         tag_addr_r  <= buf_raddr;
       end else if (buf_we && buf_waddr == tag_addr_r) begin
         tag_valid_r <= 1'b0;

@@ -56,9 +56,18 @@ module fj_recov_replay
   localparam logic [PTR_W-1:0] ROB_FULL = PTR_W'(ROB_N);
   localparam logic [2:0] LAST_REC_BEAT = 3'(RECORD_BEATS - 1);
   localparam logic [1:0] LAST_LINE_BEAT = 2'(LINE_BEATS - 1);
+  localparam int unsigned VS_BURSTS = 4;
+  localparam iid_t VS_IID = iid_t'(0);
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [ROB_IDX_W-1:0] idx_t;
+
+  // One validate burst: the records of one ring page, oldest address first
+  typedef struct packed {
+    ring_pos_t  first;
+    logic [5:0] last_slot;
+    seq_t       first_k;
+  } vs_burst_t;
 
   // ---------------------------------------------------------------------------
   // State
@@ -103,6 +112,9 @@ module fj_recov_replay
   logic                     w_valid_r;
   mem_w_t                   w_r;
   logic                     restored_r;
+  logic                     vs_room;
+  logic        [       2:0] vs_beat_r;
+  crc_t                     vs_crc_r;
 
   // ---------------------------------------------------------------------------
   // Record issue
@@ -110,13 +122,59 @@ module fj_recov_replay
   ptr_t                     occupancy;
   logic                     ar_done;
   logic                     issue;
+  logic                     issue_room;
   idx_t                     iss_idx;
 
   assign occupancy = iss_ptr_r - w_ptr_r;
   assign ar_done = ar_valid_r && i_dram_ar_ready;
   assign iss_idx = iss_ptr_r[ROB_IDX_W-1:0];
-  assign issue     = run_r && !halt_r && (iss_left_r != '0) && (occupancy != ROB_FULL) &&
+  assign issue_room = write_r ? (occupancy != ROB_FULL) : vs_room;
+  assign issue = run_r && !halt_r && (iss_left_r != '0) && issue_room &&
       (!ar_valid_r || i_dram_ar_ready);
+
+  // ---------------------------------------------------------------------------
+  // Validate bursts
+  // ---------------------------------------------------------------------------
+  // The validate pass keeps no data, so it reads every target record of a
+  // ring page in one burst and checks the records as they stream in. Pages
+  // are taken newest first, so a failure in a burst is older than every
+  // record of the bursts before it.
+  logic      [                    5:0] vb_count;
+  ring_pos_t                           vb_first;
+  logic      [                    7:0] vb_len;
+  seq_t                                iss_k_r;
+  vs_burst_t                           vb_push;
+  logic                                vs_pop;
+  vs_burst_t                           vs_head;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                vs_valid;  // assertion only
+  logic      [$clog2(VS_BURSTS+1)-1:0] vs_count;  // assertion only
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign vb_count = (iss_left_r < 32'(iss_pos_r.slot) + 32'd1) ? 6'(iss_left_r) :
+      iss_pos_r.slot + 6'd1;
+  assign vb_first.page = iss_pos_r.page;
+  assign vb_first.slot = iss_pos_r.slot + 6'd1 - vb_count;
+  assign vb_len = {vb_count, 2'b0} + {2'b0, vb_count} - 8'd1;
+
+  assign vb_push.first = vb_first;
+  assign vb_push.last_slot = iss_pos_r.slot;
+  assign vb_push.first_k = iss_k_r + 32'(vb_count) - 32'd1;
+
+  fj_fifo #(
+      .WIDTH($bits(vs_burst_t)),
+      .DEPTH(VS_BURSTS)
+  ) u_vs_bursts (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(issue && !write_r),
+      .o_ready(vs_room),
+      .i_data (vb_push),
+      .o_valid(vs_valid),
+      .i_ready(vs_pop),
+      .o_data (vs_head),
+      .o_count(vs_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Read data and running CRC
@@ -138,23 +196,111 @@ module fj_recov_replay
   idx_t        r_idx;
   logic  [2:0] r_beat;
   logic        r_last;
+  logic        r_first;
   crc_t        r_crc_in;
   beat_t       r_crc_data;
   crc_t        r_crc;
 
   assign r_idx      = r_r.id[ROB_IDX_W-1:0];
-  assign r_beat     = rob_beats_r[r_idx];
+  assign r_beat     = write_r ? rob_beats_r[r_idx] : vs_beat_r;
   assign r_last     = r_valid_r && r_r.last;
-  assign r_crc_in   = (r_beat == '0) ? CRC_INIT : rob_crc_r[r_idx];
+  assign r_first    = (r_beat == '0);
+  assign r_crc_in   = r_first ? CRC_INIT : (write_r ? rob_crc_r[r_idx] : vs_crc_r);
   // The header's CRC field counts as zero
-  assign r_crc_data = (r_beat == '0) ? {32'h0, r_r.data[95:0]} : r_r.data;
+  assign r_crc_data = r_first ? {32'h0, r_r.data[95:0]} : r_r.data;
   assign r_crc      = crc32c_beat(r_crc_in, r_crc_data);
+
+  // ---------------------------------------------------------------------------
+  // Validate stream
+  // ---------------------------------------------------------------------------
+  logic            vs_fresh_r;
+  logic      [5:0] vs_slot_r;
+  seq_t            vs_k_r;
+  rec_hdr_t        vs_hdr_r;
+  logic            vs_err_r;
+  logic            vs_rec_r;
+  seq_t            vs_rec_k_r;
+  ring_pos_t       vs_rec_pos_r;
+  crc_t            vs_rec_crc_r;
+  logic            vs_rec_err_r;
+  seq_t            vs_stage_k_r;
+  ring_pos_t       vs_stage_pos_r;
+  seq_t            bad_k_r;
+  logic            vs_beat;
+  logic      [5:0] vs_slot;
+  seq_t            vs_k;
+  logic            vs_rec_end;
+  logic            vs_last_due;
+  logic            vs_err;
+  seq_t            vs_exp_seq;
+  gin_t            vs_exp_gin;
+
+  assign vs_beat = r_valid_r && !write_r;
+  assign vs_slot = vs_fresh_r ? vs_head.first.slot : vs_slot_r;
+  assign vs_k = vs_fresh_r ? vs_head.first_k : vs_k_r;
+  assign vs_rec_end = (vs_beat_r == LAST_REC_BEAT) || r_r.last;
+  assign vs_last_due = (vs_beat_r == LAST_REC_BEAT) && (vs_slot == vs_head.last_slot);
+  assign vs_err      = (r_first ? 1'b0 : vs_err_r) || (r_r.resp != AXI_OKAY) ||
+      (r_r.last != vs_last_due);
+  assign vs_pop = vs_beat && r_r.last;
+  assign vs_exp_seq = i_first_seq - vs_rec_k_r;
+
+  // Segment of a record by its index, as for next_gin below
+  always_comb begin
+    vs_exp_gin = i_seg_gin[RETAINED-1];
+    for (int k = RETAINED - 1; k >= 0; k--) begin
+      if (vs_rec_k_r < i_seg_off[k]) vs_exp_gin = i_seg_gin[k];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vs_beat_r  <= '0;
+      vs_fresh_r <= 1'b1;
+      vs_rec_r   <= 1'b0;
+    end else begin
+      vs_rec_r <= vs_beat && vs_rec_end;
+      if (i_start) begin
+        vs_beat_r  <= '0;
+        vs_fresh_r <= 1'b1;
+      end else if (vs_beat) begin
+        vs_beat_r  <= vs_rec_end ? '0 : vs_beat_r + 3'd1;
+        vs_fresh_r <= r_r.last;
+      end
+    end
+  end
+
+  // Stream data and record positions, read only behind vs_rec_r and stage_r
+  always_ff @(posedge i_clk) begin
+    if (vs_beat) begin
+      vs_crc_r  <= r_crc;
+      vs_err_r  <= vs_err;
+      vs_slot_r <= vs_rec_end ? vs_slot + 6'd1 : vs_slot;
+      vs_k_r    <= vs_rec_end ? vs_k - 32'd1 : vs_k;
+      if (r_first) vs_hdr_r <= r_r.data;
+    end
+    if (vs_beat && vs_rec_end) begin
+      vs_rec_k_r        <= vs_k;
+      vs_rec_pos_r.page <= vs_head.first.page;
+      vs_rec_pos_r.slot <= vs_slot;
+      vs_rec_crc_r      <= r_crc;
+      vs_rec_err_r      <= vs_err;
+    end
+    if (vs_rec_r) begin
+      vs_stage_k_r   <= vs_rec_k_r;
+      vs_stage_pos_r <= vs_rec_pos_r;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Record check
   // ---------------------------------------------------------------------------
   idx_t                       chk_idx;
   rec_hdr_t                   chk_hdr;
+  crc_t                       chk_crc;
+  logic                       chk_err;
+  seq_t                       chk_seq;
+  gin_t                       chk_gin;
   logic                       chk_go;
   logic     [     RBAD_W-1:0] chk_flags;
   logic     [NUM_REGIONS-1:0] in_region;
@@ -164,10 +310,16 @@ module fj_recov_replay
   gin_t                       first_gin;
 
   assign chk_idx = chk_ptr_r[ROB_IDX_W-1:0];
-  assign chk_hdr = rob_hdr_r[chk_idx];
+  assign chk_hdr = write_r ? rob_hdr_r[chk_idx] : vs_hdr_r;
+  assign chk_crc = write_r ? rob_crc_r[chk_idx] : vs_rec_crc_r;
+  assign chk_err = write_r ? rob_err_r[chk_idx] : vs_rec_err_r;
+  assign chk_seq = write_r ? exp_seq_r : vs_exp_seq;
+  assign chk_gin = write_r ? exp_gin_r : vs_exp_gin;
   assign chk_page = line_page(chk_hdr.line);
-  assign chk_go   = run_r && !halt_r && !stage_r && (chk_left_r != '0) &&
-      (chk_ptr_r != iss_ptr_r) && rob_done_r[chk_idx];
+
+  // Records after a validate failure are still checked, for an older one
+  assign chk_go = write_r ? (run_r && !halt_r && !stage_r && (chk_left_r != '0) &&
+      (chk_ptr_r != iss_ptr_r) && rob_done_r[chk_idx]) : (run_r && vs_rec_r);
   assign next_idx = chk_idx_r + 32'd1;
 
   always_comb begin
@@ -181,11 +333,11 @@ module fj_recov_replay
     end
 
     chk_flags                = '0;
-    chk_flags[RBAD_CRC]      = ((rob_crc_r[chk_idx] ^ CRC_XOROUT) != chk_hdr.crc);
-    chk_flags[RBAD_SEQ]      = (chk_hdr.seq != exp_seq_r);
-    chk_flags[RBAD_INTERVAL] = (chk_hdr.gin != exp_gin_r);
+    chk_flags[RBAD_CRC]      = ((chk_crc ^ CRC_XOROUT) != chk_hdr.crc);
+    chk_flags[RBAD_SEQ]      = (chk_hdr.seq != chk_seq);
+    chk_flags[RBAD_INTERVAL] = (chk_hdr.gin != chk_gin);
     chk_flags[RBAD_ADDR]     = (in_region == '0) || (chk_hdr.rsvd != '0);
-    chk_flags[RBAD_AXI]      = rob_err_r[chk_idx];
+    chk_flags[RBAD_AXI]      = chk_err;
   end
 
   // Segment of a record: the newest segment whose start is at or before it
@@ -247,7 +399,7 @@ module fj_recov_replay
   logic quiet;
   logic finish;
 
-  assign quiet = !ar_valid_r && (rd_out_r == '0) && !stage_r && (aw_ptr_r == chk_ptr_r) &&
+  assign quiet = !ar_valid_r && (rd_out_r == '0) && !vs_rec_r && !stage_r && (aw_ptr_r == chk_ptr_r) &&
       !aw_valid_r && (w_ptr_r == aw_ptr_r) && !w_valid_r && (bq_count == '0);
   assign finish = run_r && quiet && (halt_r || (chk_left_r == '0));
 
@@ -287,6 +439,8 @@ module fj_recov_replay
       aw_ptr_r   <= '0;
       w_ptr_r    <= '0;
       w_beat_r   <= '0;
+      iss_k_r    <= '0;
+      bad_k_r    <= '0;
       aw_valid_r <= 1'b0;
       aw_r       <= '0;
       w_valid_r  <= 1'b0;
@@ -304,6 +458,7 @@ module fj_recov_replay
         iss_left_r <= i_count;
         iss_pos_r  <= i_first_pos;
         iss_ptr_r  <= '0;
+        iss_k_r    <= '0;
         chk_ptr_r  <= '0;
         chk_left_r <= i_count;
         chk_idx_r  <= '0;
@@ -328,7 +483,7 @@ module fj_recov_replay
 
       // Record reads
       if (ar_done) ar_valid_r <= 1'b0;
-      if (issue) begin
+      if (issue && write_r) begin
         ar_valid_r           <= 1'b1;
         ar_r.addr            <= ring_addr(iss_pos_r, i_ring_base);
         ar_r.len             <= RD_LEN;
@@ -341,11 +496,21 @@ module fj_recov_replay
         rob_err_r[iss_idx]   <= 1'b0;
       end
 
+      if (issue && !write_r) begin
+        ar_valid_r <= 1'b1;
+        ar_r.addr  <= ring_addr(vb_first, i_ring_base);
+        ar_r.len   <= vb_len;
+        ar_r.id    <= VS_IID;
+        iss_left_r <= iss_left_r - 32'(vb_count);
+        iss_pos_r  <= ring_prev(vb_first, i_ring_pages);
+        iss_k_r    <= iss_k_r + 32'(vb_count);
+      end
+
       if (ar_done && !r_last) rd_out_r <= rd_out_r + 1'b1;
       else if (!ar_done && r_last) rd_out_r <= rd_out_r - 1'b1;
 
       // Read data into the reorder buffer
-      if (r_valid_r) begin
+      if (r_valid_r && write_r) begin
         rob_beats_r[r_idx] <= r_beat + 3'd1;
         rob_crc_r[r_idx]   <= r_crc;
         if (r_beat == '0) rob_hdr_r[r_idx] <= r_r.data;
@@ -355,25 +520,29 @@ module fj_recov_replay
         if (r_r.last) rob_done_r[r_idx] <= 1'b1;
       end
 
-      // Check, two cycles a record
-      if (chk_go) begin
-        stage_r <= 1'b1;
-        flags_r <= chk_flags;
-      end
-
+      // Check, two cycles a record in the write pass and one in the validate
+      // stream. The newest failing record is reported.
       if (stage_r) begin
         stage_r <= 1'b0;
-        if (flags_r == '0) begin
+        if (!write_r) begin
+          if (flags_r == '0) begin
+            chk_left_r <= chk_left_r - 32'd1;
+          end else begin
+            halt_r <= 1'b1;
+            if (!bad_r || (vs_stage_k_r < bad_k_r)) begin
+              bad_r       <= 1'b1;
+              bad_flags_r <= flags_r;
+              bad_addr_r  <= ring_addr(vs_stage_pos_r, i_ring_base);
+              bad_k_r     <= vs_stage_k_r;
+            end
+          end
+        end else if (flags_r == '0) begin
           chk_ptr_r  <= chk_ptr_r + 1'b1;
           chk_left_r <= chk_left_r - 32'd1;
           chk_idx_r  <= next_idx;
           exp_seq_r  <= exp_seq_r - 32'd1;
           exp_gin_r  <= next_gin;
           chk_pos_r  <= ring_prev(chk_pos_r, i_ring_pages);
-          if (!write_r) begin
-            aw_ptr_r <= chk_ptr_r + 1'b1;
-            w_ptr_r  <= chk_ptr_r + 1'b1;
-          end
         end else begin
           halt_r <= 1'b1;
           if (!bad_r) begin
@@ -382,6 +551,11 @@ module fj_recov_replay
             bad_addr_r  <= ring_addr(chk_pos_r, i_ring_base);
           end
         end
+      end
+
+      if (chk_go) begin
+        stage_r <= 1'b1;
+        flags_r <= chk_flags;
       end
 
       // Write-back address
@@ -459,13 +633,28 @@ module fj_recov_replay
 
   a_r_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !r_valid_r || (!rob_done_r[r_idx] && (rd_out_r != '0) &&
+      !r_valid_r || !write_r || (!rob_done_r[r_idx] && (rd_out_r != '0) &&
       (ptr_t'(iss_ptr_r - chk_ptr_r) > {1'b0, r_rel})))
   else $error("fj_recov_replay: read data for an entry not outstanding");
 
   a_r_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !r_valid_r || (r_beat <= LAST_REC_BEAT))
   else $error("fj_recov_replay: record longer than five beats");
+
+  a_vs_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !vs_beat || (vs_valid && (rd_out_r != '0) && (r_r.id == VS_IID)))
+  else $error("fj_recov_replay: validate data with no burst outstanding");
+
+  a_vs_bursts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_r || (OUT_W'(vs_count) == rd_out_r + OUT_W'(ar_valid_r)))
+  else $error("fj_recov_replay: validate bursts and reads disagree");
+
+  a_vs_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(issue && !write_r) || ((vb_count != '0) && (vb_first.slot <= iss_pos_r.slot)))
+  else $error("fj_recov_replay: validate burst off its page");
 
   a_write_pass_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

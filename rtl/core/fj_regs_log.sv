@@ -28,79 +28,67 @@ module fj_regs_log
     output logic                   o_ecc_uncorr
 );
 
-  localparam int unsigned ENT_W = $bits(log_ent_t);
-  localparam int unsigned SRC_IDX_W = (N_SRC > 1) ? $clog2(N_SRC) : 1;
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned Q_IDX_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned Q_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(ERRLOG_DEPTH);
-
-  // ---------------------------------------------------------------------------
-  // One holding register per source
-  // ---------------------------------------------------------------------------
-  logic     [    N_SRC-1:0] hold_valid_r;
-  log_ent_t                 hold_r       [N_SRC];
-  logic     [    N_SRC-1:0] grant;
-  logic     [SRC_IDX_W-1:0] grant_idx;
-  logic                     q_in_ready;
-  logic                     q_push;
-  logic     [    N_SRC-1:0] lost;
-
-  assign q_push = (hold_valid_r != '0) && q_in_ready;
-
-  fj_rr_arb #(
-      .N(N_SRC)
-  ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (hold_valid_r),
-      .i_take     (q_push),
-      .o_grant    (grant),
-      .o_grant_idx(grant_idx)
-  );
-
-  assign lost = i_ev_valid & hold_valid_r & ~(grant &{N_SRC{q_push}});
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_valid_r <= '0;
-    end else begin
-      for (int s = 0; s < N_SRC; s++) begin
-        if (i_ev_valid[s]) hold_valid_r[s] <= 1'b1;
-        else if (q_push && grant[s]) hold_valid_r[s] <= 1'b0;
-      end
-    end
-  end
-
-  // A lost event keeps the older entry in the register
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < N_SRC; s++) begin
-      if (i_ev_valid[s] && !lost[s]) hold_r[s] <= i_ev[s];
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Event queue
   // ---------------------------------------------------------------------------
-  logic                                 q_valid;
-  logic                                 q_pop;
-  log_ent_t                             q_ent;
-  // verilator lint_off UNUSEDSIGNAL
-  logic     [$clog2(QUEUE_DEPTH+1)-1:0] q_count;  // assertion only
-  // verilator lint_on UNUSEDSIGNAL
+  // Every event of a cycle is written into the queue in one go, in source
+  // order, so the log keeps arrival order across sources. An event finds a
+  // slot while its rank among this cycle's events is below the free room.
+  log_ent_t                 q_slot_r   [QUEUE_DEPTH];
+  logic     [  Q_IDX_W-1:0] q_head_r;
+  logic     [  Q_IDX_W-1:0] q_tail_r;
+  logic     [Q_COUNT_W-1:0] q_count_r;
+  logic     [Q_COUNT_W-1:0] q_room;
+  logic     [Q_COUNT_W-1:0] rank       [      N_SRC];
+  logic     [Q_COUNT_W-1:0] ev_count;
+  logic     [Q_COUNT_W-1:0] take_count;
+  logic     [    N_SRC-1:0] take;
+  logic     [    N_SRC-1:0] lost;
+  logic                     q_valid;
+  logic                     q_pop;
+  log_ent_t                 q_ent;
 
-  fj_fifo #(
-      .WIDTH(ENT_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(q_push),
-      .o_ready(q_in_ready),
-      .i_data (hold_r[grant_idx]),
-      .o_valid(q_valid),
-      .i_ready(q_pop),
-      .o_data (q_ent),
-      .o_count(q_count)
-  );
+  assign q_valid = (q_count_r != '0);
+  assign q_room  = Q_COUNT_W'(QUEUE_DEPTH) - q_count_r + Q_COUNT_W'(q_pop);
+
+  always_comb begin
+    ev_count = '0;
+    for (int s = 0; s < N_SRC; s++) begin
+      rank[s]  = ev_count;
+      take[s]  = i_ev_valid[s] && (rank[s] < q_room);
+      ev_count = ev_count + Q_COUNT_W'(i_ev_valid[s]);
+    end
+  end
+
+  assign take_count = (ev_count < q_room) ? ev_count : q_room;
+
+  assign lost = i_ev_valid & ~take;
+  assign q_ent = q_slot_r[q_head_r];
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int s = 0; s < N_SRC; s++) begin
+        if (take[s] && (q_tail_r + Q_IDX_W'(rank[s]) == Q_IDX_W'(e))) q_slot_r[e] <= i_ev[s];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_head_r  <= '0;
+      q_tail_r  <= '0;
+      q_count_r <= '0;
+    end else begin
+      q_tail_r  <= q_tail_r + Q_IDX_W'(take_count);
+      q_count_r <= q_count_r + take_count - Q_COUNT_W'(q_pop);
+      if (q_pop) q_head_r <= q_head_r + 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Log RAM
@@ -219,13 +207,13 @@ module fj_regs_log
   else $error("fj_regs_log: count past depth");
 
   a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_count <= QUEUE_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_count_r <= Q_COUNT_W'(QUEUE_DEPTH))
   else $error("fj_regs_log: queue past depth");
 
-  a_grant_held :
+  a_room_for_a_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !q_push || ((grant & hold_valid_r) != '0))
-  else $error("fj_regs_log: queue push without a held event");
+      (q_count_r > Q_COUNT_W'(QUEUE_DEPTH - N_SRC)) || (lost == '0))
+  else $error("fj_regs_log: event lost with room for every source");
 
   a_read_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd_req && !ram_init_done))

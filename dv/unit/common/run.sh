@@ -23,6 +23,13 @@ verilator --binary --timing -j 2 -Wno-fatal -DFJ_ASSERT --assert --top-module tb
 "$build/obj_vl/Vtb_common" | tee "$build/verilator_run.log"
 grep -q "^PASS" "$build/verilator_run.log"
 
+# Without assertions the collision model itself is checked
+verilator --binary --timing -j 2 -Wno-fatal --top-module tb_common \
+  --Mdir "$build/obj_vl_model" "${rtl[@]}" "$tb" > "$build/verilator_model_build.log" 2>&1 ||
+  { cat "$build/verilator_model_build.log"; exit 1; }
+"$build/obj_vl_model/Vtb_common" | tee "$build/verilator_model_run.log"
+grep -q "^PASS" "$build/verilator_model_run.log"
+
 iverilog -g2012 -o "$build/tb_common.vvp" -s tb_common "${rtl[@]}" "$tb"
 vvp -n "$build/tb_common.vvp" | tee "$build/icarus_run.log"
 grep -q "^PASS" "$build/icarus_run.log"

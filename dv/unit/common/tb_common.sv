@@ -550,14 +550,18 @@ module tb_common;
       tp_wr_addr = 4'($urandom);
       tp_wdata   = RAM_W'($urandom);
       tp_rd_en   = 1'($urandom_range(1));
-      tp_rd_addr = ($urandom_range(3) == 0) ? tp_wr_addr : 4'($urandom);
+      tp_rd_addr = 4'($urandom);
       tp_tick    = ($urandom_range(3) == 0);
+      // Users never read the word written in the same cycle
+      if (tp_wr_en && tp_rd_addr == tp_wr_addr) tp_rd_addr = tp_wr_addr + 4'd1;
+      // Often write the word the scrubber reads next
+      if ($urandom_range(3) == 0) tp_wr_addr = u_tp.scrub_next_r;
+      if (tp_wr_en && tp_rd_addr == tp_wr_addr) tp_rd_en = 1'b0;
       #1;
       if (expect_valid) begin
         check(tp_rdata == expect_data && !tp_single && !tp_double, $sformatf(
               "1r1w read %h vs %h", tp_rdata, expect_data));
       end
-      // Read of the word written this cycle returns the old data
       if (tp_rd_en) begin
         expect_valid = 1'b1;
         expect_data  = tp_model[tp_rd_addr];
@@ -591,7 +595,8 @@ module tb_common;
     tp_idle();
     check(!tp_single && tp_raw == tp_model[3], "1r1w word clean after scrub");
 
-    // Write in the scrub read cycle cancels the write-back
+    // Write in the scrub read cycle skips the step
+    base_corr = tp_corr_count;
     u_tp.flip_bit(4'd6, 5'd2);
     step();
     while (int'(u_tp.scrub_next_r) != 6) begin
@@ -613,6 +618,57 @@ module tb_common;
     step();
     tp_idle();
     check(!tp_single && !tp_double && tp_raw == 20'hC0FFE, "1r1w same-cycle write survives");
+    check(tp_corr_count == base_corr && tp_uncorr_count == 0, "1r1w skipped step reports nothing");
+
+    // A user read of the word due for write-back holds the write-back off
+    base_corr = tp_corr_count;
+    u_tp.flip_bit(4'd9, 5'd5);
+    step();
+    while (int'(u_tp.scrub_next_r) != 9) begin
+      tp_tick = 1'b1;
+      step();
+      tp_tick = 1'b0;
+      repeat (3) step();
+    end
+    tp_tick = 1'b1;
+    step();
+    tp_tick    = 1'b0;
+    tp_rd_en   = 1'b1;
+    tp_rd_addr = 4'd9;
+    repeat (6) begin
+      step();
+      check(tp_single && tp_rdata == tp_model[9], "1r1w read during held write-back");
+    end
+    tp_idle();
+    repeat (3) step();
+    check(tp_corr_count == base_corr + 1, "1r1w held write-back counted once");
+    tp_rd_en   = 1'b1;
+    tp_rd_addr = 4'd9;
+    step();
+    tp_idle();
+    check(!tp_single && !tp_double && tp_raw == tp_model[9], "1r1w write-back after the reads");
+
+`ifndef FJ_ASSERT
+    // Collision model: a read of the word written in the same cycle is unknown
+    tp_wr_en   = 1'b1;
+    tp_wr_addr = 4'd2;
+    tp_wdata   = 20'h2468A;
+    tp_rd_en   = 1'b1;
+    tp_rd_addr = 4'd2;
+    step();
+    tp_idle();
+    tp_model[2] = 20'h2468A;
+`ifdef VERILATOR
+    check(tp_double, "1r1w collision flagged as a double error");
+`else
+    check($isunknown(tp_raw), "1r1w collision returns X");
+`endif
+    tp_rd_en   = 1'b1;
+    tp_rd_addr = 4'd2;
+    step();
+    tp_idle();
+    check(!tp_single && !tp_double && tp_raw == 20'h2468A, "1r1w word intact after collision");
+`endif
     $display("1r1w ram: done");
   endtask
 

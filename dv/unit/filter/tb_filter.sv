@@ -276,6 +276,20 @@ module tb_filter;
     fire     = dec_valid && ready_now;
     hit      = 1'b0;
     tag_seen = last_dec_tag;
+
+    // A fill written in this cycle is seen by a lookup in the same cycle
+    if (do_fill) begin
+      f_line = fill_line_q.pop_front();
+      f_tag  = fill_tag_q.pop_front();
+      // Fills older than the last decision's interval are dropped
+      if (f_tag == tag_seen) begin
+        model_fill(f_line, f_tag);
+        fills++;
+      end else begin
+        stale_fills++;
+      end
+    end
+
     if (fire) last_dec_tag = dec.epoch.gin[7:0];
     if (fire) begin
       if (dec.kind == DEC_MARK) begin
@@ -299,18 +313,6 @@ module tb_filter;
     prev_fire = fire;
     prev_hit  = hit;
     prev_ent  = dec.ent;
-
-    if (do_fill) begin
-      f_line = fill_line_q.pop_front();
-      f_tag  = fill_tag_q.pop_front();
-      // Fills older than the last decision's interval are dropped
-      if (f_tag == tag_seen) begin
-        model_fill(f_line, f_tag);
-        fills++;
-      end else begin
-        stale_fills++;
-      end
-    end
 
     if (pop_now) begin
       if (exp_miss_q.size() == 0) begin

@@ -198,17 +198,21 @@ module tb_recov;
   logic [ 35:0] rd_err_addr;
   logic [ 35:0] wr_err_addr;
 
-  // Reads: up to 16 waiting bursts, returned in random order once due
+  // Reads: up to 16 waiting bursts, returned in random order across IDs once
+  // due and in order within an ID
   logic [ 35:0] rq_addr            [        16];
   iid_t         rq_id              [        16];
+  logic [  7:0] rq_len             [        16];
   int           rq_due             [        16];
+  int           rq_seq             [        16];
   bit           rq_used            [        16];
+  int           rq_count;
   bit           rd_busy;
   int           rd_slot;
   int           rd_beat;
   int           rd_outstanding;
   int           rd_max_outstanding;
-  bit           id_busy            [        64];
+  int           long_bursts;
 
   // Writes: AW queue in order, B after LAT_W cycles
   logic [ 35:0] awq_addr           [        32];
@@ -236,6 +240,20 @@ module tb_recov;
     return (page >= 24'h10 && page < 24'h18) || (page >= 24'h20 && page < 24'h24);
   endfunction
 
+  // A due burst that is the oldest of its ID
+  function automatic bit rd_due_first(input int i);
+    if (!rq_used[i] || rq_due[i] > cycle) return 1'b0;
+    for (int j = 0; j < 16; j++) begin
+      if (rq_used[j] && rq_id[j] == rq_id[i] && rq_seq[j] < rq_seq[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Every beat of the record at rd_err_addr returns an error
+  function automatic bit rd_err_beat(input logic [35:0] addr);
+    return addr >= rd_err_addr && addr < rd_err_addr + 36'd80;
+  endfunction
+
   assign ar_ready = ar_ready_q;
   assign aw_ready = aw_ready_q;
   assign w_ready  = w_ready_q && (awq_head != awq_tail);
@@ -245,7 +263,7 @@ module tb_recov;
     int n_due;
     if (!rst_n) begin
       for (int i = 0; i < 16; i++) rq_used[i] = 1'b0;
-      for (int i = 0; i < 64; i++) id_busy[i] = 1'b0;
+      rq_count = 0;
       rd_busy = 1'b0;
       rd_outstanding = 0;
       awq_head = 0;
@@ -264,17 +282,22 @@ module tb_recov;
         pick = -1;
         for (int i = 15; i >= 0; i--) if (!rq_used[i]) pick = i;
         check(pick >= 0, "DRAM model read queue overflow");
-        check(ar.len == 8'd4, "record read is not five beats");
-        check(!id_busy[ar.id], "read ID reused while outstanding");
+        // Whole records on one ring page, one record or several in a burst
+        check((int'(ar.len) + 1) % 5 == 0 && int'(ar.addr[11:0]) % 80 == 0 &&
+                  int'(ar.addr[11:0]) + (int'(ar.len) + 1) * 16 <= 4080, $sformatf(
+              "record read at %h of %0d beats", ar.addr, int'(ar.len) + 1));
+        if (ar.len != 8'd4) long_bursts++;
         check(icpt_idle && undo_idle && trie_idle && block, "record read before drain");
         if (!(icpt_idle && undo_idle && trie_idle)) early_reads++;
         if (pick >= 0) begin
           rq_used[pick] = 1'b1;
           rq_addr[pick] = ar.addr;
           rq_id[pick]   = ar.id;
+          rq_len[pick]  = ar.len;
           rq_due[pick]  = cycle + lat;
+          rq_seq[pick]  = rq_count;
         end
-        id_busy[ar.id] = 1'b1;
+        rq_count++;
         rd_outstanding++;
         if (rd_outstanding > rd_max_outstanding) rd_max_outstanding = rd_outstanding;
       end
@@ -284,11 +307,11 @@ module tb_recov;
       r_valid <= 1'b0;
       if (!rd_busy) begin
         n_due = 0;
-        for (int i = 0; i < 16; i++) if (rq_used[i] && rq_due[i] <= cycle) n_due++;
+        for (int i = 0; i < 16; i++) if (rd_due_first(i)) n_due++;
         if (n_due > 0) begin
           pick = int'(rnd() % n_due);
           for (int i = 0; i < 16; i++) begin
-            if (rq_used[i] && rq_due[i] <= cycle) begin
+            if (rd_due_first(i)) begin
               if (pick == 0) rd_slot = i;
               pick--;
             end
@@ -301,12 +324,11 @@ module tb_recov;
         r_valid <= 1'b1;
         r.id    <= rq_id[rd_slot];
         r.data  <= dram[beat_index(rq_addr[rd_slot])+rd_beat];
-        r.resp  <= (rq_addr[rd_slot] == rd_err_addr) ? AXI_SLVERR : AXI_OKAY;
-        r.last  <= (rd_beat == 4);
-        if (rd_beat == 4) begin
+        r.resp  <= rd_err_beat(rq_addr[rd_slot] + 36'(rd_beat * 16)) ? AXI_SLVERR : AXI_OKAY;
+        r.last  <= (rd_beat == int'(rq_len[rd_slot]));
+        if (rd_beat == int'(rq_len[rd_slot])) begin
           rd_busy = 1'b0;
           rq_used[rd_slot] = 1'b0;
-          id_busy[rq_id[rd_slot]] = 1'b0;
           rd_outstanding--;
         end
         rd_beat++;
@@ -642,6 +664,7 @@ module tb_recov;
     bad_writes         = 0;
     early_reads        = 0;
     rd_max_outstanding = 0;
+    long_bursts        = 0;
     repeat (3) step();
     rst_n = 1'b1;
     repeat (2) step();
@@ -1098,6 +1121,11 @@ module tb_recov;
              rate_total, rate_write);
     check(rate_write <= 10.0, "write pass slower than one line every 10 cycles");
     if (REDO_EN) check(rate_total <= 10.0, "rollback slower than one line every 10 cycles");
+    if (!REDO_EN) begin
+      $display("RATE: check pass %0.2f cycles/line in %0d multi-record bursts",
+               real'(last_first_ar_cycle - first_ar_cycle) / real'(n), long_bursts);
+      check(long_bursts >= n / 51, "check pass not read in page bursts");
+    end
   endtask
 
   // ===========================================================================

@@ -691,12 +691,22 @@ module tb_regs;
     stop_engine();
   endtask
 
+  // Events expected in the log after the queue-full run
+  int kept_cycle[$];
+  int kept_source[$];
+
   task automatic test_log();
     int next;
+    int n_src0;
+    int n_perr;
+    int perr_detail[2];
+    int queued;
+    int taken;
+    int pop;
+    int room;
     logic [15:0] serial0;
-    bit seen[3];
     reset_dut();
-    // Three sources in one cycle, each entry fully checked
+    // Three sources in one cycle, logged in source order
     for (int s = 0; s < N_EV; s++) begin
       ev_u[s] = {
         event_e'(8'h01 + 8'(s)),
@@ -712,37 +722,94 @@ module tb_regs;
     ev_valid = '0;
     repeat (10) step();
     expect_rd(12'h060, 32'h0000_0303, "ERRLOG_STATUS after three events");
-    for (int i = 0; i < 3; i++) seen[i] = 0;
     for (int i = 0; i < 3; i++) begin
-      int s;
       read_entry(i);
-      s = int'(le[0][11:8]) - 3;
-      check(s >= 0 && s < 3 && !seen[s], "entry from an unknown source");
-      if (s >= 0 && s < 3) begin
-        seen[s] = 1;
-        check(le[0] == {16'hA000 + 16'(s), 2'b0, 2'(s), 4'(s + 3), 8'h01 + 8'(s)}, "DATA0");
-        check(le[1] == 32'h1000_0000 + 32'(s), "DATA1 GIN");
-        check(le[2] == 32'(s * 64), "DATA2 address");
-        check(le[3] == {16'(i), 12'b0, 4'hA}, $sformatf("DATA3 serial %0d", i));
-      end
+      check(le[0] == {16'hA000 + 16'(i), 2'b0, 2'(i), 4'(i + 3), 8'h01 + 8'(i)}, "DATA0");
+      check(le[1] == 32'h1000_0000 + 32'(i), "DATA1 GIN");
+      check(le[2] == 32'(i * 64), "DATA2 address");
+      check(le[3] == {16'(i), 12'b0, 4'hA}, $sformatf("DATA3 serial %0d", i));
     end
     read_entry(5);
     check(le[0] == 0 && le[1] == 0 && le[2] == 0 && le[3] == 0, "entry not held reads zero");
 
-    // One source: order kept
-    for (int k = 0; k < 10; k++) begin
-      ev_u[0]  = {EV_RECORD_BAD, 4'd3, 2'd0, 16'(k), 32'h1000_0000, 36'hA_0000_0000};
-      ev_valid = 3'b001;
-      step();
+    // Each source alone, eight events back to back
+    for (int s = 0; s < N_EV; s++) begin
+      for (int k = 0; k < 8; k++) begin
+        ev_u[s]  = {EV_RECORD_BAD, 4'(s), 2'd0, 16'(s * 16 + k), 32'h1000_0000, 36'hA_0000_0000};
+        ev_valid = 3'(1 << s);
+        step();
+      end
       ev_valid = '0;
-      step();
     end
     repeat (10) step();
-    for (int k = 0; k < 10; k++) begin
-      read_entry(3 + k);
-      check(le[0][31:16] == 16'(k) && le[3][31:16] == 16'(3 + k), "order of one source");
+    for (int s = 0; s < N_EV; s++) begin
+      for (int k = 0; k < 8; k++) begin
+        read_entry(3 + s * 8 + k);
+        check(le[0][31:16] == 16'(s * 16 + k) && le[0][11:8] == 4'(s) &&
+                  le[3][31:16] == 16'(3 + s * 8 + k), $sformatf(
+              "back-to-back source %0d event %0d", s, k));
+      end
     end
-    expect_rd(12'h060, 32'h0000_0D0D, "thirteen entries");
+    expect_rd(12'h060, 32'h0000_1B1B, "27 entries, no overflow");
+
+    // Every source back to back for five cycles: cycle order, then source order
+    for (int c = 0; c < 5; c++) begin
+      for (int s = 0; s < N_EV; s++) begin
+        ev_u[s] = {EV_RECORD_BAD, 4'(s), 2'd0, 16'(16'h100 + c * 3 + s), 32'h0, 36'h0};
+      end
+      ev_valid = 3'b111;
+      step();
+    end
+    ev_valid = '0;
+    repeat (10) step();
+    for (int i = 0; i < 15; i++) begin
+      read_entry(27 + i);
+      check(le[0][31:16] == 16'(16'h100 + i) && le[0][11:8] == 4'(i % 3), $sformatf(
+            "all sources back to back, entry %0d", i));
+    end
+    expect_rd(12'h060, 32'h0000_2A2A, "42 entries, no overflow");
+
+    // Start check and APB rejection events while one source posts every cycle
+    wr32(12'h078, 32'h0);
+    expect_rd(12'h060, 32'h0000_2A00, "cleared before the mixed run");
+    fork
+      begin
+        for (int k = 0; k < 60; k++) begin
+          ev_u[0]  = {EV_RECORD_BAD, 4'd0, 2'd0, 16'(k), 32'h0, 36'h0};
+          ev_valid = 3'b001;
+          step();
+        end
+        ev_valid = '0;
+      end
+      begin
+        wr32(12'h008, 32'h1);
+        repeat (40) step();
+        apb(1'b1, 12'h00C, 32'h1, 4'hF);
+      end
+    join
+    repeat (10) step();
+    rd32(12'h014);
+    perr_detail[1] = int'(rd[7:0]);
+    perr_detail[0] = 11;
+    expect_rd(12'h060, 32'h0000_283E, "62 entries from three sources, no overflow");
+    n_src0 = 0;
+    n_perr = 0;
+    for (int i = 0; i < 62; i++) begin
+      read_entry((42 + i) % 64);
+      if (le[0][7:0] == 8'(EV_PROG_ERR)) begin
+        if (n_perr < 2) begin
+          check(int'(le[0][31:16]) == perr_detail[n_perr], $sformatf(
+                "PROG_ERR entry %0d detail %0d", n_perr, le[0][31:16]));
+        end
+        n_perr++;
+      end else begin
+        check(le[0][31:16] == 16'(n_src0), $sformatf(
+              "source 0 entry %0d holds event %0d", n_src0, le[0][31:16]));
+        n_src0++;
+      end
+    end
+    check(n_src0 == 60 && n_perr == 2, $sformatf(
+          "mixed run: %0d source entries, %0d PROG_ERR entries", n_src0, n_perr));
 
     // Wrap over held entries: 64 more events
     for (int k = 0; k < 64; k++) begin
@@ -753,24 +820,48 @@ module tb_regs;
     end
     repeat (10) step();
     rd32(12'h060);
-    check(rd[6:0] == 7'd64 && rd[13:8] == 6'd13 && rd[16], "wrap: count 64, next 13, overflow");
+    check(rd[6:0] == 7'd64 && rd[13:8] == 6'd40 && rd[16], "wrap: count 64, next 40, overflow");
     rd32(12'h020);
     check(rd[16], "LOG_OVERFLOW interrupt on wrap");
 
     // Clear
     wr32(12'h078, 32'h0);
-    expect_rd(12'h060, 32'h0000_0D00, "cleared log");
+    expect_rd(12'h060, 32'h0000_2800, "cleared log");
     wr32(12'h020, 32'h1_0000);
 
-    // Losing events: every source every cycle
-    for (int k = 0; k < 12; k++) begin
+    // Every source every cycle for twelve cycles fills the 16-entry queue. The
+    // queue writes one entry a cycle once it holds one, and the entry written
+    // in a cycle frees its slot for that cycle's events.
+    queued = 0;
+    kept_cycle.delete();
+    kept_source.delete();
+    for (int c = 0; c < 12; c++) begin
+      pop   = (queued > 0) ? 1 : 0;
+      room  = 16 - queued + pop;
+      taken = (room < N_EV) ? room : N_EV;
+      for (int s = 0; s < taken; s++) begin
+        kept_cycle.push_back(c);
+        kept_source.push_back(s);
+      end
+      queued = queued - pop + taken;
+    end
+    for (int c = 0; c < 12; c++) begin
+      for (int s = 0; s < N_EV; s++) begin
+        ev_u[s] = {EV_RECORD_BAD, 4'(s), 2'd0, 16'(c * 16 + s), 32'h0, 36'h0};
+      end
       ev_valid = 3'b111;
       step();
     end
     ev_valid = '0;
     repeat (20) step();
     rd32(12'h060);
-    check(rd[16] && rd[6:0] < 7'd36 && rd[6:0] >= 7'd12, "lost events set OVERFLOW");
+    check(rd[16] && int'(rd[6:0]) == kept_cycle.size(), $sformatf(
+          "queue full: %0d entries, expected %0d, OVERFLOW %0d", rd[6:0], kept_cycle.size(), rd[16]));
+    for (int i = 0; i < kept_cycle.size(); i++) begin
+      read_entry((40 + i) % 64);
+      check(le[0][31:16] == 16'(kept_cycle[i] * 16 + kept_source[i]), $sformatf(
+            "queue full: entry %0d holds %h", i, le[0][31:16]));
+    end
     rd32(12'h020);
     check(rd[16], "LOG_OVERFLOW interrupt on loss");
 

@@ -1,0 +1,312 @@
+.. ============================================================================
+.. copier.rst : redo copier datasheet
+.. ============================================================================
+
+=====================
+fj_copier Redo Copier
+=====================
+
+1 Design
+========
+
+The copier walks the previous trie in its DRAM build slot and acts on its
+leaf entries. A ``COPY`` job copies every valid line with pointer 0 into a
+pool line in MRAM and writes the line tag beside it. ``FOLD`` and
+``FOLD_FREE`` send the valid lines of the trie to the walker as folds, and
+``FOLD_FREE`` also returns every pointer the trie holds. ``CAPTURE`` folds
+every sector of every protected page without reading the trie. One job runs
+at a time.
+
+The walk reads sectors well ahead of their use. Each of the four trie levels
+has its own queue of nodes to read, its own sector queue and its own reader,
+and a level passes the children it finds to the next level in order. Because
+every level keeps the order of its input, leaf sectors leave the walk in
+address order without a stack. The copy path then keeps eight lines in flight,
+one per interceptor claim tag, so a line read overlaps the claims of the
+lines behind it.
+
+The unit is split into the modules below.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``fj_copier``
+     - Job sequence, leaf actions, capture generator, fold and return
+       outputs, DRAM read arbitration
+   * - ``fj_copier_walk``
+     - Sector reads of the four levels, sector CRC and child checks, leaf
+       sector stream
+   * - ``fj_copier_line``
+     - Claim tags, interceptor and walker claims, line reads, line buffer,
+       tag CRC
+   * - ``fj_copier_mwr``
+     - Pool line and tag writes, write responses
+   * - ``fj_copier_pkg``
+     - Job and status types, buffer and ticket sizes
+
+2 Ports
+=======
+
+The job port is used as follows.
+
+.. list-table:: Job port
+   :header-rows: 1
+
+   * - Signal
+     - Use
+   * - ``i_job_valid``, ``o_job_ready``, ``i_job``
+     - Valid/ready. ``o_job_ready`` is high while no job runs and the line
+       buffer has finished its initialization. ``i_job`` holds the mode, the
+       build slot and the interior and leaf counts of the trie
+   * - ``o_job_done``, ``o_job_status``
+     - One-cycle pulse with the status, given when every read has returned,
+       every claim is dropped and every MRAM write has its B response
+   * - ``i_abort``
+     - Pulse. Stops a ``COPY`` job, which then ends with ``ABORTED``. It is
+       ignored in the other modes
+   * - ``o_idle``
+     - High while no job runs
+   * - ``o_cnt_copied``
+     - One pulse per line whose data and tag writes both returned OKAY
+
+The job ends with one of the status codes below. When several causes are
+seen, the first in the table is reported.
+
+.. list-table:: Job status
+   :header-rows: 1
+
+   * - Status
+     - Cause
+   * - ``COPY_MRAM_ERR``
+     - An MRAM write response other than OKAY
+   * - ``COPY_NODE_BAD``
+     - A trie sector failed its CRC or came with an error response, a child
+       number was not below the interior or leaf count, or a line read came
+       with an error response
+   * - ``COPY_EXHAUSTED``
+     - The walker answered a claim with ``CLAIM_FAIL``
+   * - ``COPY_ABORTED``
+     - ``i_abort`` during a ``COPY`` job
+   * - ``COPY_OK``
+     - None of the above
+
+The copier reads DRAM through the shared recovery source and sets ID[5:4]
+to 2'b10 itself. It writes MRAM as source 1 and uses the whole 6-bit ID. The
+IDs are given below.
+
+.. list-table:: Memory IDs
+   :header-rows: 1
+
+   * - Port
+     - ID
+     - Use
+   * - DRAM
+     - ``{2'b10, 2'b00, level}``
+     - Sector reads of trie level 0 (root) to 3 (leaves)
+   * - DRAM
+     - ``{2'b10, 1'b1, tag}``
+     - Line read under claim tag 0 to 7
+   * - MRAM
+     - ``{1'b0, ticket}``
+     - Pool line write, ticket 0 to 31
+   * - MRAM
+     - ``{1'b1, ticket}``
+     - Tag write of the same line
+
+The MRAM read channel is tied off.
+
+3 Operation
+===========
+
+3.1 Trie walk
+-------------
+
+The slot starts at ``META_BASE`` + slot x ``META_SLOT_PAGES`` pages, and the
+leaf pool at ``META_INT_NODES`` x 1024 bytes after it. Both are computed in the
+two cycles after a job is taken. The root is pushed as the first node of
+level 0.
+
+Each level reads the sectors of the node at the head of its node queue in
+aligned INCR bursts, so no burst crosses a 4 KB boundary. A level issues a
+burst only when its sector queue has room for all of the burst's beats,
+because R is always taken. The sizes are given below.
+
+.. list-table:: Level read-ahead
+   :header-rows: 1
+
+   * - Level
+     - Burst
+     - Sector queue
+     - Bursts in flight
+   * - Root, level 1, level 2
+     - 8 beats
+     - 16 x 97 bits
+     - 2
+   * - Leaf
+     - 16 beats
+     - 64 x 51 bits
+     - 4
+
+Bursts of one level share one ID, so their beats return in issue order. Every
+beat is registered, checked against ``sector_crc`` with its pool, node and
+sector position, and pushed to its level with a bad flag. The four levels
+take turns on the read channel through a round-robin arbiter, and line reads
+of the copy path go before all of them.
+
+An interior level passes every non-zero child of a sector to the next level,
+one child a cycle, with the page prefix built from the sector and position.
+Children of level 2 are leaves and must be below the leaf count. All other
+children must be below the interior count. A leaf sector is sent on when
+either entry is valid or holds a pointer. A bad sector, or a child out of
+range, stops the walk. The reads already issued are then drained and their
+data dropped.
+
+3.2 Copy
+--------
+
+Every valid leaf entry with pointer 0 becomes a line to copy, and it passes
+through the steps below under one of eight claim tags.
+
+1. The line is claimed at the interceptor with the lowest free tag.
+2. Once ``i_claim_granted`` is high for the tag, the line is claimed at the
+   walker with the same tag.
+3. A ``CLAIM_SKIP`` answer drops the interceptor claim. A ``CLAIM_ALLOC``
+   answer starts a 4-beat DRAM read of the line.
+4. Each beat is written to the line buffer and advances the tag's CRC-32C.
+   The claim is dropped in the cycle after the fourth beat is buffered.
+5. One cycle later the tag CRC is finished over the tag beat, with the CRC
+   field zero, and the line joins the MRAM write queue.
+6. The pool line is written at ``MRAM_POOL_BASE`` + p x 64 as one 4-beat burst,
+   then its tag at ``MRAM_TAG_BASE`` + p x 16 as one beat.
+
+The interceptor claim is therefore held only from its acceptance until the
+line data is buffered, and the MRAM write runs after the tag has been freed.
+Each tag owns two of the 16 line slots in the buffer (``fj_ram_1r1w``,
+64 x 128 bits) and uses them in turn, so a tag can read its next line while
+the previous one is still being written. A slot is given back after its last
+data beat has been read for the W channel.
+
+An uncorrectable error in the line buffer is not reported by the copier.
+The tag CRC is taken from the DRAM beats, so the corrupted copy fails its tag
+check when it is used.
+
+Each line written to MRAM holds one of 32 tickets until both of its write
+responses are back. Tickets are taken in order, and the writer waits when the
+next ticket is still in flight. ``o_cnt_copied`` pulses when the second
+response of a ticket arrives and neither response was an error.
+
+3.3 Folds, returns and capture
+------------------------------
+
+In ``FOLD`` and ``FOLD_FREE`` each leaf sector with a valid entry gives one
+fold with the mask of its valid lines. ``FOLD_FREE`` also returns the pointer
+of every entry that holds one, whether the entry is valid or not. Folds and
+returns are held in output registers until taken.
+
+``CAPTURE`` sends one fold with mask 2'b11 for every sector of every page of
+every region with a non-zero page count, one fold a cycle. A ``FOLD`` or
+``FOLD_FREE`` walk that meets a bad node drains its reads, finishes the leaf
+actions already started and then runs the same capture. It ends with
+``COPY_NODE_BAD``.
+
+3.4 Stops
+---------
+
+A ``COPY`` job stops on ``i_abort``, a ``CLAIM_FAIL`` answer, a bad node, a
+line read error or an MRAM write error. After the stop no new interceptor or
+walker claim is issued and no new line read starts. Claims already accepted
+wait for their grant and are then dropped, and a ``CLAIM_ALLOC`` that arrives
+after the stop is dropped without a read. Such a pool line stays unwritten,
+which is safe because the checkpoint is aborted. Line reads already issued
+complete and are written to MRAM. The job ends when every claim is dropped
+and every MRAM write has its response.
+
+4 Verification
+==============
+
+The unit testbench (``dv/unit/copier``) runs on Verilator with seeds 1 to 5.
+It does not build on Icarus, which lacks the associative arrays and queues of
+structures that the models use. The RTL itself compiles on Icarus.
+
+A generator in the testbench builds a random trie in a build slot with its
+own bytewise CRC-32C. Pages and lines are drawn at random over three regions,
+node numbers are shuffled so that node order differs from address order, and
+some entries carry a preset pointer or a stale pointer in an invalid entry.
+The models are listed below.
+
+.. list-table:: Models
+   :header-rows: 1
+
+   * - Model
+     - Behaviour and checks
+   * - DRAM
+     - Random latency and gaps, beats of different IDs interleaved, an
+       error response on a chosen line read. Checks that a line read has a
+       granted claim with an allocation and that no burst crosses 4 KB
+   * - Interceptor
+     - Random ready and grant delay. Checks that a tag is not claimed twice,
+       that a drop follows the grant and the fourth data beat, and that claims
+       come in address order
+   * - Walker
+     - Random ready and answer latency, answers out of order. ``CLAIM_SKIP``
+       for lines taken by a simulated forward, ``CLAIM_FAIL`` after a chosen
+       number of allocations, fresh pointers otherwise
+   * - MRAM
+     - Random ready and latency, W only behind its AW, an error response on
+       a chosen write
+
+After each job the testbench checks the status, that the unit is idle, and
+that no claim, read or write is left open. The checks per mode are listed
+below.
+
+.. list-table:: Job checks
+   :header-rows: 1
+
+   * - Job
+     - Checks
+   * - ``COPY``
+     - Every valid entry with pointer 0 claimed exactly once and no other
+       line claimed. Every allocated pool line holds the DRAM line and a tag
+       with the right line, pointer and CRC. Two writes and one count per
+       line
+   * - ``FOLD``
+     - One fold per sector with a valid entry, with its mask, in address
+       order
+   * - ``FOLD_FREE``
+     - As ``FOLD``, and the returns are exactly the non-zero pointers
+   * - ``CAPTURE``
+     - Every sector of every used region page exactly once, no trie read
+   * - Stops
+     - ``EXHAUSTED`` after the set number of allocations, ``ABORTED``,
+       ``MRAM_ERR`` with the failed line not counted, ``NODE_BAD`` on a line
+       read error, a flipped bit in a leaf or interior sector, and an
+       interior count below a child, followed by a full capture in the fold
+       modes
+
+The rate is measured on a ``COPY`` job with DRAM and MRAM latency 40, no
+backpressure, a grant delay of 2 cycles and a walker latency of 3 cycles
+(plusargs ``GRANT_DELAY``, ``WALKER_LAT`` and ``LINE_PCT``). It is job cycles
+divided by lines copied, so it includes the start of the walk. The run fails
+above 8 cycles per line when at least half of the lines of a leaf are valid.
+The figures for seed 1 are given below.
+
+.. list-table:: Copy rate
+   :header-rows: 1
+
+   * - Trie
+     - Cycles per line
+   * - 85 % of lines valid (default)
+     - 7.35 (7.27 to 7.35 over seeds 1 to 5)
+   * - 50 % of lines valid
+     - 7.66
+   * - 20 % of lines valid
+     - 8.59
+   * - 5 % of lines valid
+     - 18.07
+   * - 85 %, walker latency 6
+     - 7.72
+
+A sparse trie is bound by the leaf reads, because every leaf costs 32 beats
+of the DRAM read channel however few lines it holds.

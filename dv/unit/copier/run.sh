@@ -1,0 +1,39 @@
+#!/bin/bash
+# Redo copier unit test on Verilator and Icarus
+set -e
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${1:-$root/build/unit/copier}
+mkdir -p "$build"
+
+src=(
+  "$root/rtl/common/fj_cpr_pkg.sv"
+  "$root/rtl/core/fj_copier_pkg.sv"
+  "$root/rtl/common/fj_secded_enc.sv"
+  "$root/rtl/common/fj_secded_dec.sv"
+  "$root/rtl/common/fj_ram_1r1w.sv"
+  "$root/rtl/common/fj_fifo.sv"
+  "$root/rtl/common/fj_rr_arb.sv"
+  "$root/rtl/core/fj_copier_walk.sv"
+  "$root/rtl/core/fj_copier_line.sv"
+  "$root/rtl/core/fj_copier_mwr.sv"
+  "$root/rtl/core/fj_copier.sv"
+  "$here/tb_copier.sv"
+)
+seeds=(1 2 3 4 5)
+
+status=0
+
+verilator --binary --timing -j 0 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
+  --top-module tb_copier -Mdir "$build/verilator" -o tb_copier "${src[@]}" > "$build/verilator_build.log" 2>&1 \
+  || { echo "FAIL: Verilator build (see $build/verilator_build.log)"; exit 1; }
+for seed in "${seeds[@]}"; do
+  log="$build/verilator_$seed.log"
+  if "$build/verilator/tb_copier" +seed=$seed > "$log" 2>&1 && grep -q "^PASS" "$log"; then
+    echo "verilator: $(grep -E '^PASS|^rate:' "$log" | tr '\n' ' ')"
+  else
+    echo "FAIL: Verilator seed $seed (see $log)"; status=1
+  fi
+done
+
+exit $status

@@ -1236,14 +1236,17 @@ recovery point exists.
 10.5 Commit order
 -----------------
 
-The committer takes the lowest free arena and copies T(g) into it: leaves
-1 to the leaf count - 1 in order, then interior nodes 1 to the interior
-count - 1, then the root. Each node is read from the build slot, every
-sector is checked against its sector CRC, every valid leaf entry must have a
-pointer inside the pool, and the node and then its header are written to
-the arena. When every arena write has its B response, the superblock is
-written. A check that fails, or an error response, aborts the checkpoint
-(10.8).
+The committer takes the lowest free arena and copies T(g) into it in
+post-order. Below each interior node the child subtrees are copied in
+address order, followed by the node itself, so every node is written after
+all of its children and the root is written last. A leaf is read from the
+build slot once and an interior node twice, once to find its children and
+once to copy it. Every sector is checked against its sector CRC, every valid
+leaf entry must have a pointer inside the pool, every interior entry that is
+not zero must be below the trie's node count for its pool, and the node and
+then its header are written to the arena. When every arena write has its B
+response, the superblock is written. A check that fails, or an error
+response, aborts the checkpoint (10.8).
 
 Superblock k (sequence number k) is written to slot k mod 2, except after a
 superblock write that got an error response (below). It records the chain

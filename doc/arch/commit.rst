@@ -71,32 +71,43 @@ below. The DRAM read client is the node mover alone and uses IID[5:4] = 11.
 1.1 Node mover
 --------------
 
-The mover walks T(g) depth first in address order from the root. Each node
-is read as one burst (64 beats for an interior node, 32 for a leaf), so no
-burst crosses a 4 KB boundary. As the beats arrive they are checked against
-their sector CRC, every valid leaf entry must point into the pool (1 to
-``MRAM_POOL_LINES`` - 1), and every non-zero interior entry must be below the
-interior count (root and level 1) or the leaf count (level 2). The running
-CRC over the node bytes is kept per beat, and the header CRC is finished one
-cycle after the last beat.
+The mover copies T(g) in post-order. Below each interior node the child
+subtrees are copied in address order, followed by the node itself. Every node
+is therefore written after all of its children, and the root is written
+last. All node and header bursts use one AXI ID, and their B responses return
+in issue order.
 
-Beats are written into a 128-beat store (``fj_ram_1r1w``) and leave through
-a three-deep output queue at one beat per cycle. Because read data cannot be
-refused, a read is issued only when the store and the header queue have room
-for all of it, so up to three leaves are in flight. The entries of the
-interior node being walked at each level are kept in a 192-word list RAM,
-and a 256-bit mask per level marks the non-zero children, so the next child
-is found by a priority encoder and never by a search of the RAM. A child is
-taken as soon as its sector has arrived, and a level is left only once its
-whole node is in. The node burst AW and its header AW are issued after the
-node has arrived, in read order.
+An interior node is read twice from the build slot. The scan read fills the
+child list of its level. The copy read is issued after the last child and
+carries the node to the arena. Both reads return the same bytes because the
+slot does not change during a commit. The copy read of a finished node is
+held until the scan read of its next sibling has been issued, which lets the
+sibling's children be found while the copy streams. A leaf is read once.
+Each read is one burst (64 beats for an interior node, 32 for a leaf) and
+never crosses a 4 KB boundary.
 
-Every node is written after its parent, and the root first, because the
-mover takes the node level and prefix for the header from the path. This
-differs from the order of interface section 10.5 (leaves, interior nodes,
-root), which cannot give a leaf its prefix without a map of every node. The
-arena is referenced by no superblock until every arena write has its B
-response, so the order is not visible after a power loss.
+Every beat of every read is checked against its sector CRC, every valid leaf
+entry must point into the pool (1 to ``MRAM_POOL_LINES`` - 1), and every
+non-zero interior entry must be below the interior count (root and level 1)
+or the leaf count (level 2). For copy and leaf reads the running CRC over the
+node bytes is kept per beat, and the header CRC is finished one cycle after
+the last beat. The header takes the node level and prefix from the path.
+
+Beats of copy and leaf reads are written into a 128-beat store
+(``fj_ram_1r1w``) and leave through a three-deep output queue at one beat
+per cycle. Because read data cannot be refused, such a read is issued only
+when the store and the header queue have room for all of it. Scan reads end
+in the child lists and need no store room, and up to eight reads of any kind
+are in flight. The entries of the interior node being walked at each level
+are kept in a 192-word list RAM, and a 256-bit mask per level marks the
+non-zero children, so the next child is found by a priority encoder and
+never by a search of the RAM. A child is taken as soon as its sector has
+arrived, and a level is left only once its whole node is in. The node burst
+AW and its header AW are issued after the node has arrived, in read order.
+
+The extra reads are of interior nodes only. A trie of n leaves under m
+interior nodes takes 32n + 128m DRAM beats and writes 32n + 64m arena beats
+and n + m headers.
 
 1.2 Superblocks
 ---------------
@@ -296,6 +307,9 @@ The modules carry the concurrent assertions below under ``FJ_ASSERT``.
      - Responses match an outstanding request and its length
    * - ``a_store_room`` (``fj_commit_node``)
      - The beat store never overflows
+   * - ``a_copy_held``, ``a_leaf_after_copy`` (``fj_commit_node``)
+     - A copy read is issued only for a held node, and no leaf read passes a
+       held copy
    * - ``a_chain_len``, ``a_drop_nonempty``
      - The chain holds at most five entries, and a drop has one to remove
    * - ``a_arena_free``
@@ -320,6 +334,18 @@ written is decoded by the testbench and checked for CRC, magic, sequence,
 slot rule, regions, chain against the testbench model, head, tail and limit.
 Every arena node and header written by a commit is checked against the
 source slot.
+
+The MRAM model returns B responses in order and records the cycle of each
+arena B response. For every commit the testbench checks that both bursts of
+each node (node and header) complete after both bursts of every one of its
+children, and that the root completes after every other node. A superblock
+AW with an arena write still open is an error.
+
+Two layouts are used. The default one protects five pages, and its tries
+have at most five leaves under six interior nodes. The dense layout protects
+64 pages in two regions that each span two level-2 nodes, and every page
+holds a valid line. Its tries have 64 leaves, four level-2 nodes, two level-1
+nodes and the root.
 
 The cases run, each with three seeds, are listed below.
 
@@ -358,21 +384,32 @@ The cases run, each with three seeds, are listed below.
        and capture)
    * - ``perf``
      - Node copy rate at a fixed latency of 40 cycles with no backpressure
+   * - ``dense``
+     - Four commits of dense tries with random latency and backpressure
+   * - ``dense_perf``
+     - Node copy rate of dense tries, as ``perf``
 
 The node copy rate is measured from the first build slot read to the last
-arena beat of each commit, over four commits of tries with 60 to 120 valid
-lines. These tries have five leaves and six interior nodes, so each level of
-the walk waits one read latency, and interior nodes, which are mostly empty,
-carry most of the beats. The result is given below.
+arena beat of each commit, over four commits. Arena beats include the
+headers. The ``perf`` tries hold 60 to 120 valid lines in five leaves and
+six interior nodes. Each level of their walk waits one read latency, and
+interior nodes, which are read twice and are mostly empty, carry most of the
+beats. A dense trie takes 2,944 DRAM beats for 2,567 arena beats, which
+bounds its rate at 0.87 with one DRAM beat per cycle. The results are given
+below.
 
-.. list-table:: Node copy rate
+.. list-table:: Node copy rate (Verilator 5.052, seed 1)
    :header-rows: 1
 
-   * - Simulator
+   * - Case
      - Arena beats
      - Cycles
      - Beats per cycle
-   * - Verilator 5.052
+   * - ``perf``
      - 2,220
-     - 3,120
-     - 0.71
+     - 4,684
+     - 0.47
+   * - ``dense_perf``
+     - 10,268
+     - 13,132
+     - 0.78

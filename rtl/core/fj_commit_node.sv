@@ -6,7 +6,7 @@ module fj_commit_node
   import fj_cpr_pkg::*;
 #(
     parameter int unsigned DATA_DEPTH = 128,
-    parameter int unsigned TASKS      = 4,
+    parameter int unsigned TASKS      = 8,
     parameter int unsigned HEADERS    = 8
 ) (
     input logic i_clk,
@@ -54,6 +54,7 @@ module fj_commit_node
   localparam logic [CREDIT_W-1:0] LEAF_BEATS = CREDIT_W'(LEAF_SECTORS);
 
   typedef struct packed {
+    logic       scan;
     logic [1:0] pool;
     logic [1:0] level;
     node_t      node;
@@ -72,11 +73,13 @@ module fj_commit_node
     S_SCAN,
     S_PICK,
     S_ISSUE,
+    S_COPY,
     S_DRAIN
   } seq_e;
 
   // Read side, used by the sequencer
   task_t        r_task;
+  logic         store_wr_en;
   logic  [ 5:0] r_beat_r;
   logic  [95:0] r_data;
   logic         list_wr_en;
@@ -118,18 +121,28 @@ module fj_commit_node
   // ---------------------------------------------------------------------------
   // Walk sequencer
   // ---------------------------------------------------------------------------
+  // Nodes reach the arena in post-order with the root last. An interior node
+  // is read twice, once to fill its child list and again after its last
+  // child to copy it. The copy is held until the next sibling's scan read is
+  // out, so that the sibling's children are found while the copy streams.
   seq_e                           seq_r;
   logic  [            1:0]        list_r;
   logic  [            2:0][255:0] nonzero_r;
   page_t [            2:0]        prefix_r;
+  node_t [            2:0]        node_r;
   logic  [            7:0]        pick_idx_r;
   node_t                          child_r;
+  logic                           pend_r;
+  task_t                          copy_task_r;
+  task_t                          list_task;
   logic                           fail_r;
   logic                           list_rd_en;
   logic  [LIST_ADDR_W-1:0]        list_rd_addr;
   logic  [           95:0]        list_rdata;
   logic                           any_child;
   logic  [            7:0]        first_child;
+  logic                           list_full;
+  logic                           issue_state;
   logic                           issue;
   task_t                          issue_task;
   logic  [            2:0][  6:0] arrived_r;
@@ -150,19 +163,33 @@ module fj_commit_node
 
   assign list_rd_en   = (seq_r == S_SCAN) && any_child;
   assign list_rd_addr = LIST_ADDR_W'({list_r, first_child[7:2]});
+  assign list_full    = (arrived_r[list_r] == 7'(INT_SECTORS));
+
+  // Copy of the node that owns the current list
+  always_comb begin
+    list_task        = '0;
+    list_task.pool   = POOL_INT;
+    list_task.node   = node_r[list_r];
+    list_task.prefix = prefix_r[list_r];
+    list_task.level  = (list_r == 2'd0) ? LVL_ROOT : ((list_r == 2'd1) ? LVL_L1 : LVL_L2);
+  end
 
   // Task for the next read
   always_comb begin
     issue_task = '0;
     if (seq_r == S_ROOT) begin
+      issue_task.scan  = 1'b1;
       issue_task.pool  = POOL_INT;
       issue_task.level = LVL_ROOT;
+    end else if (seq_r == S_COPY) begin
+      issue_task = copy_task_r;
     end else if (list_r == 2'd2) begin
       issue_task.pool   = POOL_LEAF;
       issue_task.level  = LVL_LEAF;
       issue_task.node   = child_r;
       issue_task.prefix = prefix_r[2] | page_t'(pick_idx_r);
     end else begin
+      issue_task.scan = 1'b1;
       issue_task.pool = POOL_INT;
       issue_task.node = child_r;
       issue_task.level = (list_r == 2'd0) ? LVL_L1 : LVL_L2;
@@ -177,24 +204,31 @@ module fj_commit_node
   logic [ CREDIT_W-1:0] issue_beats;
   logic                 credit_ok;
 
+  // Scan reads end in the child lists and need no store or header room
   assign issue_beats = (issue_task.pool == POOL_INT) ? INT_BEATS : LEAF_BEATS;
-  assign credit_ok = (credit_r >= issue_beats) && (hdr_credit_r != '0) && task_room;
-  assign issue = ((seq_r == S_ROOT) || (seq_r == S_ISSUE)) && credit_ok && i_dram_ar_ready;
+  assign credit_ok = task_room &&
+      (issue_task.scan || ((credit_r >= issue_beats) && (hdr_credit_r != '0)));
+  assign issue_state = (seq_r == S_ROOT) || (seq_r == S_ISSUE) || (seq_r == S_COPY);
+  assign issue = issue_state && credit_ok && i_dram_ar_ready;
   assign issue_list = (seq_r == S_ROOT) ? 2'd0 : list_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seq_r      <= S_IDLE;
-      list_r     <= '0;
-      nonzero_r  <= '0;
-      prefix_r   <= '0;
-      pick_idx_r <= '0;
-      child_r    <= '0;
-      arrived_r  <= '0;
+      seq_r       <= S_IDLE;
+      list_r      <= '0;
+      nonzero_r   <= '0;
+      prefix_r    <= '0;
+      node_r      <= '0;
+      pick_idx_r  <= '0;
+      child_r     <= '0;
+      pend_r      <= 1'b0;
+      copy_task_r <= '0;
+      arrived_r   <= '0;
     end else begin
       case (seq_r)
         S_IDLE: begin
           nonzero_r <= '0;
+          pend_r    <= 1'b0;
           if (i_start) seq_r <= S_ROOT;
         end
 
@@ -212,12 +246,15 @@ module fj_commit_node
             nonzero_r[list_r][first_child] <= 1'b0;
             pick_idx_r <= first_child;
             seq_r <= S_PICK;
-          end else if (arrived_r[list_r] != 7'(INT_SECTORS)) begin
+          end else if (!list_full) begin
             seq_r <= S_SCAN;
-          end else if (list_r == 2'd0) begin
-            seq_r <= S_DRAIN;
+          end else if (pend_r) begin
+            seq_r <= S_COPY;
           end else begin
-            list_r <= list_r - 1'b1;
+            pend_r      <= 1'b1;
+            copy_task_r <= list_task;
+            if (list_r == 2'd0) seq_r <= S_COPY;
+            else list_r <= list_r - 1'b1;
           end
         end
 
@@ -231,15 +268,26 @@ module fj_commit_node
           seq_r <= S_ISSUE;
         end
 
+        // A held copy follows the scan read of the next sibling
         S_ISSUE: begin
           if (issue) begin
             if (list_r != 2'd2) begin
               prefix_r[list_r+1] <= issue_task.prefix;
+              node_r[list_r+1] <= child_r;
               list_r <= list_r + 1'b1;
-              seq_r <= S_SCAN;
+              seq_r <= pend_r ? S_COPY : S_SCAN;
             end else begin
               seq_r <= S_SCAN;
             end
+          end else if (fail_r && !o_dram_ar_valid) begin
+            seq_r <= S_DRAIN;
+          end
+        end
+
+        S_COPY: begin
+          if (issue) begin
+            pend_r <= 1'b0;
+            seq_r  <= (copy_task_r.level == LVL_ROOT) ? S_DRAIN : S_SCAN;
           end else if (fail_r && !o_dram_ar_valid) begin
             seq_r <= S_DRAIN;
           end
@@ -250,14 +298,14 @@ module fj_commit_node
         end
       endcase
 
-      // Each interior sector sets the bits of its children
+      // Each scanned sector sets the bits of its children
       if (list_wr_en) begin
         arrived_r[wr_list] <= arrived_r[wr_list] + 1'b1;
         for (int e = 0; e < 4; e++) begin
           nonzero_r[wr_list][{r_beat_r, 2'(e)}] <= (r_data[e*24+:24] != '0);
         end
       end
-      if (issue && (issue_task.pool == POOL_INT)) arrived_r[issue_list] <= '0;
+      if (issue && issue_task.scan) arrived_r[issue_list] <= '0;
     end
   end
 
@@ -277,7 +325,7 @@ module fj_commit_node
     end
   end
 
-  assign o_dram_ar_valid = ((seq_r == S_ROOT) || (seq_r == S_ISSUE)) && credit_ok;
+  assign o_dram_ar_valid = issue_state && credit_ok;
   assign o_dram_ar.addr = read_addr;
   assign o_dram_ar.len = (issue_task.pool == POOL_INT) ? 8'(INT_SECTORS - 1) : 8'(LEAF_SECTORS - 1);
   assign o_dram_ar.id = '0;
@@ -317,7 +365,8 @@ module fj_commit_node
   assign r_last = (r_task.pool == POOL_INT) ? (r_beat_r == 6'(INT_SECTORS - 1)) :
                                               (r_beat_r == 6'(LEAF_SECTORS - 1));
   assign task_pop = i_dram_r_valid && r_last;
-  assign list_wr_en = i_dram_r_valid && (r_task.pool == POOL_INT);
+  assign list_wr_en = i_dram_r_valid && r_task.scan;
+  assign store_wr_en = i_dram_r_valid && !r_task.scan;
   assign child_bound = (r_task.level == LVL_L2) ? leaf_count_r : int_count_r;
   assign pool_top = MLINE_W'(i_cfg.mram_pool_lines);
 
@@ -351,7 +400,7 @@ module fj_commit_node
       hdr_pend_r <= 1'b0;
     end else begin
       if (i_dram_r_valid) r_beat_r <= r_last ? '0 : r_beat_r + 1'b1;
-      hdr_pend_r <= task_pop;
+      hdr_pend_r <= task_pop && !r_task.scan;
     end
   end
 
@@ -421,7 +470,7 @@ module fj_commit_node
   ) u_store (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_wr_en       (i_dram_r_valid),
+      .i_wr_en       (store_wr_en),
       .i_wr_addr     (store_wr_r),
       .i_wdata       ({r_last, i_dram_r.data}),
       .i_rd_en       (store_rd_en),
@@ -459,9 +508,9 @@ module fj_commit_node
       store_count_r <= '0;
       out_pend_r    <= 1'b0;
     end else begin
-      if (i_dram_r_valid) store_wr_r <= store_wr_r + 1'b1;
+      if (store_wr_en) store_wr_r <= store_wr_r + 1'b1;
       if (store_rd_en) store_rd_r <= store_rd_r + 1'b1;
-      store_count_r <= store_count_r + CREDIT_W'(i_dram_r_valid) - CREDIT_W'(store_rd_en);
+      store_count_r <= store_count_r + CREDIT_W'(store_wr_en) - CREDIT_W'(store_rd_en);
       out_pend_r    <= store_rd_en;
     end
   end
@@ -503,15 +552,15 @@ module fj_commit_node
   // ---------------------------------------------------------------------------
   // Credits
   // ---------------------------------------------------------------------------
-  // Read data cannot be refused, so a read is issued only when the store and
-  // the header queue hold room for all of it.
+  // Read data cannot be refused, so a copy or leaf read is issued only when
+  // the store and the header queue hold room for all of it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_r     <= CREDIT_W'(DATA_DEPTH);
       hdr_credit_r <= HDR_CNT_W'(HEADERS);
     end else begin
-      credit_r <= credit_r - (issue ? issue_beats : '0) + CREDIT_W'(beat_pop);
-      hdr_credit_r <= hdr_credit_r - HDR_CNT_W'(issue) + HDR_CNT_W'(hdr_pop);
+      credit_r <= credit_r - ((issue && !issue_task.scan) ? issue_beats : '0) + CREDIT_W'(beat_pop);
+      hdr_credit_r <= hdr_credit_r - HDR_CNT_W'(issue && !issue_task.scan) + HDR_CNT_W'(hdr_pop);
     end
   end
 
@@ -620,7 +669,7 @@ module fj_commit_node
   // Inputs and fields that this unit does not need
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_cfg, i_dram_r.id, i_dram_r.last, i_mram_b.id, prefix_r[0]};
+  assign unused_inputs = ^{i_cfg, i_dram_r.id, i_dram_r.last, i_mram_b.id, hdr_task_r.scan};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -637,6 +686,15 @@ module fj_commit_node
   a_r_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dram_r_valid |-> (i_dram_r.last == r_last))
   else $error("fj_commit_node: read burst length mismatch");
+
+  a_copy_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (seq_r == S_COPY) |-> pend_r)
+  else $error("fj_commit_node: copy read with no node held");
+
+  a_leaf_after_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issue && (issue_task.pool == POOL_LEAF)) |-> !pend_r)
+  else $error("fj_commit_node: leaf read ahead of a held parent copy");
 
   a_store_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) store_count_r <= CREDIT_W'(DATA_DEPTH))

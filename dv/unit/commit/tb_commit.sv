@@ -10,24 +10,58 @@ module tb_commit;
 
   localparam int WATCHDOG = 3_000_000;
 
-  // Layout
-  localparam logic [23:0] REG0_BASE = 24'h0000FE;
-  localparam int REG0_PAGES = 4;
-  localparam logic [23:0] REG1_BASE = 24'h050000;
-  localparam int REG1_PAGES = 1;
-  localparam int P = 64 * (REG0_PAGES + REG1_PAGES);
   localparam logic [23:0] META_BASE = 24'h010000;
-  localparam int SLOT_PAGES = 8;
   localparam int INT_NODES = 16;
-  localparam int ARENA_PAGES = 9;
-  localparam int RING_PAGES = 2;
-  localparam int RING_LINES = RING_PAGES * 64;
-  localparam int POOL_LINES = 2 * P + 1;
-  localparam logic [29:0] BASE_IMAGE = 30'h0000_2000;
-  localparam logic [29:0] ARENA_BASE = 30'h0001_0000;
-  localparam logic [29:0] RING_BASE = 30'h0006_0000;
-  localparam logic [29:0] POOL_BASE = 30'h0007_0000;
-  localparam logic [29:0] TAG_BASE = 30'h0008_0000;
+
+  // ---------------------------------------------------------------------------
+  // Layout
+  // ---------------------------------------------------------------------------
+  logic [23:0] region_base     [2];
+  int          region_pages    [2];
+  int          protected_lines;
+  int          slot_pages;
+  int          arena_pages;
+  int          ring_pages;
+  int          ring_lines;
+  int          pool_lines;
+  logic [29:0] base_image;
+  logic [29:0] arena_base;
+  logic [29:0] ring_base;
+  logic [29:0] pool_base;
+  logic [29:0] tag_base;
+  logic        dense;
+
+  // The dense layout gives 64 leaves under four level-2 nodes and two
+  // level-1 nodes, with every protected page holding a valid line
+  task automatic set_layout(logic wide);
+    dense = wide;
+    if (!wide) begin
+      region_base  = '{24'h0000FE, 24'h050000};
+      region_pages = '{4, 1};
+      slot_pages   = 8;
+      arena_pages  = 9;
+      ring_pages   = 2;
+      base_image   = 30'h0000_2000;
+      arena_base   = 30'h0001_0000;
+      ring_base    = 30'h0006_0000;
+      pool_base    = 30'h0007_0000;
+      tag_base     = 30'h0008_0000;
+    end else begin
+      region_base  = '{24'h0000F0, 24'h0501F0};
+      region_pages = '{32, 32};
+      slot_pages   = 13;
+      arena_pages  = 14;
+      ring_pages   = 9;
+      base_image   = 30'h0000_2000;
+      arena_base   = 30'h0010_0000;
+      ring_base    = 30'h0018_0000;
+      pool_base    = 30'h0020_0000;
+      tag_base     = 30'h0030_0000;
+    end
+    protected_lines = 64 * (region_pages[0] + region_pages[1]);
+    ring_lines = ring_pages * 64;
+    pool_lines = 2 * protected_lines + 1;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Clock, reset and random numbers
@@ -280,8 +314,8 @@ module tb_commit;
   // ---------------------------------------------------------------------------
   // Protected line j: region 0 pages first, then region 1
   function automatic logic [23:0] line_page(int j);
-    if (j < 64 * REG0_PAGES) return REG0_BASE + 24'(j / 64);
-    return REG1_BASE + 24'((j - 64 * REG0_PAGES) / 64);
+    if (j < 64 * region_pages[0]) return region_base[0] + 24'(j / 64);
+    return region_base[1] + 24'((j - 64 * region_pages[0]) / 64);
   endfunction
 
   typedef struct {
@@ -304,7 +338,7 @@ module tb_commit;
   endfunction
 
   function automatic longint slot_addr(int g);
-    return (longint'(META_BASE) << 12) + longint'(slot_of(g)) * SLOT_PAGES * 4096;
+    return (longint'(META_BASE) << 12) + longint'(slot_of(g)) * slot_pages * 4096;
   endfunction
 
   function automatic longint node_off(logic [1:0] pool, int num);
@@ -349,9 +383,17 @@ module tb_commit;
     tr_ptr[g].delete();
     tr_nodes[g].delete();
     tr_leaf_of[g].delete();
+    if (dense) begin
+      for (int pg = 0; pg < protected_lines / 64; pg++) begin
+        int j;
+        j = 64 * pg + urand(0, 63);
+        seen[j] = 1;
+        tr_lines[g].push_back(j);
+      end
+    end
     while (tr_lines[g].size() < n) begin
       int j;
-      j = urand(0, P - 1);
+      j = urand(0, protected_lines - 1);
       if (!seen.exists(j)) begin
         seen[j] = 1;
         tr_lines[g].push_back(j);
@@ -435,13 +477,14 @@ module tb_commit;
   typedef struct {
     iid_t       id;
     logic [1:0] resp;
+    longint     addr;
     int         due;
   } bresp_t;
 
-  burst_t         m_aw_q           [$];
-  burst_t         m_ar_q           [$];
-  bresp_t         m_b_q            [$];
-  logic   [127:0] m_wbuf           [$];
+  burst_t         m_aw_q      [$];
+  burst_t         m_ar_q      [$];
+  bresp_t         m_b_q       [$];
+  logic   [127:0] m_wbuf      [$];
   int             m_rbeat;
   int             lat_max;
   logic           fast;
@@ -451,11 +494,20 @@ module tb_commit;
   int             perf_beats;
   int             perf_cycles;
 
+  // Arena write completion, by burst address
+  int             arena_b_cyc [longint];
+  int             arena_open;
+  int             order_nodes;
+
+  function automatic logic in_arena(longint addr);
+    return (addr >= arena_base) && (addr < ring_base);
+  endfunction
+
   // Error and power-loss injection
-  int             err_arena_writes;
-  int             err_sb_writes;
-  logic           kill_on_sb;
-  logic           killed;
+  int   err_arena_writes;
+  int   err_sb_writes;
+  logic kill_on_sb;
+  logic killed;
 
   function automatic logic is_sb(longint addr);
     return (addr == 0) || (addr == 'h1000);
@@ -468,9 +520,13 @@ module tb_commit;
       m_b_q.delete();
       m_wbuf.delete();
       m_rbeat <= 0;
+      arena_open = 0;
     end else begin
       // AW, unless power is lost at a superblock write
       if (maw_valid && maw_ready) begin
+        if (is_sb(longint'(maw.addr)) && arena_open != 0)
+          fail($sformatf("superblock issued with %0d arena writes open", arena_open));
+        if (in_arena(longint'(maw.addr))) arena_open++;
         if (kill_on_sb && is_sb(longint'(maw.addr))) begin
           killed = 1'b1;
         end else begin
@@ -481,7 +537,7 @@ module tb_commit;
       // W lands at the last beat
       if (mw_valid && mw_ready && !killed) begin
         m_wbuf.push_back(mw.data);
-        if (m_aw_q.size() != 0 && m_aw_q[0].addr >= ARENA_BASE && m_aw_q[0].addr < RING_BASE) begin
+        if (m_aw_q.size() != 0 && in_arena(m_aw_q[0].addr)) begin
           copy_beats++;
           copy_last = cyc;
         end
@@ -494,7 +550,7 @@ module tb_commit;
             if (m_wbuf.size() != b.len + 1) fail("MRAM W burst length differs from AW");
             if (((b.addr & 'hFFF) + 16 * (b.len + 1)) > 4096) fail("MRAM burst crosses 4 KB");
             resp = AXI_OKAY;
-            if (b.addr >= ARENA_BASE && b.addr < RING_BASE && err_arena_writes > 0) begin
+            if (in_arena(b.addr) && err_arena_writes > 0) begin
               err_arena_writes = err_arena_writes - 1;
               resp = AXI_SLVERR;
             end
@@ -504,7 +560,7 @@ module tb_commit;
             end
             foreach (m_wbuf[k]) mram[(b.addr>>4)+k] = m_wbuf[k];
             if (is_sb(b.addr)) check_sb(b.addr, resp);
-            m_b_q.push_back('{b.id, resp, fast ? cyc + lat_max : cyc + urand(2, lat_max)});
+            m_b_q.push_back('{b.id, resp, b.addr, fast ? cyc + lat_max : cyc + urand(2, lat_max)});
           end
           m_wbuf.delete();
         end
@@ -531,6 +587,10 @@ module tb_commit;
         mb_valid = 1'b1;
         mb.id = r.id;
         mb.resp = r.resp;
+        if (in_arena(r.addr)) begin
+          arena_b_cyc[r.addr] = cyc;
+          arena_open--;
+        end
       end
       if (m_ar_q.size() != 0 && m_ar_q[0].due <= cyc && (fast || urand(0, 3) != 0)) begin
         mr_valid = 1'b1;
@@ -631,7 +691,7 @@ module tb_commit;
   function automatic logic [31:0] place_fpos(int k);
     int line;
     line = k / RING_PTRS;
-    return {1'((line / RING_LINES) % 2), 27'(line % RING_LINES), 4'(k % RING_PTRS)};
+    return {1'((line / ring_lines) % 2), 27'(line % ring_lines), 4'(k % RING_PTRS)};
   endfunction
 
   function automatic ent_rec_t decode_ent(logic [127:0] b);
@@ -644,14 +704,71 @@ module tb_commit;
     return e;
   endfunction
 
+  function automatic logic is_child(node_rec_t parent, node_rec_t child);
+    case (parent.level)
+      LVL_ROOT: return child.level == LVL_L1;
+      LVL_L1:   return child.level == LVL_L2 && child.prefix[23:16] == parent.prefix[23:16];
+      LVL_L2:   return child.level == LVL_LEAF && child.prefix[23:8] == parent.prefix[23:8];
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  // Every node completes after all of its children, and the root last
+  task automatic check_order(int g, longint base, longint hdr_base);
+    int first[$];
+    int done [$];
+    int root;
+    root = -1;
+    foreach (tr_nodes[g][i]) begin
+      node_rec_t nd;
+      longint    node_addr;
+      longint    hdr_addr;
+      int        node_b;
+      int        hdr_b;
+      nd = tr_nodes[g][i];
+      node_addr = base + node_off(nd.pool, nd.num);
+      hdr_addr = hdr_base + 16 * ((nd.pool == POOL_INT) ? nd.num : INT_NODES + nd.num);
+      if (!arena_b_cyc.exists(node_addr) || !arena_b_cyc.exists(hdr_addr)) begin
+        fail($sformatf("no B seen for node %0d of pool %0d", nd.num, nd.pool));
+        return;
+      end
+      node_b = arena_b_cyc[node_addr];
+      hdr_b  = arena_b_cyc[hdr_addr];
+      first.push_back((node_b < hdr_b) ? node_b : hdr_b);
+      done.push_back((node_b > hdr_b) ? node_b : hdr_b);
+      if (nd.level == LVL_ROOT) root = i;
+    end
+    foreach (tr_nodes[g][i]) begin
+      foreach (tr_nodes[g][c]) begin
+        if (is_child(tr_nodes[g][i], tr_nodes[g][c]) && done[c] >= first[i])
+          fail($sformatf(
+               "level %0d node %0d completed at %0d, before its child node %0d at %0d",
+               tr_nodes[g][i].level,
+               tr_nodes[g][i].num,
+               first[i],
+               tr_nodes[g][c].num,
+               done[c]
+               ));
+      end
+    end
+    if (root < 0) begin
+      fail("trie without a root");
+      return;
+    end
+    foreach (tr_nodes[g][i])
+      if (i != root && done[i] >= first[root]) fail("root is not the last node completed");
+    order_nodes += tr_nodes[g].size();
+  endtask
+
   // Arena image of a committed trie against its build slot
   task automatic check_arena(int g, int a);
     longint base;
     longint hdr_base;
     int     bad;
-    base = longint'(ARENA_BASE) + longint'(a) * ARENA_PAGES * 4096;
-    hdr_base = base + SLOT_PAGES * 4096;
+    base = longint'(arena_base) + longint'(a) * arena_pages * 4096;
+    hdr_base = base + slot_pages * 4096;
     bad = 0;
+    check_order(g, base, hdr_base);
     foreach (tr_nodes[g][i]) begin
       node_rec_t         nd;
       int                beats;
@@ -750,8 +867,9 @@ module tb_commit;
     end
 
     // Regions
-    if (img[2][23:0] != 24'(REG0_PAGES) || img[2][47:24] != REG0_BASE ||
-        img[2][71:48] != 24'(REG1_PAGES) || img[2][95:72] != REG1_BASE || img[3][95:0] != '0)
+    if (img[2][23:0] != 24'(region_pages[0]) || img[2][47:24] != region_base[0] ||
+        img[2][71:48] != 24'(region_pages[1]) || img[2][95:72] != region_base[1] ||
+        img[3][95:0] != '0)
       fail("superblock regions wrong");
 
     // Free list
@@ -791,6 +909,7 @@ module tb_commit;
       exp_commit_valid = 1'b0;
       committed_pos = alloc_pos;
       check_arena(e.gen, e.arena);
+      arena_b_cyc.delete();
       perf_beats += copy_beats;
       perf_cycles += copy_last - copy_first + 1;
       copy_beats = 0;
@@ -893,6 +1012,7 @@ module tb_commit;
           $display("@%0d event %s detail %0d addr %h", cyc, ev.code.name(), ev.detail, ev.addr);
         // An aborted checkpoint returns the head to the committed one
         if (ev.code == EV_REDO_ABORT && ev.detail != 16'd7) begin
+          arena_b_cyc.delete();
           alloc_pos = committed_pos;
           exp_commit_valid = 1'b0;
         end
@@ -1021,7 +1141,7 @@ module tb_commit;
             if (st == COPY_OK) begin
               int p;
               p = int'(alloc_ptr);
-              if (p < 1 || p >= POOL_LINES)
+              if (p < 1 || p >= pool_lines)
                 fail($sformatf("allocated pointer %0d out of range", p));
               alloc_take = 1'b1;
               @(posedge clk);
@@ -1184,7 +1304,7 @@ module tb_commit;
     good_arenas[1].delete();
     alloc_pos = 0;
     committed_pos = 0;
-    tail_pos = POOL_LINES - 1;
+    tail_pos = pool_lines - 1;
     enable = 1'b1;
     start = 1'b1;
     step();
@@ -1226,6 +1346,7 @@ module tb_commit;
     if ($value$plusargs("SEED=%d", rng_state)) rng_state = rng_state ^ 32'h9E37_79B9;
     if (rng_state == 0) rng_state = 1;
     if (!$value$plusargs("TEST=%s", test)) test = "normal";
+    set_layout(test == "dense" || test == "dense_perf");
     verbose = $test$plusargs("VERBOSE");
     lat_max = 40;
     fast = 1'b0;
@@ -1234,24 +1355,26 @@ module tb_commit;
     copy_last = 0;
     perf_beats = 0;
     perf_cycles = 0;
+    arena_open = 0;
+    order_nodes = 0;
 
     cfg = '0;
-    cfg.region[0].base = REG0_BASE;
-    cfg.region[0].pages = 24'(REG0_PAGES);
-    cfg.region[1].base = REG1_BASE;
-    cfg.region[1].pages = 24'(REG1_PAGES);
+    cfg.region[0].base = region_base[0];
+    cfg.region[0].pages = 24'(region_pages[0]);
+    cfg.region[1].base = region_base[1];
+    cfg.region[1].pages = 24'(region_pages[1]);
     cfg.meta_base = META_BASE;
-    cfg.meta_slot_pages = 24'(SLOT_PAGES);
+    cfg.meta_slot_pages = 24'(slot_pages);
     cfg.meta_int_nodes = 24'(INT_NODES);
     cfg.redo_ratio = 7'd4;
-    cfg.mram_base_image = BASE_IMAGE;
-    cfg.mram_arena_base = ARENA_BASE;
-    cfg.mram_arena_pages = 18'(ARENA_PAGES);
-    cfg.mram_ring_base = RING_BASE;
-    cfg.mram_ring_pages = 18'(RING_PAGES);
-    cfg.mram_pool_base = POOL_BASE;
-    cfg.mram_pool_lines = 24'(POOL_LINES);
-    cfg.mram_tag_base = TAG_BASE;
+    cfg.mram_base_image = base_image;
+    cfg.mram_arena_base = arena_base;
+    cfg.mram_arena_pages = 18'(arena_pages);
+    cfg.mram_ring_base = ring_base;
+    cfg.mram_ring_pages = 18'(ring_pages);
+    cfg.mram_pool_base = pool_base;
+    cfg.mram_pool_lines = 24'(pool_lines);
+    cfg.mram_tag_base = tag_base;
 
     rst_n = 1'b0;
     enable = 1'b0;
@@ -1348,7 +1471,8 @@ module tb_commit;
         expect_ev(EV_REDO_ABORT, 2, 1);
         expect_ev(EV_POINT_LOST, 2, 1);
         if (n_irq_point == 0) fail("no point-lost interrupt");
-        if (exp_chain.size() != 0 && free_places < P) fail("apply loop stopped early");
+        if (exp_chain.size() != 0 && free_places < protected_lines)
+          fail("apply loop stopped early");
         alloc_pos = committed_pos;
         run_normal(2, 20);
       end
@@ -1511,6 +1635,21 @@ module tb_commit;
                  perf_beats, perf_cycles, real'(perf_beats) / real'(perf_cycles));
       end
 
+      // Dense tries with random latency and backpressure
+      "dense": begin
+        run_normal(4, 128);
+        if (sb_commits != 4) fail($sformatf("%0d commits, expected 4", sb_commits));
+        if (order_nodes < 4 * 71) fail("dense tries smaller than expected");
+      end
+
+      // Node copy rate on dense tries at latency 40 with no backpressure
+      "dense_perf": begin
+        fast = 1'b1;
+        run_normal(4, 128);
+        $display("rate: dense node copy %0d arena beats in %0d cycles, %0.2f beats per cycle",
+                 perf_beats, perf_cycles, real'(perf_beats) / real'(perf_cycles));
+      end
+
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -1518,8 +1657,9 @@ module tb_commit;
     if (n_cnt_commit != count_ev(EV_REDO_COMMIT, -1) || n_irq_commit != n_cnt_commit)
       fail("commit counter, interrupt and events disagree");
     if (errors == 0) begin
-      $display("PASS: tb_commit %s, %0d superblocks, %0d commits, %0d applies, %0d cycles", test,
-               sb_writes, sb_commits, sb_applies, cyc);
+      $display("PASS: tb_commit %s, %0d superblocks, %0d commits, %0d applies, %s", test,
+               sb_writes, sb_commits, sb_applies, $sformatf("%0d nodes in order, %0d cycles",
+                                                            order_nodes, cyc));
       $finish;
     end else begin
       $display("FAIL: tb_commit %s, %0d errors", test, errors);

@@ -28,7 +28,11 @@ The unit is split into the modules below.
    * - ``fj_trie``
      - Unit top, sharing of the DRAM write channel, B routing
    * - ``fj_trie_walk``
-     - Operation table, walk engine, slot roles, allocators, marks
+     - Context table, input acceptance, walk pipeline, log queue, answers
+   * - ``fj_trie_walk_step``
+     - Decision of one walk step
+   * - ``fj_trie_walk_slots``
+     - Slot roles, allocators, shortcut registers, formatting, lost state
    * - ``fj_trie_cache``
      - Request decision, fill table, fill CRC check, RAM write ports
    * - ``fj_trie_pool``
@@ -38,56 +42,160 @@ The unit is split into the modules below.
    * - ``fj_trie_fmt``
      - Build slot formatter
    * - ``fj_trie_pkg``
-     - Internal codes and sizes
+     - Internal codes, context roles and sizes
 
-Every operation from the filter is placed in an eight-entry operation table.
-A single walk engine takes one ready entry at a time and steps it through the
-trie, one node per step. A step issues a lookup to the node cache, registers
-the sector in the next cycle and decides in the third. A step whose sector is
-not in the cache starts a one-beat fill and parks the entry, so later
-operations keep the engine busy while the fill is outstanding. A parked entry
-becomes ready again when its fill has been checked and written to the cache.
-Operations on one page are chained in arrival order, so a later operation on
-a page starts only after the earlier one has left the table. Because the
-engine is the only writer of trie state, every allocation and every entry
-update is ordered without further interlocks.
+Every request is held in a table of 32 walk contexts. An operation takes one
+context for its walk of the current trie and, while the forwarding window is
+open, a second one for its lookup in the previous trie. A claim takes one
+context in the previous trie and a fold one in the current trie. At most 22
+contexts hold operations and their lookups, 8 hold claims and 2 hold folds,
+so neither side can lock the other out.
+
+The walk pipeline has three stages: lookup, read and decide. A ready context
+is picked round robin and sends one node-cache lookup. The sector is
+registered in the read stage and the step is decided in the third stage. A
+step that goes on to its next node re-enters the lookup stage in the next
+cycle and keeps the lookup slot from the arbiter, so up to three steps of
+different contexts are in flight and the cache takes a lookup in every
+cycle. A step whose sector is not in the cache starts a one-beat fill and
+parks its context until the fill has been checked and written to the cache.
+
+Requests on one page are chained in arrival order within each trie.
+Operations and folds of a page form one chain in the current trie, and
+forward lookups and claims of a page form one chain in the previous trie. A
+chained context starts in the cycle its predecessor leaves. Because the
+decide stage is the only writer of trie state, every allocation and entry
+update is ordered without further interlocks, and a forward and a claim of
+one line can never both take a pointer.
+
+Two hazards arise between steps of different pages that share an interior
+sector. A step whose sector was rewritten by the decide stage in its lookup
+cycle or in the next one is retried. A lookup of the sector being written in
+the same cycle is not sent, because the node RAMs take no read and write of
+one word in a cycle, and that step is also retried. For the same reason a
+write into the write-back burst that the cleaner is reading is held back and
+retried. The frames used by the read and decide stages are pinned against
+replacement. A step that finds no free frame or fill slot waits for a fill
+to land or for a retry tick every eight cycles, so that it does not take
+every lookup slot while the cleaner frees frames.
 
 A leaf frame is tagged by slot and page, so a leaf hit costs one step. On a
 leaf miss the walk starts from the root, or from the level-2 node when the
-shortcut register holds the node for the same slot and PA[35:20].
+shortcut register of the slot holds the node for PA[35:20].
 
 2 Ports
 =======
 
-The port list is the one of ``fj_trie`` in the microarchitecture. The
-handshakes that the list leaves open are fixed as follows.
+The port list is the one of ``fj_trie`` in the microarchitecture. The ports
+of the redo path are listed below. They are tied inactive inside when
+``REDO_EN`` is clear.
+
+.. list-table:: Redo-path ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``i_pclaim_valid``, ``o_pclaim_ready``
+     - in, out
+     - logic
+     - Claim handshake
+   * - ``i_pclaim_line``, ``i_pclaim_tag``
+     - in
+     - ``line_t``, ``claim_tag_t``
+     - Line to claim and its tag
+   * - ``o_pclaim_rsp_valid``, ``o_pclaim_rsp``
+     - out
+     - logic, ``claim_rsp_t``
+     - Claim answer with the tag of its claim
+   * - ``o_fwd_valid``, ``o_fwd_ent``
+     - out
+     - logic, ``ent_t``
+     - Forward decision of a logged operation
+   * - ``o_fwd``, ``o_fwd_ptr``
+     - out
+     - logic, ``mptr_t``
+     - Forward to ``o_fwd_ptr`` (1) or no forward (0)
+   * - ``i_fold_valid``, ``o_fold_ready``, ``i_fold``
+     - in, out, in
+     - ``fold_req_t``
+     - Fold of one leaf sector into the current trie
+   * - ``i_alloc_valid``, ``i_alloc_ptr``
+     - in
+     - logic, ``mptr_t``
+     - Head of the free-list prefetch queue
+   * - ``i_alloc_exhausted``
+     - in
+     - logic
+     - No pointer will come before the next commit
+   * - ``o_alloc_take``
+     - out
+     - logic
+     - Pops the head
+   * - ``i_fwd_done``
+     - in
+     - logic
+     - Closes the forwarding window
+   * - ``i_prev_drop``
+     - in
+     - logic
+     - Drops the frames of the previous slot without write-back
+   * - ``o_cur_slot``, ``o_prev_slot``
+     - out
+     - ``slot_t``
+     - Slot roles
+   * - ``o_prev_valid``, ``o_prev_gen``
+     - out
+     - logic, ``gen_t``
+     - The previous slot holds a walkable trie of this generation
+   * - ``o_prev_int_count``, ``o_prev_leaf_count``
+     - out
+     - ``node_t``
+     - One past the highest interior node and leaf of the previous trie
+   * - ``o_prev_synced``
+     - out
+     - logic
+     - The stored image of the previous slot is complete
+
+The handshake rules are given in the table below.
 
 .. list-table:: Port rules
    :header-rows: 1
 
    * - Port
      - Rule
-   * - ``o_alloc_req``
-     - One-cycle pulse. At most one request is open, and it is closed by one
-       pulse of ``i_alloc_valid`` or ``i_alloc_fail``.
    * - ``i_pclaim_valid``, ``o_pclaim_ready``
-     - One claim is in the walker at a time, because ``claim_rsp_t`` carries
-       no tag. A claim and an operation offered in one cycle are taken claim
-       first.
+     - Up to eight claims are open. Operations and copier requests are
+       taken in turn, one per cycle, and nothing is taken while a mark is
+       held.
    * - ``o_pclaim_rsp_valid``
-     - One pulse per claim, in claim order.
+     - One pulse per claim, in any order.
+   * - ``o_alloc_take``
+     - One-cycle pulse, only while ``i_alloc_valid`` is high. A step that
+       needs a pointer while neither ``i_alloc_valid`` nor
+       ``i_alloc_exhausted`` is high waits.
+   * - ``o_fwd_valid``
+     - Exactly one pulse for every log request with ``fwd`` set, never
+       before the handshake of that request.
    * - ``o_rel_valid``, ``o_fill_valid``
      - Registered pulses. A logged-before line gives both in the same cycle.
    * - ``o_log_valid``
      - Four-entry queue in decision order. Marks take the same queue.
    * - ``o_slot_ready``
-     - High while a formatted spare slot exists, and always high once the
-       trie is lost.
+     - High while a formatted spare slot exists.
+   * - ``o_prev_synced``
+     - Registered level. High when no sector of the previous slot is dirty
+       in the cache and no write-back of it is open.
    * - ``o_idle``
-     - No operation or mark held, log queue empty, no fill, write-back or
-       flush outstanding and no allocation open. Formatting may run.
+     - No context, mark or log request held, and no fill, write-back or
+       flush open. Formatting may run.
    * - ``i_enable``
-     - While low, operations are released without touching the trie.
+     - While low, operations are released without touching the trie,
+       claims fail and folds are dropped.
+   * - ``i_prev_drop``
+     - One-cycle pulse, given only while no claim or forward lookup is
+       open.
 
 3 Operation
 ===========
@@ -117,19 +225,31 @@ fill. The answers are given in the table below.
      - None
      - ``o_rel`` only
 
-With ``REDO_EN`` set and the forwarding window open, a logged line continues
-into the previous trie before its log request is queued. The previous trie is
-only read on this path, and a missing node means the line is not valid there.
-A valid entry with pointer 0 gets an MRAM line through ``o_alloc_req``, the
-pointer is written into the previous trie and the log request carries
-``fwd`` and ``fwd_ptr``. A failed allocation gives a log request without
-``fwd``.
+With ``REDO_EN`` set and the forwarding window open, an operation starts its
+lookup in the previous trie when it arrives, in parallel with its walk of
+the current trie. The log request is queued at the current-trie decision
+with ``fwd`` set, which means that a forward decision will follow on
+``o_fwd_valid``. The lookup only reads the previous trie, and a missing node
+means the line is not valid there. A line that the current trie logs and
+whose previous entry is valid with pointer 0 takes a pointer from the
+allocator, the pointer is written into the previous trie and ``o_fwd``
+is 1. Any other logged line, and a line that finds the allocator exhausted,
+gives ``o_fwd`` 0. A lookup whose operation is not logged ends without an
+answer. A lookup that reaches a line needing a pointer before the decision
+of its operation is known waits for it.
 
 A claim walks the previous trie in the same way. A valid entry with pointer 0
-is allocated and answered ``CLAIM_ALLOC``, any other entry ``CLAIM_SKIP``, and
-a failed allocation ``CLAIM_FAIL``.
+takes a pointer and is answered ``CLAIM_ALLOC``, any other entry
+``CLAIM_SKIP``, and an exhausted allocator ``CLAIM_FAIL``. A claim fails at
+once while the previous slot holds no walkable trie.
 
-A ``DEC_MARK`` is held at the input until the operation table is empty. A
+A fold sets each masked line of its leaf sector valid and folded with stamp
+0 and pointer 0 in the current trie, and leaves a valid line unchanged.
+Missing nodes are allocated as for operations. A fold is not answered. The
+copier uses the same port for the full image after a start or a lost trie,
+with every sector of every protected page and mask 11.
+
+A ``DEC_MARK`` is held at the input until the context table is empty. A
 mark whose ``epoch.gen`` differs from the current generation then swaps the
 slot roles before the mark is queued. The first generation after
 ``i_start`` is taken from the first operation or mark.
@@ -159,11 +279,15 @@ node ``n`` is at offset ``n * 1024`` and leaf ``n`` at
        the background
 
 A swap opens the forwarding window (``REDO_EN`` builds), and ``i_fwd_done``
-closes it. At the swap the dirty sectors of the new previous trie are
-written back, and ``i_fwd_done`` writes back the previous trie again so that
-the stored image carries the forwarded pointers. Frames of a slot are
-invalidated without write-back when its formatting starts. Without
-``REDO_EN`` the frames of the old current trie are dropped at the swap.
+closes it. The previous slot is flushed at the swap, when the window closes
+and whenever it is dirty while the window is closed. A flush ends when no
+frame of the slot is dirty and none of its bursts is open, and
+``o_prev_synced`` is high from then until the next pointer write, so the
+committer can read the slot from DRAM. ``o_prev_int_count`` and
+``o_prev_leaf_count`` bound the nodes of the stored image. Frames of a slot
+are invalidated without write-back when its formatting starts and on
+``i_prev_drop``. Without ``REDO_EN`` the frames of the old current trie are
+dropped at the swap.
 
 The formatter writes every sector of a slot with payload zero and its CRC,
 the interior pool first and then the leaf pool, in 16-beat bursts on 256-byte
@@ -200,11 +324,14 @@ Each sector has a valid, a zero and a dirty bit. A fill reads exactly one
 sector and is checked against ``sector_crc`` before it is written. Up to
 eight fills are open, and a fill whose sector is covered by an unanswered
 write-back is retried after that write's B. A victim is chosen round robin
-among frames that are neither dirty nor pinned by a parked operation, an open
-fill or the cleaner. The cleaner writes back the frames at the victim
-pointers ahead of use, and every frame of a slot being flushed. A write-back
-burst covers a run of up to 16 contiguous dirty sectors, and up to eight
-bursts are open.
+among frames that are neither dirty nor pinned by a parked step, a step in
+the pipeline, an open fill or the cleaner. The cleaner writes back dirty
+frames within 12 leaf frames and 4 interior frames of the victim pointers
+ahead of use, and every frame of a slot being flushed. It takes the next
+frame with the last read of a burst. A write-back burst covers a run of up
+to 16 contiguous dirty sectors, and up to 16 bursts are open. The write
+channel is shared with the formatter through a queue of AW owners, so the
+next AW can go while the data of the last burst is still being sent.
 
 The DRAM IDs are given below.
 
@@ -230,10 +357,18 @@ The DRAM IDs are given below.
 A fill with a CRC mismatch or an error response, an error response to a
 write-back or a formatting burst, and an uncorrectable ECC error in a node
 RAM read or scrub all lose the trie. ``o_trie_lost`` pulses once with
-``o_lost_addr`` (0 for a scrub error). From then until the next ``i_start``
-every operation is answered with ``o_rel`` only, every claim with
-``CLAIM_FAIL``, and marks pass without a swap. An operation already past its
-lookup when the loss is seen is answered in the same way.
+``o_lost_addr`` (0 for a scrub error). From then until the next generation
+mark every operation is answered with ``o_rel`` only, claims fail, folds
+are dropped and no forward is made. A step already past its lookup when the
+loss is seen is answered in the same way.
+
+The next mark of a new generation is the recovery. It waits for a formatted
+spare and for every fill to land, swaps the roles as usual and invalidates
+every frame without write-back. The previous slot then holds no walkable
+trie, so ``o_prev_valid`` is low and no window opens. The lost slot and the
+old previous slot are both formatted before they are used again.
+Operations continue on the new current trie, which the copier rebuilds with
+folds. A slot whose formatting saw a burst error is formatted again.
 
 7 Verification
 ==============
@@ -243,27 +378,46 @@ cleared on Verilator and Icarus. A DRAM slave with random latency and ready
 holds the metadata area from random contents. It makes written data visible
 at the B response and flags a fill of a sector with a write still open. Every
 written sector is checked against a bytewise CRC-32C written in the
-testbench. A reference model keeps the stamp and pointer of every line of
-the current and previous tries and checks each answer, each filter fill and
-each forward and claim. The stored images of the previous and current tries
-are walked through their pointers at the end and compared with the model.
-The lost-trie path is run with a bit flip and with an error response on a
-fill.
+testbench. The free list is a prefetch queue with random refill and a mode
+in which it runs dry. A reference model keeps the valid, folded, stamp and
+pointer fields of every line of the current and previous tries. It checks
+every answer, filter fill, log request and forward decision, and every claim
+answer by its tag. A pointer must come from the allocator and be given out
+once, and a line that a claim or forward skipped must have been given a
+pointer by the other. Claims with random tags race forward lookups of the
+same lines, and folds are mixed with writes. The stored image of the
+previous slot is walked and compared with the model whenever
+``o_prev_synced`` rises after a window. Lost tries are made in the current
+slot and in the previous slot by a corrupted fill, by an uncorrectable node
+cache word and by a fill error response, each followed by the recovery mark,
+a check of the roles and normal operation.
 
-The figures measured at a fixed DRAM latency of 40 cycles are listed below.
+The figures measured on Verilator at a fixed DRAM latency of 40 cycles are
+listed below. The window figure is over the budget of 8 cycles per
+operation, and the testbench reports it as a failure.
 
 .. list-table:: Measured rates
    :header-rows: 1
 
    * - Stream
-     - Cycles per operation
-     - DRAM beats per operation
-   * - First writes, a new page each time
-     - 8.65
-     - 0.01 read, 0.77 write
+     - Cycles per answer
+   * - First writes, a new page each time, no previous trie
+     - 4.85
+   * - First writes, a new page each time, window closed
+     - 5.02
+   * - First writes, a new page each time, window open, every line forwarded
+     - 8.52 (8.98 to the last forward)
    * - First writes on a resident leaf
      - 3.05
-     - 0
    * - Logged-before lines on a resident leaf
      - 3.05
-     - 0
+   * - Claims, 8 open, resident leaf, every claim allocated
+     - 3.05
+   * - Claims, 8 open, a new page each time
+     - 7.48
+
+In the window every operation dirties a new leaf of the current trie and a
+leaf of the previous trie, so two one-beat write-back bursts are needed per
+operation, and the cleaner is busy in about three quarters of the cycles.
+The eight fill slots of the cache are the next limit, at about 7.3 cycles
+per operation for 1.25 fills.

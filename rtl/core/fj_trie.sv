@@ -30,17 +30,36 @@ module fj_trie
     output log_req_t  o_log,
     input  logic      i_abort,
 
+    output logic  o_fwd_valid,
+    output ent_t  o_fwd_ent,
+    output logic  o_fwd,
+    output mptr_t o_fwd_ptr,
+
     input  logic       i_pclaim_valid,
     output logic       o_pclaim_ready,
     input  line_t      i_pclaim_line,
+    input  claim_tag_t i_pclaim_tag,
     output logic       o_pclaim_rsp_valid,
     output claim_rsp_t o_pclaim_rsp,
     input  logic       i_fwd_done,
 
-    output logic  o_alloc_req,
+    input  logic      i_fold_valid,
+    output logic      o_fold_ready,
+    input  fold_req_t i_fold,
+
     input  logic  i_alloc_valid,
     input  mptr_t i_alloc_ptr,
-    input  logic  i_alloc_fail,
+    input  logic  i_alloc_exhausted,
+    output logic  o_alloc_take,
+
+    output slot_t o_cur_slot,
+    output slot_t o_prev_slot,
+    output logic  o_prev_valid,
+    output gen_t  o_prev_gen,
+    output node_t o_prev_int_count,
+    output node_t o_prev_leaf_count,
+    output logic  o_prev_synced,
+    input  logic  i_prev_drop,
 
     output logic   o_dram_aw_valid,
     input  logic   i_dram_aw_ready,
@@ -117,6 +136,11 @@ module fj_trie
   pa_t                          fmt_err_addr;
   logic                         fmt_hold;
 
+  // Write-back burst being read by the cleaner
+  logic                         wb_block_r;
+  pa_t                          wb_block_lo_r;
+  pa_t                          wb_block_hi_r;
+
   // Write channels of the two writers
   logic                         wb_aw_valid;
   logic                         wb_aw_ready;
@@ -154,20 +178,39 @@ module fj_trie
       .i_log_ready       (i_log_ready),
       .o_log             (o_log),
       .i_abort           (i_abort),
+      .o_fwd_valid       (o_fwd_valid),
+      .o_fwd_ent         (o_fwd_ent),
+      .o_fwd             (o_fwd),
+      .o_fwd_ptr         (o_fwd_ptr),
       .i_pclaim_valid    (i_pclaim_valid),
       .o_pclaim_ready    (o_pclaim_ready),
       .i_pclaim_line     (i_pclaim_line),
+      .i_pclaim_tag      (i_pclaim_tag),
       .o_pclaim_rsp_valid(o_pclaim_rsp_valid),
       .o_pclaim_rsp      (o_pclaim_rsp),
       .i_fwd_done        (i_fwd_done),
-      .o_alloc_req       (o_alloc_req),
+      .i_fold_valid      (i_fold_valid),
+      .o_fold_ready      (o_fold_ready),
+      .i_fold            (i_fold),
       .i_alloc_valid     (i_alloc_valid),
       .i_alloc_ptr       (i_alloc_ptr),
-      .i_alloc_fail      (i_alloc_fail),
+      .i_alloc_exhausted (i_alloc_exhausted),
+      .o_alloc_take      (o_alloc_take),
+      .o_cur_slot        (o_cur_slot),
+      .o_prev_slot       (o_prev_slot),
+      .o_prev_valid      (o_prev_valid),
+      .o_prev_gen        (o_prev_gen),
+      .o_prev_int_count  (o_prev_int_count),
+      .o_prev_leaf_count (o_prev_leaf_count),
+      .o_prev_synced     (o_prev_synced),
+      .i_prev_drop       (i_prev_drop),
       .o_trie_lost       (o_trie_lost),
       .o_lost_addr       (o_lost_addr),
       .o_idle            (o_idle),
       .o_cnt_trie_hit    (o_cnt_trie_hit),
+      .i_wb_block        (wb_block_r),
+      .i_wb_block_lo     (wb_block_lo_r),
+      .i_wb_block_hi     (wb_block_hi_r),
       .o_leaf_base       (leaf_base),
       .o_int_base        (int_base),
       .o_req_valid       (req_valid),
@@ -300,21 +343,30 @@ module fj_trie
   // ---------------------------------------------------------------------------
   // Write channel sharing
   // ---------------------------------------------------------------------------
-  // The writer that wins AW keeps W until its last beat, and an AW that has
-  // been raised stays with its writer until taken.
+  // An AW that has been raised stays with its writer until taken. W follows
+  // the AW order through a small owner queue, so a writer may send its next
+  // AW while the data of its last burst is still going out.
   typedef enum logic [1:0] {
     WR_NONE,
     WR_WB,
     WR_FMT
   } writer_e;
 
-  writer_e w_owner_r;
-  writer_e aw_lock_r;
-  writer_e aw_sel;
+  localparam int unsigned W_OPEN = 4;
+
+  writer_e                        aw_lock_r;
+  writer_e                        aw_sel;
+  writer_e                        w_owner;
+  logic    [                 1:0] w_owner_bits;
+  logic                           w_owner_valid;
+  logic                           w_queue_ready;
+  logic                           aw_take;
+  logic                           w_last_take;
+  logic    [$clog2(W_OPEN+1)-1:0] wb_open_r;
 
   always_comb begin
     if (aw_lock_r != WR_NONE) aw_sel = aw_lock_r;
-    else if (w_owner_r != WR_NONE) aw_sel = WR_NONE;
+    else if (!w_queue_ready) aw_sel = WR_NONE;
     else if (wb_aw_valid) aw_sel = WR_WB;
     else if (fmt_aw_valid) aw_sel = WR_FMT;
     else aw_sel = WR_NONE;
@@ -324,20 +376,65 @@ module fj_trie
   assign o_dram_aw = (aw_sel == WR_FMT) ? fmt_aw : wb_aw;
   assign wb_aw_ready = (aw_sel == WR_WB) && i_dram_aw_ready;
   assign fmt_aw_ready = (aw_sel == WR_FMT) && i_dram_aw_ready;
+  assign aw_take = o_dram_aw_valid && i_dram_aw_ready;
 
-  assign o_dram_w_valid  = (w_owner_r == WR_WB) ? wb_w_valid : (w_owner_r == WR_FMT) ? fmt_w_valid : 1'b0;
-  assign o_dram_w = (w_owner_r == WR_FMT) ? fmt_w : wb_w;
-  assign wb_w_ready = (w_owner_r == WR_WB) && i_dram_w_ready;
-  assign fmt_w_ready = (w_owner_r == WR_FMT) && i_dram_w_ready;
+  // Only the head of the queue is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  fj_fifo #(
+      .WIDTH($bits(writer_e)),
+      .DEPTH(W_OPEN)
+  ) u_w_owner (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(aw_take),
+      .o_ready(w_queue_ready),
+      .i_data (aw_sel),
+      .o_valid(w_owner_valid),
+      .i_ready(w_last_take),
+      .o_data (w_owner_bits),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign w_owner = writer_e'(w_owner_bits);
+
+  assign o_dram_w_valid = w_owner_valid &&
+      ((w_owner == WR_WB) ? wb_w_valid : (w_owner == WR_FMT) ? fmt_w_valid : 1'b0);
+  assign o_dram_w = (w_owner == WR_FMT) ? fmt_w : wb_w;
+  assign wb_w_ready = w_owner_valid && (w_owner == WR_WB) && i_dram_w_ready;
+  assign fmt_w_ready = w_owner_valid && (w_owner == WR_FMT) && i_dram_w_ready;
+  assign w_last_take = o_dram_w_valid && i_dram_w_ready && o_dram_w.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) aw_lock_r <= WR_NONE;
+    else aw_lock_r <= writer_e'((o_dram_aw_valid && !i_dram_aw_ready) ? aw_sel : WR_NONE);
+  end
+
+  // Sectors of the write-back burst being read. The cleaner reads them from
+  // the node RAMs, which take no read and write of one word in a cycle, so
+  // the walker holds back a write to them. The cleaner reads one burst at a
+  // time, so the newest range covers every read still to come.
+  logic wb_aw_take;
+  logic wb_w_last;
+
+  assign wb_aw_take = aw_take && (aw_sel == WR_WB);
+  assign wb_w_last  = w_last_take && (w_owner == WR_WB);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      w_owner_r <= WR_NONE;
-      aw_lock_r <= WR_NONE;
+      wb_open_r     <= '0;
+      wb_block_r    <= 1'b0;
+      wb_block_lo_r <= '0;
+      wb_block_hi_r <= '0;
     end else begin
-      aw_lock_r <= writer_e'((o_dram_aw_valid && !i_dram_aw_ready) ? aw_sel : WR_NONE);
-      if (o_dram_aw_valid && i_dram_aw_ready) w_owner_r <= aw_sel;
-      else if (o_dram_w_valid && i_dram_w_ready && o_dram_w.last) w_owner_r <= WR_NONE;
+      wb_open_r <= wb_open_r + wb_aw_take - wb_w_last;
+      if (wb_aw_take) begin
+        wb_block_r    <= 1'b1;
+        wb_block_lo_r <= o_dram_aw.addr;
+        wb_block_hi_r <= o_dram_aw.addr + PA_W'({o_dram_aw.len, 4'h0});
+      end else if (wb_w_last && wb_open_r == 1) begin
+        wb_block_r <= 1'b0;
+      end
     end
   end
 
@@ -349,9 +446,8 @@ module fj_trie
   // ---------------------------------------------------------------------------
 `ifdef FJ_ASSERT
   a_w_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(o_dram_aw_valid && i_dram_aw_ready && w_owner_r != WR_NONE))
-  else $error("fj_trie: new write burst before the last one finished its data");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_dram_w_valid && !w_owner_valid))
+  else $error("fj_trie: write data with no burst open");
 
   logic   aw_hold_r;
   mem_a_t aw_prev_r;
@@ -367,7 +463,8 @@ module fj_trie
 
   a_pclaim_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      REDO_EN || !(o_pclaim_ready || o_pclaim_rsp_valid || o_alloc_req))
+      REDO_EN || !(o_pclaim_ready || o_pclaim_rsp_valid || o_alloc_take || o_fold_ready ||
+      o_fwd_valid || o_prev_valid))
   else $error("fj_trie: previous-trie port active without the redo path");
 `endif
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// fj_trie_walk.sv : trie operation table and walk engine
+// fj_trie_walk.sv : walk contexts and pipelined walk engine
 // =============================================================================
 
 module fj_trie_walk
@@ -11,10 +11,7 @@ module fj_trie_walk
     input logic i_clk,
     input logic i_rst_n,
 
-    // Only the metadata area fields are used here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic i_enable,
     input  logic i_start,
     output logic o_start_done,
@@ -33,22 +30,45 @@ module fj_trie_walk
     output log_req_t  o_log,
     input  logic      i_abort,
 
+    output logic  o_fwd_valid,
+    output ent_t  o_fwd_ent,
+    output logic  o_fwd,
+    output mptr_t o_fwd_ptr,
+
     input  logic       i_pclaim_valid,
     output logic       o_pclaim_ready,
     input  line_t      i_pclaim_line,
+    input  claim_tag_t i_pclaim_tag,
     output logic       o_pclaim_rsp_valid,
     output claim_rsp_t o_pclaim_rsp,
     input  logic       i_fwd_done,
 
-    output logic  o_alloc_req,
+    input  logic      i_fold_valid,
+    output logic      o_fold_ready,
+    input  fold_req_t i_fold,
+
     input  logic  i_alloc_valid,
     input  mptr_t i_alloc_ptr,
-    input  logic  i_alloc_fail,
+    input  logic  i_alloc_exhausted,
+    output logic  o_alloc_take,
+
+    output slot_t o_cur_slot,
+    output slot_t o_prev_slot,
+    output logic  o_prev_valid,
+    output gen_t  o_prev_gen,
+    output node_t o_prev_int_count,
+    output node_t o_prev_leaf_count,
+    output logic  o_prev_synced,
+    input  logic  i_prev_drop,
 
     output logic o_trie_lost,
     output pa_t  o_lost_addr,
     output logic o_idle,
     output logic o_cnt_trie_hit,
+
+    input logic i_wb_block,
+    input pa_t  i_wb_block_lo,
+    input pa_t  i_wb_block_hi,
 
     output pa_t o_leaf_base[BUILD_SLOTS],
     output pa_t o_int_base [BUILD_SLOTS],
@@ -103,423 +123,283 @@ module fj_trie_walk
     input  pa_t          i_fmt_err_addr
 );
 
-  localparam int unsigned OPS = 8;
-  localparam int unsigned OP_W = $clog2(OPS);
-  localparam int unsigned SHORT_W = 16;
-
-  typedef enum logic [2:0] {
-    LV_TAG,
-    LV_ROOT,
-    LV_L1,
-    LV_L2,
-    LV_LEAF
-  } level_e;
-
-  typedef enum logic [2:0] {
-    T_FREE,
-    T_READY,
-    T_WAIT,
-    T_CHAIN,
-    T_RUN
-  } op_state_e;
-
-  typedef enum logic [2:0] {
-    E_IDLE,
-    E_REQ,
-    E_RD,
-    E_EXE,
-    E_ALLOC
-  } eng_state_e;
+  typedef logic [CTX_W-1:0] ctx_t;
 
   // ---------------------------------------------------------------------------
-  // Slot roles and configuration
+  // Slot roles
   // ---------------------------------------------------------------------------
-  pa_t                     slot_base_r     [BUILD_SLOTS];
-  pa_t                     leaf_base_r     [BUILD_SLOTS];
-  logic  [           23:0] slot_pages_r;
-  node_t                   int_nodes_r;
-  // Pool bound for the allocator assertion
-  /* verilator lint_off UNUSEDSIGNAL */
-  node_t                   leaf_limit_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  slot_t                   cur_slot_r;
-  slot_t                   prev_slot_r;
-  slot_t                   spare_slot_r;
-  logic                    prev_used_r;
-  logic                    spare_ready_r;
-  logic                    fwd_open_r;
-  logic                    running_r;
-  logic                    starting_r;
-  logic  [            1:0] start_step_r;
-  logic                    fmt_pending_r;
-  logic                    fmt_for_start_r;
-  slot_t                   fmt_slot_r;
-  gen_t                    cur_gen_r;
-  logic                    gen_known_r;
-  logic                    lost_r;
-  logic  [BUILD_SLOTS-1:0] flush_mask_r;
-  node_t                   int_next_r      [BUILD_SLOTS];
-  node_t                   leaf_next_r     [BUILD_SLOTS];
-  logic                    prev_valid;
-
-  assign prev_valid = REDO_EN && prev_used_r;
-
-  // ---------------------------------------------------------------------------
-  // Operation table
-  // ---------------------------------------------------------------------------
-  op_state_e                t_state_r    [OPS];
-  logic       [    OPS-1:0] t_claim_r;
-  dec_kind_e                t_kind_r     [OPS];
-  ent_t                     t_ent_r      [OPS];
-  line_t                    t_line_r     [OPS];
-  epoch_t                   t_epoch_r    [OPS];
-  logic       [    OPS-1:0] t_prev_r;
-  level_e                   t_level_r    [OPS];
-  node_t                    t_node_r     [OPS];
-  logic       [    OPS-1:0] t_new_r;
-  logic       [ FILL_W-1:0] t_tag_r      [OPS];
-  logic       [    OPS-1:0] t_pinned_r;
-  logic       [    OPS-1:0] t_pin_int_r;
-  logic       [        5:0] t_pin_frame_r[OPS];
-  logic       [   OP_W-1:0] t_chain_r    [OPS];
-  logic       [    OPS-1:0] t_succ_r;
-
-  // ---------------------------------------------------------------------------
-  // Engine registers
-  // ---------------------------------------------------------------------------
-  eng_state_e               e_state_r;
-  logic       [   OP_W-1:0] e_idx_r;
-  logic                     e_claim_r;
-  dec_kind_e                e_kind_r;
-  ent_t                     e_ent_r;
-  line_t                    e_line_r;
-  epoch_t                   e_epoch_r;
-  logic                     e_prev_r;
-  level_e                   e_level_r;
-  node_t                    e_node_r;
-  logic                     e_new_r;
-  cache_rsp_e               x_status_r;
-  logic       [        5:0] x_frame_r;
-  node_t                    x_node_r;
-  logic       [ FILL_W-1:0] x_tag_r;
-  logic       [       95:0] x_data_r;
-  logic                     x_double_r;
-  logic                     x_woke_r;
-
-  // Shortcut from the upper address bits to the level-2 node
-  logic                     sc_valid_r;
-  slot_t                    sc_slot_r;
-  logic       [SHORT_W-1:0] sc_prefix_r;
-  node_t                    sc_node_r;
-
-  // ---------------------------------------------------------------------------
-  // Engine decode
-  // ---------------------------------------------------------------------------
-  slot_t                    e_slot;
-  logic       [        7:0] e_index;
-  logic                     e_int_level;
-  leaf_ent_t                x_leaf;
-  node_t                    x_child;
-  logic                     x_logged;
-  logic                     x_woke;
-  logic                     sc_hit;
-
-  assign e_slot      = e_prev_r ? prev_slot_r : cur_slot_r;
-  assign e_int_level = (e_level_r == LV_ROOT) || (e_level_r == LV_L1) || (e_level_r == LV_L2);
-  assign x_leaf      = e_line_r[0] ? x_data_r[95:48] : x_data_r[47:0];
-  assign x_logged    = x_leaf.valid && !x_leaf.folded && (x_leaf.stamp == e_epoch_r.stamp);
-  assign x_woke      = x_woke_r || (i_wake_valid && (i_wake_tag == x_tag_r));
-  assign sc_hit      = sc_valid_r && (sc_slot_r == e_slot) && (sc_prefix_r == e_line_r[29:14]);
-
-  always_comb begin
-    unique case (e_level_r)
-      LV_ROOT: e_index = e_line_r[29:22];
-      LV_L1:   e_index = e_line_r[21:14];
-      default: e_index = e_line_r[13:6];
-    endcase
-  end
-
-  assign x_child = x_data_r[e_index[1:0]*24+:24];
-
-  // ---------------------------------------------------------------------------
-  // Cache request
-  // ---------------------------------------------------------------------------
-  logic answer_off;
-
-  // Lost or disabled tracking answers at once without touching the trie
-  assign answer_off    = (e_state_r == E_REQ) && (lost_r || !i_enable);
-
-  assign o_req_valid   = (e_state_r == E_REQ) && !answer_off;
-  assign o_req_int     = e_int_level;
-  assign o_req_slot    = e_slot;
-  assign o_req_key     = e_int_level ? e_node_r : line_page(e_line_r);
-  assign o_req_node    = e_node_r;
-  assign o_req_sector  = e_int_level ? e_index[7:2] : {1'b0, e_line_r[5:1]};
-  assign o_req_install = (e_level_r != LV_TAG);
-  assign o_req_new     = e_new_r;
-
-  // ---------------------------------------------------------------------------
-  // Engine actions
-  // ---------------------------------------------------------------------------
-  logic              act_park;
-  logic              act_park_wait;
-  logic              act_next;
-  level_e            next_level;
-  node_t             next_node;
-  logic              next_new;
-  logic              next_prev;
-  logic              act_retire;
-  logic              act_alloc;
-  logic              act_stall;
-  logic              alloc_int;
-  logic              alloc_leaf;
-  logic              sc_set;
-  logic              rel_set;
-  logic              fill_set;
-  logic              hit_set;
-  logic              log_push;
-  logic              log_fwd;
-  mptr_t             log_ptr;
-  logic              claim_set;
-  claim_rsp_e        claim_code;
-  mptr_t             claim_ptr;
-  logic              log_space;
-  leaf_ent_t         new_leaf;
-  logic       [95:0] new_int;
-  node_t             new_child;
-
-  always_comb begin
-    new_child = (e_level_r == LV_L2) ? leaf_next_r[e_slot] : int_next_r[e_slot];
-    new_int = x_data_r;
-    new_int[e_index[1:0]*24+:24] = new_child;
-    new_leaf = x_leaf;
-    if (e_prev_r) begin
-      new_leaf.ptr = i_alloc_ptr;
-    end else begin
-      new_leaf.valid  = 1'b1;
-      new_leaf.folded = 1'b0;
-      new_leaf.stamp  = e_epoch_r.stamp;
-    end
-    new_leaf.rsvd = '0;
-  end
-
-  always_comb begin
-    act_park = 1'b0;
-    act_park_wait = 1'b0;
-    act_next = 1'b0;
-    next_level = e_level_r;
-    next_node = e_node_r;
-    next_new = 1'b0;
-    next_prev = e_prev_r;
-    act_retire = 1'b0;
-    act_alloc = 1'b0;
-    act_stall = 1'b0;
-    alloc_int = 1'b0;
-    alloc_leaf = 1'b0;
-    sc_set = 1'b0;
-    rel_set = 1'b0;
-    fill_set = 1'b0;
-    hit_set = 1'b0;
-    log_push = 1'b0;
-    log_fwd = 1'b0;
-    log_ptr = '0;
-    claim_set = 1'b0;
-    claim_code = CLAIM_SKIP;
-    claim_ptr = '0;
-    o_wr_valid = 1'b0;
-    o_wr_int = e_int_level;
-    o_wr_frame = x_frame_r;
-    o_wr_sector = e_int_level ? e_index[7:2] : {1'b0, e_line_r[5:1]};
-    o_wr_node = e_int_level ? e_node_r : x_node_r;
-    o_wr_payload  = e_int_level ? new_int :
-        (e_line_r[0] ? {new_leaf, x_data_r[47:0]} : {x_data_r[95:48], new_leaf});
-
-    unique case (e_state_r)
-      E_REQ: begin
-        if (answer_off) begin
-          act_retire = 1'b1;
-          claim_set  = e_claim_r;
-          claim_code = CLAIM_FAIL;
-          rel_set    = !e_claim_r;
-        end
-      end
-
-      // A tag miss needs no data, so the walk starts from the next cycle
-      E_RD: begin
-        if (i_rsp_status == RSP_MISS) begin
-          act_next   = 1'b1;
-          next_level = level_e'(sc_hit ? LV_L2 : LV_ROOT);
-          next_node  = sc_hit ? sc_node_r : '0;
-        end
-      end
-
-      E_EXE: begin
-        if (lost_r || !i_enable) begin
-          act_retire = 1'b1;
-          claim_set  = e_claim_r;
-          claim_code = CLAIM_FAIL;
-          rel_set    = !e_claim_r;
-        end else if (x_status_r == RSP_BUSY || x_double_r) begin
-          act_park = 1'b1;
-        end else if (x_status_r == RSP_WAIT) begin
-          act_park      = 1'b1;
-          act_park_wait = !x_woke;
-        end else if (e_int_level) begin
-          act_next = 1'b1;
-          unique case (e_level_r)
-            LV_ROOT: next_level = LV_L1;
-            LV_L1:   next_level = LV_L2;
-            default: next_level = LV_LEAF;
-          endcase
-          sc_set = (e_level_r == LV_L1);
-          if (x_child != '0) begin
-            next_node = x_child;
-          end else if (e_prev_r) begin
-            // No path in the previous trie, so the line was never stamped there
-            act_next   = 1'b0;
-            sc_set     = 1'b0;
-            act_stall  = !e_claim_r && !log_space;
-            act_retire = !act_stall;
-            log_push   = !e_claim_r && !act_stall;
-            claim_set  = e_claim_r;
-          end else begin
-            next_node  = new_child;
-            next_new   = 1'b1;
-            o_wr_valid = 1'b1;
-            alloc_int  = (e_level_r != LV_L2);
-            alloc_leaf = (e_level_r == LV_L2);
-          end
-        end else if (!e_prev_r) begin
-          if (x_logged) begin
-            act_retire = 1'b1;
-            rel_set    = 1'b1;
-            fill_set   = 1'b1;
-            hit_set    = 1'b1;
-          end else if (i_abort) begin
-            act_retire = 1'b1;
-            rel_set    = 1'b1;
-            fill_set   = 1'b1;
-            o_wr_valid = 1'b1;
-          end else if (REDO_EN && fwd_open_r && prev_valid) begin
-            act_next   = 1'b1;
-            next_prev  = 1'b1;
-            next_level = LV_TAG;
-            next_node  = '0;
-            fill_set   = 1'b1;
-            o_wr_valid = 1'b1;
-          end else if (log_space) begin
-            act_retire = 1'b1;
-            fill_set   = 1'b1;
-            log_push   = 1'b1;
-            o_wr_valid = 1'b1;
-          end else begin
-            act_stall = 1'b1;
-          end
-        end else if (!e_claim_r && !log_space) begin
-          act_stall = 1'b1;
-        end else if (x_leaf.valid && x_leaf.ptr == '0) begin
-          act_alloc = 1'b1;
-        end else begin
-          act_retire = 1'b1;
-          log_push   = !e_claim_r;
-          claim_set  = e_claim_r;
-        end
-      end
-
-      E_ALLOC: begin
-        if ((i_alloc_valid || i_alloc_fail) && (lost_r || !i_enable)) begin
-          act_retire = 1'b1;
-          claim_set  = e_claim_r;
-          claim_code = CLAIM_FAIL;
-          rel_set    = !e_claim_r;
-        end else if (i_alloc_valid || i_alloc_fail) begin
-          act_retire = 1'b1;
-          log_push   = !e_claim_r;
-          log_fwd    = i_alloc_valid;
-          log_ptr    = i_alloc_valid ? i_alloc_ptr : '0;
-          claim_set  = e_claim_r;
-          claim_code = claim_rsp_e'(i_alloc_valid ? CLAIM_ALLOC : CLAIM_FAIL);
-          claim_ptr  = log_ptr;
-          o_wr_valid = i_alloc_valid;
-        end
-      end
-
-      default: ;
-    endcase
-  end
-
-  // ---------------------------------------------------------------------------
-  // Input acceptance
-  // ---------------------------------------------------------------------------
-  logic                table_empty;
-  logic     [ OPS-1:0] free_vec;
-  logic     [OP_W-1:0] free_idx;
-  logic                accept_ok;
-  logic                take_op;
-  logic                take_mark;
-  logic                take_claim;
-  logic                claim_open;
-  line_t               new_line;
-  logic     [ OPS-1:0] chain_vec;
-  logic     [OP_W-1:0] chain_idx;
-  logic                mark_pending_r;
+  logic                        running;
+  logic                        gen_known;
+  gen_t                        cur_gen;
+  logic                        spare_ready;
+  logic                        fwd_open;
+  logic                        lost;
+  slot_t                       cur_slot;
+  slot_t                       prev_slot;
+  logic                        prev_walk;
+  pa_t       [BUILD_SLOTS-1:0] leaf_base;
+  pa_t       [BUILD_SLOTS-1:0] int_base;
+  node_t     [BUILD_SLOTS-1:0] int_next;
+  node_t     [BUILD_SLOTS-1:0] leaf_next;
+  logic                        sc_hit;
+  node_t                       sc_node;
+  logic                        take_op;
+  logic                        mark_go;
   // The kind of a held mark is known
   /* verilator lint_off UNUSEDSIGNAL */
-  dec_req_t            mark_r;
+  dec_req_t                    mark_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  slot_t                       x_slot;
+  logic                        x_alloc_int;
+  logic                        x_alloc_leaf;
+  logic                        x_sc_set;
+  walk_pos_t                   x_next_pos;
+  line_t                       x_line_r;
+  logic                        x_prev_write;
+
+  fj_trie_walk_slots #(
+      .REDO_EN(REDO_EN)
+  ) u_slots (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (i_cfg),
+      .i_start          (i_start),
+      .o_start_done     (o_start_done),
+      .o_slot_ready     (o_slot_ready),
+      .o_running        (running),
+      .i_take_op        (take_op),
+      .i_op_gen         (i_op.epoch.gen),
+      .i_mark_go        (mark_go),
+      .i_mark_gen       (mark_r.epoch.gen),
+      .o_gen_known      (gen_known),
+      .o_cur_gen        (cur_gen),
+      .o_spare_ready    (spare_ready),
+      .i_fwd_done       (i_fwd_done),
+      .i_prev_drop      (i_prev_drop),
+      .o_fwd_open       (fwd_open),
+      .i_alloc_slot     (x_slot),
+      .i_alloc_int      (x_alloc_int),
+      .i_alloc_leaf     (x_alloc_leaf),
+      .o_int_next       (int_next),
+      .o_leaf_next      (leaf_next),
+      .i_sc_set         (x_sc_set),
+      .i_sc_set_slot    (x_slot),
+      .i_sc_set_prefix  (x_line_r[29:14]),
+      .i_sc_set_node    (x_next_pos.node),
+      .i_sc_slot        (x_slot),
+      .i_sc_prefix      (x_line_r[29:14]),
+      .o_sc_hit         (sc_hit),
+      .o_sc_node        (sc_node),
+      .i_prev_write     (x_prev_write),
+      .o_cur_slot       (cur_slot),
+      .o_prev_slot      (prev_slot),
+      .o_prev_valid     (prev_walk),
+      .o_prev_gen       (o_prev_gen),
+      .o_prev_int_count (o_prev_int_count),
+      .o_prev_leaf_count(o_prev_leaf_count),
+      .o_prev_synced    (o_prev_synced),
+      .o_trie_lost      (o_trie_lost),
+      .o_lost_addr      (o_lost_addr),
+      .o_lost           (lost),
+      .i_cache_lost     (i_cache_lost),
+      .i_cache_lost_addr(i_cache_lost_addr),
+      .o_leaf_base      (leaf_base),
+      .o_int_base       (int_base),
+      .o_flush_mask     (o_flush_mask),
+      .i_flush_busy     (i_flush_busy),
+      .o_inv_all        (o_inv_all),
+      .o_inv_mask       (o_inv_mask),
+      .o_fmt_go         (o_fmt_go),
+      .o_fmt_base       (o_fmt_base),
+      .o_fmt_pages      (o_fmt_pages),
+      .o_fmt_int_nodes  (o_fmt_int_nodes),
+      .i_fmt_busy       (i_fmt_busy),
+      .i_fmt_done       (i_fmt_done),
+      .i_fmt_err        (i_fmt_err),
+      .i_fmt_err_addr   (i_fmt_err_addr)
+  );
 
   always_comb begin
-    free_idx  = '0;
-    chain_idx = '0;
-    for (int i = OPS - 1; i >= 0; i--) begin
-      free_vec[i] = (t_state_r[i] == T_FREE);
-      chain_vec[i] = (t_state_r[i] != T_FREE) && !t_succ_r[i] &&
-          (line_page(t_line_r[i]) == line_page(new_line)) && !(act_retire && e_idx_r == OP_W'(i));
-      if (free_vec[i]) free_idx = OP_W'(i);
-      if (chain_vec[i]) chain_idx = OP_W'(i);
+    for (int unsigned s = 0; s < BUILD_SLOTS; s++) begin
+      o_leaf_base[s] = leaf_base[s];
+      o_int_base[s]  = int_base[s];
+    end
+  end
+
+  assign o_cur_slot   = cur_slot;
+  assign o_prev_slot  = prev_slot;
+  assign o_prev_valid = prev_walk;
+  assign o_lost_state = lost;
+
+  // ---------------------------------------------------------------------------
+  // Context table
+  // ---------------------------------------------------------------------------
+  ctx_state_e               c_state_r    [CTX];
+  role_e                    c_role_r     [CTX];
+  dec_kind_e                c_kind_r     [CTX];
+  ent_t                     c_ent_r      [CTX];
+  line_t                    c_line_r     [CTX];
+  epoch_t                   c_epoch_r    [CTX];
+  claim_tag_t               c_tag_r      [CTX];
+  logic        [       1:0] c_mask_r     [CTX];
+  walk_pos_t                c_pos_r      [CTX];
+  logic        [FILL_W-1:0] c_fill_r     [CTX];
+  logic        [   CTX-1:0] c_pinned_r;
+  logic        [   CTX-1:0] c_pin_int_r;
+  logic        [       5:0] c_pin_frame_r[CTX];
+  ctx_t                     c_chain_r    [CTX];
+  logic        [   CTX-1:0] c_succ_r;
+  ctx_t                     c_sib_r      [CTX];
+  logic        [   CTX-1:0] c_has_sib_r;
+  logic        [   CTX-1:0] c_dec_r;
+  logic        [   CTX-1:0] c_dec_log_r;
+  logic        [   CTX-1:0] c_logout_r;
+  logic        [   CTX-1:0] c_fwd_r;
+  mptr_t                    c_fwd_ptr_r  [CTX];
+
+  logic        [   CTX-1:0] free_vec;
+  logic        [   CTX-1:0] prev_vec;
+  logic        [   CTX-1:0] free_now;
+  logic                     table_empty;
+  int unsigned              op_count;
+  int unsigned              claim_count;
+  int unsigned              fold_count;
+
+  always_comb begin
+    op_count    = 0;
+    claim_count = 0;
+    fold_count  = 0;
+    for (int unsigned i = 0; i < CTX; i++) begin
+      free_vec[i] = (c_state_r[i] == C_FREE);
+      prev_vec[i] = (c_role_r[i] == ROLE_FWD) || (c_role_r[i] == ROLE_CLAIM);
+      if (!free_vec[i] && (c_role_r[i] == ROLE_OP || c_role_r[i] == ROLE_FWD)) op_count++;
+      if (!free_vec[i] && c_role_r[i] == ROLE_CLAIM) claim_count++;
+      if (!free_vec[i] && c_role_r[i] == ROLE_FOLD) fold_count++;
     end
   end
 
   assign table_empty = (free_vec == '1);
-  assign accept_ok   = running_r && !starting_r && !mark_pending_r && (free_vec != '0) &&
-      i_cache_init_done;
 
-  // Claim answers carry no tag, so one claim at a time keeps them in order
-  assign claim_open = (t_claim_r & ~free_vec) != '0;
-  assign o_pclaim_ready = REDO_EN && accept_ok && !claim_open;
-  assign o_op_ready = accept_ok && !(o_pclaim_ready && i_pclaim_valid);
-  assign take_claim = o_pclaim_ready && i_pclaim_valid;
+  // ---------------------------------------------------------------------------
+  // Input acceptance
+  // ---------------------------------------------------------------------------
+  // One source per cycle. Operations and copier requests take turns so that
+  // neither side starves the other.
+  ctx_t  free_lo;
+  ctx_t  free_hi;
+  logic  accept_ok;
+  logic  op_room;
+  logic  claim_room;
+  logic  fold_room;
+  logic  op_first_r;
+  logic  op_want;
+  logic  side_want;
+  logic  take_mark;
+  logic  take_claim;
+  logic  take_fold;
+  logic  take_fwd;
+  logic  mark_pending_r;
+  line_t side_line;
+
+  always_comb begin
+    free_lo = '0;
+    free_hi = '0;
+    for (int i = CTX - 1; i >= 0; i--) if (free_vec[i]) free_lo = ctx_t'(i);
+    for (int i = 0; i < CTX; i++) if (free_vec[i]) free_hi = ctx_t'(i);
+  end
+
+  assign accept_ok = running && !mark_pending_r && i_cache_init_done;
+  assign op_room = (i_op.kind == DEC_MARK) || (op_count + 2 <= CTX_OPS);
+  assign claim_room = REDO_EN && (claim_count < CTX_CLAIMS);
+  assign fold_room = REDO_EN && (fold_count < CTX_FOLDS);
+  assign op_want = i_op_valid && op_room;
+  assign side_want = (i_pclaim_valid && claim_room) || (i_fold_valid && fold_room);
+
+  assign o_op_ready = accept_ok && op_room && !(side_want && !op_first_r);
+  assign o_pclaim_ready = accept_ok && claim_room && !(op_want && op_first_r);
+  assign o_fold_ready   = accept_ok && fold_room && !(op_want && op_first_r) &&
+      !(i_pclaim_valid && claim_room);
+
   assign take_op = i_op_valid && o_op_ready && (i_op.kind != DEC_MARK);
   assign take_mark = i_op_valid && o_op_ready && (i_op.kind == DEC_MARK);
-  assign new_line = take_claim ? i_pclaim_line : i_op.line;
+  assign take_claim = i_pclaim_valid && o_pclaim_ready;
+  assign take_fold = i_fold_valid && o_fold_ready;
+  assign take_fwd = REDO_EN && take_op && fwd_open && prev_walk;
+  assign side_line = take_claim ? i_pclaim_line : {i_fold.page, i_fold.sector, 1'b0};
 
-  logic e_leaves;
+  // Operations and folds on a page walk the current trie in arrival order,
+  // and forward lookups and claims do so in the previous trie
+  logic      [CTX-1:0] tail_cur;
+  logic      [CTX-1:0] tail_prev;
+  ctx_t                tail_cur_idx;
+  ctx_t                tail_prev_idx;
+  page_t               new_page;
+  logic                new_chained;
+  walk_pos_t           pos_start;
 
-  assign e_leaves = act_park || act_retire;
+  assign new_page    = line_page(take_op ? i_op.line : side_line);
+  assign new_chained = take_claim ? (tail_prev != '0) : (tail_cur != '0);
+
+  function automatic walk_pos_t leaf_tag_pos();
+    walk_pos_t pos;
+    pos       = '0;
+    pos.level = LV_TAG;
+    return pos;
+  endfunction
+
+  assign pos_start = leaf_tag_pos();
+
+  always_comb begin
+    tail_cur_idx  = '0;
+    tail_prev_idx = '0;
+    for (int i = CTX - 1; i >= 0; i--) begin
+      tail_cur[i] = !free_vec[i] && !c_succ_r[i] && !free_now[i] && !prev_vec[i] &&
+          (line_page(c_line_r[i]) == new_page);
+      tail_prev[i] = !free_vec[i] && !c_succ_r[i] && !free_now[i] && prev_vec[i] &&
+          (line_page(c_line_r[i]) == new_page);
+      if (tail_cur[i]) tail_cur_idx = ctx_t'(i);
+      if (tail_prev[i]) tail_prev_idx = ctx_t'(i);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Engine selection
   // ---------------------------------------------------------------------------
-  logic [ OPS-1:0] ready_vec;
-  logic [OP_W-1:0] pick_idx;
-  logic            pick;
+  logic [CTX-1:0] ready_vec;
+  ctx_t           pick_idx;
+  logic           pick;
+  logic           x_next;
+  logic           log_space;
 
-  // A chained operation may start in the cycle its predecessor retires,
-  // because the predecessor's last write lands at that same edge.
+  // A step that found no free frame or fill slot waits for a landed fill or
+  // for the next retry tick, so that it does not take every lookup slot
+  // while the cleaner frees frames.
+  logic [    2:0] retry_tick_r;
+  logic           retry_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) retry_tick_r <= '0;
+    else retry_tick_r <= retry_tick_r + 1'b1;
+  end
+
+  assign retry_go = (retry_tick_r == '0) || i_wake_valid;
+
   always_comb begin
-    for (int unsigned i = 0; i < OPS; i++) begin
-      ready_vec[i] = (t_state_r[i] == T_READY) ||
-          (act_retire && t_state_r[i] == T_CHAIN && t_chain_r[i] == e_idx_r);
+    for (int unsigned i = 0; i < CTX; i++) begin
+      ready_vec[i] = (c_state_r[i] == C_READY) || (c_state_r[i] == C_BUSY && retry_go) ||
+          (c_state_r[i] == C_LOGQ && log_space) ||
+          (c_state_r[i] == C_ALLOC && (i_alloc_valid || i_alloc_exhausted)) ||
+          (c_state_r[i] == C_CHAIN && free_now[c_chain_r[i]]);
     end
   end
 
-  // The next operation is taken in the cycle the current one leaves
-  assign pick = ((e_state_r == E_IDLE) || e_leaves) && (ready_vec != '0);
+  // A context that goes on to its next node keeps the lookup slot
+  assign pick = (ready_vec != '0) && !x_next;
 
   // Only the index of the grant is used
   /* verilator lint_off PINCONNECTEMPTY */
   fj_rr_arb #(
-      .N(OPS)
+      .N(CTX)
   ) u_pick (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -531,46 +411,348 @@ module fj_trie_walk
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
-  // Mark and role swap
+  // Pipeline: lookup, read, decide
   // ---------------------------------------------------------------------------
-  logic mark_go;
-  logic mark_new_gen;
-  logic swap;
+  logic                    s1_valid_r;
+  ctx_t                    s1_idx_r;
+  role_e                   s1_role_r;
+  line_t                   s1_line_r;
+  walk_pos_t               s1_pos_r;
+  logic                    s2_valid_r;
+  ctx_t                    s2_idx_r;
+  role_e                   s2_role_r;
+  line_t                   s2_line_r;
+  walk_pos_t               s2_pos_r;
+  logic                    s2_off_r;
+  logic                    s2_retry_r;
+  logic                    x_valid_r;
+  ctx_t                    x_idx_r;
+  role_e                   x_role_r;
+  walk_pos_t               x_pos_r;
+  logic                    x_off_r;
+  logic                    x_retry_r;
+  logic                    x_stale_r;
+  cache_rsp_e              x_status_r;
+  logic       [       5:0] x_frame_r;
+  node_t                   x_node_r;
+  logic       [FILL_W-1:0] x_tag_r;
+  logic       [      95:0] x_data_r;
+  logic                    x_double_r;
+  logic                    x_woke_r;
 
-  assign mark_new_gen = gen_known_r && (mark_r.epoch.gen != cur_gen_r) && !lost_r;
-  assign mark_go = mark_pending_r && table_empty && (e_state_r == E_IDLE) && log_space &&
-      (!mark_new_gen || spare_ready_r);
-  assign swap = mark_go && mark_new_gen;
+  logic                    s1_prev;
+  logic                    s1_int;
+  logic                    s1_off;
+  logic       [       5:0] s1_index_sector;
+  logic                    s2_int;
+  logic       [       5:0] s2_sector;
+  logic                    s2_stale;
+  logic                    wr_last_r;
+  logic                    wr_last_int_r;
+  logic       [       5:0] wr_last_frame_r;
+  logic       [       5:0] wr_last_sector_r;
 
-  // ---------------------------------------------------------------------------
-  // Log queue
-  // ---------------------------------------------------------------------------
-  log_req_t log_in;
-  logic     log_in_valid;
+  assign s1_prev = (s1_role_r == ROLE_FWD) || (s1_role_r == ROLE_CLAIM);
+  assign s1_int  = (s1_pos_r.level == LV_ROOT) || (s1_pos_r.level == LV_L1) ||
+      (s1_pos_r.level == LV_L2);
+  assign s1_off = lost || !i_enable || ((s1_role_r == ROLE_CLAIM) && !prev_walk);
 
   always_comb begin
-    log_in_valid = log_push || mark_go;
-    if (mark_go) begin
-      log_in.kind    = DEC_MARK;
-      log_in.ent     = mark_r.ent;
-      log_in.line    = mark_r.line;
-      log_in.epoch   = mark_r.epoch;
-      log_in.fwd     = 1'b0;
-      log_in.fwd_ptr = '0;
+    unique case (s1_pos_r.level)
+      LV_ROOT: s1_index_sector = s1_line_r[29:24];
+      LV_L1:   s1_index_sector = s1_line_r[21:16];
+      default: s1_index_sector = s1_line_r[13:8];
+    endcase
+  end
+
+  // The node RAMs take no read and write of one word in a cycle, so a lookup
+  // of the sector being written now is not sent and the step is retried.
+  logic s1_collide;
+
+  assign s1_collide = o_wr_valid && (o_wr_int == s1_int) && (x_slot == o_req_slot) &&
+      (o_wr_sector == o_req_sector) &&
+      (s1_int ? (x_pos_r.node == s1_pos_r.node) : (line_page(
+      x_line_r
+  ) == line_page(
+      s1_line_r
+  )));
+
+  assign o_req_valid = s1_valid_r && !s1_off && !s1_collide;
+  assign o_req_int = s1_int;
+  assign o_req_slot = s1_prev ? prev_slot : cur_slot;
+  assign o_req_key = s1_int ? s1_pos_r.node : line_page(s1_line_r);
+  assign o_req_node = s1_pos_r.node;
+  assign o_req_sector = s1_int ? s1_index_sector : {1'b0, s1_line_r[5:1]};
+  assign o_req_install = (s1_pos_r.level != LV_TAG);
+  assign o_req_new = s1_pos_r.new_node;
+
+  // A step reads its sector in the lookup cycle, so a write by the deciding
+  // step in that cycle or the next one is not seen and the step is retried.
+  assign s2_int    = (s2_pos_r.level == LV_ROOT) || (s2_pos_r.level == LV_L1) ||
+      (s2_pos_r.level == LV_L2);
+  assign s2_sector = s2_int ? (s2_pos_r.level == LV_ROOT ? 6'(s2_line_r[29:24]) :
+      s2_pos_r.level == LV_L1 ? 6'(s2_line_r[21:16]) : 6'(s2_line_r[13:8])) :
+      {1'b0, s2_line_r[5:1]};
+  assign s2_stale  = (wr_last_r && wr_last_int_r == s2_int && wr_last_frame_r == i_rsp_frame &&
+      wr_last_sector_r == s2_sector) || (o_wr_valid && o_wr_int == s2_int &&
+      o_wr_frame == i_rsp_frame && o_wr_sector == s2_sector);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      x_valid_r  <= 1'b0;
+      wr_last_r  <= 1'b0;
     end else begin
-      log_in.kind    = e_kind_r;
-      log_in.ent     = e_ent_r;
-      log_in.line    = e_line_r;
-      log_in.epoch   = e_epoch_r;
-      log_in.fwd     = log_fwd;
-      log_in.fwd_ptr = log_ptr;
+      s1_valid_r <= x_next || pick;
+      s2_valid_r <= s1_valid_r;
+      x_valid_r  <= s2_valid_r;
+      wr_last_r  <= o_wr_valid;
     end
   end
 
-  logic [2:0] log_count;
+  // Address of the sector a step may write, for the write-back guard
+  pa_t   s2_wr_addr;
+  pa_t   x_wr_addr_r;
+  slot_t s2_slot;
+  logic  x_wr_block;
+
+  assign s2_slot = ((s2_role_r == ROLE_FWD) || (s2_role_r == ROLE_CLAIM)) ? prev_slot : cur_slot;
+  assign s2_wr_addr = s2_int ?
+      int_base[s2_slot] + PA_W'({s2_pos_r.node, 10'h0}) + PA_W'({s2_sector, 4'h0}) :
+      leaf_base[s2_slot] + PA_W'({i_rsp_node, 9'h0}) + PA_W'({s2_sector, 4'h0});
+  assign x_wr_block = i_wb_block && (x_wr_addr_r >= i_wb_block_lo) &&
+      (x_wr_addr_r <= i_wb_block_hi);
+
+  always_ff @(posedge i_clk) begin
+    x_wr_addr_r <= s2_wr_addr;
+  end
+
+
+  always_ff @(posedge i_clk) begin
+    if (x_next) begin
+      s1_idx_r  <= x_idx_r;
+      s1_role_r <= x_role_r;
+      s1_line_r <= x_line_r;
+      s1_pos_r  <= x_next_pos;
+    end else begin
+      s1_idx_r  <= pick_idx;
+      s1_role_r <= c_role_r[pick_idx];
+      s1_line_r <= c_line_r[pick_idx];
+      s1_pos_r  <= c_pos_r[pick_idx];
+    end
+    s2_idx_r         <= s1_idx_r;
+    s2_role_r        <= s1_role_r;
+    s2_line_r        <= s1_line_r;
+    s2_pos_r         <= s1_pos_r;
+    s2_off_r         <= s1_off;
+    s2_retry_r       <= s1_collide;
+    x_idx_r          <= s2_idx_r;
+    x_role_r         <= s2_role_r;
+    x_line_r         <= s2_line_r;
+    x_pos_r          <= s2_pos_r;
+    x_off_r          <= s2_off_r;
+    x_retry_r        <= s2_retry_r;
+    x_stale_r        <= s2_stale;
+    x_status_r       <= i_rsp_status;
+    x_frame_r        <= i_rsp_frame;
+    x_node_r         <= i_rsp_node;
+    x_tag_r          <= i_rsp_tag;
+    x_data_r         <= i_rsp_data;
+    x_double_r       <= i_rsp_double;
+    x_woke_r         <= i_wake_valid && (i_wake_tag == i_rsp_tag);
+    wr_last_int_r    <= o_wr_int;
+    wr_last_frame_r  <= o_wr_frame;
+    wr_last_sector_r <= o_wr_sector;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+  logic       x_park;
+  ctx_state_e x_park_state;
+  logic       x_pinned;
+  logic       x_free;
+  logic       x_rel;
+  logic       x_fill;
+  logic       x_hit;
+  logic       x_log;
+  logic       x_claim;
+  claim_rsp_e x_claim_code;
+  mptr_t      x_claim_ptr;
+  logic       x_fwd_done;
+  logic       x_fwd;
+  mptr_t      x_fwd_ptr;
+  logic       x_dec;
+  logic       x_dec_log;
+  logic       x_prev;
+  logic       x_woke;
+
+  // A step needs the stamp and the filter tag of its epoch
+  /* verilator lint_off UNUSEDSIGNAL */
+  epoch_t     x_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign x_epoch      = c_epoch_r[x_idx_r];
+  assign x_prev       = (x_role_r == ROLE_FWD) || (x_role_r == ROLE_CLAIM);
+  assign x_slot       = x_prev ? prev_slot : cur_slot;
+  assign x_woke       = x_woke_r || (i_wake_valid && (i_wake_tag == x_tag_r));
+  assign x_prev_write = o_wr_valid && x_prev;
+
+  fj_trie_walk_step #(
+      .REDO_EN(REDO_EN)
+  ) u_step (
+      .i_valid          (x_valid_r),
+      .i_role           (x_role_r),
+      .i_line           (x_line_r),
+      .i_pos            (x_pos_r),
+      .i_stale          (x_stale_r),
+      .i_retry          (x_retry_r),
+      .i_wr_block       (x_wr_block),
+      .i_stamp          (x_epoch.stamp),
+      .i_has_sib        (c_has_sib_r[x_idx_r]),
+      .i_dec            (c_dec_r[x_idx_r]),
+      .i_dec_log        (c_dec_log_r[x_idx_r]),
+      .i_mask           (c_mask_r[x_idx_r]),
+      .i_status         (x_status_r),
+      .i_frame          (x_frame_r),
+      .i_rsp_node       (x_node_r),
+      .i_data           (x_data_r),
+      .i_double         (x_double_r),
+      .i_woke           (x_woke),
+      .i_lost           (lost || x_off_r),
+      .i_enable         (i_enable),
+      .i_abort          (i_abort),
+      .i_log_space      (log_space),
+      .i_prev_walk      (prev_walk),
+      .i_new_child      ((x_pos_r.level == LV_L2) ? leaf_next[x_slot] : int_next[x_slot]),
+      .i_sc_hit         (sc_hit),
+      .i_sc_node        (sc_node),
+      .i_alloc_valid    (i_alloc_valid),
+      .i_alloc_ptr      (i_alloc_ptr),
+      .i_alloc_exhausted(i_alloc_exhausted),
+      .o_alloc_take     (o_alloc_take),
+      .o_next           (x_next),
+      .o_next_pos       (x_next_pos),
+      .o_park           (x_park),
+      .o_park_state     (x_park_state),
+      .o_pinned         (x_pinned),
+      .o_free           (x_free),
+      .o_wr_valid       (o_wr_valid),
+      .o_wr_int         (o_wr_int),
+      .o_wr_frame       (o_wr_frame),
+      .o_wr_sector      (o_wr_sector),
+      .o_wr_node        (o_wr_node),
+      .o_wr_payload     (o_wr_payload),
+      .o_alloc_int      (x_alloc_int),
+      .o_alloc_leaf     (x_alloc_leaf),
+      .o_sc_set         (x_sc_set),
+      .o_rel            (x_rel),
+      .o_fill           (x_fill),
+      .o_hit            (x_hit),
+      .o_log            (x_log),
+      .o_claim          (x_claim),
+      .o_claim_code     (x_claim_code),
+      .o_claim_ptr      (x_claim_ptr),
+      .o_fwd_done       (x_fwd_done),
+      .o_fwd            (x_fwd),
+      .o_fwd_ptr        (x_fwd_ptr),
+      .o_dec            (x_dec),
+      .o_dec_log        (x_dec_log)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Forward answers
+  // ---------------------------------------------------------------------------
+  // A forward answer waits for the decision of its operation and for the
+  // handshake of its log request, so the undo-log writer never sees it first.
+  logic [CTX-1:0] done_drop;
+  logic [CTX-1:0] done_send;
+  logic [CTX-1:0] hold_drop;
+  logic [CTX-1:0] hold_wake;
+  ctx_t           send_idx;
+  logic           send;
+
+  always_comb begin
+    send_idx = '0;
+    for (int i = CTX - 1; i >= 0; i--) begin
+      done_drop[i] = (c_state_r[i] == C_DONE) && c_dec_r[i] && !c_dec_log_r[i];
+      done_send[i] = (c_state_r[i] == C_DONE) && c_dec_r[i] && c_dec_log_r[i] && c_logout_r[i];
+      hold_drop[i] = (c_state_r[i] == C_HOLD) && c_dec_r[i] && !c_dec_log_r[i];
+      hold_wake[i] = (c_state_r[i] == C_HOLD) && c_dec_r[i] && c_dec_log_r[i];
+      if (done_send[i]) send_idx = ctx_t'(i);
+    end
+  end
+
+  assign send = (done_send != '0);
+
+  always_comb begin
+    free_now = done_drop | hold_drop;
+    if (send) free_now[send_idx] = 1'b1;
+    if (x_valid_r && x_free) free_now[x_idx_r] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_fwd_valid <= 1'b0;
+      o_fwd_ent   <= '0;
+      o_fwd       <= 1'b0;
+      o_fwd_ptr   <= '0;
+    end else begin
+      o_fwd_valid <= REDO_EN && send;
+      o_fwd_ent   <= c_ent_r[send_idx];
+      o_fwd       <= c_fwd_r[send_idx];
+      o_fwd_ptr   <= c_fwd_ptr_r[send_idx];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Mark and log queue
+  // ---------------------------------------------------------------------------
+  logic mark_new_gen;
+  logic pipe_empty;
+
+  assign pipe_empty = !s1_valid_r && !s2_valid_r && !x_valid_r;
+  assign mark_new_gen = gen_known && (mark_r.epoch.gen != cur_gen);
+
+  // The recovery swap drops every frame, so no fill may still be landing
+  assign mark_go = mark_pending_r && table_empty && pipe_empty && log_space &&
+      (!mark_new_gen || (spare_ready && !(lost && i_fill_busy)));
+
+  typedef struct packed {
+    log_req_t req;
+    logic     sib;
+    ctx_t     sib_idx;
+  } log_ent_q_t;
+
+  log_ent_q_t       log_in;
+  log_ent_q_t       log_out;
+  logic             log_in_valid;
+  logic       [2:0] log_count;
+
+  always_comb begin
+    log_in_valid = x_log || mark_go;
+    log_in.sib = 1'b0;
+    log_in.sib_idx = c_sib_r[x_idx_r];
+    log_in.req.fwd_ptr = '0;
+    if (mark_go) begin
+      log_in.req.kind  = DEC_MARK;
+      log_in.req.ent   = mark_r.ent;
+      log_in.req.line  = mark_r.line;
+      log_in.req.epoch = mark_r.epoch;
+      log_in.req.fwd   = 1'b0;
+    end else begin
+      log_in.req.kind  = c_kind_r[x_idx_r];
+      log_in.req.ent   = c_ent_r[x_idx_r];
+      log_in.req.line  = x_line_r;
+      log_in.req.epoch = c_epoch_r[x_idx_r];
+      log_in.req.fwd   = c_has_sib_r[x_idx_r];
+      log_in.sib       = c_has_sib_r[x_idx_r];
+    end
+  end
 
   fj_fifo #(
-      .WIDTH($bits(log_req_t)),
+      .WIDTH($bits(log_ent_q_t)),
       .DEPTH(4)
   ) u_log_q (
       .i_clk  (i_clk),
@@ -580,44 +762,90 @@ module fj_trie_walk
       .i_data (log_in),
       .o_valid(o_log_valid),
       .i_ready(i_log_ready),
-      .o_data (o_log),
+      .o_data (log_out),
       .o_count(log_count)
   );
 
-  // ---------------------------------------------------------------------------
-  // Table and engine update
-  // ---------------------------------------------------------------------------
+  assign o_log = log_out.req;
 
+  // ---------------------------------------------------------------------------
+  // Table update
+  // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      for (int unsigned i = 0; i < OPS; i++) t_state_r[i] <= T_FREE;
-      t_succ_r       <= '0;
-      t_pinned_r     <= '0;
-      e_state_r      <= E_IDLE;
+      for (int unsigned i = 0; i < CTX; i++) c_state_r[i] <= C_FREE;
+      c_succ_r       <= '0;
+      c_pinned_r     <= '0;
       mark_pending_r <= 1'b0;
+      op_first_r     <= 1'b0;
     end else begin
-      // Wake from a landed fill
-      for (int unsigned i = 0; i < OPS; i++) begin
-        if (i_wake_valid && t_state_r[i] == T_WAIT && t_tag_r[i] == i_wake_tag) begin
-          t_state_r[i] <= T_READY;
+      // Fill landed
+      for (int unsigned i = 0; i < CTX; i++) begin
+        if (i_wake_valid && c_state_r[i] == C_FILL && c_fill_r[i] == i_wake_tag) begin
+          c_state_r[i] <= C_READY;
         end
       end
 
+      // Decision of an operation reaches its forward lookup
+      for (int unsigned i = 0; i < CTX; i++) begin
+        if (hold_wake[i]) c_state_r[i] <= C_READY;
+        if (free_now[i]) c_state_r[i] <= C_FREE;
+        if (c_state_r[i] == C_CHAIN && free_now[c_chain_r[i]]) c_state_r[i] <= C_READY;
+      end
+      if (x_valid_r && x_dec) begin
+        c_dec_r[c_sib_r[x_idx_r]]     <= 1'b1;
+        c_dec_log_r[c_sib_r[x_idx_r]] <= x_dec_log;
+      end
+      if (o_log_valid && i_log_ready && log_out.sib) c_logout_r[log_out.sib_idx] <= 1'b1;
+
+      // Step result
+      if (x_valid_r && x_park) begin
+        c_state_r[x_idx_r]     <= x_park_state;
+        c_pos_r[x_idx_r]       <= x_pos_r;
+        c_fill_r[x_idx_r]      <= x_tag_r;
+        c_pinned_r[x_idx_r]    <= x_pinned;
+        c_pin_int_r[x_idx_r]   <= o_wr_int;
+        c_pin_frame_r[x_idx_r] <= x_frame_r;
+      end
+      if (x_valid_r && x_fwd_done) begin
+        c_state_r[x_idx_r]   <= C_DONE;
+        c_fwd_r[x_idx_r]     <= x_fwd;
+        c_fwd_ptr_r[x_idx_r] <= x_fwd_ptr;
+      end
+
       // Accept
-      if (take_op || take_claim) begin
-        t_state_r[free_idx] <= op_state_e'((chain_vec != '0) ? T_CHAIN : T_READY);
-        t_chain_r[free_idx] <= chain_idx;
-        t_succ_r[free_idx]  <= 1'b0;
-        t_claim_r[free_idx] <= take_claim;
-        t_kind_r[free_idx]  <= dec_kind_e'(take_claim ? DEC_WRITE : i_op.kind);
-        t_ent_r[free_idx]   <= take_claim ? '0 : i_op.ent;
-        t_line_r[free_idx]  <= new_line;
-        t_epoch_r[free_idx] <= take_claim ? '0 : i_op.epoch;
-        t_prev_r[free_idx]  <= take_claim;
-        t_level_r[free_idx] <= LV_TAG;
-        t_node_r[free_idx]  <= '0;
-        t_new_r[free_idx]   <= 1'b0;
-        if (chain_vec != '0) t_succ_r[chain_idx] <= 1'b1;
+      if (take_op || take_claim || take_fold) begin
+        op_first_r <= !take_op;
+        c_state_r[free_lo] <= ctx_state_e'(new_chained ? C_CHAIN : C_READY);
+        c_chain_r[free_lo] <= take_claim ? tail_prev_idx : tail_cur_idx;
+        c_succ_r[free_lo] <= 1'b0;
+        c_role_r[free_lo] <= role_e'(take_op ? ROLE_OP : (take_claim ? ROLE_CLAIM : ROLE_FOLD));
+        c_kind_r[free_lo] <= dec_kind_e'(take_op ? i_op.kind : DEC_WRITE);
+        c_ent_r[free_lo] <= i_op.ent;
+        c_line_r[free_lo] <= take_op ? i_op.line : side_line;
+        c_epoch_r[free_lo] <= i_op.epoch;
+        c_tag_r[free_lo] <= i_pclaim_tag;
+        c_mask_r[free_lo] <= i_fold.mask;
+        c_pos_r[free_lo] <= pos_start;
+        c_has_sib_r[free_lo] <= take_fwd;
+        c_sib_r[free_lo] <= free_hi;
+        if (new_chained) c_succ_r[take_claim?tail_prev_idx : tail_cur_idx] <= 1'b1;
+      end
+      if (take_fwd) begin
+        c_state_r[free_hi]   <= ctx_state_e'((tail_prev != '0) ? C_CHAIN : C_READY);
+        c_chain_r[free_hi]   <= tail_prev_idx;
+        c_succ_r[free_hi]    <= 1'b0;
+        c_role_r[free_hi]    <= ROLE_FWD;
+        c_kind_r[free_hi]    <= i_op.kind;
+        c_ent_r[free_hi]     <= i_op.ent;
+        c_line_r[free_hi]    <= i_op.line;
+        c_epoch_r[free_hi]   <= i_op.epoch;
+        c_pos_r[free_hi]     <= pos_start;
+        c_has_sib_r[free_hi] <= 1'b0;
+        c_dec_r[free_hi]     <= 1'b0;
+        c_dec_log_r[free_hi] <= 1'b0;
+        c_logout_r[free_hi]  <= 1'b0;
+        if (tail_prev != '0) c_succ_r[tail_prev_idx] <= 1'b1;
       end
       if (take_mark) begin
         mark_pending_r <= 1'b1;
@@ -625,283 +853,31 @@ module fj_trie_walk
       end
       if (mark_go) mark_pending_r <= 1'b0;
 
-      // Step
-      unique case (e_state_r)
-        E_REQ:   e_state_r <= eng_state_e'(answer_off ? E_IDLE : E_RD);
-        E_RD: begin
-          x_status_r <= i_rsp_status;
-          x_frame_r  <= i_rsp_frame;
-          x_node_r   <= i_rsp_node;
-          x_tag_r    <= i_rsp_tag;
-          x_data_r   <= i_rsp_data;
-          x_double_r <= i_rsp_double;
-          x_woke_r   <= i_wake_valid && (i_wake_tag == i_rsp_tag);
-          e_state_r  <= eng_state_e'(act_next ? E_REQ : E_EXE);
-        end
-        E_EXE: begin
-          if (act_alloc) e_state_r <= E_ALLOC;
-          else if (act_next) e_state_r <= E_REQ;
-          else if (e_leaves) e_state_r <= E_IDLE;
-        end
-        E_ALLOC: if (act_retire) e_state_r <= E_IDLE;
-        default: ;
-      endcase
-
-      if (act_next) begin
-        e_level_r <= next_level;
-        e_node_r  <= next_node;
-        e_new_r   <= next_new;
-        e_prev_r  <= next_prev;
-      end
-
-      // Park
-      if (act_park) begin
-        t_state_r[e_idx_r]     <= op_state_e'(act_park_wait ? T_WAIT : T_READY);
-        t_prev_r[e_idx_r]      <= e_prev_r;
-        t_level_r[e_idx_r]     <= e_level_r;
-        t_node_r[e_idx_r]      <= e_node_r;
-        t_new_r[e_idx_r]       <= e_new_r;
-        t_tag_r[e_idx_r]       <= x_tag_r;
-        t_pinned_r[e_idx_r]    <= (x_status_r == RSP_WAIT);
-        t_pin_int_r[e_idx_r]   <= e_int_level;
-        t_pin_frame_r[e_idx_r] <= x_frame_r;
-      end
-
-      // Retire and release the next operation on the same page
-      if (act_retire) begin
-        t_state_r[e_idx_r] <= T_FREE;
-        for (int unsigned i = 0; i < OPS; i++) begin
-          if (t_state_r[i] == T_CHAIN && t_chain_r[i] == e_idx_r) t_state_r[i] <= T_READY;
-        end
-      end
-
-      // Select
+      // Select: the pin of a parked step holds until the step is retried
       if (pick) begin
-        t_state_r[pick_idx]  <= T_RUN;
-        t_pinned_r[pick_idx] <= 1'b0;
-        e_state_r            <= E_REQ;
-        e_idx_r              <= pick_idx;
-        e_claim_r            <= t_claim_r[pick_idx];
-        e_kind_r             <= t_kind_r[pick_idx];
-        e_ent_r              <= t_ent_r[pick_idx];
-        e_line_r             <= t_line_r[pick_idx];
-        e_epoch_r            <= t_epoch_r[pick_idx];
-        e_prev_r             <= t_prev_r[pick_idx];
-        e_level_r            <= t_level_r[pick_idx];
-        e_node_r             <= t_node_r[pick_idx];
-        e_new_r              <= t_new_r[pick_idx];
+        c_state_r[pick_idx]  <= C_RUN;
+        c_pinned_r[pick_idx] <= 1'b0;
       end
     end
   end
 
-  // Pins of parked operations
+  // Frames held by parked steps and by steps in the read and decide stages
   always_comb begin
     o_pin_leaf = '0;
     o_pin_int  = '0;
-    for (int unsigned i = 0; i < OPS; i++) begin
-      if (t_pinned_r[i] && t_pin_int_r[i]) o_pin_int[t_pin_frame_r[i]] = 1'b1;
-      if (t_pinned_r[i] && !t_pin_int_r[i]) o_pin_leaf[t_pin_frame_r[i][4:0]] = 1'b1;
+    for (int unsigned i = 0; i < CTX; i++) begin
+      if (c_pinned_r[i] && c_pin_int_r[i]) o_pin_int[c_pin_frame_r[i]] = 1'b1;
+      if (c_pinned_r[i] && !c_pin_int_r[i]) o_pin_leaf[c_pin_frame_r[i][4:0]] = 1'b1;
     end
+    if (s2_valid_r && s2_int) o_pin_int[i_rsp_frame] = 1'b1;
+    if (s2_valid_r && !s2_int) o_pin_leaf[i_rsp_frame[4:0]] = 1'b1;
+    if (x_valid_r && o_wr_int) o_pin_int[x_frame_r] = 1'b1;
+    if (x_valid_r && !o_wr_int) o_pin_leaf[x_frame_r[4:0]] = 1'b1;
   end
-
-  // ---------------------------------------------------------------------------
-  // Allocators, shortcut and roles
-  // ---------------------------------------------------------------------------
-  logic                   fmt_start;
-  logic [BUILD_SLOTS-1:0] fmt_start_mask;
-  logic                   fwd_close;
-  pa_t                    meta_base;
-  pa_t                    slot_bytes;
-  pa_t                    int_bytes;
-
-  assign meta_base  = {i_cfg.meta_base, 12'h0};
-  assign slot_bytes = PA_W'({i_cfg.meta_slot_pages, 12'h0});
-  assign int_bytes  = PA_W'({i_cfg.meta_int_nodes, 10'h0});
-
-  // Close only an open window, because the copier done input is a level and
-  // is tied high without a copier. Otherwise the previous slot is flushed in
-  // every cycle and the walker never reports idle.
-  assign fwd_close  = REDO_EN && i_fwd_done && fwd_open_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_pages_r    <= '0;
-      int_nodes_r     <= '0;
-      leaf_limit_r    <= '0;
-      cur_slot_r      <= 2'd0;
-      prev_slot_r     <= 2'd2;
-      spare_slot_r    <= 2'd1;
-      prev_used_r     <= 1'b0;
-      spare_ready_r   <= 1'b0;
-      fwd_open_r      <= 1'b0;
-      running_r       <= 1'b0;
-      starting_r      <= 1'b0;
-      start_step_r    <= '0;
-      fmt_pending_r   <= 1'b0;
-      fmt_for_start_r <= 1'b0;
-      fmt_slot_r      <= '0;
-      cur_gen_r       <= '0;
-      gen_known_r     <= 1'b0;
-      flush_mask_r    <= '0;
-      for (int unsigned s = 0; s < BUILD_SLOTS; s++) begin
-        slot_base_r[s] <= '0;
-        leaf_base_r[s] <= '0;
-        int_next_r[s]  <= '0;
-        leaf_next_r[s] <= '0;
-      end
-      sc_valid_r   <= 1'b0;
-      sc_slot_r    <= '0;
-      sc_prefix_r  <= '0;
-      sc_node_r    <= '0;
-      o_start_done <= 1'b0;
-    end else begin
-      o_start_done <= 1'b0;
-
-      // Node allocation
-      if (alloc_int) int_next_r[e_slot] <= int_next_r[e_slot] + 1'b1;
-      if (alloc_leaf) leaf_next_r[e_slot] <= leaf_next_r[e_slot] + 1'b1;
-      if (sc_set) begin
-        sc_valid_r  <= 1'b1;
-        sc_slot_r   <= e_slot;
-        sc_prefix_r <= e_line_r[29:14];
-        sc_node_r   <= next_node;
-      end
-
-      // First generation seen after a start
-      if (take_op && !gen_known_r) begin
-        gen_known_r <= 1'b1;
-        cur_gen_r   <= i_op.epoch.gen;
-      end
-      if (mark_go) begin
-        gen_known_r <= 1'b1;
-        cur_gen_r   <= mark_r.epoch.gen;
-      end
-
-      // Role swap at the first mark of a new generation
-      if (swap) begin
-        prev_slot_r  <= cur_slot_r;
-        cur_slot_r   <= spare_slot_r;
-        spare_slot_r <= prev_slot_r;
-        prev_used_r  <= 1'b1;
-        fwd_open_r   <= REDO_EN;
-        if (REDO_EN) flush_mask_r[cur_slot_r] <= 1'b1;
-        if (prev_used_r) begin
-          spare_ready_r <= 1'b0;
-          fmt_pending_r <= 1'b1;
-          fmt_slot_r    <= prev_slot_r;
-        end
-      end
-      if (fwd_close) begin
-        fwd_open_r <= 1'b0;
-        if (prev_used_r) flush_mask_r[prev_slot_r] <= 1'b1;
-      end
-      if (flush_mask_r != '0 && !i_flush_busy && !swap && !fwd_close) flush_mask_r <= '0;
-
-      // Formatting
-      if (fmt_start) begin
-        fmt_pending_r <= 1'b0;
-        fmt_for_start_r <= starting_r;
-        int_next_r[fmt_slot_r] <= node_t'(1);
-        leaf_next_r[fmt_slot_r] <= node_t'(1);
-        if (sc_slot_r == fmt_slot_r) sc_valid_r <= 1'b0;
-      end
-      if (i_fmt_done) begin
-        if (fmt_for_start_r) begin
-          start_step_r <= start_step_r + 1'b1;
-          if (start_step_r == 2'd2) begin
-            starting_r    <= 1'b0;
-            running_r     <= 1'b1;
-            spare_ready_r <= 1'b1;
-            o_start_done  <= 1'b1;
-          end else begin
-            fmt_pending_r <= 1'b1;
-            fmt_slot_r    <= fmt_slot_r + 1'b1;
-          end
-        end else if (!starting_r) begin
-          spare_ready_r <= 1'b1;
-        end
-      end
-
-      // Start: every slot is formatted in turn
-      if (i_start) begin
-        slot_base_r[0] <= meta_base;
-        slot_base_r[1] <= meta_base + slot_bytes;
-        slot_base_r[2] <= meta_base + (slot_bytes << 1);
-        leaf_base_r[0] <= meta_base + int_bytes;
-        leaf_base_r[1] <= meta_base + slot_bytes + int_bytes;
-        leaf_base_r[2] <= meta_base + (slot_bytes << 1) + int_bytes;
-        slot_pages_r   <= i_cfg.meta_slot_pages;
-        int_nodes_r    <= i_cfg.meta_int_nodes;
-        leaf_limit_r   <= {i_cfg.meta_slot_pages[20:0], 3'h0} - {i_cfg.meta_int_nodes[22:0], 1'b0};
-        cur_slot_r     <= 2'd0;
-        spare_slot_r   <= 2'd1;
-        prev_slot_r    <= 2'd2;
-        prev_used_r    <= 1'b0;
-        spare_ready_r  <= 1'b0;
-        fwd_open_r     <= 1'b0;
-        running_r      <= 1'b0;
-        starting_r     <= 1'b1;
-        start_step_r   <= '0;
-        fmt_pending_r  <= 1'b1;
-        fmt_slot_r     <= 2'd0;
-        gen_known_r    <= 1'b0;
-        flush_mask_r   <= '0;
-        sc_valid_r     <= 1'b0;
-      end
-    end
-  end
-
-  // The formatter may still be busy with a background slot when a start
-  // arrives, so the first job of the start waits for it.
-  assign fmt_start = fmt_pending_r && !i_fmt_busy && !i_start;
-
-  always_comb begin
-    fmt_start_mask = '0;
-    fmt_start_mask[fmt_slot_r] = fmt_start;
-  end
-
-  assign o_fmt_go = fmt_start;
-  assign o_fmt_base = slot_base_r[fmt_slot_r];
-  assign o_fmt_pages = slot_pages_r;
-  assign o_fmt_int_nodes = int_nodes_r;
-  assign o_inv_all = i_start;
-  assign o_inv_mask = fmt_start_mask | ((swap && !REDO_EN) ? (BUILD_SLOTS'(1) << cur_slot_r) : '0);
-  assign o_flush_mask = flush_mask_r;
-  always_comb begin
-    for (int unsigned s = 0; s < BUILD_SLOTS; s++) begin
-      o_leaf_base[s] = leaf_base_r[s];
-      o_int_base[s]  = slot_base_r[s];
-    end
-  end
-  assign o_slot_ready = running_r && (spare_ready_r || lost_r);
-
-  // ---------------------------------------------------------------------------
-  // Lost trie
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lost_r      <= 1'b0;
-      o_trie_lost <= 1'b0;
-      o_lost_addr <= '0;
-    end else begin
-      o_trie_lost <= 1'b0;
-      if (i_start) begin
-        lost_r <= 1'b0;
-      end else if (!lost_r && (i_cache_lost || i_fmt_err)) begin
-        lost_r      <= 1'b1;
-        o_trie_lost <= 1'b1;
-        o_lost_addr <= i_cache_lost ? i_cache_lost_addr : i_fmt_err_addr;
-      end
-    end
-  end
-
-  assign o_lost_state = lost_r;
 
   // ---------------------------------------------------------------------------
   // Answers
   // ---------------------------------------------------------------------------
-  logic alloc_wait_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rel_valid        <= 1'b0;
@@ -911,26 +887,22 @@ module fj_trie_walk
       o_pclaim_rsp_valid <= 1'b0;
       o_pclaim_rsp       <= '0;
       o_cnt_trie_hit     <= 1'b0;
-      o_alloc_req        <= 1'b0;
-      alloc_wait_r       <= 1'b0;
     end else begin
-      o_rel_valid        <= rel_set;
-      o_rel_ent          <= e_ent_r;
-      o_fill_valid       <= fill_set;
-      o_fill.line        <= e_line_r;
-      o_fill.tag         <= e_epoch_r.gin[7:0];
-      o_pclaim_rsp_valid <= claim_set;
-      o_pclaim_rsp.rsp   <= claim_code;
-      o_pclaim_rsp.ptr   <= claim_ptr;
-      o_cnt_trie_hit     <= hit_set;
-      o_alloc_req        <= REDO_EN && act_alloc;
-      if (act_alloc) alloc_wait_r <= 1'b1;
-      else if (i_alloc_valid || i_alloc_fail) alloc_wait_r <= 1'b0;
+      o_rel_valid        <= x_valid_r && x_rel;
+      o_rel_ent          <= c_ent_r[x_idx_r];
+      o_fill_valid       <= x_valid_r && x_fill;
+      o_fill.line        <= x_line_r;
+      o_fill.tag         <= x_epoch.gin[7:0];
+      o_pclaim_rsp_valid <= REDO_EN && x_valid_r && x_claim;
+      o_pclaim_rsp.rsp   <= x_claim_code;
+      o_pclaim_rsp.ptr   <= x_claim_ptr;
+      o_pclaim_rsp.tag   <= c_tag_r[x_idx_r];
+      o_cnt_trie_hit     <= x_valid_r && x_hit;
     end
   end
 
-  assign o_idle = table_empty && (e_state_r == E_IDLE) && !mark_pending_r && (log_count == '0) &&
-      !i_fill_busy && i_wb_idle && (flush_mask_r == '0) && !alloc_wait_r;
+  assign o_idle = table_empty && pipe_empty && !mark_pending_r && (log_count == '0) &&
+      !i_fill_busy && i_wb_idle && !i_flush_busy;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -962,38 +934,40 @@ module fj_trie_walk
 
   a_one_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (act_retire == (rel_set || (log_push && !e_claim_r) || claim_set)) &&
-      !(rel_set && log_push) && !(claim_set && (rel_set || log_push)))
-  else $error("fj_trie_walk: an operation left without exactly one answer");
+      !x_valid_r || ((x_free || x_park || x_next || x_fwd_done) &&
+      $onehot0(
+      {x_free, x_park, x_next, x_fwd_done}
+  ) && !(x_rel && x_log)))
+  else $error("fj_trie_walk: a step left without exactly one outcome");
 
   a_mark_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(mark_go && (!table_empty || e_state_r != E_IDLE)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mark_go && !table_empty))
   else $error("fj_trie_walk: mark passed a non-empty walker");
-
-  a_int_pool :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(alloc_int && int_next_r[e_slot] >= int_nodes_r))
-  else $error("fj_trie_walk: interior pool overflow");
-
-  a_leaf_pool :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(alloc_leaf && leaf_next_r[e_slot] >= leaf_limit_r))
-  else $error("fj_trie_walk: leaf pool overflow");
 
   a_op_generation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(take_op && gen_known_r && i_op.epoch.gen != cur_gen_r))
+      !(take_op && gen_known && i_op.epoch.gen != cur_gen))
   else $error("fj_trie_walk: operation of another generation before its mark");
 
-  a_alloc_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !((i_alloc_valid || i_alloc_fail) && !alloc_wait_r))
-  else $error("fj_trie_walk: allocation answer with no request");
+  a_alloc_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_alloc_take && !i_alloc_valid))
+  else $error("fj_trie_walk: allocator popped while empty");
 
-  a_format_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_fmt_go && i_fmt_busy))
-  else $error("fj_trie_walk: format started while the formatter is busy");
+  a_run_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(pick && (s1_valid_r && s1_idx_r == pick_idx || s2_valid_r && s2_idx_r == pick_idx ||
+      x_valid_r && x_idx_r == pick_idx)))
+  else $error("fj_trie_walk: context picked while in the pipeline");
+
+  a_prev_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_prev_drop && ((~free_vec & prev_vec) != '0)))
+  else $error("fj_trie_walk: previous slot dropped under a walk");
+
+  a_accept_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((take_op || take_claim || take_fold) && free_vec == '0) && !(take_fwd && free_lo == free_hi))
+  else $error("fj_trie_walk: context accepted with no free entry");
 `endif
 
 endmodule

@@ -65,6 +65,8 @@ module fj_trie_wb
 );
 
   localparam int unsigned WFIFO_DEPTH = 4;
+  localparam int unsigned LEAF_AHEAD = 12;
+  localparam int unsigned INT_AHEAD = 4;
 
   // Byte offset of a node inside its pool
   function automatic pa_t node_offset(logic is_int, node_t node);
@@ -150,11 +152,11 @@ module fj_trie_wb
   always_comb begin
     for (int unsigned f = 0; f < LEAF_FRAMES; f++) begin
       leaf_need[f] = i_leaf_frame_dirty[f] && (i_flush_mask[i_leaf_frame_slot[f]] ||
-          (LF_W'(f) == i_leaf_vic_ptr) || (LF_W'(f) == i_leaf_vic_ptr + 1'b1));
+          ((LF_W'(f) - i_leaf_vic_ptr) < LF_W'(LEAF_AHEAD)));
     end
     for (int unsigned f = 0; f < INT_FRAMES; f++) begin
       int_need[f] = i_int_frame_dirty[f] && (i_flush_mask[i_int_frame_slot[f]] ||
-          (IF_W'(f) == i_int_vic_ptr));
+          ((IF_W'(f) - i_int_vic_ptr) < IF_W'(INT_AHEAD)));
     end
   end
 
@@ -251,18 +253,24 @@ module fj_trie_wb
             cl_aw_r.addr <= cl_base + node_offset(cl_int_r, cl_node) +
                 PA_W'({scan_start, 4'h0});
             cl_aw_r.len  <= 8'(scan_len - 1'b1);
-            cl_aw_r.id   <= {IID_WB, (IID_W - 2 - WB_W)'(0), wb_free_idx};
+            cl_aw_r.id   <= {IID_WB, (IID_W - 2)'(wb_free_idx)};
           end
         end
         CL_AW: begin
           if (i_aw_ready) cl_state_r <= CL_DATA;
         end
+        // The next frame is taken with the last read of a burst, so the
+        // cleaner adds no idle cycle between bursts
         CL_DATA: begin
           if (cl_rd) begin
             cl_next_r   <= cl_next_r + 1'b1;
             cl_left_r   <= cl_left_r - 1'b1;
             cl_issued_r <= cl_issued_r + 1'b1;
-            if (cl_left_r == 5'd1) begin
+            if (cl_left_r == 5'd1 && need_any && !wb_valid_r[wb_free_idx]) begin
+              cl_state_r <= CL_SCAN;
+              cl_int_r   <= !(|leaf_need);
+              cl_frame_r <= need_frame;
+            end else if (cl_left_r == 5'd1) begin
               cl_state_r <= CL_IDLE;
               cl_busy_r  <= 1'b0;
             end
@@ -331,19 +339,27 @@ module fj_trie_wb
   // ---------------------------------------------------------------------------
   // Flush progress
   // ---------------------------------------------------------------------------
+  // Busy covers only the flushed slots, so that write-backs of other slots
+  // cannot hold it up. A burst keeps its table entry from the scan to its B,
+  // and its sectors stay dirty until they are read, so there is no gap.
   logic flush_dirty;
+  logic flush_open;
 
   always_comb begin
     flush_dirty = 1'b0;
+    flush_open  = 1'b0;
     for (int unsigned f = 0; f < LEAF_FRAMES; f++) begin
       if (i_leaf_frame_dirty[f] && i_flush_mask[i_leaf_frame_slot[f]]) flush_dirty = 1'b1;
     end
     for (int unsigned f = 0; f < INT_FRAMES; f++) begin
       if (i_int_frame_dirty[f] && i_flush_mask[i_int_frame_slot[f]]) flush_dirty = 1'b1;
     end
+    for (int unsigned w = 0; w < WB_SLOTS; w++) begin
+      if (wb_valid_r[w] && i_flush_mask[wb_slot_r[w]]) flush_open = 1'b1;
+    end
   end
 
-  assign o_flush_busy  = flush_dirty || !o_idle;
+  assign o_flush_busy  = flush_dirty || flush_open;
 
   // ---------------------------------------------------------------------------
   // Errors

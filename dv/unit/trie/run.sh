@@ -17,6 +17,8 @@ rtl=(
   "$root/rtl/core/fj_trie_wb.sv"
   "$root/rtl/core/fj_trie_cache.sv"
   "$root/rtl/core/fj_trie_fmt.sv"
+  "$root/rtl/core/fj_trie_walk_step.sv"
+  "$root/rtl/core/fj_trie_walk_slots.sv"
   "$root/rtl/core/fj_trie_walk.sv"
   "$root/rtl/core/fj_trie.sv"
 )

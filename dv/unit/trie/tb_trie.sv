@@ -14,25 +14,31 @@ module tb_trie;
 `endif
 
   // ---------------------------------------------------------------------------
-  // Metadata area
+  // Metadata area and page pool
   // ---------------------------------------------------------------------------
   localparam int unsigned META_PAGE = 24'h000400;
-  localparam int unsigned SLOT_PAGES = 32;
+  localparam int unsigned SLOT_PAGES = 64;
   localparam int unsigned INT_NODES = 32;
   localparam int unsigned SLOT_BEATS = SLOT_PAGES * 256;
   localparam int unsigned META_BEATS = 3 * SLOT_BEATS;
   localparam longint META_BYTE = longint'(META_PAGE) * 4096;
   localparam int unsigned RAND_PAGES = 40;
   localparam int unsigned STREAM_PAGES = 128;
-  localparam int unsigned POOL_PAGES = RAND_PAGES + STREAM_PAGES + 1;
+  localparam int unsigned STREAM2_PAGES = 64;
+  localparam int unsigned STREAM_IDX = RAND_PAGES;
+  localparam int unsigned STREAM2_IDX = RAND_PAGES + STREAM_PAGES;
+  localparam int unsigned HIT_IDX = STREAM2_IDX + STREAM2_PAGES;
+  localparam int unsigned POOL_PAGES = HIT_IDX + 1;
   localparam page_t STREAM_BASE = 24'h3A_0000;
+  localparam page_t STREAM2_BASE = 24'h3C_0000;
   localparam page_t HIT_PAGE = 24'h3B_0000;
   localparam int unsigned POOL_LINES = POOL_PAGES * 64;
   localparam int unsigned MAX_ENT = 20;
   localparam int unsigned MAX_BURSTS = 64;
+  localparam int unsigned TAGS = CLAIM_ENTRIES;
 
   int n_intervals;
-  localparam longint WATCHDOG = 3_000_000;
+  localparam longint WATCHDOG = 6_000_000;
 
   logic clk;
   logic rst_n;
@@ -107,16 +113,32 @@ module tb_trie;
   logic       log_ready;
   log_req_t   log_req;
   logic       abort;
+  logic       fwd_valid;
+  ent_t       fwd_ent;
+  logic       fwd;
+  mptr_t      fwd_ptr;
   logic       pclaim_valid;
   logic       pclaim_ready;
   line_t      pclaim_line;
+  claim_tag_t pclaim_tag;
   logic       pclaim_rsp_valid;
   claim_rsp_t pclaim_rsp;
   logic       fwd_done;
-  logic       alloc_req;
+  logic       fold_valid;
+  logic       fold_ready;
+  fold_req_t  fold_req;
   logic       alloc_valid;
   mptr_t      alloc_ptr;
-  logic       alloc_fail;
+  logic       alloc_exhausted;
+  logic       alloc_take;
+  slot_t      cur_slot;
+  slot_t      prev_slot;
+  logic       prev_valid;
+  gen_t       prev_gen;
+  node_t      prev_int_count;
+  node_t      prev_leaf_count;
+  logic       prev_synced;
+  logic       prev_drop;
   logic       aw_valid;
   logic       aw_ready;
   mem_a_t     aw;
@@ -159,16 +181,32 @@ module tb_trie;
       .i_log_ready       (log_ready),
       .o_log             (log_req),
       .i_abort           (abort),
+      .o_fwd_valid       (fwd_valid),
+      .o_fwd_ent         (fwd_ent),
+      .o_fwd             (fwd),
+      .o_fwd_ptr         (fwd_ptr),
       .i_pclaim_valid    (pclaim_valid),
       .o_pclaim_ready    (pclaim_ready),
       .i_pclaim_line     (pclaim_line),
+      .i_pclaim_tag      (pclaim_tag),
       .o_pclaim_rsp_valid(pclaim_rsp_valid),
       .o_pclaim_rsp      (pclaim_rsp),
       .i_fwd_done        (fwd_done),
-      .o_alloc_req       (alloc_req),
+      .i_fold_valid      (fold_valid),
+      .o_fold_ready      (fold_ready),
+      .i_fold            (fold_req),
       .i_alloc_valid     (alloc_valid),
       .i_alloc_ptr       (alloc_ptr),
-      .i_alloc_fail      (alloc_fail),
+      .i_alloc_exhausted (alloc_exhausted),
+      .o_alloc_take      (alloc_take),
+      .o_cur_slot        (cur_slot),
+      .o_prev_slot       (prev_slot),
+      .o_prev_valid      (prev_valid),
+      .o_prev_gen        (prev_gen),
+      .o_prev_int_count  (prev_int_count),
+      .o_prev_leaf_count (prev_leaf_count),
+      .o_prev_synced     (prev_synced),
+      .i_prev_drop       (prev_drop),
       .o_dram_aw_valid   (aw_valid),
       .i_dram_aw_ready   (aw_ready),
       .o_dram_aw         (aw),
@@ -195,6 +233,10 @@ module tb_trie;
   // Check bookkeeping
   // ---------------------------------------------------------------------------
   int unsigned errors = 0;
+  bit          trace_on = 0;
+  line_t       trace_line;
+
+  initial trace_on = $value$plusargs("trace=%h", trace_line);
   longint      cycle = 0;
 
   function automatic void fail(input string msg);
@@ -373,58 +415,79 @@ module tb_trie;
   end
 
   // ---------------------------------------------------------------------------
-  // Free-list stand-in
+  // Free-list stand-in: a prefetch queue with random refill
   // ---------------------------------------------------------------------------
   int unsigned log_ready_pct = 100;
 
   always @(posedge clk) log_ready <= (rnd(100) < log_ready_pct);
 
+  mptr_t       aq          [16];
+  int unsigned aq_head = 0;
+  int unsigned aq_tail = 0;
   int unsigned alloc_next = 1;
-  int unsigned alloc_fail_pct = 0;
-  int unsigned alloc_fails = 0;
-  int          alloc_delay = -1;
+  int unsigned alloc_pct = 40;
+  bit          alloc_dry = 0;
+  bit          exhaust_seen = 0;
+  longint      n_taken = 0;
+  longint      n_reported = 0;
+  bit          mptr_taken  [8192];
+  bit          mptr_used   [8192];
 
   always @(posedge clk) begin
-    alloc_valid <= 1'b0;
-    alloc_fail  <= 1'b0;
-    if (rst_n) begin
-      if (alloc_req) begin
-        if (alloc_delay >= 0) fail("second allocation request while one is open");
-        alloc_delay = 1 + rnd(4);
-      end else if (alloc_delay > 0) begin
-        alloc_delay--;
-      end else if (alloc_delay == 0) begin
-        alloc_delay = -1;
-        if (rnd(100) < alloc_fail_pct) begin
-          alloc_fail <= 1'b1;
-          alloc_fails++;
+    if (!rst_n) begin
+      alloc_valid     <= 1'b0;
+      alloc_ptr       <= '0;
+      alloc_exhausted <= 1'b0;
+    end else begin
+      if (alloc_take) begin
+        if (!alloc_valid || aq_head == aq_tail) begin
+          fail("allocator popped while empty");
         end else begin
-          alloc_valid <= 1'b1;
-          alloc_ptr   <= mptr_t'(alloc_next);
-          alloc_next++;
+          mptr_taken[aq[aq_head%16]%8192] = 1;
+          aq_head++;
+          n_taken++;
         end
       end
+      if (!alloc_dry && aq_tail - aq_head < 4 && rnd(100) < alloc_pct) begin
+        aq[aq_tail%16] = mptr_t'(alloc_next);
+        alloc_next++;
+        aq_tail++;
+      end
+      if (alloc_exhausted) exhaust_seen = 1;
+      alloc_valid     <= (aq_head != aq_tail);
+      alloc_ptr       <= aq[aq_head%16];
+      alloc_exhausted <= alloc_dry && (aq_head == aq_tail);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
-  // Lines live in a pool of pages, and each trie keeps valid, stamp and
-  // pointer per line.
-  page_t  pool_page           [POOL_PAGES];
-  bit     mc_valid            [POOL_LINES];
-  stamp_t mc_stamp            [POOL_LINES];
-  mptr_t  mc_ptr              [POOL_LINES];
-  bit     mp_valid            [POOL_LINES];
-  stamp_t mp_stamp            [POOL_LINES];
-  mptr_t  mp_ptr              [POOL_LINES];
+  // Each trie keeps valid, folded, stamp and pointer per line of the pool
+  page_t  pool_page  [POOL_PAGES];
+  bit     mc_valid   [POOL_LINES];
+  bit     mc_folded  [POOL_LINES];
+  stamp_t mc_stamp   [POOL_LINES];
+  mptr_t  mc_ptr     [POOL_LINES];
+  bit     mp_valid   [POOL_LINES];
+  bit     mp_folded  [POOL_LINES];
+  stamp_t mp_stamp   [POOL_LINES];
+  mptr_t  mp_ptr     [POOL_LINES];
   bit     mp_exists = 0;
+  gen_t   mp_gen;
   gen_t   model_gen;
   bit     model_gen_known = 0;
-  bit     model_lost = 0;
   bit     fwd_window = 0;
-  bit     mptr_used           [      4096];
+  bit     lost_q = 0;
+  longint lost_cycle = -1;
+  int     skip_idx   [4096];
+  int     n_skips = 0;
+  longint n_recover = 0;
+
+  // An answer seen in the cycle of the loss report was decided before it
+  function automatic bit lost_now();
+    return lost_q && (lost_cycle != cycle);
+  endfunction
 
   function automatic int line_index(input line_t line);
     for (int p = 0; p < POOL_PAGES; p++) begin
@@ -433,39 +496,84 @@ module tb_trie;
     return -1;
   endfunction
 
-  task automatic model_reset();
+  function automatic line_t pool_line(input int idx);
+    return {pool_page[idx/64], 6'(idx % 64)};
+  endfunction
+
+  task automatic clear_cur();
     for (int i = 0; i < POOL_LINES; i++) begin
-      mc_valid[i] = 0;
-      mc_stamp[i] = '0;
-      mc_ptr[i]   = '0;
-      mp_valid[i] = 0;
-      mp_stamp[i] = '0;
-      mp_ptr[i]   = '0;
+      mc_valid[i]  = 0;
+      mc_folded[i] = 0;
+      mc_stamp[i]  = '0;
+      mc_ptr[i]    = '0;
     end
+  endtask
+
+  task automatic model_reset();
+    clear_cur();
+    for (int i = 0; i < POOL_LINES; i++) mp_valid[i] = 0;
     mp_exists       = 0;
     model_gen_known = 0;
-    model_lost      = 0;
     fwd_window      = 0;
+    n_skips         = 0;
+  endtask
+
+  // A line skipped by a claim or a forward must have been taken by the other
+  task automatic check_skips();
+    for (int s = 0; s < n_skips; s++) begin
+      int idx;
+      idx = skip_idx[s];
+      if (mp_exists && mp_valid[idx] && mp_ptr[idx] == '0 && !exhaust_seen) begin
+        fail($sformatf("line %h skipped but never given a pointer", pool_line(idx)));
+      end
+    end
+    n_skips = 0;
   endtask
 
   task automatic model_gen_seen(input gen_t gen);
     if (!model_gen_known) begin
       model_gen_known = 1;
       model_gen       = gen;
-    end else if (gen != model_gen && !model_lost) begin
-      for (int i = 0; i < POOL_LINES; i++) begin
-        mp_valid[i] = mc_valid[i];
-        mp_stamp[i] = mc_stamp[i];
-        mp_ptr[i]   = mc_ptr[i];
-        mc_valid[i] = 0;
-        mc_stamp[i] = '0;
-        mc_ptr[i]   = '0;
+    end else if (gen != model_gen) begin
+      check_skips();
+      if (lost_q) begin
+        // Recovery: nothing walkable in the previous slot
+        mp_exists = 0;
+        lost_q    = 0;
+        n_recover++;
+      end else begin
+        for (int i = 0; i < POOL_LINES; i++) begin
+          mp_valid[i]  = mc_valid[i];
+          mp_folded[i] = mc_folded[i];
+          mp_stamp[i]  = mc_stamp[i];
+          mp_ptr[i]    = mc_ptr[i];
+        end
+        mp_exists = REDO;
+        mp_gen    = model_gen;
       end
-      mp_exists  = 1;
-      fwd_window = REDO;
-      model_gen  = gen;
-    end else begin
-      model_gen = gen;
+      clear_cur();
+      fwd_window   = mp_exists;
+      exhaust_seen = alloc_dry;
+      model_gen    = gen;
+    end
+  endtask
+
+  task automatic take_ptr(input int idx, input mptr_t ptr, input string who);
+    n_reported++;
+    if (!mp_exists || idx < 0 || !mp_valid[idx] || mp_ptr[idx] != '0) begin
+      fail($sformatf("%s pointer for line %h that needs none", who, (idx < 0) ? '0 : pool_line(idx)));
+    end
+    if (ptr == '0 || !mptr_taken[ptr%8192] || mptr_used[ptr%8192]) begin
+      fail($sformatf("%s pointer %0d not taken from the allocator or given twice", who, ptr));
+    end
+    mptr_used[ptr%8192] = 1;
+    if (idx >= 0) mp_ptr[idx] = ptr;
+  endtask
+
+  task automatic note_skip(input int idx);
+    if (idx >= 0 && n_skips < 4096) begin
+      skip_idx[n_skips] = idx;
+      n_skips++;
     end
   endtask
 
@@ -473,36 +581,36 @@ module tb_trie;
   // Outstanding operations
   // ---------------------------------------------------------------------------
   bit                os_busy             [MAX_ENT];
-  dec_req_t          os_op               [MAX_ENT];
   line_t             os_line             [MAX_ENT];
   epoch_t            os_epoch            [MAX_ENT];
-  dec_kind_e         os_kind             [MAX_ENT];
-  gen_t              os_gen              [MAX_ENT];
   stamp_t            os_stamp            [MAX_ENT];
+  gen_t              os_gen              [MAX_ENT];
+  dec_kind_e         os_kind             [MAX_ENT];
   logic        [7:0] os_tag              [MAX_ENT];
   bit                os_fill             [MAX_ENT];
   bit                os_abort            [MAX_ENT];
   longint            os_seq              [MAX_ENT];
+  bit                os_fwd_wait         [MAX_ENT];
+  line_t             os_fwd_line         [MAX_ENT];
   longint            issue_seq = 0;
   longint            answered = 0;
   longint            issued = 0;
   longint            n_logged_before = 0;
   longint            n_log = 0;
   longint            n_fwd = 0;
+  longint            n_nofwd = 0;
   longint            n_rel_off = 0;
   longint            mark_seq            [     64];
   int unsigned       mark_head = 0;
   int unsigned       mark_tail = 0;
-  int unsigned       marks_out = 0;
   longint            first_take = -1;
   longint            last_answer = 0;
-
-  // Fills first, so that a fill and its release in one cycle pair up
-  bit                lost_q = 0;
+  longint            last_fwd = 0;
   bit                ecc_seen = 0;
 
   always @(posedge clk) if (ecc_uncorr) ecc_seen <= 1'b1;
 
+  // Fills first, so that a fill and its release in one cycle pair up
   always @(posedge clk) begin
     if (rst_n) begin
       if (fill_valid) match_fill();
@@ -512,16 +620,20 @@ module tb_trie;
           for (int e = 0; e < MAX_ENT; e++) begin
             if (os_busy[e] && os_seq[e] < mark_seq[mark_head%64])
               fail("mark passed an older operation");
+            if (os_fwd_wait[e]) fail("mark passed an open forward decision");
           end
           mark_head++;
           model_gen_seen(log_req.epoch.gen);
-          marks_out++;
         end else begin
           check_answer(log_req.ent, 1'b1, log_req);
         end
       end
-      if (trie_lost) lost_q <= 1'b1;
-      if (start) lost_q <= 1'b0;
+      if (fwd_valid) check_fwd();
+      if (trie_lost) begin
+        lost_q     = 1;
+        lost_cycle = cycle;
+      end
+      if (start) lost_q = 0;
     end
   end
 
@@ -547,6 +659,7 @@ module tb_trie;
   ent_t        dq_ent       [MAX_ENT];
   bit          dq_is_log    [MAX_ENT];
   log_req_t    dq_lr        [MAX_ENT];
+  bit          dq_lost      [MAX_ENT];
 
   function automatic bit older_open(input ent_t ent);
     for (int e = 0; e < MAX_ENT; e++) begin
@@ -565,19 +678,21 @@ module tb_trie;
       dq_ent[dq_count]    = ent;
       dq_is_log[dq_count] = is_log;
       dq_lr[dq_count]     = lr;
+      dq_lost[dq_count]   = lost_now();
       dq_count++;
       return;
     end
-    apply_answer(ent, is_log, lr);
+    apply_answer(ent, is_log, lr, lost_now());
     do begin
       progress = 0;
       for (int i = 0; i < dq_count; i++) begin
         if (!older_open(dq_ent[i])) begin
-          apply_answer(dq_ent[i], dq_is_log[i], dq_lr[i]);
+          apply_answer(dq_ent[i], dq_is_log[i], dq_lr[i], dq_lost[i]);
           for (int j = i; j + 1 < dq_count; j++) begin
             dq_ent[j]    = dq_ent[j+1];
             dq_is_log[j] = dq_is_log[j+1];
             dq_lr[j]     = dq_lr[j+1];
+            dq_lost[j]   = dq_lost[j+1];
           end
           dq_count--;
           progress = 1;
@@ -587,59 +702,80 @@ module tb_trie;
     end while (progress);
   endtask
 
-  task automatic apply_answer(input ent_t ent, input bit is_log, input log_req_t lr);
+  task automatic apply_answer(input ent_t ent, input bit is_log, input log_req_t lr, input bit lost);
     int idx;
     bit seen_before;
+    bit want_fwd;
     os_busy[ent] = 0;
+    if (trace_on && os_line[ent] == trace_line) begin
+      $display("TRACE @%0d answer ent %0d log %0d abort %0d stamp %0d gen %0d", cycle, ent, is_log,
+               os_abort[ent], os_stamp[ent], os_gen[ent]);
+    end
     answered++;
     last_answer = cycle;
     model_gen_seen(os_gen[ent]);
     idx = line_index(os_line[ent]);
-    if (lost_q || !enable) begin
-      if (is_log) fail("log request while tracking is lost");
+    if (lost || !enable) begin
+      if (is_log) fail("log request while tracking is lost or disabled");
       n_rel_off++;
       return;
     end
-    if (!os_fill[ent]) begin
-      fail($sformatf("entry %0d answered with no filter fill", ent));
-    end
-    seen_before = (idx >= 0) && mc_valid[idx] && (mc_stamp[idx] == os_stamp[ent]);
-    if (idx < 0) seen_before = 0;
+    if (!os_fill[ent]) fail($sformatf("entry %0d answered with no filter fill", ent));
+    seen_before = (idx >= 0) && mc_valid[idx] && !mc_folded[idx] &&
+        (mc_stamp[idx] == os_stamp[ent]);
     if (seen_before) begin
       n_logged_before++;
       if (is_log) fail($sformatf("line %h logged twice in one interval", os_line[ent]));
+      return;
+    end
+    if (idx >= 0) begin
+      mc_valid[idx]  = 1;
+      mc_folded[idx] = 0;
+      mc_stamp[idx]  = os_stamp[ent];
+    end
+    if (os_abort[ent]) begin
+      if (is_log) fail("log request in an aborted interval");
+    end else if (!is_log) begin
+      fail($sformatf("line %h released but never logged", os_line[ent]));
     end else begin
-      if (idx >= 0) begin
-        mc_valid[idx] = 1;
-        mc_stamp[idx] = os_stamp[ent];
+      n_log++;
+      if (lr.kind != os_kind[ent] || lr.line != os_line[ent] || lr.epoch != os_epoch[ent]) begin
+        fail("log request fields differ from the operation");
       end
-      if (os_abort[ent]) begin
-        if (is_log) fail("log request in an aborted interval");
-      end else if (!is_log) begin
-        fail($sformatf("line %h released but never logged", os_line[ent]));
-      end else begin
-        n_log++;
-        if (lr.kind != os_kind[ent] || lr.line != os_line[ent] || lr.epoch != os_epoch[ent]) begin
-          fail("log request fields differ from the operation");
-        end
-        check_forward(idx, lr.fwd, lr.fwd_ptr);
+      want_fwd = REDO && fwd_window && mp_exists;
+      if (lr.fwd != want_fwd) fail($sformatf("log request fwd %0d, window %0d", lr.fwd, want_fwd));
+      if (lr.fwd_ptr != '0) fail("log request carries a pointer");
+      if (lr.fwd) begin
+        os_fwd_wait[ent] = 1;
+        os_fwd_line[ent] = os_line[ent];
       end
     end
   endtask
 
-  task automatic check_forward(input int idx, input bit fwd, input mptr_t ptr);
-    bit wanted;
-    wanted = REDO && fwd_window && mp_exists && (idx >= 0) && mp_valid[idx] && (mp_ptr[idx] == '0);
+  task automatic check_fwd();
+    int idx;
+    if (!REDO) fail("forward answer without the redo path");
+    if (!os_fwd_wait[fwd_ent]) begin
+      fail($sformatf("forward answer for entry %0d with no open log request", fwd_ent));
+      return;
+    end
+    os_fwd_wait[fwd_ent] = 0;
+    last_fwd = cycle;
+    idx = line_index(os_fwd_line[fwd_ent]);
     if (fwd) begin
       n_fwd++;
-      if (!wanted) fail("forward of a line the previous trie does not need");
-      if (ptr == '0 || mptr_used[ptr%4096]) fail("forward pointer zero or reused");
-      mptr_used[ptr%4096] = 1;
-      if (idx >= 0) mp_ptr[idx] = ptr;
-    end else if (wanted) begin
-      if (alloc_fails == 0) fail("previous-trie line not forwarded");
+      if (lost_now()) fail("forward made while tracking is lost");
+      take_ptr(idx, fwd_ptr, "forward");
+    end else begin
+      n_nofwd++;
+      note_skip(idx);
     end
   endtask
+
+  function automatic bit fwd_open_any();
+    for (int e = 0; e < MAX_ENT; e++) if (os_fwd_wait[e]) return 1;
+    return 0;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Operation driver
@@ -654,7 +790,7 @@ module tb_trie;
     int hi;
     lo = (kind == DEC_HINT) ? 16 : 0;
     hi = (kind == DEC_HINT) ? 20 : 16;
-    for (int e = lo; e < hi; e++) if (!os_busy[e]) return e;
+    for (int e = lo; e < hi; e++) if (!os_busy[e] && !os_fwd_wait[e]) return e;
     return -1;
   endfunction
 
@@ -672,16 +808,12 @@ module tb_trie;
           mark_tail++;
         end else begin
           os_busy[op.ent]  = 1;
-          os_op[op.ent]    = op;
           os_line[op.ent]  = op.line;
           os_epoch[op.ent] = op.epoch;
-          os_kind[op.ent]  = op.kind;
-          os_gen[op.ent]   = op.epoch.gen;
           os_stamp[op.ent] = op.epoch.stamp;
-          os_tag[op.ent]   = op.epoch.gin[7:0];
-          os_line[op.ent]  = op.line;
-          os_epoch[op.ent] = op.epoch;
+          os_gen[op.ent]   = op.epoch.gen;
           os_kind[op.ent]  = op.kind;
+          os_tag[op.ent]   = op.epoch.gin[7:0];
           os_fill[op.ent]  = 0;
           os_abort[op.ent] = drive_abort;
           os_seq[op.ent]   = issue_seq;
@@ -721,56 +853,156 @@ module tb_trie;
     q_tail++;
   endtask
 
-  task automatic wait_drain();
-    longint t0;
-    t0 = cycle;
-    while (q_head != q_tail || answered != issued || !idle || log_valid) begin
-      @(posedge clk);
-      if (cycle - t0 > 400_000) begin
-        $display("FAIL: drain timeout");
-        $finish;
+  // ---------------------------------------------------------------------------
+  // Claim driver: random free tags, up to eight in flight
+  // ---------------------------------------------------------------------------
+  line_t       q_claim        [4096];
+  int unsigned qc_head = 0;
+  int unsigned qc_tail = 0;
+  bit          tag_busy       [TAGS];
+  line_t       tag_line       [TAGS];
+  int unsigned claims_out = 0;
+  int unsigned claim_limit = TAGS;
+  longint      n_claim_alloc = 0;
+  longint      n_claim_skip = 0;
+  longint      n_claim_fail = 0;
+  longint      claim_first = -1;
+  longint      claim_last = 0;
+
+  function automatic int free_tag();
+    int start_tag;
+    start_tag = rnd(TAGS);
+    for (int k = 0; k < TAGS; k++) begin
+      if (!tag_busy[(start_tag+k)%TAGS]) return (start_tag + k) % TAGS;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    int t;
+    if (!rst_n) begin
+      pclaim_valid <= 1'b0;
+    end else begin
+      if (pclaim_valid && pclaim_ready) begin
+        tag_busy[pclaim_tag] = 1;
+        tag_line[pclaim_tag] = pclaim_line;
+        claims_out++;
+        qc_head++;
+        if (claim_first < 0) claim_first = cycle;
+      end
+      if (pclaim_rsp_valid) check_claim();
+      if (pclaim_valid && !pclaim_ready) begin
+        // Hold
+      end else begin
+        pclaim_valid <= 1'b0;
+        t = free_tag();
+        if (qc_head != qc_tail && t >= 0 && claims_out < claim_limit) begin
+          pclaim_valid <= 1'b1;
+          pclaim_line  <= q_claim[qc_head%4096];
+          pclaim_tag   <= claim_tag_t'(t);
+        end
+      end
+    end
+  end
+
+  task automatic check_claim();
+    int idx;
+    line_t line;
+    if (!tag_busy[pclaim_rsp.tag]) begin
+      fail($sformatf("claim answer for idle tag %0d", pclaim_rsp.tag));
+      return;
+    end
+    tag_busy[pclaim_rsp.tag] = 0;
+    claims_out--;
+    claim_last = cycle;
+    line = tag_line[pclaim_rsp.tag];
+    idx  = line_index(line);
+    if (pclaim_rsp.rsp == CLAIM_ALLOC) begin
+      n_claim_alloc++;
+      if (lost_now()) fail("claim allocated while tracking is lost");
+      take_ptr(idx, pclaim_rsp.ptr, "claim");
+    end else if (pclaim_rsp.rsp == CLAIM_SKIP) begin
+      n_claim_skip++;
+      if (!mp_exists || lost_now()) fail("claim skipped with no walkable previous trie");
+      note_skip(idx);
+    end else begin
+      n_claim_fail++;
+      if (mp_exists && !lost_q && !exhaust_seen) fail($sformatf("claim of %h failed", line));
+    end
+  endtask
+
+  task automatic push_claim(input line_t line);
+    q_claim[qc_tail%4096] = line;
+    qc_tail++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Fold driver
+  // ---------------------------------------------------------------------------
+  fold_req_t   q_fold        [4096];
+  int unsigned qf_head = 0;
+  int unsigned qf_tail = 0;
+  longint      n_fold = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fold_valid <= 1'b0;
+    end else begin
+      if (fold_valid && fold_ready) begin
+        qf_head++;
+        n_fold++;
+        apply_fold(fold_req);
+      end
+      if (fold_valid && !fold_ready) begin
+        // Hold
+      end else if (qf_head != qf_tail) begin
+        fold_valid <= 1'b1;
+        fold_req   <= q_fold[qf_head%4096];
+      end else begin
+        fold_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Order with writes on the same line does not change any answer, so the
+  // fold is applied to the model when it is taken
+  task automatic apply_fold(input fold_req_t f);
+    logic [1:0] mask;
+    if (trace_on && f.page == trace_line[29:6] && f.sector == trace_line[5:1]) begin
+      $display("TRACE @%0d fold mask %b", cycle, f.mask);
+    end
+    mask = f.mask;
+    for (int k = 0; k < 2; k++) begin
+      int idx;
+      idx = line_index({f.page, f.sector, 1'(k)});
+      if (mask[k] && idx >= 0 && !lost_q && enable && !mc_valid[idx]) begin
+        mc_valid[idx]  = 1;
+        mc_folded[idx] = 1;
+        mc_stamp[idx]  = '0;
+        mc_ptr[idx]    = '0;
       end
     end
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Previous-trie claims, one at a time
-  // ---------------------------------------------------------------------------
-  longint n_claim_alloc = 0;
-  longint n_claim_skip = 0;
+  task automatic push_fold(input page_t page, input logic [4:0] sector, input logic [1:0] mask);
+    fold_req_t f;
+    f.page   = page;
+    f.sector = sector;
+    f.mask   = mask;
+    q_fold[qf_tail%4096] = f;
+    qf_tail++;
+  endtask
 
-  task automatic do_claim(input line_t line);
-    int idx;
+  task automatic wait_drain();
     longint t0;
-    bit wanted;
-    idx = line_index(line);
-    @(posedge clk);
-    pclaim_valid <= 1'b1;
-    pclaim_line  <= line;
-    do @(posedge clk); while (!pclaim_ready);
-    pclaim_valid <= 1'b0;
     t0 = cycle;
-    while (!pclaim_rsp_valid) begin
+    while (q_head != q_tail || answered != issued || !idle || log_valid || fwd_open_any() ||
+           qc_head != qc_tail || claims_out != 0 || qf_head != qf_tail || fold_valid) begin
       @(posedge clk);
-      if (cycle - t0 > 20_000) begin
-        $display("FAIL: claim timeout");
+      if (cycle - t0 > 600_000) begin
+        $display("FAIL: drain timeout");
         $finish;
       end
-    end
-    wanted = mp_exists && idx >= 0 && mp_valid[idx] && mp_ptr[idx] == '0;
-    if (lost_q) begin
-      if (pclaim_rsp.rsp != CLAIM_FAIL) fail("claim answered while tracking is lost");
-    end else if (pclaim_rsp.rsp == CLAIM_ALLOC) begin
-      n_claim_alloc++;
-      if (!wanted) fail($sformatf("claim of %h allocated though not needed", line));
-      if (pclaim_rsp.ptr == '0 || mptr_used[pclaim_rsp.ptr%4096]) fail("claim pointer reused");
-      mptr_used[pclaim_rsp.ptr%4096] = 1;
-      mp_ptr[idx] = pclaim_rsp.ptr;
-    end else if (pclaim_rsp.rsp == CLAIM_SKIP) begin
-      n_claim_skip++;
-      if (wanted) fail($sformatf("claim of %h skipped though needed", line));
-    end else if (alloc_fails == 0) begin
-      fail("claim failed with no allocation failure");
     end
   endtask
 
@@ -793,27 +1025,37 @@ module tb_trie;
     return data;
   endfunction
 
+  // Every pool line is looked up through the stored pointers; node indices
+  // must lie below the counts given for the previous slot
   task automatic check_image(input int slot, input bit use_prev);
     int node;
     logic [127:0] sec;
     leaf_ent_t ent;
     bit m_valid;
+    bit m_folded;
     stamp_t m_stamp;
     mptr_t m_ptr;
     int checked;
-    checked = 0;
+    int max_int;
+    int max_leaf;
+    checked  = 0;
+    max_int  = 0;
+    max_leaf = 0;
     for (int idx = 0; idx < POOL_LINES; idx++) begin
       line_t line;
-      line    = {pool_page[idx/64], 6'(idx % 64)};
-      m_valid = use_prev ? mp_valid[idx] : mc_valid[idx];
-      m_stamp = use_prev ? mp_stamp[idx] : mc_stamp[idx];
-      m_ptr   = use_prev ? mp_ptr[idx] : mc_ptr[idx];
-      node    = 0;
+      line     = pool_line(idx);
+      m_valid  = use_prev ? mp_valid[idx] : mc_valid[idx];
+      m_folded = use_prev ? mp_folded[idx] : mc_folded[idx];
+      m_stamp  = use_prev ? mp_stamp[idx] : mc_stamp[idx];
+      m_ptr    = use_prev ? mp_ptr[idx] : mc_ptr[idx];
+      node     = 0;
       for (int level = 0; level < 3 && node >= 0; level++) begin
         int k;
         k = (level == 0) ? int'(line[29:22]) : (level == 1) ? int'(line[21:14]) : int'(line[13:6]);
         sec = read_sector(slot, 1'b1, node, k / 4);
         node = int'(sec[(k%4)*24+:24]);
+        if (level < 2 && node > max_int) max_int = node;
+        if (level == 2 && node > max_leaf) max_leaf = node;
         if (node == 0) node = -1;
       end
       if (node < 0) begin
@@ -822,18 +1064,23 @@ module tb_trie;
       end
       sec = read_sector(slot, 1'b0, node, int'(line[5:1]));
       ent = line[0] ? sec[95:48] : sec[47:0];
-      if (ent.valid != m_valid || (m_valid && (ent.stamp != m_stamp || ent.ptr != m_ptr)) ||
-          ent.folded || ent.rsvd != '0) begin
+      if (ent.valid != m_valid || (m_valid && (ent.stamp != m_stamp || ent.ptr != m_ptr ||
+          ent.folded != m_folded)) || ent.rsvd != '0) begin
         fail($sformatf(
-             "stored entry of %h is %h, model valid %0d stamp %0d ptr %0d",
+             "stored entry of %h is %h, model valid %0d folded %0d stamp %0d ptr %0d",
              line,
              ent,
              m_valid,
+             m_folded,
              m_stamp,
              m_ptr
              ));
       end
       checked += m_valid;
+    end
+    if (use_prev && (max_int >= int'(prev_int_count) || max_leaf >= int'(prev_leaf_count))) begin
+      fail($sformatf("node counts %0d/%0d do not cover nodes %0d/%0d", prev_int_count,
+                     prev_leaf_count, max_int, max_leaf));
     end
     $display("  image of slot %0d: %0d valid lines match", slot, checked);
   endtask
@@ -851,6 +1098,10 @@ module tb_trie;
   // Sequences
   // ---------------------------------------------------------------------------
   epoch_t epoch;
+  int unsigned cur_slot_tb;
+  int unsigned prev_slot_tb;
+  int unsigned spare_slot_tb;
+  line_t recent[8];
 
   task automatic next_interval(input bit new_gen);
     epoch.gin = epoch.gin + 1;
@@ -872,15 +1123,16 @@ module tb_trie;
     t0 = cycle;
     while (!start_done) begin
       @(posedge clk);
-      if (cycle - t0 > 600_000) begin
+      if (cycle - t0 > 900_000) begin
         $display("FAIL: start timeout");
         $finish;
       end
     end
     model_reset();
+    cur_slot_tb   = 0;
+    spare_slot_tb = 1;
+    prev_slot_tb  = 2;
   endtask
-
-  line_t recent[8];
 
   task automatic random_ops(input int count);
     for (int i = 0; i < count; i++) begin
@@ -894,21 +1146,33 @@ module tb_trie;
     end
   endtask
 
+  // Claims on the lines just written race their forward lookups
+  task automatic random_claims(input int count);
+    for (int i = 0; i < count; i++) begin
+      if (rnd(100) < 50) push_claim(recent[rnd(8)]);
+      else push_claim({pool_page[rnd(RAND_PAGES/4)], 6'(rnd(64))});
+    end
+  endtask
+
+  task automatic random_folds(input int count);
+    for (int i = 0; i < count; i++) begin
+      line_t line;
+      line = (rnd(100) < 50) ? recent[rnd(8)] : {pool_page[rnd(RAND_PAGES)], 6'(rnd(64))};
+      push_fold(line[29:6], line[5:1], 2'(1 + rnd(3)));
+    end
+  endtask
+
   task automatic wait_slot_ready();
     longint t0;
     t0 = cycle;
     while (!slot_ready) begin
       @(posedge clk);
-      if (cycle - t0 > 400_000) begin
+      if (cycle - t0 > 600_000) begin
         $display("FAIL: slot ready timeout");
         $finish;
       end
     end
   endtask
-
-  int unsigned cur_slot_tb;
-  int unsigned prev_slot_tb;
-  int unsigned spare_slot_tb;
 
   task automatic tb_swap();
     int unsigned old_prev;
@@ -918,34 +1182,210 @@ module tb_trie;
     spare_slot_tb = old_prev;
   endtask
 
+  task automatic new_generation();
+    wait_drain();
+    wait_slot_ready();
+    check_formatted(spare_slot_tb);
+    tb_swap();
+    next_interval(1'b1);
+    wait_drain();
+    check_roles();
+  endtask
+
+  task automatic check_roles();
+    if (cur_slot != slot_t'(cur_slot_tb) || prev_slot != slot_t'(prev_slot_tb)) begin
+      fail($sformatf("slots cur %0d prev %0d, expected %0d %0d", cur_slot, prev_slot, cur_slot_tb,
+                     prev_slot_tb));
+    end
+    if (prev_valid != mp_exists) fail($sformatf("previous trie valid %0d, expected %0d", prev_valid,
+                                                mp_exists));
+    if (mp_exists && prev_gen != mp_gen) fail("previous generation differs");
+  endtask
+
+  task automatic close_window();
+    @(posedge clk);
+    fwd_done <= 1'b1;
+    @(posedge clk);
+    fwd_done <= 1'b0;
+    fwd_window = 0;
+  endtask
+
+  // The stored previous trie matches the model once the synced level rises
+  task automatic check_synced();
+    longint t0;
+    wait_drain();
+    t0 = cycle;
+    while (!prev_synced) begin
+      @(posedge clk);
+      if (cycle - t0 > 100_000) begin
+        fail("previous slot never reported synced");
+        break;
+      end
+    end
+    check_roles();
+    if (prev_synced && mp_exists) check_image(prev_slot_tb, 1'b1);
+  endtask
+
+  task automatic wait_lost(input string what, input int slot);
+    longint t0;
+    longint base;
+    t0 = cycle;
+    while (!trie_lost) begin
+      @(posedge clk);
+      if (cycle - t0 > 50_000) begin
+        fail($sformatf("no lost-trie report after %s", what));
+        return;
+      end
+    end
+    base = META_BYTE + longint'(slot) * SLOT_BEATS * 16;
+    if (flip_addr >= 0 && longint'(lost_addr) != flip_addr) begin
+      fail($sformatf("lost address %h, corrupted %h", lost_addr, flip_addr));
+    end else if (slot >= 0 && (longint'(lost_addr) < base || longint'(lost_addr) >= base +
+                 SLOT_BEATS * 16)) begin
+      fail($sformatf("lost address %h is not in slot %0d", lost_addr, slot));
+    end else begin
+      $display("lost trie: %s reported at %h", what, lost_addr);
+    end
+  endtask
+
+  // Under a lost trie operations are released, claims fail and folds drop;
+  // the next generation mark recovers into the spare slot
+  task automatic lost_then_recover();
+    longint off0;
+    off0 = n_rel_off;
+    random_ops(20);
+    if (REDO) begin
+      random_claims(4);
+      random_folds(4);
+    end
+    wait_drain();
+    if (n_rel_off - off0 < 20) fail("operations after the loss were not released");
+    wait_slot_ready();
+    check_formatted(spare_slot_tb);
+    tb_swap();
+    next_interval(1'b1);
+    wait_drain();
+    check_roles();
+    if (prev_valid) fail("previous trie walkable after a recovery");
+    off0 = n_rel_off;
+    random_ops(40);
+    if (REDO) begin
+      random_folds(8);
+      push_claim({pool_page[0], 6'h3});
+    end
+    wait_drain();
+    if (n_rel_off != off0) fail("operations released after the recovery");
+    $display("recovery: %0d operations logged since the loss", n_log);
+  endtask
+
+  // Occupancy probe for the rate phases
+  bit     probe_on = 0;
+  longint probe_cycles = 0;
+  longint probe_sum [8];
+  longint probe_x [8];
+  longint probe_y [8];
+
+  always @(posedge clk) begin
+    if (probe_on && $test$plusargs("probe")) begin
+      probe_cycles++;
+      for (int i = 0; i < 32; i++) begin
+        if (dut.u_walk.c_state_r[i] != 0) probe_sum[0]++;
+        if (dut.u_walk.c_state_r[i] == 4) probe_sum[1]++;
+        if (dut.u_walk.c_state_r[i] == 8) probe_sum[2]++;
+        if (dut.u_walk.c_state_r[i] == 7) probe_sum[3]++;
+        if (dut.u_walk.c_state_r[i] == 1) probe_sum[4]++;
+        if (dut.u_walk.c_state_r[i] == 2) probe_sum[5]++;
+      end
+      probe_sum[6] += $countones(dut.u_cache.fill_valid_r);
+      probe_sum[7] += dut.u_walk.o_req_valid;
+      for (int i = 0; i < 32; i++) begin
+        if (dut.u_walk.c_state_r[i] == 9) probe_y[0]++;
+        if (dut.u_walk.c_state_r[i] == 3) probe_y[1]++;
+      end
+      probe_y[2] += $countones(dut.u_cache.leaf_frame_dirty);
+      probe_y[3] += !dut.u_cache.leaf_vic_ok;
+      probe_y[4] += !dut.u_cache.int_vic_ok;
+      probe_y[5] += (dut.u_cache.u_wb.cl_state_r != 0);
+      probe_y[6] += $countones(dut.u_cache.int_frame_dirty);
+      probe_y[7] += (dut.u_cache.fill_valid_r == '1);
+      if (dut.u_walk.x_valid_r) begin
+        probe_x[dut.u_walk.x_status_r]++;
+        if (dut.u_walk.x_stale_r) probe_x[4]++;
+        if (dut.u_walk.x_retry_r) probe_x[5]++;
+        if (dut.u_walk.x_park) probe_x[6]++;
+        if (dut.u_walk.x_next) probe_x[7]++;
+      end
+    end
+  end
+
+  task automatic probe_report(input string name);
+    if ($test$plusargs("probe")) begin
+      $display("PROBE %s: busy %0.1f fill-wait %0.1f done %0.1f hold %0.1f ready %0.1f chain %0.1f fills %0.1f lookups %0.2f",
+               name, real'(probe_sum[0]) / probe_cycles, real'(probe_sum[1]) / probe_cycles,
+               real'(probe_sum[2]) / probe_cycles, real'(probe_sum[3]) / probe_cycles,
+               real'(probe_sum[4]) / probe_cycles, real'(probe_sum[5]) / probe_cycles,
+               real'(probe_sum[6]) / probe_cycles, real'(probe_sum[7]) / probe_cycles);
+    end
+    if ($test$plusargs("probe")) begin
+      $display("PROBE %s steps: hit %0d miss %0d wait %0d busy %0d stale %0d retry %0d park %0d next %0d",
+               name, probe_x[0], probe_x[1], probe_x[2], probe_x[3], probe_x[4], probe_x[5], probe_x[6],
+               probe_x[7]);
+    end
+    if ($test$plusargs("probe")) begin
+      $display("PROBE %s: busy-wait %0.1f run %0.1f dirty leaves %0.1f no leaf victim %0.2f no int victim %0.2f cleaner %0.2f dirty int %0.1f fills full %0.2f",
+               name, real'(probe_y[0]) / probe_cycles, real'(probe_y[1]) / probe_cycles,
+               real'(probe_y[2]) / probe_cycles, real'(probe_y[3]) / probe_cycles,
+               real'(probe_y[4]) / probe_cycles, real'(probe_y[5]) / probe_cycles,
+               real'(probe_y[6]) / probe_cycles, real'(probe_y[7]) / probe_cycles);
+    end
+    for (int i = 0; i < 8; i++) begin
+      probe_sum[i] = 0;
+      probe_x[i]   = 0;
+      probe_y[i]   = 0;
+    end
+    probe_cycles = 0;
+  endtask
+
+  longint t_rate;
+  longint ar0;
+  longint w0;
+
+  function automatic real rate(input longint t0, input longint t1, input int n);
+    return real'(t1 - t0 + 1) / n;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
-    longint t_stream;
-    longint ar0;
-    longint w0;
-    int n_stream;
-
     rst_n               = 1'b0;
     start               = 1'b0;
     enable              = 1'b1;
     abort               = 1'b0;
-    pclaim_valid        = 1'b0;
-    pclaim_line         = '0;
     fwd_done            = 1'b0;
+    prev_drop           = 1'b0;
     scrub_tick          = 1'b0;
+    pclaim_line         = '0;
+    pclaim_tag          = '0;
+    fold_req            = '0;
     cfg                 = '0;
     cfg.meta_base       = page_t'(META_PAGE);
     cfg.meta_slot_pages = 24'(SLOT_PAGES);
     cfg.meta_int_nodes  = 24'(INT_NODES);
-    for (int i = 0; i < MAX_ENT; i++) os_busy[i] = 0;
-    for (int i = 0; i < 8; i++) recent[i] = {24'h11_0500, 6'(i)};
-    for (int i = 0; i < 4096; i++) mptr_used[i] = 0;
+    for (int i = 0; i < MAX_ENT; i++) begin
+      os_busy[i]     = 0;
+      os_fwd_wait[i] = 0;
+    end
+    for (int i = 0; i < TAGS; i++) tag_busy[i] = 0;
+    for (int i = 0; i < 8192; i++) begin
+      mptr_taken[i] = 0;
+      mptr_used[i]  = 0;
+    end
 
     // Pages spread over a few root, level-1 and level-2 entries
-    for (int p = 0; p < STREAM_PAGES; p++) pool_page[RAND_PAGES+p] = STREAM_BASE + page_t'(p);
-    pool_page[POOL_PAGES-1] = HIT_PAGE;
+    for (int p = 0; p < STREAM_PAGES; p++) pool_page[STREAM_IDX+p] = STREAM_BASE + page_t'(p);
+    for (int p = 0; p < STREAM2_PAGES; p++) pool_page[STREAM2_IDX+p] = STREAM2_BASE + page_t'(p);
+    pool_page[HIT_IDX] = HIT_PAGE;
     for (int p = 0; p < RAND_PAGES; p++) begin
       bit dup;
       do begin
@@ -956,6 +1396,7 @@ module tb_trie;
         for (int q = 0; q < p; q++) if (pool_page[q] == pool_page[p]) dup = 1;
       end while (dup);
     end
+    for (int i = 0; i < 8; i++) recent[i] = {pool_page[0], 6'(i)};
     model_reset();
     epoch.gin   = 32'd100;
     epoch.stamp = 7'd0;
@@ -967,17 +1408,15 @@ module tb_trie;
     // Start formats all three slots
     do_start();
     for (int s = 0; s < 3; s++) check_formatted(s);
-    cur_slot_tb   = 0;
-    spare_slot_tb = 1;
-    prev_slot_tb  = 2;
     $display("start: three slots formatted, %0d format beats", fmt_beats);
 
-    // Random streams over intervals and generations; the slower simulator
-    // runs fewer intervals
+    // Random streams over intervals and generations, with folds, claims
+    // racing forwards and a window with an exhausted allocator
     if (!$value$plusargs("intervals=%d", n_intervals)) n_intervals = 24;
     for (int interval = 0; interval < n_intervals; interval++) begin
       bit new_gen;
       random_ops(40 + rnd(60));
+      if (REDO) random_folds(rnd(24));
       new_gen = (interval % 5 == 4);
       if (new_gen) begin
         wait_drain();
@@ -996,31 +1435,25 @@ module tb_trie;
         abort       = 1'b0;
       end
       if (REDO && new_gen) begin
-        // Forwarding window with claims from the copier stand-in
-        // One window also sees allocation failures
-        log_ready_pct = 100;
         wait_drain();
-        alloc_fails    = 0;
-        alloc_fail_pct = (interval == 14) ? 30 : 0;
-        random_ops(30);
-        for (int c = 0; c < 12; c++) begin
-          int p;
-          p = rnd(RAND_PAGES / 4);
-          do_claim({pool_page[p], 6'(rnd(64))});
+        check_roles();
+        alloc_pct = 10 + rnd(90);
+        alloc_dry = (interval == 14);
+        if (alloc_dry) exhaust_seen = 1;
+        for (int k = 0; k < 6; k++) begin
+          random_ops(8);
+          random_claims(6);
+          random_folds(2);
         end
         wait_drain();
-        if (alloc_fail_pct != 0) $display("window with %0d allocation failures", alloc_fails);
-        if (alloc_fail_pct != 0 && alloc_fails == 0) fail("no allocation failure was produced");
-        alloc_fail_pct = 0;
-        alloc_fails    = 0;
+        if (alloc_dry) $display("window with an exhausted allocator: %0d claims failed",
+                                n_claim_fail);
+        alloc_dry = 0;
       end
       if (REDO && interval % 5 == 1) begin
         wait_drain();
-        @(posedge clk);
-        fwd_done <= 1'b1;
-        @(posedge clk);
-        fwd_done <= 1'b0;
-        fwd_window = 0;
+        close_window();
+        check_synced();
       end
       if (interval % 3 == 2) begin
         repeat (rnd(50)) @(posedge clk);
@@ -1033,109 +1466,146 @@ module tb_trie;
     end
     log_ready_pct = 100;
     wait_drain();
+    check_skips();
     $display(
-        "random: %0d operations, %0d logged before, %0d logged, %0d forwarded, %0d claims allocated, %0d skipped",
-        issued, n_logged_before, n_log, n_fwd, n_claim_alloc, n_claim_skip);
+        "random: %0d ops, %0d logged before, %0d logged, %0d forwarded, %0d not forwarded, %0d folds",
+        issued, n_logged_before, n_log, n_fwd, n_nofwd, n_fold);
+    $display("random: claims %0d allocated, %0d skipped, %0d failed", n_claim_alloc, n_claim_skip,
+             n_claim_fail);
+    if (REDO && (n_fwd == 0 || n_claim_alloc == 0 || n_claim_skip == 0 || n_fold == 0))
+      fail("random phase did not reach forwards, claims and folds");
 
-    // Stored image of the previous trie after the window closes
+    // The previous trie is written back after the window closes, and dropped
+    // without write-back after that
     if (REDO) begin
+      close_window();
+      check_synced();
       @(posedge clk);
-      fwd_done <= 1'b1;
+      prev_drop <= 1'b1;
       @(posedge clk);
-      fwd_done <= 1'b0;
-      fwd_window = 0;
-      repeat (4) @(posedge clk);
-      wait_drain();
-      if (mp_exists) check_image(prev_slot_tb, 1'b1);
-
-      // A new generation writes the current trie back
-      wait_slot_ready();
-      tb_swap();
-      next_interval(1'b1);
-      wait_drain();
-      repeat (4) @(posedge clk);
-      wait_drain();
-      check_image(prev_slot_tb, 1'b1);
+      prev_drop <= 1'b0;
+      new_generation();
+      check_synced();
     end
 
-    // Lost trie: a bit flip on the next fill
-    wait_slot_ready();
-    tb_swap();
-    next_interval(1'b1);
-    wait_drain();
-    flip_arm = 1;
-    random_ops(20);
-    begin
-      longint t0;
-      t0 = cycle;
-      while (!trie_lost) begin
-        @(posedge clk);
-        if (cycle - t0 > 50_000) begin
-          fail("no lost-trie report after a corrupted fill");
-          break;
-        end
-      end
-      if (trie_lost) begin
-        model_lost = 1;
-        if (longint'(lost_addr) != flip_addr)
-          fail($sformatf("lost address %h, flipped %h", lost_addr, flip_addr));
-        else $display("lost trie: reported at %h", lost_addr);
-      end
-    end
-    wait_drain();
-    random_ops(20);
-    if (REDO) do_claim({pool_page[0], 6'h1});
-    wait_drain();
-    if (n_rel_off < 20) fail("operations after the loss were not released");
-
-    // Restart, then measure the first-write stream on new pages at latency 40
+    // -------------------------------------------------------------------------
+    // Rates at a fixed DRAM latency of 40
+    // -------------------------------------------------------------------------
     do_start();
-    cur_slot_tb = 0;
-    spare_slot_tb = 1;
-    prev_slot_tb = 2;
-    lat_min = 40;
-    lat_span = 1;
+    lat_min   = 40;
+    lat_span  = 1;
     ready_pct = 100;
+    alloc_pct = 100;
     repeat (20) @(posedge clk);
-    n_stream   = 128;
+
     first_take = -1;
     ar0        = ar_beats;
     w0         = w_beats;
-    for (int i = 0; i < n_stream; i++) begin
-      push_op(DEC_WRITE, {STREAM_BASE + page_t'(i), 6'(i % 64)}, epoch);
-    end
+    for (int i = 0; i < STREAM_PAGES; i++) push_op(DEC_WRITE, {STREAM_BASE + page_t'(i), 6'(i % 64)}, epoch);
     wait_drain();
-    t_stream = last_answer - first_take + 1;
-    $display(
-        "RATE new-page first writes: %0d ops in %0d cycles, %0.2f cycles per op, %0.2f read beats and %0.2f write beats per op",
-        n_stream, t_stream, real'(t_stream) / n_stream, real'(ar_beats - ar0) / n_stream,
-        real'(w_beats - w0) / n_stream);
-    if (real'(t_stream) / n_stream > 12.0)
+    $display("RATE first writes, new page, no previous trie: %0.2f cycles per op, %0.2f read and %0.2f write beats per op",
+             rate(first_take, last_answer, STREAM_PAGES), real'(ar_beats - ar0) / STREAM_PAGES,
+             real'(w_beats - w0) / STREAM_PAGES);
+    if (rate(first_take, last_answer, STREAM_PAGES) > 12.0)
       fail("new-page first-write stream slower than 12 cycles per op");
+    for (int i = 0; i < STREAM_PAGES; i++) push_op(DEC_WRITE, {STREAM_BASE + page_t'(i), 6'((i + 32) % 64)}, epoch);
+    wait_drain();
 
-    // Leaf hits: first writes to a resident leaf, then logged-before answers
     push_op(DEC_WRITE, {HIT_PAGE, 6'(0)}, epoch);
     wait_drain();
     first_take = -1;
     for (int i = 1; i < 64; i++) push_op(DEC_WRITE, {HIT_PAGE, 6'(i)}, epoch);
     wait_drain();
-    t_stream = last_answer - first_take + 1;
-    $display("RATE leaf-hit first writes: %0.2f cycles per op", real'(t_stream) / 63);
-    if (real'(t_stream) / 63 > 4.0) fail("leaf-hit stream slower than 4 cycles per op");
+    $display("RATE leaf-hit first writes: %0.2f cycles per op", rate(first_take, last_answer, 63));
+    if (rate(first_take, last_answer, 63) > 4.0) fail("leaf-hit stream slower than 4 cycles per op");
     first_take = -1;
     for (int i = 0; i < 64; i++) push_op(DEC_WRITE, {HIT_PAGE, 6'(i)}, epoch);
     wait_drain();
-    t_stream = last_answer - first_take + 1;
-    $display("RATE leaf-hit logged-before: %0.2f cycles per op", real'(t_stream) / 64);
-    if (real'(t_stream) / 64 > 4.0) fail("logged-before stream slower than 4 cycles per op");
+    $display("RATE leaf-hit logged-before: %0.2f cycles per op", rate(first_take, last_answer, 64));
+    if (rate(first_take, last_answer, 64) > 4.0) fail("logged-before stream slower than 4 cycles per op");
+
+    new_generation();
+    if (REDO) begin
+      claim_first = -1;
+      for (int i = 0; i < 64; i++) push_claim({HIT_PAGE, 6'(i)});
+      wait_drain();
+      $display("RATE claims, 8 in flight, resident leaf: %0.2f cycles per answer (%0d allocated)",
+               rate(claim_first, claim_last, 64), n_claim_alloc);
+      if (rate(claim_first, claim_last, 64) > 6.0) fail("resident claims slower than 6 cycles per answer");
+
+      first_take = -1;
+      probe_on   = 1;
+      for (int i = 0; i < STREAM_PAGES; i++) push_op(DEC_WRITE, {STREAM_BASE + page_t'(i), 6'(i % 64)}, epoch);
+      wait_drain();
+      probe_on = 0;
+      probe_report("window");
+      $display("RATE first writes, new page, window open: %0.2f cycles per op, last forward at %0.2f cycles per op",
+               rate(first_take, last_answer, STREAM_PAGES), rate(first_take, last_fwd, STREAM_PAGES));
+      if (rate(first_take, last_answer, STREAM_PAGES) > 8.0)
+        fail("first writes in the window slower than 8 cycles per op");
+
+      claim_first = -1;
+      for (int i = 0; i < STREAM_PAGES; i++) push_claim({STREAM_BASE + page_t'(i), 6'((i + 32) % 64)});
+      wait_drain();
+      $display("RATE claims, 8 in flight, new page per claim: %0.2f cycles per answer",
+               rate(claim_first, claim_last, STREAM_PAGES));
+      close_window();
+    end
+    first_take = -1;
+    for (int i = 0; i < STREAM2_PAGES; i++) push_op(DEC_WRITE, {STREAM2_BASE + page_t'(i), 6'(i % 64)}, epoch);
+    wait_drain();
+    $display("RATE first writes, new page, window closed: %0.2f cycles per op",
+             rate(first_take, last_answer, STREAM2_PAGES));
+    if (REDO) check_synced();
+    check_skips();
+    lat_min  = 10;
+    lat_span = 50;
+
+    // -------------------------------------------------------------------------
+    // Lost trie in the current slot: a bit flip on a fill
+    // -------------------------------------------------------------------------
+    new_generation();
+    if (REDO) close_window();
+    random_ops(40);
+    wait_drain();
+    for (int i = 0; i < STREAM2_PAGES; i++) push_op(DEC_WRITE, {STREAM2_BASE + page_t'(i), 6'(i % 64)}, epoch);
+    wait_drain();
+    flip_arm = 1;
+    random_ops(20);
+    wait_lost("a corrupted fill of the current trie", cur_slot_tb);
+    lost_then_recover();
+
+    // Two generations later both the lost slot and the old previous slot have
+    // been formatted before reuse
+    random_ops(30);
+    new_generation();
+    random_ops(30);
+    if (REDO) random_claims(8);
+    new_generation();
+
+    // Lost trie in the previous slot: a claim fill with a bad CRC
+    if (REDO) begin
+      for (int i = 0; i < STREAM2_PAGES; i++) push_op(DEC_WRITE, {STREAM2_BASE + page_t'(i), 6'(i % 64)}, epoch);
+      wait_drain();
+      flip_arm = 1;
+      for (int i = 0; i < RAND_PAGES; i++) push_claim({pool_page[i], 6'(i % 64)});
+      wait_lost("a corrupted fill of the previous trie", prev_slot_tb);
+      wait_drain();
+      lost_then_recover();
+      random_ops(30);
+      new_generation();
+    end
 
     // Lost trie: two flipped bits in a node cache word
+    if (REDO) close_window();
+    push_op(DEC_WRITE, {HIT_PAGE, 6'(0)}, epoch);
+    wait_drain();
     begin
       int frame;
-      longint t0;
       frame = -1;
       for (int f = 0; f < 32; f++) begin
-        if (dut.u_cache.u_leaf.tag_valid_r[f] && dut.u_cache.u_leaf.tag_key_r[f] == HIT_PAGE) begin
+        if (dut.u_cache.u_leaf.tag_valid_r[f] && dut.u_cache.u_leaf.tag_key_r[f] == HIT_PAGE &&
+            dut.u_cache.u_leaf.tag_slot_r[f] == slot_t'(cur_slot_tb)) begin
           frame = f;
         end
       end
@@ -1144,55 +1614,38 @@ module tb_trie;
       end else begin
         dut.u_cache.u_leaf.u_ram.flip_bit(10'(frame * 32), 8'd3);
         dut.u_cache.u_leaf.u_ram.flip_bit(10'(frame * 32), 8'd70);
+        flip_addr = -1;
         push_op(DEC_WRITE, {HIT_PAGE, 6'(1)}, epoch);
-        t0 = cycle;
-        while (!trie_lost) begin
-          @(posedge clk);
-          if (cycle - t0 > 5_000) begin
-            fail("no lost-trie report after an uncorrectable node cache error");
-            break;
-          end
-        end
-        if (trie_lost && (longint'(lost_addr) < META_BYTE + INT_NODES * 1024 ||
-                          (longint'(lost_addr) - META_BYTE - INT_NODES * 1024) % 512 != 0)) begin
+        wait_lost("an uncorrectable node cache error", cur_slot_tb);
+        if ((longint'(lost_addr) - META_BYTE - longint'(cur_slot_tb) * SLOT_BEATS * 16 -
+             INT_NODES * 1024) % 512 != 0) begin
           fail($sformatf("lost address %h is not sector 0 of a leaf", lost_addr));
-        end else if (trie_lost) begin
-          $display("lost trie: node cache ECC error reported at %h", lost_addr);
         end
       end
       wait_drain();
       if (!ecc_seen) fail("uncorrectable node cache error not reported on o_ecc_uncorr");
     end
+    lost_then_recover();
 
-    // Restart before the next loss
-    do_start();
-    cur_slot_tb   = 0;
-    spare_slot_tb = 1;
-    prev_slot_tb  = 2;
-
-    // Lost trie: an error response on a fill of a fresh trie
-    wait_slot_ready();
-    tb_swap();
-    next_interval(1'b1);
-    wait_drain();
+    // Lost trie: an error response on a fill
+    new_generation();
+    if (REDO) close_window();
     rerr_arm  = 1;
     flip_addr = -1;
     random_ops(10);
-    begin
-      longint t0;
-      t0 = cycle;
-      while (!trie_lost) begin
-        @(posedge clk);
-        if (cycle - t0 > 50_000) begin
-          fail("no lost-trie report after a fill error response");
-          break;
-        end
-      end
-      if (trie_lost && longint'(lost_addr) != flip_addr)
-        fail("lost address differs from the failed fill");
-      else if (trie_lost) $display("lost trie: error response reported at %h", lost_addr);
-    end
+    wait_lost("a fill error response", -1);
+    if (longint'(lost_addr) != flip_addr) fail("lost address differs from the failed fill");
+    lost_then_recover();
+    new_generation();
+    random_ops(30);
     wait_drain();
+    check_skips();
+
+    if (REDO && n_taken != n_reported) begin
+      fail($sformatf("%0d pointers taken, %0d given out", n_taken, n_reported));
+    end
+    if (!REDO && (n_taken != 0 || n_fwd + n_nofwd != 0)) fail("redo traffic in the undo-only build");
+    if (n_recover < (REDO ? 4 : 3)) fail($sformatf("only %0d recoveries seen", n_recover));
 
     repeat (20) @(posedge clk);
     if (errors == 0) $display("PASS tb_trie (REDO_EN=%0d), %0d operations", REDO, issued);

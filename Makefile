@@ -40,7 +40,7 @@ test:
 	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) --build $(BUILD)/sim
 
 mutants:
-	python3 dv/mutants/run.py -j $(JOBS)
+	python3 dv/mutants/run.py -j $(JOBS) --build $(BUILD)/mutants
 
 model:
 	bash model/run.sh write_path $(BUILD)/model

@@ -8,6 +8,7 @@ import heapq
 import os
 import re
 import resource
+import signal
 import subprocess
 import sys
 import threading
@@ -34,7 +35,10 @@ VARIANTS = {
     "undo": {"REDO_EN": 0},
 }
 
-PRIO_BUILD, PRIO_TEST, PRIO_UNIT = 0, 1, 2
+# Builds gate every top-level test, so they go first. The unit scripts and
+# Icarus runs are the long jobs after them and start before the short
+# Verilator runs, which then fill the gaps at the end.
+PRIO_BUILD, PRIO_UNIT, PRIO_LONG, PRIO_TEST = 0, 1, 2, 3
 
 
 # -----------------------------------------------------------------------------
@@ -93,6 +97,38 @@ def tag_of(test, sim=None):
 
 
 # -----------------------------------------------------------------------------
+# Processes
+# -----------------------------------------------------------------------------
+def run_process(args, timeout, shell=False):
+    """Run a command in its own process group and measure it.
+
+    Returns the exit status (None on a time-out), the output and the processor
+    seconds of the command and every process it waited for.
+    """
+    proc = subprocess.Popen(args, shell=shell, cwd=ROOT, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, start_new_session=True)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, expire) if timeout else None
+    if timer:
+        timer.start()
+    output = proc.stdout.read().decode(errors="replace")
+    _, status, usage = os.wait4(proc.pid, 0)
+    if timer:
+        timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else proc.returncode), output, cpu
+
+
+# -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
 def build(sim, variant, build_dir, no_dut, jobs):
@@ -117,16 +153,16 @@ def build(sim, variant, build_dir, no_dut, jobs):
         cmd += [f"-D{d}" for d in defines] + sources
         binary = ["vvp", "-n", os.path.join(out, "tb.vvp")]
     start = time.time()
-    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    status, output, cpu = run_process(cmd, None)
     seconds = time.time() - start
     with open(os.path.join(out, "build.log"), "w") as log:
-        log.write(" ".join(cmd) + "\n" + result.stdout + result.stderr)
-    if result.returncode != 0:
+        log.write(" ".join(cmd) + "\n" + output)
+    if status != 0:
         print(f"BUILD {sim}-{variant} FAILED ({seconds:.0f} s), see {out}/build.log", flush=True)
-        print("\n".join((result.stdout + result.stderr).splitlines()[-20:]), flush=True)
-        return None, seconds
-    print(f"BUILD {sim}-{variant} ok ({seconds:.0f} s)", flush=True)
-    return binary, seconds
+        print("\n".join(output.splitlines()[-20:]), flush=True)
+        return None, seconds, cpu
+    print(f"BUILD {sim}-{variant} ok ({seconds:.0f} s, processor {cpu:.0f} s)", flush=True)
+    return binary, seconds, cpu
 
 
 # -----------------------------------------------------------------------------
@@ -141,12 +177,9 @@ def run_top(test, sim, binary, build_dir, timeout):
     tag = tag_of(test, sim)
     log_path = os.path.join(build_dir, "logs", tag + ".log")
     start = time.time()
-    try:
-        result = subprocess.run(args, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        output = result.stdout + result.stderr
-        crashed = result.returncode
-    except subprocess.TimeoutExpired as exc:
-        output = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+    status, output, cpu = run_process(args, timeout)
+    crashed = status
+    if status is None:
         output += f"\nrunner: timeout after {timeout} s\n"
         crashed = "timeout"
     with open(log_path, "w") as log:
@@ -161,7 +194,7 @@ def run_top(test, sim, binary, build_dir, timeout):
     elif verdict == "PASS" and crashed != 0:
         verdict, reason = "FAIL", f"exit code {crashed}"
     figures = [line for line in output.splitlines() if line.startswith("FIGURE")]
-    return tag, verdict, reason, time.time() - start, figures
+    return tag, verdict, reason, time.time() - start, figures, cpu
 
 
 def run_unit(test, build_dir, timeout):
@@ -171,21 +204,19 @@ def run_unit(test, build_dir, timeout):
     command = test["command"].replace("BUILD", unit_dir)
     log_path = os.path.join(build_dir, "logs", tag + ".log")
     start = time.time()
-    try:
-        result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        output = result.stdout + result.stderr
-        verdict = "PASS" if result.returncode == 0 else "FAIL"
-        reason = "" if result.returncode == 0 else f"exit code {result.returncode}"
-    except subprocess.TimeoutExpired as exc:
-        output = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+    status, output, cpu = run_process(command, timeout, shell=True)
+    if status is None:
         verdict, reason = "FAIL", f"timeout after {timeout} s"
+    else:
+        verdict = "PASS" if status == 0 else "FAIL"
+        reason = "" if status == 0 else f"exit code {status}"
     with open(log_path, "w") as log:
         log.write(command + "\n" + output)
     if verdict == "FAIL":
         tail = [line for line in output.splitlines() if line.strip()][-1:]
         if tail:
             reason += f" ({tail[0][:100]})"
-    return tag, verdict, reason, time.time() - start, []
+    return tag, verdict, reason, time.time() - start, [], cpu
 
 
 # -----------------------------------------------------------------------------
@@ -245,6 +276,11 @@ def main():
 
     build_dir = os.path.abspath(args.build)
     os.makedirs(os.path.join(build_dir, "logs"), exist_ok=True)
+    # Every Verilator build, the unit scripts' too, compiles unoptimized and
+    # takes the runtime library from one cache
+    os.environ.setdefault("OBJCACHE", f"{sys.executable} {ROOT}/dv/model_compile.py")
+    os.environ.setdefault("FJ_COMPILE_OPT", "-O0")
+    os.environ.setdefault("FJ_COMPILE_CACHE", os.path.join(build_dir, "runtime"))
     sims = ["verilator", "icarus"] if args.sim == "both" else [args.sim]
     tests = [t for t in parse_list(args.list) if re.search(args.filter, t["name"])]
     if args.no_unit or args.no_dut:
@@ -260,13 +296,13 @@ def main():
     def record(test, outcome):
         with lock:
             results.append((test, outcome))
-            tag, verdict, reason, seconds, _ = outcome
+            tag, verdict, reason, seconds, _, _ = outcome
             if test["known"]:
                 state = "known-fail PASSED" if verdict == "PASS" else "known-fail"
                 note = f"(remove the marker: {test['known']})" if verdict == "PASS" else reason
             else:
                 state, note = verdict, reason
-            print(f"{state:17s} {tag:44s} {seconds:6.1f} s  {note}".rstrip(), flush=True)
+            print(f"{state:17s} {tag:44s} {seconds:6.1f} s (processor {outcome[5]:5.1f} s)  {note}".rstrip(), flush=True)
 
     # Top-level tests wait for their build; the longest builds start first
     groups = {}
@@ -279,16 +315,17 @@ def main():
 
     def build_job(sim, variant, chosen):
         def job():
-            binary, seconds = build(sim, variant, build_dir, args.no_dut, max(1, args.j))
+            binary, seconds, cpu = build(sim, variant, build_dir, args.no_dut, max(1, args.j))
             with lock:
-                timings.append((f"build {sim}-{variant}", seconds))
+                timings.append((f"build {sim}-{variant}", seconds, cpu))
                 if binary is None:
                     build_failed.append(f"{sim}-{variant}")
             for test in chosen:
                 if binary is None:
-                    record(test, (tag_of(test, sim), "FAIL", "build failed", 0.0, []))
+                    record(test, (tag_of(test, sim), "FAIL", "build failed", 0.0, [], 0.0))
                 else:
-                    pool.add(PRIO_TEST, lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)))
+                    pool.add(PRIO_LONG if sim == "icarus" else PRIO_TEST,
+                             lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)))
         return job
 
     for (sim, variant), chosen in sorted(groups.items(), key=lambda item: item[0][0] != "verilator"):
@@ -301,8 +338,12 @@ def main():
     # Summary
     passed = failed = known = known_passed = 0
     figures = []
-    for test, (tag, verdict, reason, seconds, figs) in results:
+    spent = {"top-level runs": [0.0, 0.0], "unit scripts": [0.0, 0.0]}
+    for test, (tag, verdict, reason, seconds, figs, cpu) in results:
         figures += [f"{tag}: {f}" for f in figs]
+        kind = spent["unit scripts" if test["kind"] == "unit" else "top-level runs"]
+        kind[0] += seconds
+        kind[1] += cpu
         if test["known"]:
             known += 1
             known_passed += verdict == "PASS"
@@ -312,8 +353,10 @@ def main():
             failed += 1
     for line in sorted(figures):
         print(line)
-    for name, seconds in timings:
-        print(f"{name:30s} {seconds:6.0f} s")
+    for name, seconds, cpu in timings:
+        print(f"{name:30s} {seconds:6.0f} s, processor {cpu:6.0f} s")
+    for name, (seconds, cpu) in spent.items():
+        print(f"{name:30s} {seconds:6.0f} s, processor {cpu:6.0f} s")
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"wall time {time.time() - wall:.0f} s, processor time {usage.ru_utime + usage.ru_stime:.0f} s")
     print(f"{known} known-fail ({known_passed} of them passed)")

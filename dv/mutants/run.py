@@ -12,9 +12,29 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import threading
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+# Processor seconds of one row's test on the unmodified tree, used only to
+# start the longest rows first
+UNIT_COST = {
+    "top": 400,
+    "undo_wr": 60,
+    "recov": 60,
+    "regs": 60,
+    "trie": 60,
+    "filter": 45,
+    "icpt": 45,
+    "common": 40,
+    "mem_port": 30,
+    "sched": 20,
+}
 
 
 def load(table):
@@ -24,20 +44,70 @@ def load(table):
                 for line in handle if line.strip()]
 
 
+def load_notes(path):
+    notes = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    mutant, reason = line.rstrip("\n").split("\t", 1)
+                    notes[mutant] = reason
+    return notes
+
+
+def cost(row):
+    if "run_tests.py" in row["test"]:
+        return UNIT_COST["top"]
+    return UNIT_COST.get(row["unit"], 60)
+
+
+# -----------------------------------------------------------------------------
+# One row
+# -----------------------------------------------------------------------------
+def run_command(command, cwd, timeout):
+    """Run a shell command in its own process group.
+
+    Returns the exit status (None on a time-out), the output and the processor
+    seconds of the command and every process it waited for.
+    """
+    proc = subprocess.Popen(command, shell=True, cwd=cwd, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, start_new_session=True)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    output = proc.stdout.read().decode(errors="replace")
+    _, status, usage = os.wait4(proc.pid, 0)
+    timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else proc.returncode), output, cpu
+
+
 def run_one(row, root, timeout):
+    start = time.time()
     work = tempfile.mkdtemp(prefix=f"fj_{row['id']}_")
     try:
         for folder in ("rtl", "dv", "sw"):
             shutil.copytree(os.path.join(root, folder),
                             os.path.join(work, folder))
         path = os.path.join(work, row["file"])
+        if not os.path.exists(path):
+            return "line-gone", "", 0.0, 0.0
         with open(path) as handle:
             lines = handle.read().split("\n")
         # The line may have moved since the draw; take the nearest copy
         matches = [number for number, text in enumerate(lines)
                    if text.strip() == row["old"]]
         if not matches:
-            return "line-gone", ""
+            return "line-gone", "", 0.0, 0.0
         index = min(matches, key=lambda number: abs(number + 1 -
                                                     int(row["line"])))
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
@@ -45,62 +115,73 @@ def run_one(row, root, timeout):
         with open(path, "w") as handle:
             handle.write("\n".join(lines))
         command = row["test"].replace("BUILD", os.path.join(work, "build"))
-        try:
-            result = subprocess.run(command, shell=True, cwd=work,
-                                    capture_output=True, text=True,
-                                    timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return "timeout", ""
-        output = result.stdout + result.stderr
-        if result.returncode == 0:
-            return "survived", output
-        if re.search(r"FAIL: *\w+ build\b", output):
-            return "error", output
+        status, output, cpu = run_command(command, work, timeout)
+        wall = time.time() - start
+        if status is None:
+            return "timeout", output, wall, cpu
+        if status == 0:
+            return "survived", output, wall, cpu
+        # A build that fails is an error, whichever script reports it
+        if re.search(r"FAIL: *\w+ build\b|^BUILD \S+ FAILED|build failed",
+                     output, re.MULTILINE):
+            return "error", output, wall, cpu
         if re.search(r"FAIL|ERROR|Assertion failed|watchdog", output):
-            return "killed", output
-        return "error", output
+            return "killed", output, wall, cpu
+        return "error", output, wall, cpu
     finally:
         shutil.rmtree(work, ignore_errors=True)
 
 
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--units", default="",
                         help="comma-separated units to run (default all)")
+    parser.add_argument("--ids", default="",
+                        help="comma-separated mutant ids to run (default all)")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--known", default="dv/mutants/known.tsv",
                         help="open survivors listed as known issues")
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"),
+                        help="folder for the shared Verilator runtime objects")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("-j", type=int, default=2)
     args = parser.parse_args()
 
-    waived = {}
-    if os.path.exists(args.waivers):
-        with open(args.waivers) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    mutant, reason = line.rstrip("\n").split("\t", 1)
-                    waived[mutant] = reason
+    waived = load_notes(args.waivers)
+    known = load_notes(args.known)
 
-    known = {}
-    if os.path.exists(args.known):
-        with open(args.known) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    mutant, reason = line.rstrip("\n").split("\t", 1)
-                    known[mutant] = reason
+    # Every mutant build compiles unoptimized and takes the runtime library
+    # from one cache
+    build = os.path.abspath(args.build)
+    os.makedirs(build, exist_ok=True)
+    os.environ.setdefault("OBJCACHE", f"{sys.executable} {ROOT}/dv/model_compile.py")
+    os.environ.setdefault("FJ_COMPILE_OPT", "-O0")
+    os.environ.setdefault("FJ_COMPILE_CACHE", os.path.join(build, "runtime"))
 
     units = set(filter(None, args.units.split(",")))
+    ids = set(filter(None, args.ids.split(",")))
     rows = [row for row in load(args.table)
-            if not units or row["unit"] in units]
+            if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
     counts = {"killed": 0, "survived": 0, "error": 0, "timeout": 0,
               "line-gone": 0}
     bad = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
-        results = list(pool.map(
-            lambda row: run_one(row, os.getcwd(), args.timeout), rows))
-    for row, (verdict, output) in zip(rows, results):
+    wall = time.time()
+    order = sorted(rows, key=cost, reverse=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
+        futures = {pool.submit(run_one, row, os.getcwd(), args.timeout): row
+                   for row in order}
+        results = {}
+        for future in concurrent.futures.as_completed(futures):
+            results[futures[future]["id"]] = future.result()
+
+    cpu_total = 0.0
+    for row in rows:
+        verdict, output, seconds, cpu = results[row["id"]]
+        cpu_total += cpu
         counts[verdict] += 1
         note = ""
         if verdict == "survived" and row["id"] in waived:
@@ -110,10 +191,12 @@ def main():
         elif verdict not in ("killed", "line-gone"):
             bad += 1
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "
-              f"{row['operator']}: {verdict}{note}", flush=True)
-        if verdict == "error":
+              f"{row['operator']}: {verdict}{note} "
+              f"[{seconds:.0f} s, processor {cpu:.0f} s]", flush=True)
+        if verdict in ("error", "timeout"):
             print("\n".join(output.splitlines()[-5:]))
     print(", ".join(f"{count} {name}" for name, count in counts.items()))
+    print(f"wall time {time.time() - wall:.0f} s, processor time {cpu_total:.0f} s")
     if len(waived) > 2:
         print("more than two waivers")
         bad += 1

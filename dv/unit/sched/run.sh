@@ -20,7 +20,8 @@ verilator --binary --timing -j 0 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --a
 if "$build/verilator/tb_sched" > "$build/verilator.log" 2>&1 && grep -q "^PASS" "$build/verilator.log"; then
   echo "verilator: $(grep -E '^PASS' "$build/verilator.log")"
 else
-  echo "FAIL: Verilator run (see $build/verilator.log)"; status=1
+  # The result is decided, so Icarus is not run
+  echo "FAIL: Verilator run (see $build/verilator.log)"; exit 1
 fi
 
 iverilog -g2012 -o "$build/tb_sched.vvp" -s tb_sched "${src[@]}" > "$build/icarus_build.log" 2>&1 \

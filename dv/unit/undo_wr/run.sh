@@ -24,7 +24,8 @@ verilator --binary --timing -j 0 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --a
 if "$build/verilator/tb_undo_wr" > "$build/verilator.log" 2>&1 && grep -q "^PASS" "$build/verilator.log"; then
   echo "verilator: $(grep -E '^PASS|rate:' "$build/verilator.log" | tr '\n' ' ')"
 else
-  echo "FAIL: Verilator run (see $build/verilator.log)"; status=1
+  # The result is decided, so Icarus is not run
+  echo "FAIL: Verilator run (see $build/verilator.log)"; exit 1
 fi
 
 iverilog -g2012 -o "$build/tb_undo_wr.vvp" -s tb_undo_wr "${src[@]}" > "$build/icarus_build.log" 2>&1 \

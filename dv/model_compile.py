@@ -1,0 +1,64 @@
+#!/usr/bin/env python3
+# =============================================================================
+# model_compile.py : compiler wrapper for test and mutant builds
+# =============================================================================
+"""Compiler wrapper for the OBJCACHE hook of Verilator's makefile.
+
+FJ_COMPILE_OPT, when set, replaces every -O option of a model compile, since
+compile time dominates the short test runs. FJ_COMPILE_CACHE, when set, names
+a folder where the objects of the Verilator runtime library are kept under a
+hash of their full compiler command, so that every later build with the same
+command copies them instead of compiling them again.
+"""
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+
+def runtime_source(command):
+    sources = [arg for arg in command if arg.endswith(".cpp")]
+    if len(sources) != 1 or "-o" not in command:
+        return None
+    source = sources[0]
+    folder = os.path.dirname(os.path.abspath(source))
+    if os.path.basename(source).startswith("verilated") and os.path.exists(os.path.join(folder, "verilated.h")):
+        return source
+    return None
+
+
+def main():
+    command = sys.argv[1:]
+    level = os.environ.get("FJ_COMPILE_OPT", "")
+    if level:
+        command = [level if re.fullmatch(r"-O[0-3sgz]?", arg) else arg for arg in command]
+    cache = os.environ.get("FJ_COMPILE_CACHE", "")
+    source = runtime_source(command) if cache else None
+    if source is None:
+        os.execvp(command[0], command)
+
+    # The key covers every flag and the source file itself
+    stat = os.stat(source)
+    text = "\0".join(command + [str(stat.st_size), str(stat.st_mtime_ns)])
+    stored = os.path.join(cache, hashlib.sha256(text.encode()).hexdigest()[:32] + ".o")
+    output = command[command.index("-o") + 1]
+    if os.path.exists(stored):
+        shutil.copyfile(stored, output)
+        return 0
+
+    result = subprocess.run(command)
+    if result.returncode == 0:
+        os.makedirs(cache, exist_ok=True)
+        handle, partial = tempfile.mkstemp(dir=cache, suffix=".part")
+        os.close(handle)
+        shutil.copyfile(output, partial)
+        os.chmod(partial, 0o644)
+        os.replace(partial, stored)
+    return result.returncode
+
+
+if __name__ == "__main__":
+    sys.exit(main())

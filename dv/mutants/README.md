@@ -9,3 +9,11 @@ that declare generate loops or test the reset are not drawn, because such a
 fault either does not build or stops every test at once. Later draws only add
 rows. Survivors that are proved equivalent are listed in `waivers.tsv` with
 their reason.
+
+A row's test is usually its unit script. A row whose fault only shows at the
+top level runs one top-level test through `dv/run_tests.py` instead, and its
+build is the longest, so `run.py` starts such rows first. Every build compiles
+its model unoptimized and copies the Verilator runtime library from a cache in
+the folder given by `--build` (`dv/model_compile.py`). `--ids` runs chosen
+rows, for example `python3 dv/mutants/run.py --ids M22 -j 1`. Each result line
+gives the row's wall time and processor time.

@@ -3,6 +3,7 @@ rtl/core/fj_icpt_pkg.sv
 rtl/core/fj_trie_pkg.sv
 rtl/core/fj_undo_wr_pkg.sv
 rtl/core/fj_recov_pkg.sv
+rtl/core/fj_copier_pkg.sv
 rtl/common/fj_secded_enc.sv
 rtl/common/fj_secded_dec.sv
 rtl/common/fj_ram_sp.sv
@@ -21,6 +22,8 @@ rtl/core/fj_trie_pool.sv
 rtl/core/fj_trie_cache.sv
 rtl/core/fj_trie_wb.sv
 rtl/core/fj_trie_fmt.sv
+rtl/core/fj_trie_walk_step.sv
+rtl/core/fj_trie_walk_slots.sv
 rtl/core/fj_trie_walk.sv
 rtl/core/fj_trie.sv
 rtl/core/fj_undo_seg.sv
@@ -33,4 +36,19 @@ rtl/core/fj_recov.sv
 rtl/core/fj_regs_check.sv
 rtl/core/fj_regs_log.sv
 rtl/core/fj_regs.sv
+rtl/core/fj_copier_walk.sv
+rtl/core/fj_copier_line.sv
+rtl/core/fj_copier_mwr.sv
+rtl/core/fj_copier.sv
+rtl/core/fj_freelist.sv
+rtl/core/fj_commit_mux.sv
+rtl/core/fj_commit_ev.sv
+rtl/core/fj_commit_sb.sv
+rtl/core/fj_commit_node.sv
+rtl/core/fj_commit.sv
+rtl/core/fj_apply_pkg.sv
+rtl/core/fj_apply_walk.sv
+rtl/core/fj_apply_copy.sv
+rtl/core/fj_apply.sv
+rtl/top/fj_cpr_redo.sv
 rtl/top/fj_cpr_top.sv

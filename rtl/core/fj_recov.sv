@@ -24,6 +24,10 @@ module fj_recov
     output logic                        o_rb_req,
     input  logic                        i_rb_quiesced,
     output logic                        o_rb_done,
+    input  gin_t                        i_gen_gin,
+    output logic                        o_rb_cross,
+    input  logic                        i_rb_cross_done,
+    output logic                        o_rb_folded,
     input  logic                        i_icpt_idle,
     input  logic                        i_undo_idle,
     input  logic                        i_trie_idle,
@@ -72,6 +76,7 @@ module fj_recov
     SQ_QUIESCE,
     SQ_DRAIN,
     SQ_SETUP,
+    SQ_CROSS,
     SQ_LAUNCH,
     SQ_RUN,
     SQ_STOP,
@@ -444,13 +449,16 @@ module fj_recov
   logic [SEG_IDX_W-1:0] target;
 
   logic                 rb_done_r;
+  logic                 crossed_r;
+  logic                 cross_r;
+  logic                 folded_r;
   logic                 truncate_r;
   logic                 filter_clear_r;
   logic                 cnt_rollback_r;
   logic [    IRQ_W-1:0] irq_r;
 
   assign sq_accepting = (sq_state_r == SQ_QUIESCE) || (sq_state_r == SQ_DRAIN) ||
-      (sq_state_r == SQ_SETUP) || (sq_state_r == SQ_LAUNCH) || (sq_state_r == SQ_RUN) ||
+      (sq_state_r == SQ_SETUP) || (sq_state_r == SQ_CROSS) || (sq_state_r == SQ_LAUNCH) || (sq_state_r == SQ_RUN) ||
       (sq_state_r == SQ_STOP);
   assign run_valid = depth_valid(run_depth_r, depth_ok_r);
   assign target = SEG_IDX_W'(run_depth_r - 1'b1);
@@ -486,9 +494,11 @@ module fj_recov
       rel_truncate_r <= 1'b0;
       rel_clear_r    <= 1'b0;
       rel_done_ok_r  <= 1'b0;
+      crossed_r      <= 1'b0;
     end else begin
       unique case (sq_state_r)
         SQ_IDLE: begin
+          crossed_r <= 1'b0;
           if (sq_start) begin
             run_depth_r   <= req_depth;
             deeper_pend_r <= 1'b0;
@@ -513,7 +523,11 @@ module fj_recov
             rp_seg_off_r[k] <= i_next_seq - seg_seq[k];
             rp_seg_gin_r[k] <= seg_gin[k];
           end
-          if (run_valid) begin
+          // A target before the current redo boundary first settles the
+          // previous trie's checkpoint, whose lines the replay changes
+          if (run_valid && REDO_EN && !crossed_r && (seg_gin[target] < i_gen_gin)) begin
+            sq_state_r <= SQ_CROSS;
+          end else if (run_valid) begin
             sq_state_r <= SQ_LAUNCH;
           end else begin
             ev1_r          <= make_ev(EV_ROLLBACK_REFUSED, REFUSE_DEPTH);
@@ -523,6 +537,15 @@ module fj_recov
             rel_clear_r    <= 1'b0;
             rel_done_ok_r  <= 1'b0;
             sq_state_r     <= SQ_EV1;
+          end
+        end
+
+        // Back through setup, because a deeper request taken during the wait
+        // has changed the depth and the record count
+        SQ_CROSS: begin
+          if (i_rb_cross_done) begin
+            crossed_r  <= 1'b1;
+            sq_state_r <= SQ_SETUP;
           end
         end
 
@@ -594,6 +617,10 @@ module fj_recov
         if (deeper_pend_r) run_depth_r <= deeper_depth_r;
         deeper_pend_r <= 1'b0;
       end
+      if ((sq_state_r == SQ_CROSS) && deeper_pend_r) begin
+        run_depth_r   <= deeper_depth_r;
+        deeper_pend_r <= 1'b0;
+      end
       if ((sq_state_r == SQ_STOP) && !rp_busy) deeper_pend_r <= 1'b0;
       if (sq_deeper) begin
         deeper_pend_r  <= 1'b1;
@@ -622,17 +649,22 @@ module fj_recov
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rb_done_r       <= 1'b0;
+      cross_r         <= 1'b0;
+      folded_r        <= 1'b0;
       truncate_r      <= 1'b0;
       filter_clear_r  <= 1'b0;
       cnt_rollback_r  <= 1'b0;
       irq_r           <= '0;
       o_cnt_err_event <= 1'b0;
     end else begin
-      rb_done_r       <= (sq_state_r == SQ_RELEASE);
-      truncate_r      <= (sq_state_r == SQ_RELEASE) && rel_truncate_r;
-      filter_clear_r  <= (sq_state_r == SQ_RELEASE) && rel_clear_r;
-      cnt_rollback_r  <= (sq_state_r == SQ_RELEASE) && rel_done_ok_r;
-      irq_r           <= irq_nxt;
+      rb_done_r <= (sq_state_r == SQ_RELEASE);
+      cross_r         <= (sq_state_r == SQ_SETUP) && run_valid && REDO_EN && !crossed_r &&
+          (seg_gin[target] < i_gen_gin);
+      folded_r <= (sq_state_r == SQ_RELEASE) && crossed_r;
+      truncate_r <= (sq_state_r == SQ_RELEASE) && rel_truncate_r;
+      filter_clear_r <= (sq_state_r == SQ_RELEASE) && rel_clear_r;
+      cnt_rollback_r <= (sq_state_r == SQ_RELEASE) && rel_done_ok_r;
+      irq_r <= irq_nxt;
       o_cnt_err_event <= srv_grant && (sv_state_r == SV_LOG);
     end
   end
@@ -641,6 +673,8 @@ module fj_recov
   assign o_active         = (sq_state_r != SQ_IDLE);
   assign o_block          = (sq_state_r != SQ_IDLE) && (sq_state_r != SQ_QUIESCE);
   assign o_rb_done        = rb_done_r;
+  assign o_rb_cross       = cross_r;
+  assign o_rb_folded      = folded_r;
   assign o_truncate_valid = truncate_r;
   assign o_truncate_depth = run_depth_r;
   assign o_filter_clear   = filter_clear_r;
@@ -669,6 +703,11 @@ module fj_recov
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (sq_state_r != SQ_LAUNCH) || ((run_depth_r != '0) && (run_depth_r <= DEPTH_W'(RETAINED))))
   else $error("fj_recov: replay depth out of range");
+
+  a_done_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !rp_done || (sq_state_r == SQ_RUN) || (sq_state_r == SQ_STOP))
+  else $error("fj_recov: replay finished with no replay waited for");
 
   a_server_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(in_take && sw_pend_r))

@@ -30,6 +30,7 @@ module fj_regs
     output logic                        o_enable,
     output logic                        o_start,
     input  logic                        i_start_done,
+    input  logic                        i_start_fail,
     output logic                        o_sw_ckpt,
     output logic                        o_sw_rollback,
     output logic     [             3:0] o_sw_depth,
@@ -333,7 +334,10 @@ module fj_regs
           if (check_pass) en_state_r <= EN_STARTING;
           else if (check_fail) en_state_r <= EN_OFF;
         end
-        EN_STARTING: if (i_start_done) en_state_r <= EN_ON;
+        EN_STARTING: begin
+          if (i_start_fail) en_state_r <= EN_OFF;
+          else if (i_start_done) en_state_r <= EN_ON;
+        end
         EN_ON: ;
         default: en_state_r <= EN_OFF;
       endcase

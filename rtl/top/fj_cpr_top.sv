@@ -8,7 +8,7 @@ module fj_cpr_top
     parameter  bit          REDO_EN         = 1'b1,
     parameter  bit          CONSOLIDATOR_EN = 1'b1,
     parameter  int unsigned S_ID_W          = 6,
-    localparam int unsigned N_EV            = 8
+    localparam int unsigned N_EV            = 9
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
@@ -185,16 +185,44 @@ module fj_cpr_top
   ent_t                         rel_undo_ent;
 
   // Trie
+  logic                         trie_start_done;
+  slot_t                        cur_slot;
   logic                         slot_ready;
+  logic                         pclaim_valid;
   logic                         pclaim_ready;
+  line_t                        pclaim_line;
+  claim_tag_t                   pclaim_tag;
   logic                         pclaim_rsp_valid;
   claim_rsp_t                   pclaim_rsp;
-  logic                         alloc_req;
+  logic                         fwd_dec_valid;
+  ent_t                         fwd_dec_ent;
+  logic                         fwd_dec;
+  mptr_t                        fwd_dec_ptr;
+  logic                         fwd_done;
+  logic                         fold_valid;
+  logic                         fold_ready;
+  fold_req_t                    fold;
+  logic                         alloc_valid;
+  mptr_t                        alloc_ptr;
+  logic                         alloc_exhausted;
+  logic                         alloc_take;
+  slot_t                        prev_slot;
+  logic                         prev_valid;
+  gen_t                         prev_gen;
+  node_t                        prev_int_count;
+  node_t                        prev_leaf_count;
+  logic                         prev_synced;
+  logic                         prev_drop;
   logic                         trie_lost;
   pa_t                          lost_addr;
   logic                         trie_idle;
 
   // Interceptor
+  logic                         claim_valid;
+  claim_tag_t                   claim_tag;
+  line_t                        claim_line;
+  logic                         claim_drop_valid;
+  claim_tag_t                   claim_drop_tag;
   logic                         claim_ready;
   logic       [CLAIM_ENTRIES-1:0] claim_granted;
   logic                         icpt_idle;
@@ -214,6 +242,8 @@ module fj_cpr_top
   logic                         undo_aborted;
   logic                         undo_dropped;
   logic                         undo_fwd_error;
+  logic                         undo_fwd_idle;
+  logic                         cnt_fwd;
   logic                         undo_idle;
   epoch_t                       start_epoch;
 
@@ -235,11 +265,43 @@ module fj_cpr_top
   logic       [      IRQ_W-1:0] recov_irq;
 
   // Events, counters and interrupts
-  logic       [            7:0] ev_valid;
-  log_ent_t   [            7:0] ev;
+  logic       [       N_EV-1:0] ev_valid;
+  log_ent_t   [       N_EV-1:0] ev;
   logic       [NUM_COUNTERS-1:0] cnt;
+  logic                         start_fail;
+  logic                         redo_start_done;
+  logic                         redo_hold_commit;
+  logic                         redo_hold_job;
+  logic                         redo_force;
+  logic                         sched_mid;
+  logic                         sched_overrun;
+  logic                         redo_ev_valid;
+  log_ent_t                     redo_ev;
+  logic                         redo_irq_commit;
+  logic                         redo_irq_abort;
+  logic                         redo_irq_point_lost;
+  logic                         cnt_commit;
+  logic                         cnt_redo_abort;
+  logic                         cnt_ring_bad;
+  logic                         cnt_copied;
+  logic                         redo_idle;
+  logic       [            15:0] redo_status;
+  logic       [            63:0] sb_seq;
+  logic       [            31:0] redo_gen;
+  logic       [            31:0] free_places;
+
   logic       [      IRQ_W-1:0] irq_set;
   logic                         tracking_lost_r;
+  gin_t                         gen_gin_r;
+  logic                         rb_cross;
+  logic                         rb_cross_done;
+  logic                         rb_folded;
+  logic                         recov_ar_valid;
+  logic                         recov_ar_ready;
+  mem_a_t                       recov_ar;
+  logic                         redo_ar_valid;
+  logic                         redo_ar_ready;
+  mem_a_t                       redo_ar;
 
   // ECC events
   logic                         icpt_ecc_corr;
@@ -320,6 +382,7 @@ module fj_cpr_top
       .o_enable       (enable),
       .o_start        (start),
       .i_start_done   (start_done),
+      .i_start_fail   (start_fail),
       .o_sw_ckpt      (sw_ckpt),
       .o_sw_rollback  (sw_rollback),
       .o_sw_depth     (sw_depth),
@@ -339,7 +402,11 @@ module fj_cpr_top
       .i_ev_valid     (ev_valid),
       .i_ev           (ev),
       .i_cnt          (cnt),
-      .i_irq_set      (irq_set)
+      .i_irq_set      (irq_set),
+      .i_redo_status  (redo_status),
+      .i_sb_seq       (sb_seq),
+      .i_redo_gen     (redo_gen),
+      .i_free_places  (free_places)
   );
 
   // ===========================================================================
@@ -364,13 +431,13 @@ module fj_cpr_top
       .i_rb_done      (rb_done),
       .i_freeze       (freeze),
       .i_slot_ready   (slot_ready),
-      .i_redo_hold    (1'b0),
-      .i_hold_commit  (1'b0),
-      .i_force_redo   (1'b0),
-      .i_force_lost   (1'b0),
+      .i_redo_hold    (redo_hold_job),
+      .i_hold_commit  (redo_hold_commit),
+      .i_force_redo   (redo_force),
+      .i_force_lost   (trie_lost),
       .o_redo_boundary(redo_boundary),
-      .o_mid          (),
-      .o_overrun      (),
+      .o_mid          (sched_mid),
+      .o_overrun      (sched_overrun),
       .o_timeout      (sched_timeout),
       .o_quiescing    (quiescing)
   );
@@ -430,13 +497,13 @@ module fj_cpr_top
       .i_hint_valid      (i_hint_valid),
       .o_hint_ready      (o_hint_ready),
       .i_hint_addr       (i_hint_addr),
-      .i_claim_valid     (1'b0),
+      .i_claim_valid     (claim_valid),
       .o_claim_ready     (claim_ready),
-      .i_claim_tag       ('0),
-      .i_claim_line      ('0),
+      .i_claim_tag       (claim_tag),
+      .i_claim_line      (claim_line),
       .o_claim_granted   (claim_granted),
-      .i_claim_drop_valid(1'b0),
-      .i_claim_drop_tag  ('0),
+      .i_claim_drop_valid(claim_drop_valid),
+      .i_claim_drop_tag  (claim_drop_tag),
       .i_cfg             (cfg),
       .i_enable          (enable),
       .i_block           (block),
@@ -489,7 +556,7 @@ module fj_cpr_top
       .o_miss        (miss),
       .i_fill_valid  (fill_valid),
       .i_fill        (fill),
-      .i_clear       (start),
+      .i_clear       (start || (redo_boundary && tracking_lost_r)),
       .o_busy        (filter_busy),
       .o_cnt_hit     (cnt_hit),
       .i_scrub_tick  (scrub_tick),
@@ -500,8 +567,6 @@ module fj_cpr_top
   // ===========================================================================
   // Trie walker
   // ===========================================================================
-  // The copier and the free list are not built yet, so the forwarding window
-  // closes at once and an allocation request fails in its own cycle.
   fj_trie #(
       .REDO_EN(REDO_EN)
   ) u_trie (
@@ -510,7 +575,7 @@ module fj_cpr_top
       .i_cfg             (cfg),
       .i_enable          (enable),
       .i_start           (start),
-      .o_start_done      (start_done),
+      .o_start_done      (trie_start_done),
       .o_slot_ready      (slot_ready),
       .i_op_valid        (miss_valid),
       .o_op_ready        (miss_ready),
@@ -523,16 +588,32 @@ module fj_cpr_top
       .i_log_ready       (log_ready && log_free),
       .o_log             (log_req),
       .i_abort           (1'b0),
-      .i_pclaim_valid    (1'b0),
+      .o_fwd_valid       (fwd_dec_valid),
+      .o_fwd_ent         (fwd_dec_ent),
+      .o_fwd             (fwd_dec),
+      .o_fwd_ptr         (fwd_dec_ptr),
+      .i_pclaim_valid    (pclaim_valid),
       .o_pclaim_ready    (pclaim_ready),
-      .i_pclaim_line     ('0),
+      .i_pclaim_line     (pclaim_line),
+      .i_pclaim_tag      (pclaim_tag),
       .o_pclaim_rsp_valid(pclaim_rsp_valid),
       .o_pclaim_rsp      (pclaim_rsp),
-      .i_fwd_done        (1'b1),
-      .o_alloc_req       (alloc_req),
-      .i_alloc_valid     (1'b0),
-      .i_alloc_ptr       ('0),
-      .i_alloc_fail      (alloc_req),
+      .i_fwd_done        (fwd_done),
+      .i_fold_valid      (fold_valid),
+      .o_fold_ready      (fold_ready),
+      .i_fold            (fold),
+      .i_alloc_valid     (alloc_valid),
+      .i_alloc_ptr       (alloc_ptr),
+      .i_alloc_exhausted (alloc_exhausted),
+      .o_alloc_take      (alloc_take),
+      .o_cur_slot        (cur_slot),
+      .o_prev_slot       (prev_slot),
+      .o_prev_valid      (prev_valid),
+      .o_prev_gen        (prev_gen),
+      .o_prev_int_count  (prev_int_count),
+      .o_prev_leaf_count (prev_leaf_count),
+      .o_prev_synced     (prev_synced),
+      .i_prev_drop       (prev_drop),
       .o_dram_aw_valid   (d_aw_valid[DSRC_TRIE]),
       .i_dram_aw_ready   (d_aw_ready[DSRC_TRIE]),
       .o_dram_aw         (d_aw[DSRC_TRIE]),
@@ -611,21 +692,27 @@ module fj_cpr_top
       .o_mram_ar       (m_ar[MSRC_FWD]),
       .i_mram_r_valid  (m_r_valid[MSRC_FWD]),
       .i_mram_r        (m_r),
-      .i_mram_pool_base(cfg.mram_pool_base),
+      .i_fwd_valid     (fwd_dec_valid),
+      .i_fwd_ent       (fwd_dec_ent),
+      .i_fwd           (fwd_dec),
+      .i_fwd_ptr       (fwd_dec_ptr),
       .o_seg           (seg_list),
       .o_seg_count     (seg_count),
       .o_wr_pos        (wr_pos),
       .o_next_seq      (next_seq),
       .i_truncate_valid(truncate_valid),
       .i_truncate_depth(truncate_depth),
+      .i_seg_abort     (trie_lost),
       .o_abort         (undo_abort),
       .o_abort_cause   (undo_abort_cause),
       .o_abort_addr    (undo_abort_addr),
       .o_aborted       (undo_aborted),
       .o_dropped       (undo_dropped),
       .o_fwd_error     (undo_fwd_error),
+      .o_fwd_idle      (undo_fwd_idle),
       .o_idle          (undo_idle),
-      .o_cnt_record    (cnt_record)
+      .o_cnt_record    (cnt_record),
+      .o_cnt_fwd       (cnt_fwd)
   );
 
   for (genvar s = 0; s < RETAINED; s++) begin : g_seg
@@ -652,6 +739,10 @@ module fj_cpr_top
       .o_rb_req        (rb_req),
       .i_rb_quiesced   (rb_quiesced),
       .o_rb_done       (rb_done),
+      .i_gen_gin       (gen_gin_r),
+      .o_rb_cross      (rb_cross),
+      .i_rb_cross_done (rb_cross_done),
+      .o_rb_folded     (rb_folded),
       .i_icpt_idle     (icpt_idle),
       .i_undo_idle     (undo_idle),
       .i_trie_idle     (trie_idle),
@@ -672,10 +763,10 @@ module fj_cpr_top
       .o_dram_w        (d_w[DSRC_RECOV]),
       .i_dram_b_valid  (d_b_valid[DSRC_RECOV]),
       .i_dram_b        (d_b),
-      .o_dram_ar_valid (d_ar_valid[DSRC_RECOV]),
-      .i_dram_ar_ready (d_ar_ready[DSRC_RECOV]),
-      .o_dram_ar       (d_ar[DSRC_RECOV]),
-      .i_dram_r_valid  (d_r_valid[DSRC_RECOV]),
+      .o_dram_ar_valid (recov_ar_valid),
+      .i_dram_ar_ready (recov_ar_ready),
+      .o_dram_ar       (recov_ar),
+      .i_dram_r_valid  (d_r_valid[DSRC_RECOV] && !d_r.id[IID_W-1]),
       .i_dram_r        (d_r),
       .o_freeze        (freeze),
       .i_unfreeze      (unfreeze),
@@ -763,23 +854,215 @@ module fj_cpr_top
   );
 
   // ===========================================================================
-  // MRAM master
+  // Redo checkpoint cluster
   // ===========================================================================
-  // Only the forwarding client exists until the redo path is built.
-  assign m_aw_valid[N_DCLI-1:1] = '0;
-  assign m_aw[N_DCLI-1:1]       = '0;
-  assign m_w_valid[N_DCLI-1:1]  = '0;
-  assign m_w[N_DCLI-1:1]        = '0;
-  assign m_ar_valid[N_DCLI-1:1] = '0;
-  assign m_ar[N_DCLI-1:1]       = '0;
+  // The recovery source on the DRAM port is shared: recovery reads and writes
+  // with IID[5] clear, and the copier and committer only read, with IID[5]
+  // set.
+  logic   grant_redo_r;
+  logic   grant_redo;
+  logic   ar_wait_r;
 
-  if (REDO_EN) begin : g_mram
+  always_comb begin
+    if (ar_wait_r) grant_redo = grant_redo_r;
+    else if (recov_ar_valid && redo_ar_valid) grant_redo = !grant_redo_r;
+    else grant_redo = redo_ar_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_redo_r <= 1'b0;
+      ar_wait_r    <= 1'b0;
+    end else begin
+      if (d_ar_valid[DSRC_RECOV]) grant_redo_r <= grant_redo;
+      ar_wait_r <= d_ar_valid[DSRC_RECOV] && !d_ar_ready[DSRC_RECOV];
+    end
+  end
+
+  assign d_ar_valid[DSRC_RECOV] = grant_redo ? redo_ar_valid : recov_ar_valid;
+  assign d_ar[DSRC_RECOV]       = grant_redo ? redo_ar : recov_ar;
+  assign recov_ar_ready         = d_ar_ready[DSRC_RECOV] && !grant_redo;
+  assign redo_ar_ready          = d_ar_ready[DSRC_RECOV] && grant_redo;
+
+  // Start finishes when the build slots are formatted, the filter is
+  // cleared and, in redo builds, the superblocks and the free-list ring are
+  // written, so that the first decisions after it are not held by the
+  // filter's clear.
+  logic trie_start_pend_r;
+  logic redo_start_pend_r;
+  logic flt_start_pend_r;
+  logic start_q;
+  logic flt_start_done;
+
+  assign flt_start_done = flt_start_pend_r && !start_q && !filter_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trie_start_pend_r <= 1'b0;
+      redo_start_pend_r <= 1'b0;
+      flt_start_pend_r  <= 1'b0;
+      start_q           <= 1'b0;
+    end else begin
+      start_q <= start;
+      if (start) begin
+        trie_start_pend_r <= 1'b1;
+        redo_start_pend_r <= REDO_EN;
+        flt_start_pend_r  <= 1'b1;
+      end else if (start_fail) begin
+        trie_start_pend_r <= 1'b0;
+        redo_start_pend_r <= 1'b0;
+        flt_start_pend_r  <= 1'b0;
+      end else begin
+        if (trie_start_done) trie_start_pend_r <= 1'b0;
+        if (redo_start_done) redo_start_pend_r <= 1'b0;
+        if (flt_start_done) flt_start_pend_r <= 1'b0;
+      end
+    end
+  end
+
+  assign start_done = (trie_start_pend_r || redo_start_pend_r || flt_start_pend_r) &&
+      !start_fail && (!trie_start_pend_r || trie_start_done) &&
+      (!redo_start_pend_r || redo_start_done) && (!flt_start_pend_r || flt_start_done);
+
+  // The redo cluster runs from the start pulse, through the start, for as
+  // long as the engine stays enabled.
+  logic redo_on;
+
+  assign redo_on = enable || start || trie_start_pend_r || redo_start_pend_r ||
+      flt_start_pend_r;
+
+  // A forward that found the allocator exhausted leaves its line to a copy
+  // that would see the new data, so the checkpoint must be aborted.
+  logic fwd_exhausted;
+
+  assign fwd_exhausted = fwd_dec_valid && !fwd_dec && alloc_exhausted;
+
+  if (REDO_EN) begin : g_redo
+    fj_cpr_redo u_redo (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_cfg             (cfg),
+        .i_enable          (redo_on),
+        .i_start           (start),
+        .o_start_done      (redo_start_done),
+        .o_start_fail      (start_fail),
+        .i_redo_boundary   (redo_boundary),
+        .i_gen             (epoch.gen),
+        .i_mid             (sched_mid),
+        .i_overrun         (sched_overrun),
+        .o_hold_commit     (redo_hold_commit),
+        .o_hold_job        (redo_hold_job),
+        .o_force_redo      (redo_force),
+        .i_prev_valid      (prev_valid),
+        .i_prev_slot       (prev_slot),
+        .i_prev_gen        (prev_gen),
+        .i_prev_int_count  (prev_int_count),
+        .i_prev_leaf_count (prev_leaf_count),
+        .i_prev_synced     (prev_synced),
+        .o_fwd_done        (fwd_done),
+        .o_prev_drop       (prev_drop),
+        .i_trie_lost       (trie_lost),
+        .o_alloc_valid     (alloc_valid),
+        .o_alloc_ptr       (alloc_ptr),
+        .o_alloc_exhausted (alloc_exhausted),
+        .i_alloc_take      (alloc_take),
+        .o_pclaim_valid    (pclaim_valid),
+        .i_pclaim_ready    (pclaim_ready),
+        .o_pclaim_line     (pclaim_line),
+        .o_pclaim_tag      (pclaim_tag),
+        .i_pclaim_rsp_valid(pclaim_rsp_valid),
+        .i_pclaim_rsp      (pclaim_rsp),
+        .o_fold_valid      (fold_valid),
+        .i_fold_ready      (fold_ready),
+        .o_fold            (fold),
+        .o_claim_valid     (claim_valid),
+        .i_claim_ready     (claim_ready),
+        .o_claim_tag       (claim_tag),
+        .o_claim_line      (claim_line),
+        .i_claim_granted   (claim_granted),
+        .o_claim_drop_valid(claim_drop_valid),
+        .o_claim_drop_tag  (claim_drop_tag),
+        .i_fwd_idle        (undo_fwd_idle),
+        .i_fwd_err         (undo_fwd_error),
+        .i_fwd_exhausted   (fwd_exhausted),
+        .i_rb_cross        (rb_cross),
+        .o_rb_cross_done   (rb_cross_done),
+        .i_rb_folded       (rb_folded),
+        .o_redo_status     (redo_status),
+        .o_sb_seq          (sb_seq),
+        .o_redo_gen        (redo_gen),
+        .o_free_places     (free_places),
+        .o_ev_valid        (redo_ev_valid),
+        .i_ev_ready        (1'b1),
+        .o_ev              (redo_ev),
+        .o_irq_commit      (redo_irq_commit),
+        .o_irq_abort       (redo_irq_abort),
+        .o_irq_point_lost  (redo_irq_point_lost),
+        .o_cnt_commit      (cnt_commit),
+        .o_cnt_abort       (cnt_redo_abort),
+        .o_cnt_ring_bad    (cnt_ring_bad),
+        .o_cnt_copied      (cnt_copied),
+        .o_dram_ar_valid   (redo_ar_valid),
+        .i_dram_ar_ready   (redo_ar_ready),
+        .o_dram_ar         (redo_ar),
+        .i_dram_r_valid    (d_r_valid[DSRC_RECOV] && d_r.id[IID_W-1]),
+        .i_dram_r          (d_r),
+        .o_mram_aw_valid   (m_aw_valid[N_DCLI-1:1]),
+        .i_mram_aw_ready   (m_aw_ready[N_DCLI-1:1]),
+        .o_mram_aw         (m_aw[N_DCLI-1:1]),
+        .o_mram_w_valid    (m_w_valid[N_DCLI-1:1]),
+        .i_mram_w_ready    (m_w_ready[N_DCLI-1:1]),
+        .o_mram_w          (m_w[N_DCLI-1:1]),
+        .i_mram_b_valid    (m_b_valid[N_DCLI-1:1]),
+        .i_mram_b          (m_b),
+        .o_mram_ar_valid   (m_ar_valid[N_DCLI-1:1]),
+        .i_mram_ar_ready   (m_ar_ready[N_DCLI-1:1]),
+        .o_mram_ar         (m_ar[N_DCLI-1:1]),
+        .i_mram_r_valid    (m_r_valid[N_DCLI-1:1]),
+        .i_mram_r          (m_r),
+        .o_idle            (redo_idle)
+    );
+
+    // Guard windows: pool and tags for forwards and copies, superblocks,
+    // arenas and the ring for the committer, base images and tags for the
+    // base apply.
     region_t [N_DCLI-1:0][NUM_REGIONS-1:0] m_guard_win;
+    logic    [                      23:0] prot_pages_r;
+    ma_t                                  base_tag_addr;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        prot_pages_r <= '0;
+      end else begin
+        prot_pages_r <= cfg.region[0].pages + cfg.region[1].pages + cfg.region[2].pages +
+            cfg.region[3].pages;
+      end
+    end
+
+    // Base-image tags follow the pool tags: 2P tags of 16 bytes, that is
+    // half a page per protected page, plus a page for the unaligned start
+    assign base_tag_addr = cfg.mram_tag_base + MA_W'({cfg.mram_pool_lines, 4'd0});
+
+    logic unused_tag_offset;
+    assign unused_tag_offset = ^base_tag_addr[11:0];
 
     always_comb begin
-      m_guard_win          = '0;
-      m_guard_win[MSRC_FWD][0].base  = page_t'(cfg.mram_pool_base[MA_W-1:12]);
-      m_guard_win[MSRC_FWD][0].pages = (cfg.mram_pool_lines + 24'd63) >> 6;
+      m_guard_win                        = '0;
+      m_guard_win[MSRC_FWD][0].base      = page_t'(cfg.mram_pool_base[MA_W-1:12]);
+      m_guard_win[MSRC_FWD][0].pages     = (cfg.mram_pool_lines + 24'd63) >> 6;
+      m_guard_win[MSRC_FWD][1].base      = page_t'(cfg.mram_tag_base[MA_W-1:12]);
+      m_guard_win[MSRC_FWD][1].pages     = (cfg.mram_pool_lines + 24'd255) >> 8;
+      m_guard_win[MSRC_COPY]             = m_guard_win[MSRC_FWD];
+      m_guard_win[MSRC_COMMIT][0].base   = '0;
+      m_guard_win[MSRC_COMMIT][0].pages  = 24'(SB_AREA_END >> 12);
+      m_guard_win[MSRC_COMMIT][1].base   = page_t'(cfg.mram_arena_base[MA_W-1:12]);
+      m_guard_win[MSRC_COMMIT][1].pages  = 24'(cfg.mram_arena_pages) << 3;
+      m_guard_win[MSRC_COMMIT][2].base   = page_t'(cfg.mram_ring_base[MA_W-1:12]);
+      m_guard_win[MSRC_COMMIT][2].pages  = 24'(cfg.mram_ring_pages);
+      m_guard_win[MSRC_BASE][0].base     = page_t'(cfg.mram_base_image[MA_W-1:12]);
+      m_guard_win[MSRC_BASE][0].pages    = prot_pages_r << 1;
+      m_guard_win[MSRC_BASE][1].base     = page_t'(base_tag_addr[MA_W-1:12]);
+      m_guard_win[MSRC_BASE][1].pages    = (prot_pages_r >> 1) + 24'd2;
     end
 
     fj_mem_port #(
@@ -830,20 +1113,65 @@ module fj_cpr_top
         .i_m_rdata     (i_m_mram_axi_rdata),
         .i_m_rresp     (i_m_mram_axi_rresp),
         .i_m_rlast     (i_m_mram_axi_rlast),
-        .i_guard_en    (4'b0001),
+        .i_guard_en    ('1),
         .i_guard_win   (m_guard_win),
         .o_guard_hit   (m_guard_hit),
         .o_guard_client(m_guard_client),
         .o_guard_addr  (m_guard_addr)
     );
-  end else begin : g_no_mram
-    assign m_aw_ready  = '0;
-    assign m_w_ready   = '0;
-    assign m_b_valid   = '0;
-    assign m_b         = '0;
-    assign m_ar_ready  = '0;
-    assign m_r_valid   = '0;
-    assign m_r         = '0;
+  end else begin : g_no_redo
+    // Undo-only part: no redo cluster and no MRAM traffic
+    assign redo_start_done     = 1'b0;
+    assign start_fail          = 1'b0;
+    assign redo_hold_commit    = 1'b0;
+    assign redo_hold_job       = 1'b0;
+    assign redo_force          = 1'b0;
+    assign fwd_done            = 1'b1;
+    assign prev_drop           = 1'b0;
+    assign alloc_valid         = 1'b0;
+    assign alloc_ptr           = '0;
+    assign alloc_exhausted     = 1'b1;
+    assign pclaim_valid        = 1'b0;
+    assign pclaim_line         = '0;
+    assign pclaim_tag          = '0;
+    assign fold_valid          = 1'b0;
+    assign fold                = '0;
+    assign claim_valid         = 1'b0;
+    assign claim_tag           = '0;
+    assign claim_line          = '0;
+    assign claim_drop_valid    = 1'b0;
+    assign claim_drop_tag      = '0;
+    assign rb_cross_done       = rb_cross;
+    assign redo_status         = '0;
+    assign sb_seq              = '0;
+    assign redo_gen            = '0;
+    assign free_places         = '0;
+    assign redo_ev_valid       = 1'b0;
+    assign redo_ev             = '0;
+    assign redo_irq_commit     = 1'b0;
+    assign redo_irq_abort      = 1'b0;
+    assign redo_irq_point_lost = 1'b0;
+    assign cnt_commit          = 1'b0;
+    assign cnt_redo_abort      = 1'b0;
+    assign cnt_ring_bad        = 1'b0;
+    assign cnt_copied          = 1'b0;
+    assign redo_ar_valid       = 1'b0;
+    assign redo_ar             = '0;
+    assign redo_idle           = 1'b1;
+
+    assign m_aw_valid[N_DCLI-1:1] = '0;
+    assign m_aw[N_DCLI-1:1]       = '0;
+    assign m_w_valid[N_DCLI-1:1]  = '0;
+    assign m_w[N_DCLI-1:1]        = '0;
+    assign m_ar_valid[N_DCLI-1:1] = '0;
+    assign m_ar[N_DCLI-1:1]       = '0;
+    assign m_aw_ready     = '0;
+    assign m_w_ready      = '0;
+    assign m_b_valid      = '0;
+    assign m_b            = '0;
+    assign m_ar_ready     = '0;
+    assign m_r_valid      = '0;
+    assign m_r            = '0;
     assign m_guard_hit    = 1'b0;
     assign m_guard_client = '0;
     assign m_guard_addr   = '0;
@@ -872,20 +1200,31 @@ module fj_cpr_top
                            i_m_mram_axi_bid, i_m_mram_axi_bresp, i_m_mram_axi_arready,
                            i_m_mram_axi_rvalid, i_m_mram_axi_rid, i_m_mram_axi_rdata,
                            i_m_mram_axi_rresp, i_m_mram_axi_rlast, m_aw_valid, m_aw,
-                           m_w_valid, m_w, m_ar_valid, m_ar};
+                           m_w_valid, m_w, m_ar_valid, m_ar, redo_ar_ready, pclaim_ready,
+                           pclaim_rsp_valid, pclaim_rsp, fold_ready, alloc_take, prev_valid,
+                           prev_slot, prev_gen, prev_int_count, prev_leaf_count, prev_synced,
+                           claim_ready, claim_granted, undo_fwd_idle, undo_fwd_error,
+                           fwd_exhausted, rb_folded, sched_mid, sched_overrun, cnt_fwd};
   end
 
-  // Claim and redo-boundary outputs wait for the copier. The filter is not
-  // cleared after a rollback: the next interval takes a new number, so no
-  // older entry can hit, and a blocking clear would stall the L2 for a whole
-  // walk after every rollback.
+  // The filter is not cleared after a rollback: the next interval takes a
+  // new number, so no older entry can hit, and a blocking clear would stall
+  // the L2 for a whole walk after every rollback.
   logic unused;
-  assign unused = ^{redo_boundary, filter_busy, pclaim_ready, pclaim_rsp_valid, pclaim_rsp,
-                    claim_ready, claim_granted, filter_clear};
+  assign unused = ^{filter_clear, cur_slot, redo_idle};
 
   // ===========================================================================
   // Tracking state
   // ===========================================================================
+  // Interval number at which the current generation began
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_gin_r <= '0;
+    end else if (redo_boundary || start_done) begin
+      gen_gin_r <= epoch.gin;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tracking_lost_r <= 1'b0;
@@ -893,6 +1232,8 @@ module fj_cpr_top
       tracking_lost_r <= 1'b0;
     end else if (trie_lost) begin
       tracking_lost_r <= 1'b1;
+    end else if (redo_boundary) begin
+      tracking_lost_r <= 1'b0;
     end
   end
 
@@ -939,11 +1280,15 @@ module fj_cpr_top
     ev[6].detail   = {13'd0, trie_ecc_uncorr, flt_ecc_uncorr, icpt_ecc_uncorr};
     ev[6].gin      = epoch.gin;
 
-    ev_valid[7]    = m_guard_hit || undo_fwd_error;
+    ev_valid[7]    = m_guard_hit;
     ev[7].code     = EV_GUARD_BLOCK;
     ev[7].source   = {2'b01, m_guard_client};
     ev[7].gin      = epoch.gin;
     ev[7].addr     = m_guard_addr;
+
+    ev_valid[8]    = redo_ev_valid;
+    ev[8]          = redo_ev;
+    ev[8].gin      = epoch.gin;
   end
 
   always_comb begin
@@ -959,6 +1304,11 @@ module fj_cpr_top
     cnt[CNT_ECC_UNCORR] = ecc_uncorr;
     cnt[CNT_DROPPED]    = undo_dropped;
     cnt[CNT_ERR_EVENTS] = cnt_err_event;
+    cnt[CNT_FORWARDED]  = cnt_fwd;
+    cnt[CNT_COPIED]     = cnt_copied;
+    cnt[CNT_COMMITS]    = cnt_commit;
+    cnt[CNT_REDO_ABORTS] = cnt_redo_abort;
+    cnt[CNT_RING_BAD]   = cnt_ring_bad;
   end
 
   always_comb begin
@@ -970,6 +1320,9 @@ module fj_cpr_top
     irq_set[IRQ_ECC_UNCORR]       = recov_irq[IRQ_ECC_UNCORR] || ecc_uncorr;
     irq_set[IRQ_GUARD]            = recov_irq[IRQ_GUARD] || d_guard_hit || m_guard_hit;
     irq_set[IRQ_TRACKING_LOST]    = recov_irq[IRQ_TRACKING_LOST] || trie_lost;
+    irq_set[IRQ_REDO_COMMIT]      = recov_irq[IRQ_REDO_COMMIT] || redo_irq_commit;
+    irq_set[IRQ_REDO_ABORT]       = recov_irq[IRQ_REDO_ABORT] || redo_irq_abort;
+    irq_set[IRQ_POINT_LOST]       = recov_irq[IRQ_POINT_LOST] || redo_irq_point_lost;
   end
 
 endmodule

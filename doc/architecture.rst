@@ -50,7 +50,7 @@ The figure below shows the units and the main paths.
                                       v  AXI4 to the DRAM controller
      fj_sched: timers, quiesce handshake, interval advance, redo boundary
 
-     fj_cpr_redo (redo builds)
+     redo cluster (units built, not yet connected)
      +------------+  jobs  +-----------------------------+  +----------+
      | fj_copier  |<-------| fj_commit: controller, node |->| fj_apply |
      | copy, fold,|        | mover, superblocks,         |  | base     |
@@ -483,9 +483,10 @@ through a small event queue into the error log RAM.
 3.10 Redo cluster
 -----------------
 
-``fj_cpr_redo`` holds the redo copier, the commit cluster (controller, node
+The redo cluster is the redo copier, the commit cluster (controller, node
 mover, superblock writer and the free-list manager) and the base apply
-engine. The controller is the only sequencer of redo jobs. It starts a copy
+engine. In this release its units are built and tested on their own and the
+top level ties their ports off. The controller is the only sequencer of redo jobs. It starts a copy
 of the previous trie at the scheduler's ``o_mid`` pulse, closes the
 forwarding window when the copier finishes, waits for every forward and copy
 write to have its MRAM B response and for the walker's ``o_prev_synced``, and

@@ -52,7 +52,7 @@ The findings of the first review are listed below.
      - Critical
      - Fold from the DRAM slot whether or not committed; the dropping
        superblock returns its lines
-     - Not built (redo path); model ``commit_recovery``
+     - Top-level ``redo_rollback_cross``, ``redo_cr_drop_first``, ``redo_cr_drop_both``; unit tests ``commit``, ``recov``; model ``commit_recovery``
    * - DR-4
      - A build slot was reused while a fold still read it
      - Critical
@@ -69,7 +69,7 @@ The findings of the first review are listed below.
      - Commit ran ahead of a forward whose line was not yet written
      - Minor
      - Commit waits for every allocated line's MRAM B response
-     - Not built (redo path)
+     - Unit test ``commit`` (copy and forward writes acknowledged before the node copy); top-level ``redo_intervals``
    * - DR-7
      - With ``REDO_RATIO`` = 1 a filter tag repeated across a redo boundary
        and a write skipped its record
@@ -81,18 +81,18 @@ The findings of the first review are listed below.
      - A corrupted free-ring word handed out a referenced line
      - Critical
      - Ring lines of fifteen pointers with a CRC-32C; bad lines skipped
-     - Not built (redo path)
+     - Unit test ``freelist`` (corrupt ring lines); top-level ``redo_ring_corrupt``
    * - DR-9
      - Falling back to the older superblock met lines the newer one had
        freed and reused
      - Critical
      - A line freed by superblock k is allocatable after superblock k+1
-     - Not built; model ``commit_recovery``
+     - Unit tests ``commit`` and ``freelist`` (limit rule); monitor "no MRAM line both free and referenced" in every redo test; model ``commit_recovery``
    * - DR-10
      - An interrupted base apply left a torn base that recovery could choose
      - Critical
      - Superseded by R2-5
-     - Not built; model ``commit_recovery``
+     - Unit test ``commit`` (apply sequence); top-level ``redo_base_apply``, ``redo_cr_mark_base``; model ``commit_recovery``
    * - DR-11
      - The undo-only build escalated a failing record to a redo recovery
        that does not exist
@@ -115,13 +115,13 @@ The findings of the first review are listed below.
      - Two copier claims could not copy a full redo set in time
      - Major
      - Eight claims, each dropped when its read data arrives
-     - Claim table built in the interceptor; copier not built
+     - Unit test ``copier`` (eight claims, 7.3 cycles per line); top-level ``redo_copier_rate``
    * - DR-15
      - MRAM capacity was never checked and exhaustion could abort every
        later checkpoint
      - Major
      - Start-time pool checks; early base apply on exhaustion
-     - Not built (redo path)
+     - Unit test ``commit`` (exhaustion and apply loop); top-level ``redo_exhaustion``
    * - DR-16
      - Stamp 127 was both a real stamp and the fold marker
      - Critical
@@ -149,7 +149,7 @@ plan as written.
      - Critical
      - A tag per line (CRC-32C and line address) checked by the validate pass
        before DRAM is written
-     - Not built (redo path); rule in the interface specification
+     - Unit tests ``undo_wr`` and ``copier`` (tags written), ``apply`` (tags checked); the validate pass of recovery from MRAM is not built
    * - R2-2
      - A build slot had to stay intact for a rollback across a boundary and
        already be zeroed for the next trie at the same boundary
@@ -164,7 +164,7 @@ plan as written.
      - Critical
      - At start and after a lost trie every protected line enters the trie
        as folded; blank MRAM has no recovery point until that commit
-     - Not built (redo path); rule in the interface specification
+     - Unit test ``copier`` (capture); unit test ``commit`` (full flag); top-level ``redo_intervals``, ``redo_lost_trie``
    * - R2-4
      - A stamp bit flip in a fetched sector could not be checked, so a write
        skipped its record
@@ -178,7 +178,7 @@ plan as written.
      - Critical
      - The updated base is built in a second area and switched by one
        superblock write
-     - Not built (redo path); model ``commit_recovery``
+     - Unit tests ``apply`` and ``commit`` (second area, switch by one superblock); top-level ``redo_base_apply``; model ``commit_recovery``
    * - R2-6
      - Scattered first writes in the forwarding window needed 13 write beats
        a line against the 12-cycle target
@@ -216,12 +216,12 @@ found with the fix taken out again and passes with it in.
        line stamped late into the previous trie
      - Critical
      - Copier starts after the generation's mark passes the walker
-     - Not built (copier); rule in the interface specification
+     - Unit test ``commit`` (copy only after the swap write-back); top-level ``redo_intervals``
    * - WP-3
      - The copier's previous-trie claim overtook an older write's decision
      - Critical
      - Claim the trie entry only after the interceptor grant
-     - Not built (copier); rule in the interface specification
+     - Unit test ``copier`` (walker claim only after the interceptor grant); top-level ``redo_copier_page_race``
    * - WP-4
      - A filter fill decided before a mark arrived after the sweep with the
        old tag
@@ -236,4 +236,118 @@ found with the fix taken out again and passes with it in.
        fall-back
      - Critical to minor
      - Rules in section 10 of the interface specification
-     - Not built (redo path); model ``commit_recovery``
+     - Top-level ``redo_cr_drop_first``, ``redo_cr_drop_both``, ``redo_cr_cut_wait``, ``redo_cr_drain``, ``redo_cr_src_check``, ``redo_cr_ring_room``, ``redo_cr_mark_base``; model ``commit_recovery``
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - RR-1
+     - A fold or copier walk read T(n) from DRAM while a dirty sector of it
+       was still in the node cache, so a stamped line was missed
+     - Critical
+     - At the generation swap the walker writes back every dirty sector of
+       the retired trie, and the copier, a fold or the committer read the slot
+       only after that write-back (``o_prev_synced``)
+     - Unit test ``trie`` (previous-slot image after the flag rises);
+       top-level ``redo_intervals``, ``redo_rollback_cross``
+   * - RR-2
+     - One bad MRAM line stopped the base apply for good
+     - Major
+     - The apply treats a source line that fails its tag as lost, folds it
+       into the current trie, reports ``POINT_LOST`` and finishes
+     - Unit test ``apply`` (bad tags); the consolidator case is not built
+   * - RR-3
+     - Recovery never tried the intact older superblock
+     - Major
+     - Rule in the interface specification (10.11)
+     - Not built (recovery from MRAM)
+   * - RR-4
+     - One error response on a node sector fill stopped all checkpointing
+       until a new start
+     - Major
+     - A lost trie forces a checkpoint that is also a redo boundary, aborts
+       the checkpoint in progress, starts a formatted trie with a full
+       capture and clears the filter; undo logging goes on
+     - Unit test ``trie`` (lost trie in each slot); unit test ``sched``;
+       top-level ``trie_corrupt``, ``redo_lost_trie``
+   * - RR-5
+     - First writes in the forwarding window fell short of one line per 12
+       cycles because the previous-trie lookup followed the current-trie walk
+     - Budget
+     - The previous-trie lookup starts at the filter miss in parallel, and
+       its forward decision joins the undo-log writer by entry
+     - Unit tests ``trie`` (window rate) and ``undo_wr`` (decisions before
+       and after their requests); top-level ``redo_first_write_seq``,
+       ``redo_first_write_page``
+   * - RR-6
+     - A superblock write with an error response was taken as not written,
+       while the slot might hold it
+     - Major
+     - The next superblock takes the next sequence number in the same slot,
+       and lines are published only by the limit rule of 10.6
+     - Unit test ``commit`` (superblock error); top-level ``redo_sb_err``
+
+6 Review of the redo RTL
+========================
+
+The redo RTL was read by a reviewer who worked cases through it before the
+top-level redo tests ran. The findings are listed below. The redo cluster is
+not connected at the top level in this release, so the coverage is at unit
+level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - RT-1
+     - A redo build never finished its start, because the committer was held
+       in reset until the engine was enabled
+     - Critical
+     - The redo cluster runs from the start pulse on
+     - Seen at the top level while the cluster was connected; to be covered
+       by every full-build test once it is connected again
+   * - RT-2
+     - A rollback crossing the redo boundary hung the engine when another
+       abort was pending
+     - Critical
+     - Every crossing request is answered after the abort or drop completes
+     - Unit test ``commit`` (``rb_abort``, ``rb_same``, ``rb_halted``); unit
+       test ``recov`` (crossing)
+   * - RT-3
+     - The copy never started once a forward had been made, because forward
+       writes kept the previous trie dirty
+     - Critical
+     - The committer starts the copy on a new input that only the swap
+       write-back raises; the walker output that drives it is not built yet
+     - Unit test ``commit`` (``fwd_dirty``)
+   * - RT-4
+     - A write that needed no pool line aborted the checkpoint whenever the
+       allocator happened to be empty
+     - Major
+     - Not fixed yet: the walker must report exhaustion only for a forward
+       that needed a line
+     - Unit test ``commit`` (``fwd_exh_idle``) for the committer's side
+   * - RT-5
+     - A free-list MRAM error outside an open checkpoint was dropped, and a
+       failed ring write could later be published
+     - Major
+     - Such an error stops the redo path, and a failed ring read is reported
+     - Unit tests ``commit`` (``ring_err``) and ``freelist``
+   * - RT-6
+     - A rollback crossing was answered while T(g)'s fold was pending, and
+       more superblocks were issued after three errors
+     - Minor
+     - Crossings wait for the fold; no superblock after three errors until
+       the next commit
+     - Unit test ``commit`` (``rb_fold``, ``sb_stop``)
+   * - RT-7
+     - The base-apply guard window covered every pool tag
+     - Minor
+     - The window starts at the base-image tags
+     - To be checked when the cluster is connected

@@ -48,8 +48,10 @@ The top level ``fj_cpr_top`` has the parameters below.
 
 The DRAM and MRAM master ID width is 8 bits. The top two bits name the source
 inside the engine (DRAM: 0 L2 traffic, 1 undo writer, 2 trie walker,
-3 recovery; MRAM: 0 forwards, 1 copier, 2 committer and free list, 3 base
-apply), so that a monitor can attribute every memory transaction.
+3 recovery, and the copier and committer reading build slots with ID bit 5
+set; MRAM: 0 forwards, 1 copier, 2 committer and free list, 3 base apply), so
+that a monitor can attribute every memory transaction. Every engine master
+issues a burst's W beats only after its AW has been accepted.
 
 2.2 Ports
 ---------
@@ -1022,8 +1024,11 @@ line that has changed since the boundary.
 
 The chain in the newest superblock is the base image followed by up to four
 committed checkpoints, oldest first. When a commit makes it five, the oldest
-is applied to the base image (10.7). Consolidation into minute and hour
-levels is not performed in this release, and builds with
+is applied to the base image (10.7). In this release the redo units
+are built and tested on their own but are not yet connected at the top
+level, so the MRAM port stays idle, the forwarding window closes at once and
+no superblock is written. Consolidation into minute and hour
+levels is not performed in this release either, and builds with
 ``CONSOLIDATOR_EN`` = 1 behave as builds without it. Recovery from MRAM
 (``CMD.RESTORE`` and the REDO policy) is not in this release; section 10.11
 defines the recovery points that it will use.

@@ -42,12 +42,56 @@ The scripts are listed below.
      - Macro tiling behind ``fj_ram_sp``
    * - ``syn/fj_ram_macro_1r1w.sv``
      - Macro tiling behind ``fj_ram_1r1w``
+   * - ``syn/config.mk``
+     - OpenROAD flow setup shared by every unit
+   * - ``syn/pdn.tcl``
+     - Power grid for standard cells and SRAM macros
+   * - ``syn/pnr_report.tcl``
+     - Slow-corner timing report of a placed unit
    * - ``syn/Makefile.synth``
-     - ``synth`` and ``synth-<build>`` targets
+     - ``synth``, ``synth-<build>``, ``pnr`` and ``pnr-<unit>`` targets
 
 Note that ``make elab`` defines ``SYNTHESIS`` but not ``FJ_SRAM_MACRO``, so
 it keeps checking the behavioural arrays without the macro libraries. A layout
 run must define ``FJ_SRAM_MACRO`` and add the two tiling files to its sources.
+
+``make pnr`` takes each unit through the stock OpenROAD flow scripts
+(``$(FLOW_HOME)``, platform ``ihp-sg13g2``) up to global placement with
+repair. The whole block is too large for one run, so every unit top in
+``rtl/core`` is run on its own from the same ``syn/config.mk`` and
+``syn/constraints.sdc``. The units are listed in ``PNR_UNITS`` and run
+``PNR_JOBS`` at a time, and ``make pnr-<unit>`` runs one of them. The flow
+writes only below ``$(BUILD)/pnr/<unit>/`` and reads the SRAM views from
+``$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram``. The steps are listed below.
+
+.. list-table:: Placement flow steps
+   :header-rows: 1
+
+   * - Step
+     - Content
+   * - Synthesis
+     - Yosys through ``slang``, FSM extraction off, ABC area script, flat
+   * - Floorplan
+     - Core from 35 % utilization, 20 um margin, macro placement with a
+       20 um halo, ABC buffers removed
+   * - Power grid
+     - ``syn/pdn.tcl``, TopMetal1 and TopMetal2 ring and stripes, Metal5
+       straps over the Metal4 supply pins (``VDD!``, ``VDDARRAY!``,
+       ``VSS!``) of every macro
+   * - Global placement
+     - Density 0.60, routability driven, not timing driven
+   * - Design repair
+     - ``repair_design`` (slew, capacitance, fanout), then detailed
+       placement
+   * - Timing repair
+     - ``repair_timing`` on every violating endpoint, then detailed
+       placement again
+   * - Report
+     - ``syn/pnr_report.tcl``, slow corner, placement parasitics
+
+Both the slow and the fast corner are loaded. The hold margin of 0.2 ns takes
+effect from clock tree synthesis on, which this flow does not reach, and
+setup is reported at the slow corner with an ideal clock.
 
 2 SRAM macro mapping
 ====================
@@ -120,7 +164,10 @@ written word itself. This has not been checked.
 3 Constraints
 =============
 
-The constraints are given below.
+The same ``syn/constraints.sdc`` serves ``make synth`` and every unit of
+``make pnr``, and its values are given below. Unit ports get the budget of the
+ports of the top, which is optimistic for a unit input fed by a long path in
+its neighbour.
 
 .. list-table:: Timing constraints
    :header-rows: 1
@@ -130,171 +177,198 @@ The constraints are given below.
    * - Clock ``i_clk``
      - 10.417 ns (96 MHz), ideal, no uncertainty
    * - Input delay, every data input including ``i_rst_n``
-     - 3.125 ns (30 % of the period)
+     - 3.125 ns maximum, 0.521 ns minimum
    * - Output delay, every output
-     - 3.125 ns
+     - 3.125 ns maximum, 0 ns minimum
    * - Input drive
      - ``sg13g2_buf_4``
    * - Output load
      - 6 fF
-   * - Wire model
+   * - Wire model, ``make synth``
      - Liberty wire load ``30k``, mode top
+   * - Wire model, ``make pnr``
+     - Placement parasitics from ``setRC.tcl`` of the platform
    * - Corner
      - slow, 1.08 V, 125 C, standard cells and macros
 
-4 Results
-=========
+The reset net has no buffer tree before placement, so ``make synth`` sets a
+false path from ``i_rst_n`` and times data pins only. ``make pnr`` times the
+reset like any other input after ``repair_design`` has buffered it.
+
+4 Synthesis results
+===================
 
 The figures below were measured by ``make synth`` on the ``full`` build. The
-run took 12 minutes on a shared machine.
+two columns differ only in ``rtl/core/fj_trie_pool.sv``.
 
-.. list-table:: Synthesis and timing results
+.. list-table:: Synthesis results
    :header-rows: 1
 
    * - Figure
-     - Value
-     - Target
+     - Frame tables as arrays
+     - Packed frame tables
    * - Cells (standard cells and macros)
-     - 298,305
-     - ``make synth``
-   * - Total area
-     - 13.37 mm2
-     - ``make synth``
-   * - Macro area
-     - 7.75 mm2
-     - ``make synth``
-   * - Standard cell area
-     - 5.62 mm2
-     - ``make synth``
-   * - Sequential area
-     - 2.61 mm2
-     - ``make synth``
-   * - Timed endpoints
-     - 56,123
-     - ``make synth``
-   * - Failing endpoints
-     - 52,546
-     - ``make synth``
-   * - WNS at 96 MHz
-     - -358.9 ns
-     - ``make synth``
-   * - TNS at 96 MHz
-     - -9,357,125 ns
-     - ``make synth``
+     - 298,500
+     - 290,025
+   * - Cells in ``u_trie/u_cache``
+     - 130,573
+     - 122,103
+   * - Flops in ``u_trie/u_cache``
+     - 22,828
+     - 22,822
+   * - Total area (mm2)
+     - 13.370
+     - 13.339
 
-These timing figures do not measure logic depth. Neither ABC nor OpenSTA
-buffers a net that crosses a kept hierarchy boundary, and ABC did not buffer
-the flop outputs either, so nets with thousands of loads remain. A single
-``sg13g2_dfrbpq_1`` driving 5,221 inputs takes 237 ns, which accounts for
-nearly the whole WNS. The worst paths per unit all start at such a net and
-have a logic depth of 1 to 7. The figures become meaningful only after fanout
-repair, which the placement stage of the OpenROAD flow performs. An
-OpenROAD ``repair_design`` run on the unplaced netlist halved WNS to -175 ns
-but left the 5,221-load net unbuffered.
+The frame tables of ``fj_trie_pool`` are packed vectors with one decoded
+enable per frame. Install and invalidation act per frame rather than per
+sector, and the lookup selects sector bits and node through the one-hot hit
+vector. This saves 8,470 cells in the node cache (6.5 %). The saving is
+modest, because Yosys had already mapped the many-port arrays to flops with
+shared decoders. The cost lies in the state itself, about 18,700 flops of
+sector bits and tags in the two pools, and in its per-bit next-state logic.
+The keys and nodes of the frame tags are no longer reset, since they are only
+read behind ``tag_valid_r`` or a dirty sector. A further cut needs the sector
+bits in SRAM, which in turn needs invalidation by slot without a flash clear,
+for example a generation number per slot stored with each frame.
 
-The largest share of the standard cell area is ``u_trie/u_cache`` with
-2.34 mm2, followed by ``u_undo_wr`` with 0.81 mm2. In the node cache, the
-frame tables of ``fj_trie_pool`` (``sec_valid_r``,
-``sec_zero_r``, ``sec_dirty_r``, ``tag_key_r``, ``tag_node_r``) are written
-per bit from several sources and read by loops over every frame. Yosys infers
-them as arrays with up to 131 write ports and 65 read ports and maps each port
-to its own decoder and multiplexer tree.
+These ``make synth`` slack figures do not measure logic depth. Neither ABC nor
+OpenSTA buffers a net that crosses a kept hierarchy boundary, so nets with
+thousands of loads remain. Timing is taken from ``make pnr`` below.
 
-5 Failing paths
-===============
+5 Placement and timing
+======================
 
-The worst paths are listed below, one per unit. Slack and arrival are in
-nanoseconds and depth counts the cells between the launching and the
-capturing point.
+The figures below were measured by ``make pnr`` after ``repair_timing``
+(``3_6_place_repair_timing.odb``), unless the stage column says otherwise.
+Cells count standard cells, buffers from repair and macros. The units were
+run three at a time by ``make pnr-<unit>`` on a shared machine.
 
-.. list-table:: Worst path per unit
+.. list-table:: Timing per unit at 96 MHz, slow corner, after global placement and repair
    :header-rows: 1
 
    * - Unit
-     - Slack
-     - Depth
-     - Start
-     - End
-   * - ``u_trie/u_cache``
-     - -358.9
-     - 3
-     - ``u_trie/u_walk/o_req_new``
-     - ``u_int.sec_valid_r[63][3]``
-   * - ``u_trie/u_walk``
-     - -264.0
-     - 4
-     - ``u_trie/u_walk/o_req_new``
-     - ``t_new_r[0]``
-   * - ``u_icpt/u_wr``
-     - -201.0
-     - 3
-     - ``i_rst_n``
-     - ``resp_r[15][1]``
-   * - ``u_icpt/u_cam``
-     - -199.3
-     - 7
-     - ``i_rst_n``
-     - ``wr_on_rd_r[0][16]``
-   * - ``u_regs``
-     - -198.0
-     - 5
-     - ``i_rst_n``
-     - ``o_cfg[477]``
-   * - ``u_filter``
-     - -194.0
-     - 2
-     - ``i_rst_n``
-     - ``walk_left_r[3]``
-   * - ``g_mram.u_mram_port``
-     - -192.2
-     - 2
-     - ``i_rst_n``
-     - ``ar_lock_r``
-   * - ``u_sched``
-     - -190.2
-     - 2
-     - ``i_rst_n``
-     - ``o_epoch[21]``
-   * - ``u_recov/u_intake``
-     - -184.2
-     - 4
-     - ``i_rst_n``
-     - ``class_r[0][2]``
-   * - ``u_undo_wr``
-     - -180.0
-     - 4
-     - ``i_rst_n``
-     - ``u_undo_wr`` flop
+     - Stage
+     - Cells
+     - WNS (ns)
+     - TNS (ns)
+     - Failing endpoints
+   * - ``fj_sched``
+     - Timing repair
+     - 1,799
+     - +3.409
+     - 0
+     - 0
+   * - ``fj_mem_port``
+     - Timing repair
+     - 13,206
+     - -0.358
+     - -11.24
+     - 89
+   * - ``fj_undo_wr``
+     - Design repair, before detailed placement
+     - 52,582
+     - -27.529
+     - -30,786
+     - 3,650
 
-The nets with the largest fanout are given below. Each of them needs a buffer
-tree or, better, a register copy per consumer group.
+The runs of ``fj_regs``, ``fj_icpt``, ``fj_trie``, ``fj_filter`` and
+``fj_recov`` had not reached timing repair when these figures were taken, so
+those units are not measured yet. For ``fj_undo_wr``, ``repair_timing`` had
+not finished its first pass after 30 minutes and was stopped, so
+``syn/pnr_report.tcl`` was run on the database after design repair instead.
+Before timing repair, ``fj_mem_port`` had a WNS of -4.557 ns over 385
+endpoints.
 
-.. list-table:: High-fanout nets
+6 Failing paths
+===============
+
+The worst path of each failing unit is given below, with the change that
+removes it. Neither path lies in ``fj_trie_pool`` or ``fj_trie_cache``.
+
+.. list-table:: Worst paths after placement
    :header-rows: 1
 
-   * - Driver
-     - Loads
-     - Suggested change
-   * - ``i_rst_n``
-     - 11,623
-     - Register the reset once per unit and drive that unit's flops from the
-       copy. Datapath registers without a reset need no reset at all.
-   * - ``u_trie/u_walk/o_req_new``
-     - 5,221
-     - Register the request in ``fj_trie_cache`` and fan it out from there,
-       or decode the target frame in ``fj_trie_walk`` and send one enable
-       per frame group.
-   * - Two flops in ``u_trie/u_cache``
-     - 1,904 each
-     - Part of the frame table update. Rewriting the tables as below removes
-       most of these loads.
-   * - Flops in ``u_recov``, ``u_recov/u_replay``, ``u_undo_wr``
-     - 1,027 to 1,280
-     - Duplicate the select or enable register per 64-bit slice of the
-       datapath it steers.
+   * - Unit
+     - Start
+     - End
+     - Slack (ns)
+     - Logic on the path
+   * - ``fj_undo_wr``
+     - ``fwd_p_r[1]``
+     - ``u_fwd.crc_r[22]``
+     - -27.53
+     - 67 cells, 48 of them XOR or XNOR, through ``crc32c_beat``
+   * - ``fj_mem_port``
+     - ``i_c_ar_valid[1]``
+     - ``o_m_araddr[4]``
+     - -0.36
+     - 22 cells from a client valid through the AR arbiter and address
+       multiplexer to the controller port, 6 of them fanout buffers
 
-Apart from the fanout, one RTL change is needed in ``fj_trie_pool``. The frame
-tables should be packed vectors (``logic [FRAMES-1:0][SECTORS-1:0]``) updated
-in one ``always_ff`` with an explicit per-frame enable decoded once from
-``i_wr_frame``, ``i_ins_frame`` and ``i_cl_frame``, so that each flop gets a
-small next-state function instead of a share of a 131-port array.
+``crc32c_beat`` in ``fj_cpr_pkg`` is written as a loop over the 128 data bits,
+and synthesis keeps its serial structure, which is 80 gate levels deep in a
+generic mapping. Every output bit is the XOR of a fixed subset of the input
+bits, so the function can instead be computed as one XOR reduction per output
+bit over a constant mask. The masks can be derived at elaboration by running
+``crc32c_beat`` on each unit vector, so no table needs to be generated by
+hand. This form is 8 gate levels deep with slightly fewer cells (1,506 against
+1,552), and it matched the loop on 20,000 random inputs. ``sector_crc`` uses
+the same function, so the fill check and the write port of ``fj_trie_cache``
+and every other CRC user would gain from it as well.
+
+Every failing endpoint of ``fj_mem_port`` is an output toward the
+controller (``o_m_araddr``, ``o_m_awaddr``, ``o_m_wdata``) or a ready toward a
+client, reached combinationally from a client input, so the input and output
+budgets add up on one path. Before timing repair the worst such path, from
+``i_c_aw_valid[1]`` to ``o_m_wdata[92]``, ran through the W owner select with
+a chain of ten buffers. The AR, AW and W channels toward the controller
+should leave through ``fj_skid``, and the W owner should be taken from a
+register set at the AW grant, with one copy per 32-bit slice of the data.
+
+7 Flop arrays with many write ports
+===================================
+
+Yosys reports the arrays below as memories with many write ports before
+mapping them to flops. Each comes from per-element writes at a computed
+index in several places of one ``always_ff``. They should be rewritten as
+packed vectors with one next-state expression and one enable per element, as
+was done in ``fj_trie_pool``.
+
+.. list-table:: Arrays written from many places
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Write ports
+   * - ``u_icpt/u_rd``
+     - ``order_r``, ``rcvd_r``
+     - 96, 65
+   * - ``u_icpt/u_cam``
+     - ``rd_on_wr_r``, ``wr_on_wr_r``, ``wr_on_rd_r``, ``wr_on_hint_r``,
+       ``wr_on_claim_r``, ``rd_line_r``
+     - 96, 48, 48, 48, 48, 32
+   * - ``u_icpt/u_wr``
+     - ``order_r``, ``resp_r``, ``start_r``, ``len_r``, ``id_r``
+     - 48, 34, 16, 16, 16
+   * - ``u_icpt/u_wbuf``
+     - ``rcvd_r``
+     - 48
+   * - ``u_regs``
+     - ``cnt_r``
+     - 44
+   * - ``u_recov/u_intake``
+     - ``class_r``
+     - 32
+   * - ``u_icpt/u_rd``
+     - ``start_r``, ``len_r``, ``id_r``
+     - 32 each
+   * - ``u_trie/u_walk``
+     - ``t_state_r``
+     - 28
+   * - ``u_recov/u_replay``
+     - ``rob_beats_r``
+     - 10
+   * - ``u_trie/u_cache/u_wb``
+     - ``wb_start_r``, ``wb_slot_r``, ``wb_node_r``, ``wb_end_r``
+     - 9 each

@@ -50,5 +50,4 @@ rtl/core/fj_apply_pkg.sv
 rtl/core/fj_apply_walk.sv
 rtl/core/fj_apply_copy.sv
 rtl/core/fj_apply.sv
-rtl/top/fj_cpr_redo.sv
 rtl/top/fj_cpr_top.sv

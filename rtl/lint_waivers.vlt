@@ -10,3 +10,7 @@ lint_off -rule UNUSEDPARAM -file "*/fj_cpr_pkg.sv"
 
 // Address helpers drop the offset bits below a line or a page by design.
 lint_off -rule UNUSEDSIGNAL -file "*/fj_cpr_pkg.sv" -match "*function variable*"
+
+// The copier's package is read by every build, including those that leave
+// the copier out, so its constants are not used everywhere.
+lint_off -rule UNUSEDPARAM -file "*/fj_copier_pkg.sv"

@@ -18,6 +18,9 @@ read_verilog $out_dir/fj_cpr_top.v
 link_design fj_cpr_top
 read_sdc syn/constraints.sdc
 
+# The reset net is not buffered before placement, so only data pins are timed
+set_false_path -from [get_ports i_rst_n]
+
 # No placement yet, so nets are estimated from the library wire load table
 set_wire_load_mode top
 set_wire_load_model -name $wire_load

@@ -16,8 +16,9 @@ superblock write or a base apply). Each job is pipelined on its own, so the
 sequencing adds only a few cycles per step.
 
 A checkpoint of T(g) begins at the redo boundary into g+1 and raises
-``o_hold_commit``. At ``i_mid``, once the walker reports the previous trie of
-generation g as synced, a COPY job is sent to the copier with the slot and
+``o_hold_commit``. At ``i_mid``, once the walker reports that the write-back
+of the previous trie of generation g started at the swap is done
+(``i_prev_flushed``), a COPY job is sent to the copier with the slot and
 node counts of T(g). When the copier reports OK, ``o_fwd_done`` closes the
 forwarding window. The controller waits eight cycles so that the walker can
 drop ``o_prev_synced`` for its write-back, and then waits for
@@ -122,7 +123,12 @@ Superblock k is written to the slot that the previous good write did not
 use. A write with an error response logs ``REDO_ABORT`` (detail 7), and the
 same image with the next sequence number is issued at once to the same slot.
 After three consecutive errors no further write is issued until the next
-superblock. The chain state is taken as written in every case.
+commit. A drop requested meanwhile takes effect in the engine chain without
+a write, and a pending apply is not started, because its mark superblock
+was not written. When the chain holds five entries the next commit cannot
+be taken, so the mark superblock is tried again at the next redo boundary,
+and the COPY job waits until the apply has removed entry 0. The chain state
+is taken as written in every case.
 
 The start and the drop of a committed trie write the image twice, once to
 each slot. A start write with an error response is not retried and fails the
@@ -190,6 +196,8 @@ document.
    * - ``i_prev_*``
      - in
      - Previous trie of the walker: valid, slot, generation, counts, synced
+       (forward and claim pointers included) and flushed (swap write-back
+       done, used for COPY and FOLD jobs)
    * - ``o_fwd_done``, ``o_prev_drop``, ``i_trie_lost``
      - out, out, in
      - Forwarding window closed, previous slot dropped, trie lost
@@ -249,8 +257,7 @@ and logs ``REDO_ABORT``. The follow-up of each cause is given below.
      - Cause
      - Follow-up
    * - 1
-     - Error response on a node write, a forward, a copier write or a ring
-       access
+     - Error response on a node write, a forward or a copier write
      - FOLD of T(g), ``o_force_redo``
    * - 2
      - Copier or forward exhaustion, or no free arena
@@ -274,18 +281,27 @@ The exhaustion loop applies entry 0 while the chain is not empty and
 Note that the limit moves only after the superblock following a final
 superblock, so the loop can apply one entry more than needed.
 
-A rollback across a committed T(g) writes the drop superblock to both slots,
-pulses ``o_rb_cross_done`` and runs FOLD_FREE of T(g) after ``i_rb_done``. A
-rollback that meets the superblock write of T(g) waits for it and then
-drops. With no checkpoint in progress, ``o_rb_cross_done`` is given at once
-and T(g) is folded after ``i_rb_done`` if its slot was copied.
+Every ``i_rb_cross`` is held pending until it is answered by
+``o_rb_cross_done``. A rollback that meets a checkpoint in progress is
+answered when the abort finishes, whatever cause the abort carries, and the
+fold or capture then waits for ``i_rb_done``. A rollback across a committed
+T(g) writes the drop superblock to both slots, pulses ``o_rb_cross_done``
+and runs FOLD_FREE of T(g) after ``i_rb_done``. A rollback that meets the
+superblock write of T(g) waits for it and then drops. A rollback that meets
+a running FOLD of T(g) waits for the job to end. With nothing to abort or
+drop, ``o_rb_cross_done`` is given at once, and a pending fold of T(g), or
+one that already ran in this generation, is run after ``i_rb_done``. A
+halted controller answers once ``i_fwd_idle`` is high.
 
 A capture runs after the start and after the boundary that follows a lost
 trie. A capture, or a FOLD that ends in ``NODE_BAD``, marks the current trie
 full, and its checkpoint carries the full flag.
 
 An apply whose engine reports an MRAM error leaves the marked superblock
-current. The controller then halts: it logs ``REDO_ABORT`` (detail 1),
+current. An error response on a ring write is handled the same way at any
+time, because a later superblock would publish a tail past a line that may
+not be in MRAM. A ring read error is not an MRAM error: the free list skips
+the line and reports it as ``RING_LINE_BAD``. The controller then halts: it logs ``REDO_ABORT`` (detail 1),
 writes no further superblock, keeps the forwarding window closed and starts
 no checkpoint until the next start. The returned pointers of entry 0 are
 never published, so no referenced line is handed out again.
@@ -369,6 +385,17 @@ The cases run, each with three seeds, are listed below.
      - Overrun during the copy: abort 4
    * - ``rb_progress``
      - Rollback during the checkpoint: abort 5, fold only after the replay
+   * - ``rb_abort``
+     - Rollback three cycles after an overrun abort was latched: answered
+       once the abort finishes, fold only after the replay
+   * - ``rb_same``
+     - Rollback in the same cycle as an overrun, as ``rb_abort``
+   * - ``rb_halted``
+     - Rollback one cycle after an apply error halts the controller:
+       answered
+   * - ``rb_fold``
+     - Rollback while the FOLD of a T(g) aborted before its copy runs:
+       answered after the job ends, and T(g) folded again after the replay
    * - ``rb_committed``
      - Rollback after the commit: drop written to both slots, FOLD_FREE
    * - ``lost``
@@ -382,6 +409,17 @@ The cases run, each with three seeds, are listed below.
    * - ``copy_status``
      - COPY jobs ending in ``MRAM_ERR`` (abort 1) and ``NODE_BAD`` (abort 3
        and capture)
+   * - ``fwd_dirty``
+     - Forwards keep the previous trie unsynced until ``o_fwd_done``: three
+       commits and no abort
+   * - ``fwd_exh_idle``
+     - ``i_fwd_exhausted`` with no checkpoint in progress: no abort
+   * - ``ring_err``
+     - Ring write error during an apply: abort 1, no final superblock and
+       no later superblock
+   * - ``sb_stop``
+     - Three superblock errors on the commit that fills the chain: no mark
+       superblock and no apply until the next boundary, then applies resume
    * - ``perf``
      - Node copy rate at a fixed latency of 40 cycles with no backpressure
    * - ``dense``

@@ -21,8 +21,10 @@ module fj_apb_driver (
   bit last_err;
   int timeout = 64;
   int errors;
+  bit busy;
 
   initial begin
+    busy = 0;
     psel = 0;
     penable = 0;
     pwrite = 0;
@@ -36,6 +38,10 @@ module fj_apb_driver (
   task automatic access (input bit is_write, input logic [11:0] addr, input logic [31:0] data,
                          input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     int waits;
+
+    // Background monitors share the bus with the test body
+    while (busy) @(posedge clk);
+    busy = 1;
     @(posedge clk);
     psel <= 1;
     penable <= 0;
@@ -64,6 +70,7 @@ module fj_apb_driver (
     psel <= 0;
     penable <= 0;
     pwrite <= 0;
+    busy = 0;
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data);

@@ -8,7 +8,8 @@ module fj_axi_mem
     parameter int ADDR_W = 36,
     parameter int ID_W   = 8,
     parameter int WIN_W  = 18,
-    parameter int SALT   = 1
+    parameter int SALT   = 1,
+    parameter bit SPARSE = 0
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -49,6 +50,10 @@ module fj_axi_mem
   localparam int RULES = 8;
   localparam int NID = 1 << ID_W;
 
+  // Sparse store: 4 KB pages handed out on first write from a fixed pool
+  localparam int SP_DIR = SPARSE ? 1 << (ADDR_W - 12) : 1;
+  localparam int SP_PAGES = SPARSE ? 2048 : 1;
+
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
@@ -59,6 +64,9 @@ module fj_axi_mem
   logic   [      63:0] rng;
 
   logic   [     127:0] mem          [WORDS];
+  int                  sp_dir       [SP_DIR];
+  logic   [     127:0] sp_store     [SP_PAGES * 256];
+  int                  sp_used;
 
   // ---------------------------------------------------------------------------
   // Fault rules
@@ -69,6 +77,12 @@ module fj_axi_mem
   logic   [      35:0] err_line     [RULES];
   bit                  err_any      [RULES];
   int                  err_left     [RULES];
+  bit                  err_range    [RULES];
+  logic   [      35:0] err_lo       [RULES];
+  logic   [      35:0] err_hi       [RULES];
+  int                  err_skip     [RULES];
+  bit                  err_keep     [RULES];
+  bit                  err_kept;
 
   bit                  cor_on       [RULES];
   int                  cor_src      [RULES];
@@ -80,6 +94,8 @@ module fj_axi_mem
   bit                  hold_on;
   int                  hold_src;
   logic   [      35:0] hold_line;
+  bit                  hold_range;
+  logic   [      35:0] hold_hi;
   int                  hold_extra;
   int                  holds_done;
   logic   [ADDR_W-1:0] hold_addr    [   16];
@@ -104,6 +120,7 @@ module fj_axi_mem
   logic   [       7:0] aq_len       [ PEND];
   logic   [       1:0] aq_burst     [ PEND];
   bit                  aq_err       [ PEND];
+  bit                  aq_keep      [ PEND];
   bit                  aq_hold      [ PEND];
   int aq_head, aq_tail, aq_count, aq_beat;
 
@@ -146,9 +163,39 @@ module fj_axi_mem
   endfunction
 
   // ---------------------------------------------------------------------------
-  function automatic int word_index(input logic [ADDR_W-1:0] a);
-    return int'(a[WIN_W+3:4]);
+  function automatic longint word_index(input logic [ADDR_W-1:0] a);
+    if (SPARSE) return longint'(a >> 4);
+    return longint'(a[WIN_W+3:4]);
   endfunction
+
+  // A sparse store reads never-written beats as a pattern that fails every CRC
+  function automatic logic [127:0] mem_get(input longint w);
+    int pg;
+    if (!SPARSE) return mem[int'(w%WORDS)];
+    pg = sp_dir[int'(w>>8)%SP_DIR];
+    if (pg >= 0) return sp_store[pg*256+int'(w%256)];
+    return {4{32'hA5C3_5A3C ^ 32'(w)}};
+  endfunction
+
+  task automatic mem_put(input longint w, input logic [127:0] d);
+    int pg, dir;
+    if (!SPARSE) begin
+      mem[int'(w%WORDS)] = d;
+      return;
+    end
+    dir = int'(w >> 8) % SP_DIR;
+    if (sp_dir[dir] < 0) begin
+      if (sp_used == SP_PAGES) begin
+        proto_errors++;
+        $display("%m: sparse store full at beat %h", w);
+        return;
+      end
+      for (int i = 0; i < 256; i++) sp_store[sp_used*256+i] = mem_get((w & ~longint'(255)) + i);
+      sp_dir[dir] = sp_used;
+      sp_used++;
+    end
+    sp_store[sp_dir[dir]*256+int'(w%256)] = d;
+  endtask
 
   function automatic logic [ADDR_W-1:0] beat_addr(input logic [ADDR_W-1:0] a, input logic [7:0] len,
                                                   input logic [1:0] burst, input int i);
@@ -178,7 +225,13 @@ module fj_axi_mem
     for (int k = 0; k < RULES; k++) begin
       if (err_on[k] && err_write[k] == is_write && err_left[k] > 0 &&
           (err_src[k] < 0 || err_src[k] == int'(id[ID_W-1:ID_W-2])) &&
-          (err_any[k] || err_line[k][35:6] == 36'(a) >> 6)) begin
+          (err_any[k] || (err_range[k] ? (36'(a) >= err_lo[k] && 36'(a) < err_hi[k]) :
+                          err_line[k][35:6] == 36'(a) >> 6))) begin
+        if (err_skip[k] > 0) begin
+          err_skip[k]--;
+          continue;
+        end
+        err_kept = err_keep[k];
         err_left[k]--;
         if (err_left[k] == 0) err_on[k] = 0;
         return 1;
@@ -189,7 +242,7 @@ module fj_axi_mem
 
   function automatic logic [127:0] read_word(input logic [ID_W-1:0] id, input logic [ADDR_W-1:0] a);
     logic [127:0] d;
-    d = mem[word_index(a)];
+    d = mem_get(word_index(a));
     for (int k = 0; k < RULES; k++) begin
       if (cor_on[k] && cor_left[k] > 0 && (cor_src[k] < 0 || cor_src[k] == int'(id[ID_W-1:ID_W-2])) &&
           cor_addr[k][35:4] == 36'(a) >> 4) begin
@@ -221,10 +274,36 @@ module fj_axi_mem
         err_line[k] = addr;
         err_any[k] = any_line;
         err_left[k] = count;
+        err_range[k] = 0;
+        err_skip[k] = 0;
+        err_keep[k] = 0;
         return;
       end
     end
     $display("DRAM model: no free error rule");
+  endtask
+
+  // Error responses on an address range, after skip matching transactions pass.
+  // With keep set the data of an erroring write still reaches the store.
+  task automatic add_err_range(input bit is_write, input int src, input logic [35:0] lo,
+                               input logic [35:0] hi, input int skip, input int count,
+                               input bit keep);
+    for (int k = 0; k < RULES; k++) begin
+      if (!err_on[k]) begin
+        err_on[k] = 1;
+        err_write[k] = is_write;
+        err_src[k] = src;
+        err_any[k] = 0;
+        err_range[k] = 1;
+        err_lo[k] = lo;
+        err_hi[k] = hi;
+        err_skip[k] = skip;
+        err_left[k] = count;
+        err_keep[k] = keep;
+        return;
+      end
+    end
+    $display("%m: no free error rule");
   endtask
 
   task automatic add_read_corrupt(input int src, input logic [35:0] addr, input logic [127:0] mask,
@@ -255,33 +334,60 @@ module fj_axi_mem
     hold_src = src;
     hold_line = addr;
     hold_extra = extra;
+    hold_range = 0;
+  endtask
+
+  // Hold the next write of a source that starts in [lo, hi)
+  task automatic hold_write_range(input int src, input logic [35:0] lo, input logic [35:0] hi,
+                                  input int extra);
+    hold_on = 1;
+    hold_src = src;
+    hold_line = lo;
+    hold_hi = hi;
+    hold_extra = extra;
+    hold_range = 1;
+  endtask
+
+  // Power loss: every stored beat becomes random
+  task automatic scramble();
+    for (int i = 0; i < WORDS; i++) mem[i] = {rnd(), rnd(), rnd(), rnd()};
+    for (int i = 0; i < SP_DIR; i++) sp_dir[i] = -1;
+    sp_used = 0;
   endtask
 
   // Flip nbits consecutive stored bits, starting at bit first of the byte address
   task automatic flip_bits(input logic [35:0] addr, input int first, input int nbits);
-    int word, bitpos;
+    longint word;
+    int bitpos;
+    logic [127:0] d;
     for (int i = 0; i < nbits; i++) begin
       bitpos = int'(addr[3:0]) * 8 + first + i;
-      word = word_index(ADDR_W'(addr)) + bitpos / 128;
-      mem[word%WORDS][bitpos%128] = ~mem[word%WORDS][bitpos%128];
+      word = word_index(ADDR_W'(addr)) + longint'(bitpos / 128);
+      d = mem_get(word);
+      d[bitpos%128] = ~d[bitpos%128];
+      mem_put(word, d);
     end
   endtask
 
   function automatic logic [511:0] peek_line(input logic [35:0] addr);
-    int w;
+    longint w;
     w = word_index(ADDR_W'({addr[35:6], 6'd0}));
-    return {mem[w+3], mem[w+2], mem[w+1], mem[w]};
+    return {mem_get(w + 3), mem_get(w + 2), mem_get(w + 1), mem_get(w)};
   endfunction
 
   task automatic poke_line(input logic [35:0] addr, input logic [511:0] data);
-    int w;
+    longint w;
     w = word_index(ADDR_W'({addr[35:6], 6'd0}));
-    for (int i = 0; i < 4; i++) mem[w+i] = data[128*i+:128];
+    for (int i = 0; i < 4; i++) mem_put(w + i, data[128*i+:128]);
   endtask
 
   function automatic logic [127:0] peek_beat(input logic [35:0] addr);
-    return mem[word_index(ADDR_W'(addr))];
+    return mem_get(word_index(ADDR_W'(addr)));
   endfunction
+
+  task automatic poke_beat(input logic [35:0] addr, input logic [127:0] data);
+    mem_put(word_index(ADDR_W'(addr)), data);
+  endtask
 
   initial begin
     rng = seed_state(1, SALT);
@@ -295,6 +401,10 @@ module fj_axi_mem
       n_ar[i] = 0;
     end
     for (int i = 0; i < WORDS; i++) mem[i] = init_beat(36'(i) << 4);
+    err_kept = 0;
+    hold_range = 0;
+    for (int i = 0; i < SP_DIR; i++) sp_dir[i] = -1;
+    sp_used = 0;
     clear_rules();
   end
 
@@ -343,9 +453,12 @@ module fj_axi_mem
         aq_id[aq_tail] = awid;
         aq_len[aq_tail] = awlen;
         aq_burst[aq_tail] = awburst;
+        err_kept = 0;
         aq_err[aq_tail] = take_err(1, awid, awaddr);
+        aq_keep[aq_tail] = err_kept;
         aq_hold[aq_tail] = hold_on && hold_src == int'(awid[ID_W-1:ID_W-2]) &&
-            hold_line[35:6] == 36'(awaddr) >> 6;
+            (hold_range ? (36'(awaddr) >= hold_line && 36'(awaddr) < hold_hi) :
+             hold_line[35:6] == 36'(awaddr) >> 6);
         if (aq_hold[aq_tail]) hold_on = 0;
         aq_tail = (aq_tail + 1) % PEND;
         aq_count++;
@@ -380,13 +493,13 @@ module fj_axi_mem
         if (aq_hold[aq_head] && aq_beat < 16) begin
           hold_addr[aq_beat] = ba;
           hold_data[aq_beat] = wf_data[wf_head];
-          hold_strb[aq_beat] = aq_err[aq_head] ? 16'h0 : wf_strb[wf_head];
+          hold_strb[aq_beat] = aq_err[aq_head] && !aq_keep[aq_head] ? 16'h0 : wf_strb[wf_head];
           hold_beats = aq_beat + 1;
-        end else if (!aq_err[aq_head]) begin
-          d = mem[word_index(ba)];
+        end else if (!aq_err[aq_head] || aq_keep[aq_head]) begin
+          d = mem_get(word_index(ba));
           for (int j = 0; j < 16; j++)
           if (wf_strb[wf_head][j]) d[8*j+:8] = wf_data[wf_head][8*j+:8];
-          mem[word_index(ba)] = d;
+          mem_put(word_index(ba), d);
         end
         if (wf_last[wf_head] != (aq_beat == int'(aq_len[aq_head]))) begin
           proto_errors++;
@@ -419,9 +532,9 @@ module fj_axi_mem
         if (bresp != 2'b00) n_err_resp++;
         if (b_hold[b_cur]) begin
           for (int i = 0; i < hold_beats; i++) begin
-            d = mem[word_index(hold_addr[i])];
+            d = mem_get(word_index(hold_addr[i]));
             for (int j = 0; j < 16; j++) if (hold_strb[i][j]) d[8*j+:8] = hold_data[i][8*j+:8];
-            mem[word_index(hold_addr[i])] = d;
+            mem_put(word_index(hold_addr[i]), d);
           end
           holds_done++;
         end

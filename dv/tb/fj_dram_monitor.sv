@@ -120,6 +120,7 @@ module fj_dram_monitor
   logic [ 35:0] b_addr    [        AQ];
   logic [ 35:0] r_addr    [        AQ];
   int           r_src     [        AQ];
+  bit           r_cnt     [        AQ];
   int           r_next;
   int           out_w     [DATA_LINES];
   int           out_r     [DATA_LINES];
@@ -548,13 +549,20 @@ module fj_dram_monitor
               fail($sformatf("trie read outside the metadata area at %h", araddr));
           end
           default: begin
-            if (!tb_top.u_ref.in_ring(araddr))
-              fail($sformatf("recovery read outside the ring at %h", araddr));
-            if (rb_first_rd < 0) rb_first_rd = cycle;
-            rb_reads++;
+            // Source 3 with ID bit 5 set is the redo copier or committer
+            if (arid[5]) begin
+              if (!tb_top.u_ref.in_meta(araddr) && !tb_top.u_ref.is_protected(araddr))
+                fail($sformatf("redo read outside the build slots and regions at %h", araddr));
+            end else begin
+              if (!tb_top.u_ref.in_ring(araddr))
+                fail($sformatf("recovery read outside the ring at %h", araddr));
+              if (rb_first_rd < 0) rb_first_rd = cycle;
+              rb_reads++;
+            end
           end
         endcase
-        if (in_data(araddr) && (src == SRC_L2 || src == SRC_UNDO)) begin
+        r_cnt[k] = in_data(araddr) && (src == SRC_L2 || src == SRC_UNDO || arid[5]);
+        if (r_cnt[k]) begin
           order_checks++;
           if (out_w_src0[araddr[19:6]] != 0)
             fail($sformatf("read of %h (source %0d) while an L2 write to it is open", araddr, src));
@@ -571,10 +579,7 @@ module fj_dram_monitor
           k = rqi[id][rq_head[id]%64];
           rq_head[id]++;
           if (r_src[k] == SRC_UNDO && rresp != 2'b00) skips_owed++;
-          if (in_data(
-                  r_addr[k]
-              ) && (r_src[k] == SRC_L2 || r_src[k] == SRC_UNDO) && out_r[r_addr[k][19:6]] > 0)
-            out_r[r_addr[k][19:6]]--;
+          if (r_cnt[k] && out_r[r_addr[k][19:6]] > 0) out_r[r_addr[k][19:6]]--;
         end
       end
 

@@ -47,6 +47,7 @@ module fj_ref_model
   localparam int RQ = 256;
   localparam int NID = 1 << ID_W;
   localparam int RETAINED_MAX = 8;
+  localparam int BSNAPS = 16;
 
   // ---------------------------------------------------------------------------
   // Programming as the tests wrote it
@@ -87,6 +88,14 @@ module fj_ref_model
   bit           aborted_any    [       256];
 
   logic [511:0] shadow         [DATA_LINES];
+
+  // Memory at every advance and at every redo boundary, kept across resets
+  logic [511:0] adv_snap       [SNAP_LINES];
+  int           adv_gin;
+  int           adv_count;
+  logic [511:0] bsnap          [    BSNAPS] [SNAP_LINES];
+  int           bsnap_gen      [    BSNAPS];
+  int           bsnap_gin      [    BSNAPS];
   logic [511:0] snap           [    MAXRET] [SNAP_LINES];
   bit           snap_used      [    MAXRET];
 
@@ -193,7 +202,6 @@ module fj_ref_model
   endfunction
 
   function automatic bit gin_aborted(input int gin);
-    if (trie_lost && gin >= lost_gin) return 1;
     for (int i = 0; i < ret_n; i++) if (ret_gin[i] == gin) return ret_aborted[i];
     return aborted_any[gin%256];
   endfunction
@@ -285,16 +293,43 @@ module fj_ref_model
     abort_current();
   endtask
 
+  // A lost trie forces the next advance to be a redo boundary, and logging
+  // resumes in the interval it opens
   task automatic advance();
     cur_gin++;
     advances++;
     stamp++;
-    if (stamp >= cfg_ratio) begin
+    if (stamp >= cfg_ratio || trie_lost) begin
       stamp = 0;
       gen   = (gen + 1) % 65536;
     end
+    trie_lost = 0;
     push_interval();
+    for (int i = 0; i < SNAP_LINES; i++) adv_snap[i] = shadow[i];
+    adv_gin = cur_gin;
+    adv_count++;
   endtask
+
+  task automatic take_snapshot();
+    for (int i = 0; i < SNAP_LINES; i++) adv_snap[i] = shadow[i];
+  endtask
+
+  // The advance last seen opened generation g
+  task automatic boundary_seen(input int g);
+    int k;
+    k = g % BSNAPS;
+    for (int i = 0; i < SNAP_LINES; i++) bsnap[k][i] = adv_snap[i];
+    bsnap_gen[k] = g;
+    bsnap_gin[k] = adv_gin;
+  endtask
+
+  function automatic bit has_bsnap(input int g);
+    return bsnap_gen[g%BSNAPS] == g;
+  endfunction
+
+  function automatic logic [511:0] bsnap_line(input int g, input int li);
+    return bsnap[g%BSNAPS][li];
+  endfunction
 
   // Restore the protected lines of the snapshot window, then start a new interval
   task automatic rollback_end(input int depth);
@@ -395,6 +430,9 @@ module fj_ref_model
     cfg_ratio = 100;
     if (!$value$plusargs("TRACE_LINE=%h", trace_line)) trace_line = '1;
     errors = 0;
+    adv_count = 0;
+    adv_gin = -1;
+    for (int k = 0; k < BSNAPS; k++) bsnap_gen[k] = -1;
     reads_checked = 0;
     writes_applied = 0;
     dropped = 0;

@@ -37,6 +37,11 @@ package fj_tb_pkg;
   localparam logic [11:0] R_META_INT_NODES = 12'h0DC;
   localparam logic [11:0] R_MRAM0 = 12'h0E0;
   localparam logic [11:0] R_CNT0 = 12'h100;
+  localparam logic [11:0] R_REDO_STATUS = 12'h140;
+  localparam logic [11:0] R_SB_SEQ_LO = 12'h144;
+  localparam logic [11:0] R_SB_SEQ_HI = 12'h148;
+  localparam logic [11:0] R_REDO_GEN = 12'h14C;
+  localparam logic [11:0] R_FREE_PLACES = 12'h150;
 
   // ---------------------------------------------------------------------------
   // Status, interrupt and event codes
@@ -60,7 +65,11 @@ package fj_tb_pkg;
   localparam int IRQ_TRACKING_LOST = 9;
   localparam int IRQ_FROZEN = 10;
   localparam int IRQ_START_DONE = 11;
+  localparam int IRQ_REDO_COMMIT = 12;
+  localparam int IRQ_REDO_ABORT = 13;
   localparam int IRQ_LOG_OVERFLOW = 16;
+  localparam int IRQ_POINT_LOST = 17;
+  localparam logic [31:0] IRQ_ALL = 32'h0003_FFFF;
 
   localparam int EV_ERR_INTAKE = 8'h01;
   localparam int EV_UNDO_AXI_ERR = 8'h02;
@@ -76,6 +85,26 @@ package fj_tb_pkg;
   localparam int EV_FREEZE = 8'h0D;
   localparam int EV_PROG_ERR = 8'h0E;
   localparam int EV_ROLLBACK_ABANDON = 8'h0F;
+  localparam int EV_REDO_ABORT = 8'h10;
+  localparam int EV_REDO_COMMIT = 8'h11;
+  localparam int EV_RING_LINE_BAD = 8'h14;
+  localparam int EV_POINT_LOST = 8'h15;
+  localparam int EV_BASE_APPLIED = 8'h16;
+
+  localparam int RA_MRAM = 1;
+  localparam int RA_EXHAUST = 2;
+  localparam int RA_CHECK = 3;
+  localparam int RA_OVERRUN = 4;
+  localparam int RA_ROLLBACK = 5;
+  localparam int RA_LOST = 6;
+  localparam int RA_SB_ERR = 7;
+
+  // Counters
+  localparam int CNT_FORWARDED = 11;
+  localparam int CNT_COPIED = 12;
+  localparam int CNT_COMMITS = 13;
+  localparam int CNT_REDO_ABORTS = 14;
+  localparam int CNT_RING_BAD = 15;
 
   localparam int PE_OVERLAP = 1;
   localparam int PE_UNALIGNED = 2;
@@ -91,6 +120,7 @@ package fj_tb_pkg;
   localparam int PE_BUSY = 12;
   localparam int PE_NOT_ENABLED = 13;
   localparam int PE_NOT_BUILT = 14;
+  localparam int PE_MRAM_LAYOUT = 15;
 
   localparam int ACT_LOG = 0;
   localparam int ACT_IRQ = 1;
@@ -111,10 +141,23 @@ package fj_tb_pkg;
   localparam int RECORDS_PER_PAGE = 51;
   localparam int RECORD_BYTES = 80;
 
+  // MRAM areas of the default layout (byte addresses)
+  localparam logic [29:0] MR_BASE_IMAGE = 30'h0010_0000;
+  localparam logic [29:0] MR_ARENA_BASE = 30'h0100_0000;
+  localparam logic [29:0] MR_RING_BASE = 30'h0200_0000;
+  localparam logic [29:0] MR_POOL_BASE = 30'h0300_0000;
+  localparam logic [29:0] MR_TAG_BASE = 30'h0380_0000;
+  localparam int MR_SB_END = 32'h2000;
+  localparam int MSRC_FWD = 0;
+  localparam int MSRC_COPY = 1;
+  localparam int MSRC_COMMIT = 2;
+  localparam int MSRC_BASE = 3;
+
   // ---------------------------------------------------------------------------
   // CRC-32C, reflected, over bytes in order
   // ---------------------------------------------------------------------------
   function automatic logic [31:0] crc32c_byte(input logic [31:0] crc, input logic [7:0] b);
+    /*verilator no_inline_task*/
     logic [31:0] x;
     x = crc ^ {24'd0, b};
     for (int i = 0; i < 8; i++) x = x[0] ? ((x >> 1) ^ 32'h82F6_3B78) : (x >> 1);
@@ -130,6 +173,15 @@ package fj_tb_pkg;
       else crc = crc32c_byte(crc, rec[8*i+:8]);
     end
     return ~crc;
+  endfunction
+
+  // Running CRC-32C over the 16 bytes of one beat, byte 0 first, no final inversion
+  function automatic logic [31:0] crc32c_beat16(input logic [31:0] crc, input logic [127:0] beat);
+    /*verilator no_inline_task*/
+    logic [31:0] c;
+    c = crc;
+    for (int i = 0; i < 16; i++) c = crc32c_byte(c, beat[8*i+:8]);
+    return c;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -48,6 +48,13 @@ module tb_top #(
   logic [127:0] m_wdata, m_rdata;
   logic [15:0] m_wstrb;
 
+  // A superblock AW can be kept from the MRAM, so that a reset lands before it
+  bit   mram_block_sb;
+  logic m_awvalid_mem, m_awready_dut, m_sb_blocked;
+  assign m_sb_blocked  = mram_block_sb && m_awaddr < 30'(MR_SB_END);
+  assign m_awvalid_mem = m_awvalid && !m_sb_blocked;
+  assign m_awready_dut = m_awready && !m_sb_blocked;
+
   logic hint_valid, hint_ready;
   logic [35:0] hint_addr;
   logic quiesce_req, quiesce_mode;
@@ -173,12 +180,13 @@ module tb_top #(
 
   fj_axi_mem #(
       .ADDR_W(30),
-      .WIN_W (10),
-      .SALT  (4)
+      .WIN_W (4),
+      .SALT  (4),
+      .SPARSE(1)
   ) u_mram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .awvalid(m_awvalid),
+      .awvalid(m_awvalid_mem),
       .awready(m_awready),
       .awid   (m_awid),
       .awaddr (m_awaddr),
@@ -398,7 +406,7 @@ module tb_top #(
       .i_m_dram_axi_rresp  (d_rresp),
       .i_m_dram_axi_rlast  (d_rlast),
       .o_m_mram_axi_awvalid(m_awvalid),
-      .i_m_mram_axi_awready(m_awready),
+      .i_m_mram_axi_awready(m_awready_dut),
       .o_m_mram_axi_awid   (m_awid),
       .o_m_mram_axi_awaddr (m_awaddr),
       .o_m_mram_axi_awlen  (m_awlen),
@@ -462,6 +470,14 @@ module tb_top #(
   bit     finished;
   bit     strict_reset;
 
+  // MRAM checker totals, kept here because finish_test reports them
+  int     mck_errors;
+  string  mck_first;
+  int     mck_decodes;
+  int     mck_lines;
+  int     mck_guards;
+  bit     mck_in_start;
+
   task automatic fail(input string msg);
     errors++;
     if (errors == 1) first_error = msg;
@@ -480,6 +496,8 @@ module tb_top #(
     if (u_ref.errors != 0) fail($sformatf("reference model: %0d errors", u_ref.errors));
     if (u_mon.errors != 0) fail($sformatf("DRAM monitor: %0d errors", u_mon.errors));
     if (u_dram.proto_errors != 0) fail("DRAM model saw a protocol error");
+    if (u_mram.proto_errors != 0) fail("MRAM model saw a protocol error");
+    if (mck_errors != 0) fail($sformatf("MRAM checker: %0d errors, first: %s", mck_errors, mck_first));
     if (u_apb.errors != 0) fail("APB access without PREADY");
     if (u_direct.u_l2.errors != 0) fail("direct harness L2 master errors");
     reason = "";
@@ -489,6 +507,10 @@ module tb_top #(
     else $display("TEST %s FAIL: %s", test_name, reason);
     $display("checks %0d, reads compared %0d, records %0d, DRAM-side write checks %0d", checks,
              u_ref.reads_checked, u_mon.records, u_mon.write_checks);
+    if (REDO_EN != 0)
+      $display("MRAM checks: %0d superblock decodes, %0d lines compared, %0d write guards; AW by source %0d %0d %0d %0d, AR %0d %0d %0d %0d",
+               mck_decodes, mck_lines, mck_guards, u_mram.n_aw[0], u_mram.n_aw[1], u_mram.n_aw[2],
+               u_mram.n_aw[3], u_mram.n_ar[0], u_mram.n_ar[1], u_mram.n_ar[2], u_mram.n_ar[3]);
     if (reason == "") $finish;
     else $fatal(1);
   endtask
@@ -501,8 +523,8 @@ module tb_top #(
       fail($sformatf("watchdog after %0d cycles", cycle));
       finish_test();
     end
-    if (m_awvalid === 1'b1 || m_wvalid === 1'b1 || m_arvalid === 1'b1)
-      fail("MRAM port active in this release");
+    if (REDO_EN == 0 && (m_awvalid === 1'b1 || m_wvalid === 1'b1 || m_arvalid === 1'b1))
+      fail("MRAM port active in the undo-only build");
 `ifndef FJ_TB_NO_DUT
     if (!rst_n) begin
       rst_low_cycles++;
@@ -553,6 +575,7 @@ module tb_top #(
   bit tests_go;
 
   `include "fj_test_lib.svh"
+  `include "redo_lib.svh"
   `include "fj_tests.svh"
 
   initial begin
@@ -564,6 +587,7 @@ module tb_top #(
     rst_low_cycles = 0;
     finished = 0;
     tests_go = 0;
+    mram_block_sb = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 400000;

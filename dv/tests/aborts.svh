@@ -135,9 +135,9 @@ task automatic t_record_corrupt();
 endtask
 
 task automatic t_trie_corrupt();
-  int flipped;
+  int flipped, prior, n, records;
   bit seen;
-  logic [35:0] leaf_base;
+  logic [31:0] g0, st;
   basic_start(64, 32);
   for (int p = 0; p < 64; p++) write_rand_line(p % 16, DATA_BASE + 36'(p * 4096 + 128));
   l2_idle();
@@ -152,14 +152,40 @@ task automatic t_trie_corrupt();
     end
   end
   check(flipped > 0, "the trie wrote no sector with entries to DRAM");
+
+  // The loss forces a checkpoint; hold its acknowledge to see TRACKING_LOST
+  reg_read(R_GEN, g0);
+  prior = u_ref.advances;
+  u_l2.ack_block = 1;
   u_ref.lose_trie();
   for (int p = 0; p < 64; p++) write_rand_line(p % 16, DATA_BASE + 36'(p * 4096 + 128));
+  n = 0;
+  while (quiesce_req !== 1'b1 && n < 20000) begin
+    @(posedge clk);
+    n++;
+  end
+  check(quiesce_req === 1'b1, "trie loss: no forced checkpoint");
+  reg_expect(R_STATUS, 32'h24, 32'h24, "TRACKING_LOST while the checkpoint is held");
+  u_l2.ack_block = 0;
+  wait_advance(prior, "forced checkpoint after the loss");
   l2_idle();
-  wait_cycles(2000);
   expect_event(EV_TRIE_LOST, -1, "trie");
   irq_expect(IRQ_TRACKING_LOST, 1, "trie");
-  reg_expect(R_STATUS, 32'h20, 32'h20, "TRACKING_LOST");
-  rollback(1, 0);
-  compare_dram("after trie loss");
+  reg_expect(R_STATUS, 32'h0, 32'h20, "TRACKING_LOST after the forced boundary");
+  reg_expect(R_STATUS, 32'h0, 32'h007F_0000, "stamp after the forced boundary");
+  reg_expect(R_GEN, g0 + 1, 32'h0000_FFFF, "GEN after the forced boundary");
+  u_ref.stamp = 0;
+  u_ref.gen = int'(g0[15:0]) + 1;
+
+  // Logging goes on in the new interval; the lost interval is not available
+  records = u_mon.records;
+  for (int i = 0; i < 32; i++) write_rand_line(i % 16, DATA_BASE + 36'(i * 64));
   l2_idle();
+  wait_cycles(200);
+  check(u_mon.records - records == 32, $sformatf("%0d records for 32 first writes after the loss",
+        u_mon.records - records));
+  rollback(2, 0);
+  rollback(1, 1);
+  compare_dram("after trie loss");
+  end_checks();
 endtask

@@ -169,16 +169,9 @@ task automatic prog_ratio(input int ratio);
   u_ref.cfg_ratio = ratio;
 endtask
 
-// MRAM areas far apart, with a pool of twice every protectable line
+// Legal MRAM layout sized for the programmed regions
 task automatic prog_mram();
-  reg_write(R_MRAM0 + 12'h00, 32'h0000_0000);
-  reg_write(R_MRAM0 + 12'h04, 32'h1000_0000);
-  reg_write(R_MRAM0 + 12'h08, 32'd256);
-  reg_write(R_MRAM0 + 12'h0C, 32'h1400_0000);
-  reg_write(R_MRAM0 + 12'h10, 32'd256);
-  reg_write(R_MRAM0 + 12'h14, 32'h2000_0000);
-  reg_write(R_MRAM0 + 12'h18, 32'h0004_0000);
-  reg_write(R_MRAM0 + 12'h1C, 32'h3000_0000);
+  prog_mram_sized(0, 0, 0);
 endtask
 
 // One region of the given size at the bottom of the window, ring and metadata above
@@ -192,14 +185,16 @@ task automatic prog_layout(input int region_pages, input int ring_pages);
   reg_write(R_UNDO_PERIOD, 32'h7FFF_FFFF);
   prog_ratio(100);
   prog_mram();
-  reg_write(R_IRQ_ENABLE, 32'h0001_FFFF);
+  reg_write(R_IRQ_ENABLE, IRQ_ALL);
 endtask
 
 task automatic enable_engine();
   logic [31:0] st;
   irq_clear_all();
+  mck_in_start = 1;
   reg_write(R_CTRL, 32'd1);
   wait_status(ST_ENABLED, 1, 2000, "start");
+  mck_in_start = 0;
   irq_expect(IRQ_START_DONE, 1, "start");
   u_ref.started();
   reg_expect(R_GIN, 32'(u_ref.cur_gin), 32'hFFFF_FFFF, "GIN after start");

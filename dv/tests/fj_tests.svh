@@ -15,6 +15,7 @@
 `include "periods.svh"
 `include "restart.svh"
 `include "ordering.svh"
+`include "redo.svh"
 
 // -----------------------------------------------------------------------------
 // Selection
@@ -63,6 +64,28 @@ initial begin
   test_names.push_back("old_read_order");
   test_names.push_back("filter_fill_advance");
   test_names.push_back("hint_alone");
+  test_names.push_back("redo_intervals");
+  test_names.push_back("redo_first_write_seq");
+  test_names.push_back("redo_first_write_page");
+  test_names.push_back("redo_copier_rate");
+  test_names.push_back("redo_copier_page_race");
+  test_names.push_back("redo_mram_err_commit");
+  test_names.push_back("redo_reset_before_sb");
+  test_names.push_back("redo_sb_err");
+  test_names.push_back("redo_exhaustion");
+  test_names.push_back("redo_ring_corrupt");
+  test_names.push_back("redo_rollback_cross");
+  test_names.push_back("redo_lost_trie");
+  test_names.push_back("redo_base_apply");
+  test_names.push_back("redo_start_twice");
+  test_names.push_back("redo_cr_drop_first");
+  test_names.push_back("redo_cr_drop_both");
+  test_names.push_back("redo_cr_cut_wait");
+  test_names.push_back("redo_cr_drain");
+  test_names.push_back("redo_cr_src_check");
+  test_names.push_back("redo_cr_ring_room");
+  test_names.push_back("redo_cr_mark_base");
+  test_names.push_back("redo_checker_selftest");
 end
 
 initial begin : run_passthrough
@@ -337,3 +360,187 @@ initial begin : run_hint_alone
     finish_test();
   end
 end
+
+`include "mutant_kill.svh"
+
+initial begin : run_redo_intervals
+  wait (tests_go);
+  if (test_name == "redo_intervals") begin
+    t_redo_intervals();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_first_write_seq
+  wait (tests_go);
+  if (test_name == "redo_first_write_seq") begin
+    t_redo_first_write_seq();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_first_write_page
+  wait (tests_go);
+  if (test_name == "redo_first_write_page") begin
+    t_redo_first_write_page();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_copier_rate
+  wait (tests_go);
+  if (test_name == "redo_copier_rate") begin
+    t_redo_copier_rate();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_copier_page_race
+  wait (tests_go);
+  if (test_name == "redo_copier_page_race") begin
+    t_redo_copier_page_race();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_mram_err_commit
+  wait (tests_go);
+  if (test_name == "redo_mram_err_commit") begin
+    t_redo_mram_err_commit();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_reset_before_sb
+  wait (tests_go);
+  if (test_name == "redo_reset_before_sb") begin
+    t_redo_reset_before_sb();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_sb_err
+  wait (tests_go);
+  if (test_name == "redo_sb_err") begin
+    t_redo_sb_err();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_exhaustion
+  wait (tests_go);
+  if (test_name == "redo_exhaustion") begin
+    t_redo_exhaustion();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_ring_corrupt
+  wait (tests_go);
+  if (test_name == "redo_ring_corrupt") begin
+    t_redo_ring_corrupt();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_rollback_cross
+  wait (tests_go);
+  if (test_name == "redo_rollback_cross") begin
+    t_redo_rollback_cross();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_lost_trie
+  wait (tests_go);
+  if (test_name == "redo_lost_trie") begin
+    t_redo_lost_trie();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_base_apply
+  wait (tests_go);
+  if (test_name == "redo_base_apply") begin
+    t_redo_base_apply();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_start_twice
+  wait (tests_go);
+  if (test_name == "redo_start_twice") begin
+    t_redo_start_twice();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_cr_drop_first
+  wait (tests_go);
+  if (test_name == "redo_cr_drop_first") begin
+    t_redo_cr_drop_first();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_cr_drop_both
+  wait (tests_go);
+  if (test_name == "redo_cr_drop_both") begin
+    t_redo_cr_drop_both();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_cr_cut_wait
+  wait (tests_go);
+  if (test_name == "redo_cr_cut_wait") begin
+    t_redo_cr_cut_wait();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_cr_drain
+  wait (tests_go);
+  if (test_name == "redo_cr_drain") begin
+    t_redo_cr_drain();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_cr_src_check
+  wait (tests_go);
+  if (test_name == "redo_cr_src_check") begin
+    t_redo_cr_src_check();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_cr_ring_room
+  wait (tests_go);
+  if (test_name == "redo_cr_ring_room") begin
+    t_redo_cr_ring_room();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_cr_mark_base
+  wait (tests_go);
+  if (test_name == "redo_cr_mark_base") begin
+    t_redo_cr_mark_base();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_checker_selftest
+  wait (tests_go);
+  if (test_name == "redo_checker_selftest") begin
+    t_redo_checker_selftest();
+    finish_test();
+  end
+end
+
+// The hint-bound test keeps its samples in associative arrays, which Icarus
+// does not build; it runs on Verilator only
+`ifdef VERILATOR
+`include "review.svh"
+`endif

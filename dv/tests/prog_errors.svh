@@ -90,11 +90,34 @@ task automatic t_prog_errors();
   reg_write(R_POLICY0, 32'h0000_0502);
   expect_start_fail(PE_DEPTH_RANGE, "policy depth above the ratio");
   reg_write(R_POLICY0, 32'h0000_0402);
-  reg_write(R_MRAM0 + 12'h18, 32'd2047);
-  expect_start_fail(PE_MRAM_TOO_SMALL, "MRAM pool");
-  reg_write(R_MRAM0 + 12'h14, 32'h1000_0000);
-  reg_write(R_MRAM0 + 12'h18, 32'h0004_0000);
-  expect_start_fail(PE_MRAM_TOO_SMALL, "MRAM areas overlap");
+
+  // MRAM layout
+  reg_write(R_MRAM0 + 12'h00, 32'(MR_BASE_IMAGE) + 32'h800);
+  expect_start_fail(PE_MRAM_LAYOUT, "unaligned base image");
+  reg_write(R_MRAM0 + 12'h00, 32'h0000_1000);
+  expect_start_fail(PE_MRAM_LAYOUT, "base image over superblock slot 1");
+  reg_write(R_MRAM0 + 12'h00, 32'(MR_BASE_IMAGE));
+  reg_write(R_MRAM0 + 12'h14, 32'(MR_ARENA_BASE) + 32'h1000);
+  expect_start_fail(PE_MRAM_LAYOUT, "pool over arena 0");
+  reg_write(R_MRAM0 + 12'h14, 32'h3FFF_F000);
+  expect_start_fail(PE_MRAM_LAYOUT, "pool past the top");
+  reg_write(R_MRAM0 + 12'h14, 32'(MR_POOL_BASE));
+  reg_write(R_MRAM0 + 12'h04, 32'(MR_TAG_BASE) - 32'h1000);
+  expect_start_fail(PE_MRAM_LAYOUT, "arenas over the tags");
+  reg_write(R_MRAM0 + 12'h04, 32'(MR_ARENA_BASE));
+
+  // MRAM sizes, checked after the layout
+  reg_write(R_MRAM0 + 12'h18, 32'(2 * mr_p));
+  reg_write(R_MRAM0 + 12'h1C, 32'(MR_TAG_BASE) + 32'h40);
+  expect_start_fail(PE_MRAM_LAYOUT, "layout ahead of size");
+  reg_write(R_MRAM0 + 12'h1C, 32'(MR_TAG_BASE));
+  expect_start_fail(PE_MRAM_TOO_SMALL, "pool of 2P lines");
+  reg_write(R_MRAM0 + 12'h18, 32'(2 * mr_p + 1));
+  reg_write(R_MRAM0 + 12'h08, 32'(arena_need() - 1));
+  expect_start_fail(PE_MRAM_TOO_SMALL, "arena one page short");
+  reg_write(R_MRAM0 + 12'h08, 32'(arena_need()));
+  reg_write(R_MRAM0 + 12'h10, 32'((2 * mr_p + 1 + mr_p) / 960));
+  expect_start_fail(PE_MRAM_TOO_SMALL, "ring short of pool plus P places");
   prog_layout(16, 32);
   prog_ratio(4);
   reg_write(R_POLICY0, 32'h0000_0402);

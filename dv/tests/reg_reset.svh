@@ -26,7 +26,13 @@ task automatic t_reg_reset();
   for (int r = 0; r < 4; r++)
     for (int w = 0; w < 3; w++)
       reg_expect(R_REGION0_BASE_LO + 12'(16 * r + 4 * w), 0, 32'hFFFF_FFFF, "REGION");
-  for (int n = 0; n < 11; n++) reg_expect(R_CNT0 + 12'(4 * n), 0, 32'hFFFF_FFFF, "counter");
+  for (int n = 0; n < 16; n++) reg_expect(R_CNT0 + 12'(4 * n), 0, 32'hFFFF_FFFF, "counter");
+  for (int w = 0; w < 8; w++) reg_expect(R_MRAM0 + 12'(4 * w), 0, 32'hFFFF_FFFF, "MRAM layout");
+  reg_expect(R_REDO_STATUS, 0, 32'hFFFF_FFFF, "REDO_STATUS");
+  reg_expect(R_SB_SEQ_LO, 0, 32'hFFFF_FFFF, "SB_SEQ_LO");
+  reg_expect(R_SB_SEQ_HI, 0, 32'hFFFF_FFFF, "SB_SEQ_HI");
+  reg_expect(R_REDO_GEN, 0, 32'hFFFF_FFFF, "REDO_GEN");
+  reg_expect(R_FREE_PLACES, 0, 32'hFFFF_FFFF, "FREE_PLACES");
   check(irq == 1'b0, "o_irq high after reset");
 
   // Read-only registers ignore writes without an error
@@ -41,8 +47,13 @@ task automatic t_reg_reset();
   check(err && d == 0, "read of 0x038 not PSLVERR with zero data");
   u_apb.access(1, 12'h7F0, 32'hFFFF_FFFF, 4'hF, unused, err);
   check(err, "write of 0x7F0 not PSLVERR");
-  u_apb.access(0, 12'h12C, 0, 0, d, err);
-  check(err && d == 0, "read past the counters not PSLVERR");
+  u_apb.access(0, 12'h154, 0, 0, d, err);
+  check(err && d == 0, "read past FREE_PLACES not PSLVERR");
+  u_apb.access(0, R_CNT0 + 12'h3C, 0, 0, d, err);
+  check(!err, "read of counter 15 got PSLVERR");
+  u_apb.access(1, R_SB_SEQ_LO, 32'hFFFF_FFFF, 4'hF, unused, err);
+  check(!err, "write to SB_SEQ_LO got PSLVERR");
+  reg_expect(R_SB_SEQ_LO, 0, 32'hFFFF_FFFF, "SB_SEQ_LO after write");
   u_apb.access(0, R_GIN, 0, 0, d, err);
   check(!err, "read of GIN got PSLVERR");
   check(u_apb.last_waits == 0, "register read took wait states");

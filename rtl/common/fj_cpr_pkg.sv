@@ -292,7 +292,7 @@ package fj_cpr_pkg;
     logic [3:0]  slot;
   } fpos_t;
 
-  // Free-ring line: fifteen pointer words and a CRC over bytes 0 to 59
+  // Free-ring line: fifteen pointer words and a CRC over the line, CRC zero
   typedef struct packed {
     crc_t               crc;
     logic [14:0][31:0]  word;
@@ -640,8 +640,8 @@ package fj_cpr_pkg;
   localparam crc_t CRC_INIT     = 32'hFFFF_FFFF;
   localparam crc_t CRC_XOROUT   = 32'hFFFF_FFFF;
 
-  // Advance the running CRC over one 128-bit beat, byte 0 first
-  function automatic crc_t crc32c_beat(crc_t crc_in, beat_t data);
+  // Bit-serial reference of one 128-bit step, used only to build the tables
+  function automatic crc_t crc32c_serial(crc_t crc_in, beat_t data);
     crc_t crc;
     crc = crc_in;
     for (int i = 0; i < DATA_W; i++) begin
@@ -650,6 +650,43 @@ package fj_cpr_pkg;
       end else begin
         crc = crc >> 1;
       end
+    end
+    return crc;
+  endfunction
+
+  // Output bit j of a step is the parity of the masked CRC and data bits,
+  // because the step is linear. The masks are built at elaboration, so each
+  // bit maps to a balanced XOR tree instead of a 128-deep chain.
+  function automatic logic [32*32-1:0] crc32c_crc_masks();
+    logic [32*32-1:0] masks;
+    crc_t             column;
+    masks = '0;
+    for (int k = 0; k < 32; k++) begin
+      column = crc32c_serial(crc_t'(1) << k, '0);
+      for (int j = 0; j < 32; j++) masks[j*32+k] = column[j];
+    end
+    return masks;
+  endfunction
+
+  function automatic logic [32*DATA_W-1:0] crc32c_data_masks();
+    logic [32*DATA_W-1:0] masks;
+    crc_t                 column;
+    masks = '0;
+    for (int k = 0; k < DATA_W; k++) begin
+      column = crc32c_serial('0, beat_t'(1) << k);
+      for (int j = 0; j < 32; j++) masks[j*DATA_W+k] = column[j];
+    end
+    return masks;
+  endfunction
+
+  localparam logic [32*32-1:0] CRC_MASK_CRC = crc32c_crc_masks();
+  localparam logic [32*DATA_W-1:0] CRC_MASK_DATA = crc32c_data_masks();
+
+  // Advance the running CRC over one 128-bit beat, byte 0 first
+  function automatic crc_t crc32c_beat(crc_t crc_in, beat_t data);
+    crc_t crc;
+    for (int j = 0; j < 32; j++) begin
+      crc[j] = ^(crc_in & CRC_MASK_CRC[j*32+:32]) ^ ^(data & CRC_MASK_DATA[j*DATA_W+:DATA_W]);
     end
     return crc;
   endfunction

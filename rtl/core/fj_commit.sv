@@ -31,6 +31,7 @@ module fj_commit
     input  node_t i_prev_int_count,
     input  node_t i_prev_leaf_count,
     input  logic  i_prev_synced,
+    input  logic  i_prev_flushed,
     output logic  o_fwd_done,
     output logic  o_prev_drop,
     input  logic  i_trie_lost,
@@ -169,6 +170,8 @@ module fj_commit
   chain_state_t                          img_nxt;
   logic                                  started_r;
   logic                                  halted_r;
+  logic                                  sb_stop_r;
+  logic                                  sb_skip_r;
   logic         [       3:0]             settle_r;
 
   // Checkpoint of the previous trie
@@ -195,8 +198,8 @@ module fj_commit
   logic                                  fold_free_r;
   logic                                  fold_wait_rb_r;
   logic                                  fold_latched_r;
-  logic                                  drop_pend_r;
-  logic                                  rb_after_r;
+  logic                                  fold_ran_r;
+  logic                                  rb_pend_r;
   logic                                  apply_pend_r;
   logic                                  exh_loop_r;
   logic                                  exh_apply_r;
@@ -309,7 +312,17 @@ module fj_commit
   // ---------------------------------------------------------------------------
   // Next superblock image
   // ---------------------------------------------------------------------------
-  chain_ent_t new_entry;
+  chain_ent_t                 new_entry;
+  chain_ent_t [CHAIN_MAX-1:0] eng_chain;
+  chain_ent_t [CHAIN_MAX-1:0] chain_nxt;
+  logic       [          2:0] chain_top;
+  gen_t                       top_gen;
+
+  // Icarus takes no variable index into a struct member, so the chain is
+  // indexed and rebuilt in variables of its own.
+  assign eng_chain = eng_r.chain;
+  assign chain_top = eng_r.len - 1'b1;
+  assign top_gen   = eng_chain[chain_top].last_gen;
 
   always_comb begin
     new_entry           = '0;
@@ -326,31 +339,33 @@ module fj_commit
   always_comb begin
     img_nxt      = eng_r;
     img_nxt.mark = 1'b0;
+    chain_nxt    = eng_chain;
     case (sb_use_r)
       SB_START: begin
-        img_nxt = '0;
+        img_nxt   = '0;
+        chain_nxt = '0;
       end
       SB_COMMIT: begin
-        img_nxt.chain[eng_r.len] = new_entry;
+        chain_nxt[eng_r.len] = new_entry;
         img_nxt.len = eng_r.len + 1'b1;
       end
       SB_MARK: begin
         img_nxt.mark = 1'b1;
       end
       SB_FINAL: begin
-        for (int i = 0; i < CHAIN_MAX - 1; i++) img_nxt.chain[i] = eng_r.chain[i+1];
-        img_nxt.chain[CHAIN_MAX-1] = '0;
-        img_nxt.len                = eng_r.len - 1'b1;
-        img_nxt.base_valid         = 1'b1;
-        img_nxt.base_area          = !eng_r.base_area;
-        img_nxt.base_gen           = eng_r.chain[0].last_gen;
+        chain_nxt          = eng_chain >> $bits(chain_ent_t);
+        img_nxt.len        = eng_r.len - 1'b1;
+        img_nxt.base_valid = 1'b1;
+        img_nxt.base_area  = !eng_r.base_area;
+        img_nxt.base_gen   = eng_r.chain[0].last_gen;
       end
       SB_DROP: begin
-        img_nxt.chain[eng_r.len-1'b1] = '0;
+        chain_nxt[chain_top] = '0;
         img_nxt.len = eng_r.len - 1'b1;
       end
       default: ;
     endcase
+    img_nxt.chain = chain_nxt;
   end
 
   always_comb begin
@@ -381,22 +396,28 @@ module fj_commit
   rabort_e abort_trig_cause;
   logic prev_ready;
   logic fold_ready;
+  logic rb_now;
+  logic ring_fail;
+  logic mark_ok;
   logic exh_more;
   logic job_take;
 
   assign ck_abortable = ck_active_r && !ck_sb_r;
-  assign prev_ready = i_prev_valid && i_prev_synced && (i_prev_gen == ck_gen_r);
+  assign prev_ready = i_prev_valid && i_prev_flushed && (i_prev_gen == ck_gen_r);
   assign fold_ready = fold_latched_r || prev_ready;
   assign exh_more = exh_loop_r && (eng_r.len != '0) && (fl_free_places < prot_lines_r);
   assign job_take = o_cjob_valid && i_cjob_ready;
   assign job_running = (ctl_r == C_JOB_ISSUE) || (ctl_r == C_JOB);
+  assign rb_now = i_rb_cross && started_r;
+  assign ring_fail = fl_mram_err && started_r;
+  assign mark_ok = sb_write_done && sb_good && !sb_skip_r;
 
   // Abort causes, first one wins
   always_comb begin
     abort_trig = 1'b1;
     abort_trig_cause = RABORT_NONE;
     if (i_trie_lost) abort_trig_cause = RABORT_LOST;
-    else if (i_fwd_err || fl_mram_err) abort_trig_cause = RABORT_MRAM;
+    else if (i_fwd_err) abort_trig_cause = RABORT_MRAM;
     else if (i_fwd_exhausted) abort_trig_cause = RABORT_EXHAUST;
     else if (i_overrun) abort_trig_cause = RABORT_OVERRUN;
     else if (i_rb_cross) abort_trig_cause = RABORT_ROLLBACK;
@@ -408,7 +429,7 @@ module fj_commit
         default: abort_trig = 1'b0;
       endcase
     end else if ((ctl_r == C_NODES) && node_done && (node_check_fail || node_mram_err)) begin
-      abort_trig_cause = node_mram_err ? RABORT_MRAM : RABORT_CHECK;
+      abort_trig_cause = rabort_e'(node_mram_err ? RABORT_MRAM : RABORT_CHECK);
     end else if ((ctl_r == C_SYNC) && !arena_found) begin
       abort_trig_cause = RABORT_EXHAUST;
     end else begin
@@ -424,6 +445,8 @@ module fj_commit
       img_r            <= '0;
       started_r        <= 1'b0;
       halted_r         <= 1'b0;
+      sb_stop_r        <= 1'b0;
+      sb_skip_r        <= 1'b0;
       settle_r         <= '0;
       ck_active_r      <= 1'b0;
       ck_mid_r         <= 1'b0;
@@ -446,8 +469,8 @@ module fj_commit
       fold_free_r      <= 1'b0;
       fold_wait_rb_r   <= 1'b0;
       fold_latched_r   <= 1'b0;
-      drop_pend_r      <= 1'b0;
-      rb_after_r       <= 1'b0;
+      fold_ran_r       <= 1'b0;
+      rb_pend_r        <= 1'b0;
       apply_pend_r     <= 1'b0;
       exh_loop_r       <= 1'b0;
       exh_apply_r      <= 1'b0;
@@ -508,6 +531,10 @@ module fj_commit
         ck_gen_r     <= i_gen - 1'b1;
         ck_full_r    <= cur_full_r;
         cur_full_r   <= 1'b0;
+        fold_ran_r   <= 1'b0;
+        // A full chain cannot take the next commit, so the marked superblock
+        // that was stopped by write errors is tried again here
+        if (apply_pend_r) sb_stop_r <= 1'b0;
         if (lost_r) begin
           lost_r      <= 1'b0;
           cap_pend_r  <= 1'b1;
@@ -533,19 +560,17 @@ module fj_commit
         abort_cause_r <= abort_trig_cause;
       end
 
-      // Rollback across the boundary
-      if (i_rb_cross && started_r && !halted_r && !ck_abortable) begin
-        if (committed_r) drop_pend_r <= 1'b1;
-        else if (ck_active_r) rb_after_r <= 1'b1;
-        else begin
-          o_rb_cross_done <= 1'b1;
-          fold_pend_r     <= !lost_r && ck_latched_r;
-          fold_free_r     <= 1'b0;
-          fold_latched_r  <= 1'b1;
-          fold_wait_rb_r  <= 1'b1;
-        end
-      end
+      // Rollback across the boundary, answered once the abort or drop is done
+      if (rb_now) rb_pend_r <= 1'b1;
+      if (i_rb_cross && !started_r) o_rb_cross_done <= 1'b1;
       if (i_rb_done) fold_wait_rb_r <= 1'b0;
+
+      // A failed ring write must never lie before a published tail
+      if (ring_fail && !halted_r) begin
+        halted_r       <= 1'b1;
+        ev_abort       <= 1'b1;
+        ev_abort_cause <= RABORT_MRAM;
+      end
 
       case (ctl_r)
         C_OFF: begin
@@ -574,22 +599,36 @@ module fj_commit
             o_fwd_done <= 1'b1;
             settle_r   <= SETTLE_CYCLES;
             ctl_r      <= C_ABORT_SETTLE;
-          end else if (drop_pend_r) begin
-            drop_pend_r <= 1'b0;
-            sb_use_r    <= SB_DROP;
-            ctl_r       <= C_FLUSH;
-          end else if (apply_pend_r || (exh_more && !fold_pend_r && !cap_pend_r)) begin
+          end else if (rb_pend_r && ck_abortable) begin
+            abort_pend_r  <= 1'b1;
+            abort_cause_r <= RABORT_ROLLBACK;
+          end else if (rb_pend_r && committed_r) begin
+            sb_use_r <= SB_DROP;
+            ctl_r    <= C_FLUSH;
+          end else if (rb_pend_r) begin
+            // A fold of T(g) that already ran is repeated after the replay
+            rb_pend_r       <= 1'b0;
+            o_rb_cross_done <= 1'b1;
+            fold_wait_rb_r  <= 1'b1;
+            if (!lost_r && (ck_latched_r || fold_ran_r) && !fold_pend_r) begin
+              fold_pend_r    <= 1'b1;
+              fold_free_r    <= 1'b0;
+              fold_latched_r <= 1'b1;
+            end
+          end else if (!sb_stop_r &&
+                       (apply_pend_r || (exh_more && !fold_pend_r && !cap_pend_r))) begin
             apply_pend_r <= 1'b0;
             exh_apply_r  <= !apply_pend_r;
             sb_use_r     <= SB_MARK;
             ctl_r        <= C_FLUSH;
-          end else if (cap_pend_r) begin
+          end else if (cap_pend_r && !fold_wait_rb_r) begin
             cap_pend_r <= 1'b0;
             job_mode_r <= JOB_CAPTURE;
             ctl_r      <= C_JOB_ISSUE;
           end else if (fold_pend_r && !fold_wait_rb_r && fold_ready) begin
-            fold_pend_r <= 1'b0;
-            job_mode_r  <= fold_free_r ? JOB_FOLD_FREE : JOB_FOLD;
+            fold_pend_r    <= 1'b0;
+            fold_latched_r <= 1'b1;
+            job_mode_r     <= copy_mode_e'(fold_free_r ? JOB_FOLD_FREE : JOB_FOLD);
             if (!fold_latched_r) begin
               ck_slot_r   <= i_prev_slot;
               ck_ints_r   <= i_prev_int_count;
@@ -599,7 +638,8 @@ module fj_commit
           end else if (prev_drop_pend_r && !fold_pend_r) begin
             prev_drop_pend_r <= 1'b0;
             o_prev_drop      <= 1'b1;
-          end else if (ck_active_r && ck_mid_r && !ck_copied_r && prev_ready) begin
+          end else if (ck_active_r && ck_mid_r && !ck_copied_r && prev_ready &&
+                       (eng_r.len != 3'(CHAIN_APPLY))) begin
             ck_copied_r  <= 1'b1;
             ck_latched_r <= 1'b1;
             ck_slot_r    <= i_prev_slot;
@@ -617,7 +657,7 @@ module fj_commit
         end
 
         C_JOB: begin
-          if (job_mode_r == JOB_COPY && abort_pend_r && !cabort_sent_r) begin
+          if (job_mode_r == JOB_COPY && (abort_pend_r || halted_r) && !cabort_sent_r) begin
             o_cabort      <= 1'b1;
             cabort_sent_r <= 1'b1;
           end
@@ -625,7 +665,9 @@ module fj_commit
             sb_use_r <= SB_NONE;
             if (job_mode_r == JOB_CAPTURE) cur_full_r <= 1'b1;
             if ((job_mode_r != JOB_COPY) && (i_cjob_status == COPY_NODE_BAD)) cur_full_r <= 1'b1;
-            if ((job_mode_r == JOB_COPY) && (i_cjob_status == COPY_OK) && !abort_pend_r && !abort_trig) begin
+            if (job_mode_r == JOB_FOLD) fold_ran_r <= 1'b1;
+            if ((job_mode_r == JOB_COPY) && (i_cjob_status == COPY_OK) && !abort_pend_r &&
+                !abort_trig && !halted_r) begin
               o_fwd_done <= 1'b1;
               settle_r   <= SETTLE_CYCLES;
               ctl_r      <= C_SETTLE;
@@ -640,12 +682,12 @@ module fj_commit
         // The walker needs a few cycles to drop o_prev_synced after o_fwd_done
         C_SETTLE: begin
           settle_r <= settle_r - 1'b1;
-          if (abort_pend_r) ctl_r <= C_IDLE;
+          if (abort_pend_r || halted_r) ctl_r <= C_IDLE;
           else if (settle_r == '0) ctl_r <= C_SYNC;
         end
 
         C_SYNC: begin
-          if (abort_pend_r || abort_trig) begin
+          if (abort_pend_r || abort_trig || halted_r) begin
             ctl_r <= C_IDLE;
           end else if (i_fwd_idle && i_prev_synced && node_ready) begin
             ck_arena_r <= arena_free;
@@ -674,14 +716,22 @@ module fj_commit
         C_FLUSH_WAIT: begin
           if (settle_r != '0) begin
             settle_r <= settle_r - 1'b1;
-          end else if (fl_ret_idle && (sb_use_r == SB_NONE)) begin
+          end else if (fl_ret_idle && ((sb_use_r == SB_NONE) || halted_r || ring_fail)) begin
             ctl_r <= C_IDLE;
           end else if (fl_ret_idle && sb_ready) begin
             img_r <= img_nxt;
             img_head_r <= (sb_use_r == SB_COMMIT) ? fl_head :
                           (sb_use_r == SB_START) ? '0 : committed_head_r;
             img_tail_r <= fl_tail;
-            ctl_r <= C_SB;
+            if (sb_use_r == SB_COMMIT) sb_stop_r <= 1'b0;
+
+            // Stopped after three errors: the drop takes effect unwritten
+            if (sb_stop_r && (sb_use_r != SB_COMMIT)) begin
+              sb_skip_r <= 1'b1;
+              ctl_r     <= C_SB_WAIT;
+            end else begin
+              ctl_r <= C_SB;
+            end
           end
         end
 
@@ -690,11 +740,13 @@ module fj_commit
         end
 
         C_SB_WAIT: begin
-          if (sb_write_done) begin
+          if (sb_write_done || sb_skip_r) begin
             // The chain is taken as written even after a failed write
-            eng_r <= img_r;
+            if (mark_ok || (sb_use_r != SB_MARK)) eng_r <= img_r;
             if (sb_use_r != SB_START) committed_head_r <= img_head_r;
-            ctl_r <= C_IDLE;
+            if (!sb_skip_r && sb_retry && !sb_good) sb_stop_r <= 1'b1;
+            sb_skip_r <= 1'b0;
+            ctl_r     <= C_IDLE;
             case (sb_use_r)
               SB_START: begin
                 if (sb_write_ok) begin
@@ -713,21 +765,22 @@ module fj_commit
                 committed_r      <= 1'b1;
                 prev_drop_pend_r <= 1'b1;
                 apply_pend_r     <= (img_r.len == 3'(CHAIN_APPLY));
-                if (rb_after_r) begin
-                  rb_after_r  <= 1'b0;
-                  drop_pend_r <= 1'b1;
-                end
               end
               SB_MARK: begin
-                o_apply_start   <= 1'b1;
-                ev_forced_apply <= exh_apply_r;
-                ctl_r           <= C_APPLY;
+                if (mark_ok) begin
+                  o_apply_start   <= 1'b1;
+                  ev_forced_apply <= exh_apply_r;
+                  ctl_r           <= C_APPLY;
+                end else if (!exh_apply_r) begin
+                  apply_pend_r <= 1'b1;
+                end
               end
               SB_FINAL: begin
                 ev_applied <= 1'b1;
               end
               default: begin
                 committed_r     <= 1'b0;
+                rb_pend_r       <= 1'b0;
                 o_rb_cross_done <= 1'b1;
                 fold_pend_r     <= 1'b1;
                 fold_free_r     <= 1'b1;
@@ -740,9 +793,9 @@ module fj_commit
 
         C_APPLY: begin
           if (i_apply_done) begin
-            if (i_apply_mram_err) begin
+            if (i_apply_mram_err || halted_r || ring_fail) begin
               halted_r       <= 1'b1;
-              ev_abort       <= 1'b1;
+              ev_abort       <= !halted_r;
               ev_abort_cause <= RABORT_MRAM;
               sb_use_r       <= SB_NONE;
               ctl_r          <= C_FLUSH;
@@ -783,7 +836,13 @@ module fj_commit
               end
             endcase
             if (abort_cause_r == RABORT_EXHAUST) exh_loop_r <= 1'b1;
-            if (abort_cause_r == RABORT_ROLLBACK) o_rb_cross_done <= 1'b1;
+
+            // A rollback that met an abort of any cause is answered here
+            if (rb_pend_r || rb_now) begin
+              rb_pend_r       <= 1'b0;
+              o_rb_cross_done <= 1'b1;
+              fold_wait_rb_r  <= (abort_cause_r != RABORT_LOST);
+            end
           end
         end
 
@@ -791,7 +850,10 @@ module fj_commit
         default: begin
           o_fwd_done  <= 1'b1;
           ck_active_r <= 1'b0;
-          if (i_rb_cross) o_rb_cross_done <= 1'b1;
+          if ((rb_pend_r || rb_now) && i_fwd_idle) begin
+            rb_pend_r       <= 1'b0;
+            o_rb_cross_done <= 1'b1;
+          end
         end
       endcase
     end
@@ -841,8 +903,8 @@ module fj_commit
   assign o_hold_commit = ck_active_r;
 
   // A halted controller serves nothing, so it must not hold the boundary either
-  assign o_hold_job = !halted_r && (cap_pend_r || fold_pend_r || drop_pend_r || apply_pend_r ||
-      exh_more || (job_running && (job_mode_r != JOB_COPY)) || (ctl_r == C_APPLY) ||
+  assign o_hold_job = !halted_r && (cap_pend_r || fold_pend_r || rb_pend_r ||
+      (!sb_stop_r && (apply_pend_r || exh_more)) || (job_running && (job_mode_r != JOB_COPY)) || (ctl_r == C_APPLY) ||
       ((ctl_r != C_IDLE) && (ctl_r != C_OFF) && !ck_active_r));
 
   always_comb begin
@@ -863,9 +925,7 @@ module fj_commit
   end
 
   assign o_sb_seq = sb_seq_r;
-  assign o_redo_gen = {
-    eng_r.base_gen, (eng_r.len == '0) ? 16'd0 : eng_r.chain[eng_r.len-1'b1].last_gen
-  };
+  assign o_redo_gen = {eng_r.base_gen, (eng_r.len == '0) ? 16'd0 : top_gen};
   assign o_free_places = fl_free_places;
   assign o_idle = ((ctl_r == C_IDLE) || (ctl_r == C_OFF) || (ctl_r == C_HALT)) && !o_hold_job &&
       !ck_active_r && fl_ret_idle && node_ready && sb_ready;
@@ -877,7 +937,7 @@ module fj_commit
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_commit        (ev_commit),
-      .i_commit_gen    (eng_r.chain[eng_r.len-1'b1].last_gen),
+      .i_commit_gen    (top_gen),
       .i_commit_seq    (sb_seq_r[PA_W-1:0]),
       .i_abort         (ev_abort),
       .i_abort_cause   (ev_abort_cause),
@@ -1089,6 +1149,14 @@ module fj_commit
   a_arena_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) node_start |-> !arenas_used[arena_free])
   else $error("fj_commit: arena still referenced");
+
+  a_sb_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ctl_r == C_SB) |-> !sb_stop_r)
+  else $error("fj_commit: superblock issued after three errors");
+
+  a_sb_halted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ctl_r == C_SB) |-> !halted_r)
+  else $error("fj_commit: superblock issued while halted");
 
   a_drop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -125,36 +125,38 @@ module fj_commit_node
   // is read twice, once to fill its child list and again after its last
   // child to copy it. The copy is held until the next sibling's scan read is
   // out, so that the sibling's children are found while the copy streams.
-  seq_e                           seq_r;
-  logic  [            1:0]        list_r;
-  logic  [            2:0][255:0] nonzero_r;
-  page_t [            2:0]        prefix_r;
-  node_t [            2:0]        node_r;
-  logic  [            7:0]        pick_idx_r;
-  node_t                          child_r;
-  logic                           pend_r;
-  task_t                          copy_task_r;
-  task_t                          list_task;
-  logic                           fail_r;
-  logic                           list_rd_en;
-  logic  [LIST_ADDR_W-1:0]        list_rd_addr;
-  logic  [           95:0]        list_rdata;
-  logic                           any_child;
-  logic  [            7:0]        first_child;
-  logic                           list_full;
-  logic                           issue_state;
-  logic                           issue;
-  task_t                          issue_task;
-  logic  [            2:0][  6:0] arrived_r;
-  logic  [            1:0]        issue_list;
-  logic                           check_bad;
+  seq_e                         seq_r;
+  logic  [            1:0]      list_r;
+  // Child bits of the three lists share one vector indexed by {list, child},
+  // because Icarus cannot take two variable selects of a packed array.
+  logic  [      3*256-1:0]      nonzero_r;
+  page_t [            2:0]      prefix_r;
+  node_t [            2:0]      node_r;
+  logic  [            7:0]      pick_idx_r;
+  node_t                        child_r;
+  logic                         pend_r;
+  task_t                        copy_task_r;
+  task_t                        list_task;
+  logic                         fail_r;
+  logic                         list_rd_en;
+  logic  [LIST_ADDR_W-1:0]      list_rd_addr;
+  logic  [           95:0]      list_rdata;
+  logic                         any_child;
+  logic  [            7:0]      first_child;
+  logic                         list_full;
+  logic                         issue_state;
+  logic                         issue;
+  task_t                        issue_task;
+  logic  [            2:0][6:0] arrived_r;
+  logic  [            1:0]      issue_list;
+  logic                         check_bad;
 
   // Lowest child left in the list being scanned
   always_comb begin
     any_child   = 1'b0;
     first_child = '0;
     for (int k = 255; k >= 0; k--) begin
-      if (nonzero_r[list_r][k]) begin
+      if (nonzero_r[{list_r, 8'(k)}]) begin
         any_child   = 1'b1;
         first_child = 8'(k);
       end
@@ -243,7 +245,7 @@ module fj_commit_node
           if (fail_r) begin
             seq_r <= S_DRAIN;
           end else if (any_child) begin
-            nonzero_r[list_r][first_child] <= 1'b0;
+            nonzero_r[{list_r, first_child}] <= 1'b0;
             pick_idx_r <= first_child;
             seq_r <= S_PICK;
           end else if (!list_full) begin
@@ -275,7 +277,7 @@ module fj_commit_node
               prefix_r[list_r+1] <= issue_task.prefix;
               node_r[list_r+1] <= child_r;
               list_r <= list_r + 1'b1;
-              seq_r <= pend_r ? S_COPY : S_SCAN;
+              seq_r <= seq_e'(pend_r ? S_COPY : S_SCAN);
             end else begin
               seq_r <= S_SCAN;
             end
@@ -287,7 +289,7 @@ module fj_commit_node
         S_COPY: begin
           if (issue) begin
             pend_r <= 1'b0;
-            seq_r  <= (copy_task_r.level == LVL_ROOT) ? S_DRAIN : S_SCAN;
+            seq_r  <= seq_e'((copy_task_r.level == LVL_ROOT) ? S_DRAIN : S_SCAN);
           end else if (fail_r && !o_dram_ar_valid) begin
             seq_r <= S_DRAIN;
           end
@@ -302,7 +304,7 @@ module fj_commit_node
       if (list_wr_en) begin
         arrived_r[wr_list] <= arrived_r[wr_list] + 1'b1;
         for (int e = 0; e < 4; e++) begin
-          nonzero_r[wr_list][{r_beat_r, 2'(e)}] <= (r_data[e*24+:24] != '0);
+          nonzero_r[{wr_list, r_beat_r, 2'(e)}] <= (r_data[e*24+:24] != '0);
         end
       end
       if (issue && issue_task.scan) arrived_r[issue_list] <= '0;
@@ -351,15 +353,16 @@ module fj_commit_node
   // ---------------------------------------------------------------------------
   // Read data checks
   // ---------------------------------------------------------------------------
-  logic                r_last;
-  logic                sector_bad;
-  logic                entry_bad;
-  crc_t                node_crc_r;
-  crc_t                node_crc_nxt;
-  logic                hdr_pend_r;
-  task_t               hdr_task_r;
-  node_t               child_bound;
-  logic  [MLINE_W-1:0] pool_top;
+  logic                   r_last;
+  sec_pos_t               sector_pos;
+  logic                   sector_bad;
+  logic                   entry_bad;
+  crc_t                   node_crc_r;
+  crc_t                   node_crc_nxt;
+  logic                   hdr_pend_r;
+  task_t                  hdr_task_r;
+  node_t                  child_bound;
+  logic     [MLINE_W-1:0] pool_top;
 
   assign r_data = i_dram_r.data[95:0];
   assign r_last = (r_task.pool == POOL_INT) ? (r_beat_r == 6'(INT_SECTORS - 1)) :
@@ -370,9 +373,8 @@ module fj_commit_node
   assign child_bound = (r_task.level == LVL_L2) ? leaf_count_r : int_count_r;
   assign pool_top = MLINE_W'(i_cfg.mram_pool_lines);
 
-  assign sector_bad = i_dram_r.data[127:96] != sector_crc(
-      r_data, '{pool: r_task.pool, node: r_task.node, sector: r_beat_r}
-  );
+  assign sector_pos = {r_task.pool, r_task.node, r_beat_r};
+  assign sector_bad = i_dram_r.data[127:96] != sector_crc(r_data, sector_pos);
 
   always_comb begin
     entry_bad = 1'b0;

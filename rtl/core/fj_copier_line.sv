@@ -359,7 +359,7 @@ module fj_copier_line
             end
           end
           TAG_READ: begin
-            if (rin_end_vec[t]) state_r[t] <= drop_pick[t] ? TAG_FREE : TAG_DROP;
+            if (rin_end_vec[t]) state_r[t] <= tag_state_e'(drop_pick[t] ? TAG_FREE : TAG_DROP);
             else if (i_stop && !ar_sent_r[t] && !ar_take_vec[t]) state_r[t] <= TAG_DROP;
           end
           TAG_DROP:  if (drop_pick[t]) state_r[t] <= TAG_FREE;

@@ -150,21 +150,26 @@ module fj_copier_walk
     if (lv == LEAF_LEVEL) begin : g_leaf_data
       // Leaf sectors keep only the valid bits and pointers, so the deeper
       // read-ahead of the leaf level still fits in flops.
-      logic [LEAF_W-1:0] leaf_in;
-      logic [LEAF_W-1:0] leaf_out;
+      logic     [LEAF_W-1:0] leaf_in;
+      logic     [LEAF_W-1:0] leaf_out;
+      sec_ent_t              leaf_head;
 
       assign leaf_in = {
         dq_in.bad, dq_in.payload[80:57], dq_in.payload[48], dq_in.payload[32:9], dq_in.payload[0]
       };
 
+      // Icarus rejects field writes from a process into a vector that also
+      // has a port driver, so the leaf head is built apart and assigned whole.
       always_comb begin
-        dq_head[lv]                = '0;
-        dq_head[lv].bad            = leaf_out[LEAF_W-1];
-        dq_head[lv].payload[80:57] = leaf_out[49:26];
-        dq_head[lv].payload[48]    = leaf_out[25];
-        dq_head[lv].payload[32:9]  = leaf_out[24:1];
-        dq_head[lv].payload[0]     = leaf_out[0];
+        leaf_head                = '0;
+        leaf_head.bad            = leaf_out[LEAF_W-1];
+        leaf_head.payload[80:57] = leaf_out[49:26];
+        leaf_head.payload[48]    = leaf_out[25];
+        leaf_head.payload[32:9]  = leaf_out[24:1];
+        leaf_head.payload[0]     = leaf_out[0];
       end
+
+      assign dq_head[lv] = leaf_head;
 
       fj_fifo #(
           .WIDTH(LEAF_W),

@@ -543,7 +543,7 @@ module fj_freelist
       unpack_buf_r <= 1'b0;
       o_ring_bad   <= 1'b0;
     end else begin
-      o_ring_bad <= up_check && !rb_err_r[unpack_buf_r] && !line_ok;
+      o_ring_bad <= up_check && !line_ok;
 
       if (drop_reads) up_active_r <= 1'b0;
       else if (up_check && line_ok) begin
@@ -626,9 +626,11 @@ module fj_freelist
   // ---------------------------------------------------------------------------
   // Error responses
   // ---------------------------------------------------------------------------
+  // A failed ring read is reported as a bad ring line, so only writes raise
+  // o_mram_err, which stops the redo path
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_mram_err <= 1'b0;
-    else o_mram_err <= b_err || (r_err && !rb_err_r[r_buf]);
+    else o_mram_err <= b_err;
   end
 
   // Inputs and fields that this unit does not need

@@ -71,17 +71,17 @@ module fj_trie_pool
   // ---------------------------------------------------------------------------
   // Frame tags and sector bits
   // ---------------------------------------------------------------------------
-  logic  [ FRAMES-1:0] tag_valid_r;
-  slot_t               tag_slot_r  [FRAMES];
-  node_t               tag_key_r   [FRAMES];
-  node_t               tag_node_r  [FRAMES];
-  logic  [SECTORS-1:0] sec_valid_r [FRAMES];
-  logic  [SECTORS-1:0] sec_zero_r  [FRAMES];
-  logic  [SECTORS-1:0] sec_dirty_r [FRAMES];
-  logic  [FRAME_W-1:0] vic_ptr_r;
+  logic  [ FRAMES-1:0]              tag_valid_r;
+  slot_t [ FRAMES-1:0]              tag_slot_r;
+  node_t [ FRAMES-1:0]              tag_key_r;
+  node_t [ FRAMES-1:0]              tag_node_r;
+  logic  [ FRAMES-1:0][SECTORS-1:0] sec_valid_r;
+  logic  [ FRAMES-1:0][SECTORS-1:0] sec_zero_r;
+  logic  [ FRAMES-1:0][SECTORS-1:0] sec_dirty_r;
+  logic  [FRAME_W-1:0]              vic_ptr_r;
 
-  logic  [ FRAMES-1:0] dirty_any;
-  logic  [ FRAMES-1:0] hit_vec;
+  logic  [ FRAMES-1:0]              dirty_any;
+  logic  [ FRAMES-1:0]              hit_vec;
 
   always_comb begin
     for (int unsigned f = 0; f < FRAMES; f++) begin
@@ -105,10 +105,32 @@ module fj_trie_pool
     end
   end
 
+  // Sector bits and node are taken through the one-hot hit vector, so the
+  // sector select runs beside the tag compare instead of after the encoder.
+  // Frame 0 answers a miss, as the encoded frame does.
+  logic  [FRAMES-1:0] lk_pick;
+  logic  [FRAMES-1:0] lk_valid_col;
+  logic  [FRAMES-1:0] lk_zero_col;
+  node_t              lk_node_or;
+
+  assign lk_pick = hit_vec | FRAMES'(!o_lk_hit);
+
+  for (genvar f = 0; f < FRAMES; f++) begin : g_lk_col
+    assign lk_valid_col[f] = sec_valid_r[f][i_lk_sector];
+    assign lk_zero_col[f]  = sec_zero_r[f][i_lk_sector];
+  end
+
+  always_comb begin
+    lk_node_or = '0;
+    for (int unsigned f = 0; f < FRAMES; f++) begin
+      if (lk_pick[f]) lk_node_or = lk_node_or | tag_node_r[f];
+    end
+  end
+
   assign o_lk_hit       = |hit_vec;
-  assign o_lk_sec_valid = sec_valid_r[o_lk_frame][i_lk_sector];
-  assign o_lk_sec_zero  = sec_zero_r[o_lk_frame][i_lk_sector];
-  assign o_lk_node      = KEY_IS_NODE ? i_lk_key : tag_node_r[o_lk_frame];
+  assign o_lk_sec_valid = |(lk_pick & lk_valid_col);
+  assign o_lk_sec_zero  = |(lk_pick & lk_zero_col);
+  assign o_lk_node      = KEY_IS_NODE ? i_lk_key : lk_node_or;
 
   // ---------------------------------------------------------------------------
   // Victim choice
@@ -142,46 +164,100 @@ module fj_trie_pool
   assign o_cl_node  = KEY_IS_NODE ? tag_key_r[i_cl_frame] : tag_node_r[i_cl_frame];
 
   // ---------------------------------------------------------------------------
+  // Frame and sector decode
+  // ---------------------------------------------------------------------------
+  logic [ FRAMES-1:0] ins_frame_en;
+  logic [ FRAMES-1:0] wr_frame_en;
+  logic [ FRAMES-1:0] cl_frame_en;
+  logic [ FRAMES-1:0] inv_frame_en;
+  logic [SECTORS-1:0] wr_sector_bit;
+  logic [SECTORS-1:0] cl_sector_bit;
+
+  assign wr_sector_bit = SECTORS'(1) << i_wr_sector;
+  assign cl_sector_bit = SECTORS'(1) << i_cl_sector;
+
+  always_comb begin
+    for (int unsigned f = 0; f < FRAMES; f++) begin
+      ins_frame_en[f] = i_ins && (i_ins_frame == FRAME_W'(f));
+      wr_frame_en[f]  = i_wr_en && (i_wr_frame == FRAME_W'(f));
+      cl_frame_en[f]  = i_cl_clear && (i_cl_frame == FRAME_W'(f));
+      inv_frame_en[f] = i_inv_all || i_inv_mask[tag_slot_r[f]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sector bits next state
+  // ---------------------------------------------------------------------------
+  // Install and invalidation are folded into per-frame set and clear terms,
+  // so the request bits fan out once per frame instead of once per sector.
+  // Invalidation overrides install, which overrides a write or a clean.
+  logic [FRAMES-1:0] ins_set;
+  logic [FRAMES-1:0] ins_clr;
+  logic [FRAMES-1:0] dirty_drop;
+  logic [FRAMES-1:0] wr_dirty_frame;
+
+  assign ins_set        = ins_frame_en & {FRAMES{i_ins_new}};
+  assign ins_clr        = ins_frame_en & {FRAMES{!i_ins_new}};
+  assign dirty_drop     = ins_frame_en | inv_frame_en;
+  assign wr_dirty_frame = wr_frame_en & {FRAMES{i_wr_dirty}};
+
+  logic [FRAMES-1:0][SECTORS-1:0] sec_valid_nxt;
+  logic [FRAMES-1:0][SECTORS-1:0] sec_zero_nxt;
+  logic [FRAMES-1:0][SECTORS-1:0] sec_dirty_nxt;
+  logic [FRAMES-1:0][SECTORS-1:0] sec_wr_mask;
+  logic [FRAMES-1:0][SECTORS-1:0] sec_cl_mask;
+
+  always_comb begin
+    for (int unsigned f = 0; f < FRAMES; f++) begin
+      sec_wr_mask[f] = {SECTORS{wr_frame_en[f]}} & wr_sector_bit;
+      sec_cl_mask[f] = {SECTORS{cl_frame_en[f]}} & cl_sector_bit;
+
+      sec_valid_nxt[f] = {SECTORS{ins_set[f]}} |
+          ({SECTORS{!ins_clr[f]}} & (sec_valid_r[f] | sec_wr_mask[f]));
+      sec_zero_nxt[f] = {SECTORS{ins_set[f]}} |
+          ({SECTORS{!ins_clr[f]}} & sec_zero_r[f] & ~sec_wr_mask[f]);
+      sec_dirty_nxt[f] = {SECTORS{!dirty_drop[f]}} &
+          ((sec_dirty_r[f] & ~sec_cl_mask[f]) | ({SECTORS{wr_dirty_frame[f]}} & wr_sector_bit));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Tag and sector state update
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_valid_r <= '0;
-      for (int unsigned f = 0; f < FRAMES; f++) begin
-        tag_slot_r[f]  <= '0;
-        tag_key_r[f]   <= '0;
-        tag_node_r[f]  <= '0;
-        sec_valid_r[f] <= '0;
-        sec_zero_r[f]  <= '0;
-        sec_dirty_r[f] <= '0;
-      end
-      vic_ptr_r <= '0;
+      sec_valid_r <= '0;
+      sec_zero_r  <= '0;
+      sec_dirty_r <= '0;
+      vic_ptr_r   <= '0;
     end else begin
-      if (i_cl_clear) sec_dirty_r[i_cl_frame][i_cl_sector] <= 1'b0;
-
-      if (i_wr_en) begin
-        sec_valid_r[i_wr_frame][i_wr_sector] <= 1'b1;
-        sec_zero_r[i_wr_frame][i_wr_sector]  <= 1'b0;
-        if (i_wr_dirty) sec_dirty_r[i_wr_frame][i_wr_sector] <= 1'b1;
-      end
-
-      if (i_ins) begin
-        tag_valid_r[i_ins_frame] <= 1'b1;
-        tag_slot_r[i_ins_frame]  <= i_ins_slot;
-        tag_key_r[i_ins_frame]   <= i_ins_key;
-        tag_node_r[i_ins_frame]  <= i_ins_node;
-        sec_valid_r[i_ins_frame] <= i_ins_new ? '1 : '0;
-        sec_zero_r[i_ins_frame]  <= i_ins_new ? '1 : '0;
-        sec_dirty_r[i_ins_frame] <= '0;
-        vic_ptr_r                <= i_ins_frame + 1'b1;
-      end
-
       // Invalidated frames are dropped without write-back
+      tag_valid_r <= (tag_valid_r | ins_frame_en) & ~inv_frame_en;
+      sec_valid_r <= sec_valid_nxt;
+      sec_zero_r  <= sec_zero_nxt;
+      sec_dirty_r <= sec_dirty_nxt;
+      if (i_ins) vic_ptr_r <= i_ins_frame + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_slot_r <= '0;
+    end else begin
       for (int unsigned f = 0; f < FRAMES; f++) begin
-        if (i_inv_all || i_inv_mask[tag_slot_r[f]]) begin
-          tag_valid_r[f] <= 1'b0;
-          sec_dirty_r[f] <= '0;
-        end
+        if (ins_frame_en[f]) tag_slot_r[f] <= i_ins_slot;
+      end
+    end
+  end
+
+  // Keys and nodes are only looked at behind tag_valid_r or a dirty sector,
+  // so they are left without reset.
+  always_ff @(posedge i_clk) begin
+    for (int unsigned f = 0; f < FRAMES; f++) begin
+      if (ins_frame_en[f]) begin
+        tag_key_r[f]  <= i_ins_key;
+        tag_node_r[f] <= i_ins_node;
       end
     end
   end

@@ -599,6 +599,16 @@ module fj_trie_walk
   assign x_woke       = x_woke_r || (i_wake_valid && (i_wake_tag == x_tag_r));
   assign x_prev_write = o_wr_valid && x_prev;
 
+  // Pick the child index here rather than in the port map, because Icarus
+  // does not update a ternary of two indexed packed arrays in a port
+  // expression after its operands change.
+  node_t x_new_child;
+
+  always_comb begin
+    x_new_child = int_next[x_slot];
+    if (x_pos_r.level == LV_L2) x_new_child = leaf_next[x_slot];
+  end
+
   fj_trie_walk_step #(
       .REDO_EN(REDO_EN)
   ) u_step (
@@ -625,7 +635,7 @@ module fj_trie_walk
       .i_abort          (i_abort),
       .i_log_space      (log_space),
       .i_prev_walk      (prev_walk),
-      .i_new_child      ((x_pos_r.level == LV_L2) ? leaf_next[x_slot] : int_next[x_slot]),
+      .i_new_child      (x_new_child),
       .i_sc_hit         (sc_hit),
       .i_sc_node        (sc_node),
       .i_alloc_valid    (i_alloc_valid),

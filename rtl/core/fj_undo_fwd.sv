@@ -72,7 +72,13 @@ module fj_undo_fwd
   assign head_bad = head_ready && i_head_do && i_head_rerr;
   assign start = head_ready && i_head_do && !i_head_rerr && !maw_valid_r &&
       (out_r < OUT_W'((1 << OUT_W) - 2));
-  assign w_load = busy_r && (!mw_valid_r || i_mram_w_ready);
+  // Data follows its address: the line beats wait for the line AW and the
+  // tag beat for the tag AW
+  logic [1:0] aw_sent_r;
+  logic       beat_addressed;
+
+  assign beat_addressed = (beat_r == TAG_BEAT) ? (aw_sent_r == 2'd2) : (aw_sent_r != 2'd0);
+  assign w_load = busy_r && beat_addressed && (!mw_valid_r || i_mram_w_ready);
   assign b_err = i_mram_b_valid && (i_mram_b.resp != AXI_OKAY) && (i_mram_b.resp != AXI_EXOKAY);
 
   assign o_head_done = head_skip || head_bad || (w_load && beat_r == TAG_BEAT);
@@ -105,7 +111,11 @@ module fj_undo_fwd
       out_r       <= '0;
       error_r     <= 1'b0;
       cnt_r       <= 1'b0;
+      aw_sent_r   <= '0;
     end else begin
+      if (start) aw_sent_r <= '0;
+      else if (maw_valid_r && i_mram_aw_ready) aw_sent_r <= aw_sent_r + 2'd1;
+
       if (start) begin
         maw_valid_r <= 1'b1;
         tag_aw_r    <= 1'b1;

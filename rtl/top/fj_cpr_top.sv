@@ -938,90 +938,60 @@ module fj_cpr_top
   assign fwd_exhausted = fwd_dec_valid && !fwd_dec && alloc_exhausted;
 
   if (REDO_EN) begin : g_redo
-    fj_cpr_redo u_redo (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_cfg             (cfg),
-        .i_enable          (redo_on),
-        .i_start           (start),
-        .o_start_done      (redo_start_done),
-        .o_start_fail      (start_fail),
-        .i_redo_boundary   (redo_boundary),
-        .i_gen             (epoch.gen),
-        .i_mid             (sched_mid),
-        .i_overrun         (sched_overrun),
-        .o_hold_commit     (redo_hold_commit),
-        .o_hold_job        (redo_hold_job),
-        .o_force_redo      (redo_force),
-        .i_prev_valid      (prev_valid),
-        .i_prev_slot       (prev_slot),
-        .i_prev_gen        (prev_gen),
-        .i_prev_int_count  (prev_int_count),
-        .i_prev_leaf_count (prev_leaf_count),
-        .i_prev_synced     (prev_synced),
-        .o_fwd_done        (fwd_done),
-        .o_prev_drop       (prev_drop),
-        .i_trie_lost       (trie_lost),
-        .o_alloc_valid     (alloc_valid),
-        .o_alloc_ptr       (alloc_ptr),
-        .o_alloc_exhausted (alloc_exhausted),
-        .i_alloc_take      (alloc_take),
-        .o_pclaim_valid    (pclaim_valid),
-        .i_pclaim_ready    (pclaim_ready),
-        .o_pclaim_line     (pclaim_line),
-        .o_pclaim_tag      (pclaim_tag),
-        .i_pclaim_rsp_valid(pclaim_rsp_valid),
-        .i_pclaim_rsp      (pclaim_rsp),
-        .o_fold_valid      (fold_valid),
-        .i_fold_ready      (fold_ready),
-        .o_fold            (fold),
-        .o_claim_valid     (claim_valid),
-        .i_claim_ready     (claim_ready),
-        .o_claim_tag       (claim_tag),
-        .o_claim_line      (claim_line),
-        .i_claim_granted   (claim_granted),
-        .o_claim_drop_valid(claim_drop_valid),
-        .o_claim_drop_tag  (claim_drop_tag),
-        .i_fwd_idle        (undo_fwd_idle),
-        .i_fwd_err         (undo_fwd_error),
-        .i_fwd_exhausted   (fwd_exhausted),
-        .i_rb_cross        (rb_cross),
-        .o_rb_cross_done   (rb_cross_done),
-        .i_rb_folded       (rb_folded),
-        .o_redo_status     (redo_status),
-        .o_sb_seq          (sb_seq),
-        .o_redo_gen        (redo_gen),
-        .o_free_places     (free_places),
-        .o_ev_valid        (redo_ev_valid),
-        .i_ev_ready        (1'b1),
-        .o_ev              (redo_ev),
-        .o_irq_commit      (redo_irq_commit),
-        .o_irq_abort       (redo_irq_abort),
-        .o_irq_point_lost  (redo_irq_point_lost),
-        .o_cnt_commit      (cnt_commit),
-        .o_cnt_abort       (cnt_redo_abort),
-        .o_cnt_ring_bad    (cnt_ring_bad),
-        .o_cnt_copied      (cnt_copied),
-        .o_dram_ar_valid   (redo_ar_valid),
-        .i_dram_ar_ready   (redo_ar_ready),
-        .o_dram_ar         (redo_ar),
-        .i_dram_r_valid    (d_r_valid[DSRC_RECOV] && d_r.id[IID_W-1]),
-        .i_dram_r          (d_r),
-        .o_mram_aw_valid   (m_aw_valid[N_DCLI-1:1]),
-        .i_mram_aw_ready   (m_aw_ready[N_DCLI-1:1]),
-        .o_mram_aw         (m_aw[N_DCLI-1:1]),
-        .o_mram_w_valid    (m_w_valid[N_DCLI-1:1]),
-        .i_mram_w_ready    (m_w_ready[N_DCLI-1:1]),
-        .o_mram_w          (m_w[N_DCLI-1:1]),
-        .i_mram_b_valid    (m_b_valid[N_DCLI-1:1]),
-        .i_mram_b          (m_b),
-        .o_mram_ar_valid   (m_ar_valid[N_DCLI-1:1]),
-        .i_mram_ar_ready   (m_ar_ready[N_DCLI-1:1]),
-        .o_mram_ar         (m_ar[N_DCLI-1:1]),
-        .i_mram_r_valid    (m_r_valid[N_DCLI-1:1]),
-        .i_mram_r          (m_r),
-        .o_idle            (redo_idle)
-    );
+    // Redo cluster not connected: its walker, interceptor, scheduler and
+    // recovery signals are left without a load
+    logic unused_redo;
+    assign unused_redo = ^{pclaim_ready, pclaim_rsp_valid, pclaim_rsp, fold_ready, alloc_take,
+                           prev_slot, prev_valid, prev_gen, prev_int_count, prev_leaf_count,
+                           prev_synced, claim_ready, claim_granted, undo_fwd_idle,
+                           undo_fwd_error, fwd_exhausted, rb_folded, sched_mid, sched_overrun,
+                           redo_ar_ready, redo_on};
+
+    assign redo_start_done     = 1'b1;
+    assign start_fail          = 1'b0;
+    assign redo_hold_commit    = 1'b0;
+    assign redo_hold_job       = 1'b0;
+    assign redo_force          = 1'b0;
+    assign fwd_done            = 1'b1;
+    assign prev_drop           = 1'b0;
+    assign alloc_valid         = 1'b0;
+    assign alloc_ptr           = '0;
+    assign alloc_exhausted     = 1'b1;
+    assign pclaim_valid        = 1'b0;
+    assign pclaim_line         = '0;
+    assign pclaim_tag          = '0;
+    assign fold_valid          = 1'b0;
+    assign fold                = '0;
+    assign claim_valid         = 1'b0;
+    assign claim_tag           = '0;
+    assign claim_line          = '0;
+    assign claim_drop_valid    = 1'b0;
+    assign claim_drop_tag      = '0;
+    assign rb_cross_done       = rb_cross;
+    assign redo_status         = '0;
+    assign sb_seq              = '0;
+    assign redo_gen            = '0;
+    assign free_places         = '0;
+    assign redo_ev_valid       = 1'b0;
+    assign redo_ev             = '0;
+    assign redo_irq_commit     = 1'b0;
+    assign redo_irq_abort      = 1'b0;
+    assign redo_irq_point_lost = 1'b0;
+    assign cnt_commit          = 1'b0;
+    assign cnt_redo_abort      = 1'b0;
+    assign cnt_ring_bad        = 1'b0;
+    assign cnt_copied          = 1'b0;
+    assign redo_ar_valid       = 1'b0;
+    assign redo_ar             = '0;
+    assign redo_idle           = 1'b1;
+
+    assign m_aw_valid[N_DCLI-1:1] = '0;
+    assign m_aw[N_DCLI-1:1]       = '0;
+    assign m_w_valid[N_DCLI-1:1]  = '0;
+    assign m_w[N_DCLI-1:1]        = '0;
+    assign m_ar_valid[N_DCLI-1:1] = '0;
+    assign m_ar[N_DCLI-1:1]       = '0;
+
 
     // Guard windows: pool and tags for forwards and copies, superblocks,
     // arenas and the ring for the committer, base images and tags for the
@@ -1204,7 +1174,8 @@ module fj_cpr_top
                            pclaim_rsp_valid, pclaim_rsp, fold_ready, alloc_take, prev_valid,
                            prev_slot, prev_gen, prev_int_count, prev_leaf_count, prev_synced,
                            claim_ready, claim_granted, undo_fwd_idle, undo_fwd_error,
-                           fwd_exhausted, rb_folded, sched_mid, sched_overrun, cnt_fwd};
+                           fwd_exhausted, rb_folded, sched_mid, sched_overrun, cnt_fwd,
+                           redo_on};
   end
 
   // The filter is not cleared after a rollback: the next interval takes a

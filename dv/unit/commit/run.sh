@@ -22,7 +22,7 @@ src=(
   "$here/tb_commit.sv"
 )
 
-tests=(normal node_err sb_err bad_sector exhaust overrun rb_progress rb_committed lost reset apply_err copy_status perf dense dense_perf)
+tests=(normal node_err sb_err bad_sector exhaust overrun rb_progress rb_abort rb_same rb_halted rb_fold rb_committed lost reset apply_err copy_status fwd_dirty fwd_exh_idle ring_err sb_stop perf dense dense_perf)
 seeds=(1 2 3)
 
 verilator --binary --timing -j 0 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \

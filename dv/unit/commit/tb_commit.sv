@@ -164,6 +164,8 @@ module tb_commit;
   node_t             prev_ints;
   node_t             prev_leaves;
   logic              prev_synced;
+  logic              prev_flushed;
+  logic              fwd_exhausted;
   logic              fwd_done;
   logic              prev_drop;
   logic              trie_lost;
@@ -244,6 +246,7 @@ module tb_commit;
       .i_prev_int_count  (prev_ints),
       .i_prev_leaf_count (prev_leaves),
       .i_prev_synced     (prev_synced),
+      .i_prev_flushed    (prev_flushed),
       .o_fwd_done        (fwd_done),
       .o_prev_drop       (prev_drop),
       .i_trie_lost       (trie_lost),
@@ -271,7 +274,7 @@ module tb_commit;
       .i_ret_ptr         (ret_ptr),
       .i_fwd_idle        (1'b1),
       .i_fwd_err         (1'b0),
-      .i_fwd_exhausted   (1'b0),
+      .i_fwd_exhausted   (fwd_exhausted),
       .i_rb_cross        (rb_cross),
       .o_rb_cross_done   (rb_cross_done),
       .i_rb_done         (rb_done),
@@ -506,6 +509,11 @@ module tb_commit;
   // Error and power-loss injection
   int   err_arena_writes;
   int   err_sb_writes;
+  int   err_ring_writes;
+
+  function automatic logic in_ring(longint addr);
+    return (addr >= ring_base) && (addr < ring_base + longint'(ring_pages) * 4096);
+  endfunction
   logic kill_on_sb;
   logic killed;
 
@@ -552,6 +560,10 @@ module tb_commit;
             resp = AXI_OKAY;
             if (in_arena(b.addr) && err_arena_writes > 0) begin
               err_arena_writes = err_arena_writes - 1;
+              resp = AXI_SLVERR;
+            end
+            if (in_ring(b.addr) && err_ring_writes > 0) begin
+              err_ring_writes = err_ring_writes - 1;
               resp = AXI_SLVERR;
             end
             if (is_sb(b.addr) && err_sb_writes > 0) begin
@@ -1046,15 +1058,22 @@ module tb_commit;
   int   cur_gen;
   logic fwd_done_q;
   int   sync_gap;
+  int   flush_gap;
+  logic dirty_window;
 
+  // The swap write-back ends flush_gap cycles after the boundary. With
+  // dirty_window set, forwards keep the previous trie unsynced until
+  // o_fwd_done, as steady write traffic does.
   always @(posedge clk) begin
     #1;
+    if (flush_gap > 0) flush_gap--;
     if (fwd_done && !fwd_done_q) sync_gap = urand(2, 6);
+    prev_flushed = (flush_gap == 0);
     if (sync_gap > 0) begin
       prev_synced = 1'b0;
       sync_gap--;
     end else begin
-      prev_synced = 1'b1;
+      prev_synced = prev_flushed && (!dirty_window || fwd_done);
     end
     fwd_done_q = fwd_done;
   end
@@ -1069,8 +1088,12 @@ module tb_commit;
   int         corrupt_gen;
   int         full_set           [int];
 
+  int   n_apply_start;
+  logic fold_busy;
+
   always @(posedge clk) begin
     if (cabort) abort_seen = 1'b1;
+    if (apply_start) n_apply_start++;
   end
 
   task automatic give_back(int p);
@@ -1108,6 +1131,7 @@ module tb_commit;
       cjob_ready = 1'b0;
       abort_seen = 1'b0;
       jobs[int'(job.mode)]++;
+      fold_busy = (job.mode == JOB_FOLD) || (job.mode == JOB_FOLD_FREE);
       st = COPY_OK;
       g  = gen_of_slot(int'(job.slot));
       if (job.mode != JOB_CAPTURE && (g < 0 || g != cur_gen - 1 ||
@@ -1194,6 +1218,7 @@ module tb_commit;
       @(posedge clk);
       #1;
       cjob_done = 1'b0;
+      fold_busy = 1'b0;
     end
   end
 
@@ -1201,6 +1226,7 @@ module tb_commit;
   // Apply stand-in
   // ---------------------------------------------------------------------------
   logic apply_fail;
+  logic ring_err_on_apply;
 
   initial begin
     apply_done = 1'b0;
@@ -1211,6 +1237,7 @@ module tb_commit;
       @(posedge clk);
       #1;
       if (!(rst_n && apply_start)) continue;
+      if (ring_err_on_apply) err_ring_writes = 1;
       g = int'(apply_entry.last_gen);
       if (exp_chain.size() == 0 || g != exp_chain[0].gen || !exp_mark)
         fail("apply started without a marked entry 0");
@@ -1255,6 +1282,7 @@ module tb_commit;
     cur_gen++;
     gen = gen_t'(cur_gen);
     redo_boundary = 1'b1;
+    flush_gap = urand(1, 12);
     mid = (urand(0, 3) == 0);
     @(posedge clk);
     #1;
@@ -1334,6 +1362,59 @@ module tb_commit;
            ));
   endtask
 
+  // Rollback crossing and replay: no fold of T(g) may run from the answer
+  // to i_rb_done, and one must follow i_rb_done when want_fold is set
+  task automatic cross_and_replay(logic want_fold, logic with_overrun);
+    int folds;
+    int n;
+    rb_cross = 1'b1;
+    overrun  = with_overrun;
+    step();
+    rb_cross = 1'b0;
+    overrun  = 1'b0;
+    n = 0;
+    while (!rb_cross_done && n < 20000) begin
+      step();
+      n++;
+    end
+    if (!rb_cross_done) begin
+      fail("rollback crossing never answered");
+      return;
+    end
+    if (fold_busy) fail("replay allowed while a fold of T(g) runs");
+    folds = jobs[int'(JOB_FOLD)] + jobs[int'(JOB_FOLD_FREE)];
+    repeat (urand(20, 80)) step();
+    if (jobs[int'(JOB_FOLD)] + jobs[int'(JOB_FOLD_FREE)] != folds)
+      fail("fold before the replay finished");
+    rb_done = 1'b1;
+    step();
+    rb_done = 1'b0;
+    wait_settled();
+    if (want_fold && jobs[int'(JOB_FOLD)] + jobs[int'(JOB_FOLD_FREE)] == folds)
+      fail("no fold after the replay");
+  endtask
+
+  // Boundary whose checkpoint is overrun before the copy starts
+  task automatic boundary_overrun_early();
+    wait_quiet();
+    prev_valid = 1'b1;
+    prev_slot = slot_t'(slot_of(cur_gen));
+    prev_gen = gen_t'(cur_gen);
+    prev_ints = node_t'(tr_ints[cur_gen]);
+    prev_leaves = node_t'(tr_leaves[cur_gen]);
+    cur_gen++;
+    gen = gen_t'(cur_gen);
+    redo_boundary = 1'b1;
+    flush_gap = urand(1, 12);
+    step();
+    redo_boundary = 1'b0;
+    build_trie(cur_gen, 20);
+    repeat (urand(1, 4)) step();
+    overrun = 1'b1;
+    step();
+    overrun = 1'b0;
+  endtask
+
   task automatic run_normal(int gens, int lines);
     for (int k = 0; k < gens; k++) begin
       boundary(urand(lines / 2, lines), 1'b1);
@@ -1398,6 +1479,13 @@ module tb_commit;
     force_status_valid = 1'b0;
     corrupt_gen = -1;
     apply_fail = 1'b0;
+    ring_err_on_apply = 1'b0;
+    err_ring_writes = 0;
+    fwd_exhausted = 1'b0;
+    dirty_window = 1'b0;
+    flush_gap = 0;
+    n_apply_start = 0;
+    fold_busy = 1'b0;
     cur_gen = 0;
     sync_gap = 0;
     fwd_done_q = 1'b0;
@@ -1521,6 +1609,111 @@ module tb_commit;
         alloc_pos = committed_pos;
         exp_commit_valid = 1'b0;
         run_normal(1, 20);
+      end
+
+      // Rollback crossing while an abort of another cause is latched
+      "rb_abort": begin
+        run_normal(1, 20);
+        boundary(20, 1'b1);
+        while (!redo_status[RST_COPYING]) step();
+        overrun = 1'b1;
+        step();
+        overrun = 1'b0;
+        repeat (3) step();
+        cross_and_replay(1'b1, 1'b0);
+        expect_ev(EV_REDO_ABORT, 4, 1);
+        alloc_pos = committed_pos;
+        exp_commit_valid = 1'b0;
+        run_normal(1, 20);
+        if (sb_commits != 2) fail($sformatf("%0d commits, expected 2", sb_commits));
+      end
+
+      // Rollback crossing in the same cycle as another abort cause
+      "rb_same": begin
+        run_normal(1, 20);
+        boundary(20, 1'b1);
+        while (!redo_status[RST_COPYING]) step();
+        cross_and_replay(1'b1, 1'b1);
+        expect_ev(EV_REDO_ABORT, 4, 1);
+        alloc_pos = committed_pos;
+        exp_commit_valid = 1'b0;
+        run_normal(1, 20);
+        if (sb_commits != 2) fail($sformatf("%0d commits, expected 2", sb_commits));
+      end
+
+      // Rollback crossing right after an apply error halts the redo path
+      "rb_halted": begin
+        apply_fail = 1'b1;
+        run_normal(4, 20);
+        boundary(20, 1'b1);
+        @(negedge clk);
+        while (!(apply_done && apply_mram_err)) @(negedge clk);
+        step();
+        cross_and_replay(1'b0, 1'b0);
+        expect_ev(EV_REDO_ABORT, 1, 1);
+      end
+
+      // Rollback crossing while the fold of an aborted T(g) runs
+      "rb_fold": begin
+        int folds;
+        run_normal(1, 20);
+        folds = jobs[int'(JOB_FOLD)];
+        boundary_overrun_early();
+        while (jobs[int'(JOB_FOLD)] == folds) step();
+        cross_and_replay(1'b1, 1'b0);
+        expect_ev(EV_REDO_ABORT, 4, 1);
+        alloc_pos = committed_pos;
+        exp_commit_valid = 1'b0;
+        run_normal(1, 20);
+        if (sb_commits != 2) fail($sformatf("%0d commits, expected 2", sb_commits));
+      end
+
+      // Forwards keep the previous trie unsynced for the whole window
+      "fwd_dirty": begin
+        dirty_window = 1'b1;
+        run_normal(3, 20);
+        if (sb_commits != 3) fail($sformatf("%0d commits, expected 3", sb_commits));
+        if (count_ev(EV_REDO_ABORT, -1) != 0) fail("abort with forwards in the window");
+      end
+
+      // A forward that meets exhaustion outside a checkpoint is not an abort
+      "fwd_exh_idle": begin
+        run_normal(1, 20);
+        fwd_exhausted = 1'b1;
+        step();
+        fwd_exhausted = 1'b0;
+        wait_settled();
+        if (count_ev(EV_REDO_ABORT, -1) != 0) fail("abort outside a checkpoint");
+        run_normal(1, 20);
+        if (sb_commits != 2) fail($sformatf("%0d commits, expected 2", sb_commits));
+      end
+
+      // Ring write error while an apply returns entry 0's lines
+      "ring_err": begin
+        int writes;
+        ring_err_on_apply = 1'b1;
+        run_normal(5, 20);
+        expect_ev(EV_REDO_ABORT, 1, 1);
+        if (sb_applies != 0) fail("tail past a failed ring write was published");
+        writes = sb_writes;
+        ring_err_on_apply = 1'b0;
+        run_normal(2, 20);
+        if (sb_writes != writes) fail("superblock written after a failed ring write");
+      end
+
+      // Three superblock errors on the commit that fills the chain
+      "sb_stop": begin
+        int writes;
+        run_normal(4, 20);
+        writes = sb_writes;
+        err_sb_writes = 3;
+        boundary(20, 1'b1);
+        wait_settled();
+        if (sb_writes != writes + 3)
+          fail($sformatf("%0d superblocks after three errors, expected 3", sb_writes - writes));
+        if (n_apply_start != 0) fail("apply started without its marked superblock");
+        run_normal(2, 20);
+        if (sb_applies == 0) fail("no apply once superblocks were issued again");
       end
 
       // Rollback across the boundary after the commit

@@ -167,6 +167,10 @@ module tb_freelist;
   bit img_valid[RING_LINES];
   bit corrupt[RING_LINES];
   bit report_due[RING_LINES];
+  bit read_failed[RING_LINES];
+  int read_fail_line[$];
+  int read_fail_ptr[$];
+  bit reported[RING_LINES];
   bit marked[RING_LINES];
   int pend[15];
   int state[POOL_LINES];
@@ -295,9 +299,13 @@ module tb_freelist;
       ring_bad_seen = ring_bad_seen + 1;
       if (debug) $display("  ring bad 0x%0h at %0d head %0d", ring_bad_addr, cyc, head_abs);
       if (ring_bad_addr < RING_BASE || ring_bad_addr >= RING_BASE + ma_t'(RING_LINES * 64) ||
-          !corrupt[int'(ring_bad_addr - RING_BASE) / 64])
+          !(corrupt[int'(ring_bad_addr - RING_BASE) / 64] ||
+            read_failed[int'(ring_bad_addr - RING_BASE) / 64]))
         fail($sformatf("ring line 0x%0h reported bad", ring_bad_addr));
-      else report_due[int'(ring_bad_addr-RING_BASE)/64] = 1'b0;
+      else begin
+        report_due[int'(ring_bad_addr-RING_BASE)/64] = 1'b0;
+        reported[int'(ring_bad_addr-RING_BASE)/64]   = 1'b1;
+      end
     end
     if (mram_err) mram_err_seen = mram_err_seen + 1;
     if (alloc_exhausted && !alloc_valid) check_exhausted();
@@ -461,6 +469,10 @@ module tb_freelist;
     for (int k = 0; k < 15; k++) begin
       if (place_ptr(s + k) != 0 && state[place_ptr(s+k)] == FREE) begin
         state[place_ptr(s+k)] = (how == 2) ? MAYBE_LOST : LOST;
+        if (how == 2) begin
+          read_fail_line.push_back(line);
+          read_fail_ptr.push_back(place_ptr(s + k));
+        end
         lost_count = lost_count + 1;
       end
     end
@@ -472,8 +484,9 @@ module tb_freelist;
       v[511:480] = crc_line({32'd0, v[479:0]});
       write_line(line, v);
     end else begin
+      // A read error loses the line only if that read was not dropped as stale
       u_mram.fail_read(RING_BASE + ma_t'(line * 64));
-      mram_err_expected = mram_err_expected + 1;
+      read_failed[line] = 1'b1;
     end
     if (how != 2) begin
       corrupt[line] = 1'b1;
@@ -531,6 +544,8 @@ module tb_freelist;
       img_valid[line] = 1'b0;
       corrupt[line] = 1'b0;
       report_due[line] = 1'b0;
+      read_failed[line] = 1'b0;
+      reported[line] = 1'b0;
       marked[line] = 1'b0;
       for (int s = 0; s < 15; s++) img[line][s] = 0;
     end
@@ -540,6 +555,12 @@ module tb_freelist;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) tick();
+
+    // Nothing is held for the ring after reset
+    if (!ret_idle) begin
+      $display("FAIL: o_ret_idle low after reset with nothing returned");
+      $fatal(1);
+    end
 
     // Format
     format = 1'b1;
@@ -680,6 +701,13 @@ module tb_freelist;
     end
     for (int line = 0; line < RING_LINES; line++) begin
       if (report_due[line]) fail($sformatf("bad ring line %0d never reported", line));
+    end
+
+    // Pointers of a failed read that never came back were lost with their line
+    for (int k = 0; k < read_fail_line.size(); k++) begin
+      if (!reported[read_fail_line[k]] && state[read_fail_ptr[k]] == MAYBE_LOST)
+        fail($sformatf("ring line %0d lost to a read error and never reported",
+                       read_fail_line[k]));
     end
     if (mram_err_seen < mram_err_expected)
       fail($sformatf("%0d error pulses for %0d injected errors", mram_err_seen, mram_err_expected));

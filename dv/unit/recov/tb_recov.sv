@@ -92,6 +92,10 @@ module tb_recov;
   logic                        rb_req;
   logic                        rb_quiesced;
   logic                        rb_done;
+  gin_t                        gen_gin;
+  logic                        rb_cross;
+  logic                        rb_cross_done;
+  logic                        rb_folded;
   logic                        icpt_idle;
   logic                        undo_idle;
   logic                        trie_idle;
@@ -152,6 +156,10 @@ module tb_recov;
       .o_rb_req        (rb_req),
       .i_rb_quiesced   (rb_quiesced),
       .o_rb_done       (rb_done),
+      .i_gen_gin       (gen_gin),
+      .o_rb_cross      (rb_cross),
+      .i_rb_cross_done (rb_cross_done),
+      .o_rb_folded     (rb_folded),
       .i_icpt_idle     (icpt_idle),
       .i_undo_idle     (undo_idle),
       .i_trie_idle     (trie_idle),
@@ -283,9 +291,10 @@ module tb_recov;
         for (int i = 15; i >= 0; i--) if (!rq_used[i]) pick = i;
         check(pick >= 0, "DRAM model read queue overflow");
         // Whole records on one ring page, one record or several in a burst
-        check((int'(ar.len) + 1) % 5 == 0 && int'(ar.addr[11:0]) % 80 == 0 &&
-                  int'(ar.addr[11:0]) + (int'(ar.len) + 1) * 16 <= 4080, $sformatf(
-              "record read at %h of %0d beats", ar.addr, int'(ar.len) + 1));
+        check(
+            (int'(ar.len) + 1) % 5 == 0 && int'(ar.addr[11:0]) % 80 == 0 &&
+                  int'(ar.addr[11:0]) + (int'(ar.len) + 1) * 16 <= 4080,
+            $sformatf("record read at %h of %0d beats", ar.addr, int'(ar.len) + 1));
         if (ar.len != 8'd4) long_bursts++;
         check(icpt_idle && undo_idle && trie_idle && block, "record read before drain");
         if (!(icpt_idle && undo_idle && trie_idle)) early_reads++;
@@ -418,6 +427,26 @@ module tb_recov;
   end
 
   // ===========================================================================
+  // Redo boundary crossing: done after cross_delay cycles
+  // ===========================================================================
+  int cross_delay;
+  int cross_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rb_cross_done <= 1'b0;
+      cross_wait = 0;
+    end else begin
+      rb_cross_done <= 1'b0;
+      if (rb_cross) cross_wait = cross_delay;
+      if (cross_wait > 0) begin
+        cross_wait--;
+        if (cross_wait == 0) rb_cross_done <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Monitors
   // ===========================================================================
   event_e             ev_code             [MAX_EVS];
@@ -439,6 +468,17 @@ module tb_recov;
   int                 done_cycle;
   int                 freeze_rise_cycle;
   logic   [     35:0] newest_addr;
+  int                 n_cross;
+  int                 n_folded;
+  int                 cross_cycle;
+  int                 cross_done_cycle;
+  int                 folded_cycle;
+  int                 last_b_cycle;
+  int                 last_ar_cycle;
+  int                 abandon_cycle;
+  int                 cross_ars;
+  bit                 cross_pending;
+  bit                 crossed;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -454,6 +494,17 @@ module tb_recov;
       last_first_ar_cycle = -1;
       done_cycle = -1;
       freeze_rise_cycle = -1;
+      n_cross = 0;
+      n_folded = 0;
+      cross_cycle = -1;
+      cross_done_cycle = -1;
+      folded_cycle = -1;
+      last_b_cycle = -1;
+      last_ar_cycle = -1;
+      abandon_cycle = -1;
+      cross_ars = 0;
+      cross_pending = 1'b0;
+      crossed = 1'b0;
     end else begin
       if (ev_valid && ev_n < MAX_EVS) begin
         ev_code[ev_n]   = ev.code;
@@ -483,6 +534,39 @@ module tb_recov;
       end
       if (freeze && freeze_rise_cycle < 0) freeze_rise_cycle = cycle;
       check(!(aw_valid && !block), "write-back while not blocked");
+
+      // Crossing: after the drain, before any read, folded once at the end
+      if (ar_valid && ar_ready) begin
+        last_ar_cycle = cycle;
+        if (cross_pending) cross_ars++;
+      end
+      if (b_valid) last_b_cycle = cycle;
+      if (ev_valid && ev.code == EV_ROLLBACK_ABANDON) abandon_cycle = cycle;
+      if (rb_cross) begin
+        check(REDO_EN, "undo-only build crossed a redo boundary");
+        check(active && block && icpt_idle && undo_idle && trie_idle, "cross before the drain");
+        check(!cross_pending && !crossed, "second cross in one rollback");
+        check(!(aw_valid || w_valid) && bq_head == bq_tail && !rd_busy && rd_outstanding == 0,
+              "cross with DRAM traffic in flight");
+        n_cross++;
+        cross_cycle   = cycle;
+        cross_pending = 1'b1;
+        crossed       = 1'b1;
+      end
+      if (rb_cross_done && cross_pending) begin
+        cross_pending    = 1'b0;
+        cross_done_cycle = cycle;
+      end
+      if (cross_pending) check(!(aw_valid || w_valid), "write-back before the cross is done");
+      if (rb_folded) begin
+        check(crossed && !cross_pending, "fold without a completed cross");
+        n_folded++;
+        folded_cycle = cycle;
+      end
+      if (rb_done) begin
+        check(!cross_pending, "rollback released during a cross");
+        crossed = 1'b0;
+      end
     end
   end
 
@@ -665,6 +749,8 @@ module tb_recov;
     early_reads        = 0;
     rd_max_outstanding = 0;
     long_bursts        = 0;
+    gen_gin            = '0;
+    cross_delay        = 1;
     repeat (3) step();
     rst_n = 1'b1;
     repeat (2) step();
@@ -749,6 +835,7 @@ module tb_recov;
       check(bad_writes == 0, "write outside the regions");
       check(rd_max_outstanding <= REPLAY_READS, "too many record reads outstanding");
       check(aw_count == target_recs(depth), "one write-back per record");
+      check(n_cross == 0 && n_folded == 0, "cross without a redo boundary");
     end
   endtask
 
@@ -1095,6 +1182,124 @@ module tb_recov;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Rollbacks across the redo boundary
+  // ---------------------------------------------------------------------------
+  // Six intervals, the boundary at the third newest: depths 1 to 3 stay in
+  // the current generation, 4 to 6 reach into the previous one
+  task automatic cross_history(input int variant);
+    ring_pos_t sp;
+    reset_dut();
+    counts  = '{15, 8, 20, 11, 14, 9, 0, 0};
+    sp.page = 24'(5 + variant);
+    sp.slot = 6'(30 + variant);
+    build_history(6, sp, 32'h0100_0000 * 32'(variant));
+    gen_gin = seg_gin_u[2];
+    lat = (variant % 2) ? 40 : 9;
+    backpressure = (variant >= 2);
+    step();
+  endtask
+
+  task automatic expect_done(input int depth, input string what);
+    check_snapshot(depth, what);
+    check(count_ev(EV_ROLLBACK_DONE) == 1 && ev_detail[find_ev(EV_ROLLBACK_DONE, 0)] == 16'(depth),
+          {what, ": one ROLLBACK_DONE of the depth"});
+    check(n_done == 1 && n_rollback == 1, {what, ": one release"});
+    check(n_truncate == 1 && truncate_d == depth, {what, ": truncate depth"});
+  endtask
+
+  task automatic expect_crossed(input string what);
+    if (REDO_EN) begin
+      check(n_cross == 1, $sformatf("%s: %0d crosses", what, n_cross));
+      check(n_folded == 1, $sformatf("%s: %0d folds", what, n_folded));
+      check(cross_ars == 0 && last_ar_cycle > cross_done_cycle, {
+            what, ": record read before the cross was done"});
+      check(folded_cycle >= last_b_cycle && folded_cycle <= done_cycle, {
+            what, ": fold before the last write-back or after the release"});
+    end else begin
+      check(n_cross == 0 && n_folded == 0, {what, ": undo-only build crossed"});
+    end
+  endtask
+
+  task automatic test_cross();
+    int depth;
+    int ia;
+
+    // Crossing rollbacks, done after 1 to 300 cycles
+    for (int n = 0; n < 4; n++) begin
+      cross_history(n);
+      depth = 4 + n % 3;
+      cross_delay = (n == 0) ? 1 : 1 + int'(rnd() % 300);
+      sw_rb(depth);
+      wait_idle(40000);
+      expect_done(depth, $sformatf("crossing depth %0d", depth));
+      expect_crossed($sformatf("crossing depth %0d, done after %0d", depth, cross_delay));
+      if (REDO_EN) begin
+        check(first_ar_cycle > cross_done_cycle, "first record read before the cross was done");
+        check(cross_done_cycle - cross_cycle >= cross_delay, "cross done seen early");
+      end
+      check(irq_seen == (IRQ_W'(1) << IRQ_ROLLBACK_DONE), "crossing rollback interrupts");
+    end
+
+    // Target interval at the boundary, then one GIN before it
+    cross_history(1);
+    sw_rb(3);
+    wait_idle(20000);
+    expect_done(3, "target at the boundary");
+    check(n_cross == 0 && n_folded == 0, "target at the boundary crossed");
+    cross_history(2);
+    gen_gin = seg_gin_u[2] + 32'd1;
+    cross_delay = 17;
+    sw_rb(3);
+    wait_idle(20000);
+    expect_done(3, "target one GIN before the boundary");
+    expect_crossed("target one GIN before the boundary");
+
+    // A shallow rollback abandoned for a deeper one that crosses
+    cross_history(3);
+    policy[1]   = {ACT_UNDO, 4'd5};
+    cross_delay = 150;
+    sw_rb(2);
+    while (n_restored < 10 && ev_n == 0) step();
+    check(n_cross == 0, "shallow rollback crossed");
+    pulse_lines(16'h0002, 2'd1);
+    wait_idle(40000);
+    expect_done(5, "deeper rollback that crosses");
+    expect_crossed("deeper rollback that crosses");
+    ia = find_ev(EV_ROLLBACK_ABANDON, 0);
+    check(count_ev(EV_ROLLBACK_ABANDON) == 1 && ia >= 0 && ev_detail[ia] == 16'd2,
+          "one ABANDON of depth 2");
+    if (REDO_EN) check(cross_cycle > abandon_cycle, "cross before the abandon");
+
+    // A crossing rollback deepened during its replay crosses only once
+    cross_history(0);
+    policy[1]   = {ACT_UNDO, 4'd6};
+    cross_delay = 40;
+    sw_rb(4);
+    while (n_restored < 8 && ev_n == 0) step();
+    pulse_lines(16'h0002, 2'd1);
+    wait_idle(40000);
+    expect_done(6, "crossing rollback made deeper");
+    expect_crossed("crossing rollback made deeper");
+    check(count_ev(EV_ROLLBACK_ABANDON) == 1, "crossing rollback made deeper: one ABANDON");
+
+    // A deeper request while the cross is pending replaces the depth
+    if (REDO_EN) begin
+      cross_history(2);
+      policy[1]   = {ACT_UNDO, 4'd6};
+      cross_delay = 200;
+      sw_rb(4);
+      for (int k = 0; k < 2000 && !cross_pending; k++) step();
+      check(cross_pending, "deeper during the cross: no cross");
+      pulse_lines(16'h0002, 2'd1);
+      wait_idle(40000);
+      expect_done(6, "deeper during the cross");
+      expect_crossed("deeper during the cross");
+      check(count_ev(EV_ROLLBACK_ABANDON) == 0, "deeper during the cross abandoned a replay");
+    end
+    policy[1] = {ACT_IRQ, 4'd0};
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Replay rate at DRAM latency 40
   // ---------------------------------------------------------------------------
   real rate_total;
@@ -1150,6 +1355,7 @@ module tb_recov;
     default_cfg();
     test_write_error();
     test_rate();
+    test_cross();
 
     $display("tb_recov: %0d cycles", cycle);
     if (errors == 0) $display("PASS: tb_recov REDO_EN=%0d", REDO_EN);

@@ -10,6 +10,17 @@ module tb_regs;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned N_EV = 3;
+  localparam int unsigned COUNTERS = 16;
+  localparam int unsigned IRQ_BITS = 18;
+
+  // Check sequencer length: one cycle to sample the quiesce, one a region,
+  // one for the metadata slot and one a range pair, plus the same three
+  // cycles of result margin that the datasheet allows for 21 pairs
+  localparam int unsigned DRAM_RANGES = 6;
+  localparam int unsigned MRAM_RANGES = 6;
+  localparam int unsigned PAIRS = DRAM_RANGES * (DRAM_RANGES - 1) / 2 +
+      MRAM_RANGES * (MRAM_RANGES - 1) / 2;
+  localparam int unsigned CHECK_CYCLES = 1 + 4 + 1 + PAIRS + 3;
 
   logic clk;
   logic rst_n;
@@ -55,6 +66,7 @@ module tb_regs;
   logic                        enable;
   logic                        start;
   logic                        start_done;
+  logic                        start_fail;
   logic                        sw_ckpt;
   logic                        sw_rollback;
   logic     [             3:0] sw_depth;
@@ -76,6 +88,10 @@ module tb_regs;
   log_ent_t                    ev_u          [N_EV];
   logic     [NUM_COUNTERS-1:0] cnt;
   logic     [       IRQ_W-1:0] irq_set;
+  logic     [            15:0] redo_status;
+  logic     [            63:0] sb_seq;
+  logic     [            31:0] redo_gen;
+  logic     [            31:0] free_places;
 
   for (genvar k = 0; k < N_EV; k++) begin : g_ev
     assign ev[k] = ev_u[k];
@@ -103,6 +119,7 @@ module tb_regs;
       .o_enable       (enable),
       .o_start        (start),
       .i_start_done   (start_done),
+      .i_start_fail   (start_fail),
       .o_sw_ckpt      (sw_ckpt),
       .o_sw_rollback  (sw_rollback),
       .o_sw_depth     (sw_depth),
@@ -122,7 +139,11 @@ module tb_regs;
       .i_ev_valid     (ev_valid),
       .i_ev           (ev),
       .i_cnt          (cnt),
-      .i_irq_set      (irq_set)
+      .i_irq_set      (irq_set),
+      .i_redo_status  (redo_status),
+      .i_sb_seq       (sb_seq),
+      .i_redo_gen     (redo_gen),
+      .i_free_places  (free_places)
   );
 
   // ===========================================================================
@@ -211,7 +232,7 @@ module tb_regs;
   // ===========================================================================
   // Register table of the block, written out independently of the package
   // ===========================================================================
-  localparam int unsigned NREG = 58;
+  localparam int unsigned NREG = 68;
   logic [11:0] t_addr [NREG];
   logic [31:0] t_reset[NREG];
   logic [31:0] t_mask [NREG];  // writable bits, zero for RO/WO
@@ -236,7 +257,7 @@ module tb_regs;
     add_reg(n, 12'h018, 0, 0, 0);
     add_reg(n, 12'h01C, 0, 0, 0);
     add_reg(n, 12'h020, 0, 0, 0);
-    add_reg(n, 12'h024, 0, 32'h0001_FFFF, 0);
+    add_reg(n, 12'h024, 0, 32'h0003_FFFF, 0);
     add_reg(n, 12'h028, 32'd960000, 32'hFFFF_FFFF, 1);
     add_reg(n, 12'h02C, 32'd100, 32'h7F, 1);
     add_reg(n, 12'h030, 32'd65536, 32'hFFFF_FFFF, 0);
@@ -268,7 +289,8 @@ module tb_regs;
     add_reg(n, 12'h0F4, 0, 32'h3FFF_FFFF, 1);
     add_reg(n, 12'h0F8, 0, 32'hFF_FFFF, 1);
     add_reg(n, 12'h0FC, 0, 32'h3FFF_FFFF, 1);
-    for (int c = 0; c < 11; c++) add_reg(n, 12'h100 + 12'(4 * c), 0, 0, 0);
+    for (int c = 0; c < COUNTERS; c++) add_reg(n, 12'h100 + 12'(4 * c), 0, 0, 0);
+    for (int k = 0; k < 5; k++) add_reg(n, 12'h140 + 12'(4 * k), 0, 0, 0);
     add_reg(n, 12'h008, 0, 0, 0);
     check(n == NREG, $sformatf("register table holds %0d entries", n));
   endtask
@@ -284,6 +306,7 @@ module tb_regs;
     pwdata        = '0;
     pstrb         = '0;
     start_done    = 1'b0;
+    start_fail    = 1'b0;
     quiescing     = 1'b0;
     quiesce_req   = 1'b0;
     quiesce_ack   = 1'b0;
@@ -295,14 +318,49 @@ module tb_regs;
     epoch         = '0;
     ev_valid      = '0;
     for (int k = 0; k < N_EV; k++) ev_u[k] = '0;
-    cnt     = '0;
-    irq_set = '0;
-    rst_n   = 1'b0;
+    cnt         = '0;
+    irq_set     = '0;
+    redo_status = '0;
+    sb_seq      = '0;
+    redo_gen    = '0;
+    free_places = '0;
+    rst_n       = 1'b0;
     repeat (3) step();
     rst_n = 1'b1;
     // The log RAM clears itself first
     repeat (70) step();
     clear_pulses();
+  endtask
+
+  // ===========================================================================
+  // MRAM layout that passes, with 256 protected pages
+  // ===========================================================================
+  localparam int unsigned PROT_LINES = 256 * 64;
+  localparam logic [31:0] MRAM_TOP = 32'h4000_0000;
+  localparam logic [31:0] IMAGE_BASE = 32'h0000_2000;
+  localparam logic [31:0] ARENA_BASE = 32'h0040_0000;
+  localparam int unsigned ARENA_PAGES = 64;
+  localparam logic [31:0] POOL_BASE = 32'h0100_0000;
+  localparam int unsigned POOL_LINES = 36864;
+  localparam logic [31:0] FREE_RING_BASE = 32'h0200_0000;
+  localparam int unsigned FREE_RING_PAGES = 64;
+  localparam logic [31:0] TAG_BASE = 32'h0300_0000;
+
+  localparam logic [31:0] IMAGE_BYTES = 32'(2 * PROT_LINES * 64);
+  localparam logic [31:0] ARENA_BYTES = 32'(8 * ARENA_PAGES * 4096);
+  localparam logic [31:0] POOL_BYTES = 32'(POOL_LINES * 64);
+  localparam logic [31:0] FREE_RING_BYTES = 32'(FREE_RING_PAGES * 4096);
+  localparam logic [31:0] TAG_BYTES = 32'((POOL_LINES + 2 * PROT_LINES) * 16);
+
+  task automatic good_mram();
+    wr32(12'h0E0, IMAGE_BASE);
+    wr32(12'h0E4, ARENA_BASE);
+    wr32(12'h0E8, 32'(ARENA_PAGES));
+    wr32(12'h0EC, FREE_RING_BASE);
+    wr32(12'h0F0, 32'(FREE_RING_PAGES));
+    wr32(12'h0F4, POOL_BASE);
+    wr32(12'h0F8, 32'(POOL_LINES));
+    wr32(12'h0FC, TAG_BASE);
   endtask
 
   // A layout that passes every check
@@ -317,14 +375,7 @@ module tb_regs;
     wr32(12'h0D4, 32'h3);
     wr32(12'h0D8, 32'd40);
     wr32(12'h0DC, 32'd8);
-    wr32(12'h0E0, 32'h0000_0000);
-    wr32(12'h0E4, 32'h0010_0000);
-    wr32(12'h0E8, 32'd1024);
-    wr32(12'h0EC, 32'h0050_0000);
-    wr32(12'h0F0, 32'd16);
-    wr32(12'h0F4, 32'h0060_0000);
-    wr32(12'h0F8, 32'd32768);
-    wr32(12'h0FC, 32'h0090_0000);
+    good_mram();
     wr32(12'h028, 32'd2048);
     wr32(12'h02C, 32'd4);
   endtask
@@ -339,7 +390,7 @@ module tb_regs;
       step();
       n++;
     end
-    check(n <= 30, $sformatf("programming checks took %0d cycles", n));
+    check(n <= CHECK_CYCLES, $sformatf("programming checks took %0d cycles", n));
     repeat (2) step();
     rd32(12'h014);
     code = rd[7:0];
@@ -368,7 +419,7 @@ module tb_regs;
 
   task automatic expect_prog_err_case(input logic [7:0] want, input string what);
     logic [7:0] code;
-    wr32(12'h020, 32'h1_FFFF);
+    wr32(12'h020, 32'h3_FFFF);
     clear_pulses();
     try_start(code);
     check(code == want, $sformatf("%s: PROG_ERR %0d, expected %0d", what, code, want));
@@ -451,7 +502,7 @@ module tb_regs;
         12'h08C,
         12'h0BC,
         12'h0CC,
-        12'h12C,
+        12'h154,
         12'h200,
         12'hFFC,
         12'h001,
@@ -488,6 +539,96 @@ module tb_regs;
     step();
     expect_rd(12'h010, 32'h0055_056C, "STATUS from inputs 2");
     reset_dut();
+  endtask
+
+  // One MRAM register changed from the good layout, then put back
+  task automatic mram_case(input logic [11:0] addr, input logic [31:0] value,
+                           input logic [31:0] restore, input logic [7:0] want, input string what);
+    wr32(addr, value);
+    expect_prog_err_case(REDO_EN ? want : 8'd0, what);
+    stop_engine();
+    wr32(addr, restore);
+  endtask
+
+  task automatic test_mram_checks();
+    // Bases with bits [11:0] set
+    mram_case(12'h0E0, IMAGE_BASE | 32'h800, IMAGE_BASE, 8'd15, "image base bit 11");
+    mram_case(12'h0E4, ARENA_BASE | 32'h400, ARENA_BASE, 8'd15, "arena base bit 10");
+    mram_case(12'h0EC, FREE_RING_BASE | 32'h1, FREE_RING_BASE, 8'd15, "free ring base bit 0");
+    mram_case(12'h0F4, POOL_BASE | 32'h40, POOL_BASE, 8'd15, "pool base bit 6");
+    mram_case(12'h0FC, TAG_BASE | 32'h100, TAG_BASE, 8'd15, "tag base bit 8");
+    expect_prog_err_case(8'd0, "aligned MRAM bases");
+    stop_engine();
+
+    // Neighbouring areas one page into each other, then touching
+    mram_case(12'h0E0, 32'h0000_1000, IMAGE_BASE, 8'd15, "image on the superblocks");
+    mram_case(12'h0E0, 32'h0000_2000, IMAGE_BASE, 8'd0, "image after the superblocks");
+    mram_case(12'h0FC, 32'h0000_0000, TAG_BASE, 8'd15, "tags on the superblocks");
+    mram_case(12'h0E4, IMAGE_BASE + IMAGE_BYTES - 32'h1000, ARENA_BASE, 8'd15,
+              "arenas on the second image");
+    mram_case(12'h0E4, IMAGE_BASE + IMAGE_BYTES, ARENA_BASE, 8'd0, "arenas after both images");
+    mram_case(12'h0F4, ARENA_BASE + ARENA_BYTES - 32'h1000, POOL_BASE, 8'd15,
+              "pool on the eighth arena");
+    mram_case(12'h0F4, ARENA_BASE + ARENA_BYTES, POOL_BASE, 8'd0, "pool after the arenas");
+    mram_case(12'h0EC, POOL_BASE + POOL_BYTES - 32'h1000, FREE_RING_BASE, 8'd15,
+              "free ring on the pool");
+    mram_case(12'h0EC, POOL_BASE + POOL_BYTES, FREE_RING_BASE, 8'd0, "free ring after the pool");
+    mram_case(12'h0FC, FREE_RING_BASE + FREE_RING_BYTES - 32'h1000, TAG_BASE, 8'd15,
+              "tags on the free ring");
+    mram_case(12'h0FC, FREE_RING_BASE + FREE_RING_BYTES, TAG_BASE, 8'd0,
+              "tags after the free ring");
+    // The tag array covers the pool lines and both images
+    mram_case(12'h0F4, TAG_BASE + TAG_BYTES - 32'h1000, POOL_BASE, 8'd15, "pool on the tags");
+    mram_case(12'h0F4, TAG_BASE + TAG_BYTES, POOL_BASE, 8'd0, "pool after the tags");
+
+    // Each area ending one page past the top, then exactly at it
+    mram_case(12'h0E0, MRAM_TOP - IMAGE_BYTES + 32'h1000, IMAGE_BASE, 8'd15, "images past the top");
+    mram_case(12'h0E0, MRAM_TOP - IMAGE_BYTES, IMAGE_BASE, 8'd0, "images at the top");
+    mram_case(12'h0E4, MRAM_TOP - ARENA_BYTES + 32'h1000, ARENA_BASE, 8'd15, "arenas past the top");
+    mram_case(12'h0E4, MRAM_TOP - ARENA_BYTES, ARENA_BASE, 8'd0, "arenas at the top");
+    mram_case(12'h0EC, MRAM_TOP - FREE_RING_BYTES + 32'h1000, FREE_RING_BASE, 8'd15,
+              "free ring past the top");
+    mram_case(12'h0EC, MRAM_TOP - FREE_RING_BYTES, FREE_RING_BASE, 8'd0, "free ring at the top");
+    mram_case(12'h0F4, MRAM_TOP - POOL_BYTES + 32'h1000, POOL_BASE, 8'd15, "pool past the top");
+    mram_case(12'h0F4, MRAM_TOP - POOL_BYTES, POOL_BASE, 8'd0, "pool at the top");
+    mram_case(12'h0FC, MRAM_TOP - TAG_BYTES + 32'h1000, TAG_BASE, 8'd15, "tags past the top");
+    mram_case(12'h0FC, MRAM_TOP - TAG_BYTES, TAG_BASE, 8'd0, "tags at the top");
+
+    // Pool of 2P + 1 lines
+    mram_case(12'h0F8, 32'(2 * PROT_LINES), 32'(POOL_LINES), 8'd10, "pool of 2P lines");
+    mram_case(12'h0F8, 32'(2 * PROT_LINES + 1), 32'(POOL_LINES), 8'd0, "pool of 2P + 1 lines");
+
+    // Arena of META_SLOT_PAGES + ceil(N / 256) pages. 40 pages and 8 nodes
+    // give N = 312, 65 and 8 give N = 512, 65 and 7 give N = 513.
+    mram_case(12'h0E8, 32'd41, 32'(ARENA_PAGES), 8'd10, "arena of 41 pages for 40 + 2");
+    mram_case(12'h0E8, 32'd42, 32'(ARENA_PAGES), 8'd0, "arena of 42 pages for 40 + 2");
+    wr32(12'h0D8, 32'd65);
+    mram_case(12'h0E8, 32'd66, 32'(ARENA_PAGES), 8'd10, "arena of 66 pages for N = 512");
+    mram_case(12'h0E8, 32'd67, 32'(ARENA_PAGES), 8'd0, "arena of 67 pages for N = 512");
+    wr32(12'h0DC, 32'd7);
+    mram_case(12'h0E8, 32'd67, 32'(ARENA_PAGES), 8'd10, "arena of 67 pages for N = 513");
+    mram_case(12'h0E8, 32'd68, 32'(ARENA_PAGES), 8'd0, "arena of 68 pages for N = 513");
+    wr32(12'h0D8, 32'd40);
+    wr32(12'h0DC, 32'd8);
+
+    // Ring of 960 places a page against MRAM_POOL_LINES + P
+    wr32(12'h0F0, 32'd56);
+    mram_case(12'h0F8, 32'(56 * 960 - PROT_LINES + 1), 32'(POOL_LINES), 8'd10,
+              "free ring one place short");
+    mram_case(12'h0F8, 32'(56 * 960 - PROT_LINES), 32'(POOL_LINES), 8'd0,
+              "free ring just large enough");
+    mram_case(12'h0F0, 32'd55, 32'(FREE_RING_PAGES), 8'd10, "free ring of 55 pages");
+
+    // Order: depth before layout, layout before size
+    wr32(12'h0F8, 32'(2 * PROT_LINES));
+    wr32(12'h0E4, ARENA_BASE | 32'h8);
+    expect_prog_err_case(REDO_EN ? 8'd15 : 8'd0, "layout before size");
+    stop_engine();
+    wr32(12'h044, 32'h0000_0002);
+    expect_prog_err_case(8'd7, "depth before layout");
+    wr32(12'h044, 32'h0000_0402);
+    wr32(12'h0F8, 32'(POOL_LINES));
+    wr32(12'h0E4, ARENA_BASE);
   endtask
 
   task automatic test_checks();
@@ -582,14 +723,7 @@ module tb_regs;
     wr32(12'h044, 32'h0000_0402);
     wr32(12'h04C, 32'h0000_0003);
 
-    wr32(12'h0F8, 32'd32767);
-    expect_prog_err_case(REDO_EN ? 8'd10 : 8'd0, "pool below twice the lines");
-    stop_engine();
-    wr32(12'h0F8, 32'd32768);
-    wr32(12'h0F4, 32'h004F_F000);
-    expect_prog_err_case(REDO_EN ? 8'd10 : 8'd0, "pool on the arenas");
-    stop_engine();
-    wr32(12'h0F4, 32'h0060_0000);
+    test_mram_checks();
 
     // Order: the first failure in the list wins
     wr32(12'h0C8, 32'd15);
@@ -691,8 +825,82 @@ module tb_regs;
     stop_engine();
   endtask
 
+  task automatic test_start_fail();
+    reset_dut();
+    good_layout();
+    expect_prog_err_case(8'd0, "start that will fail");
+    repeat (5) step();
+    start_fail = 1'b1;
+    step();
+    start_fail = 1'b0;
+    step();
+    check(!enable, "o_enable after a failed start");
+    expect_rd(12'h008, 32'h0, "CTRL.ENABLE after a failed start");
+    expect_rd(12'h010, 32'h0, "STATUS after a failed start");
+    expect_rd(12'h014, 32'h0, "PROG_ERR after a failed start");
+    rd32(12'h020);
+    check(!rd[11] && !rd[6], $sformatf("interrupts 0x%05h after a failed start", rd));
+
+    // Off again: layout unlocked, a late start done ignored
+    wr32(12'h0E8, 32'd65);
+    expect_rd(12'h0E8, 32'd65, "layout write after a failed start");
+    wr32(12'h0E8, 32'(ARENA_PAGES));
+    start_done = 1'b1;
+    step();
+    start_done = 1'b0;
+    repeat (2) step();
+    check(!enable, "start done after a failed start");
+    rd32(12'h020);
+    check(!rd[11], "START_DONE from a late start done");
+
+    // A second start completes, and a failure pulse when on is ignored
+    expect_prog_err_case(8'd0, "start after a failed one");
+    check(n_start == 1, "start pulse after a failed start");
+    start_done = 1'b1;
+    step();
+    start_done = 1'b0;
+    step();
+    check(enable, "o_enable after the second start");
+    rd32(12'h020);
+    check(rd[11], "START_DONE after the second start");
+    start_fail = 1'b1;
+    step();
+    start_fail = 1'b0;
+    step();
+    check(enable, "start failure while enabled");
+    expect_rd(12'h010, 32'h1, "STATUS.ENABLED after a late failure");
+    stop_engine();
+  endtask
+
+  task automatic test_redo_regs();
+    logic [31:0] mix;
+    reset_dut();
+    for (int k = 0; k < 4; k++) begin
+      mix         = 32'h9E37_79B9 * 32'(k + 1);
+      redo_status = mix[31:16] ^ 16'(k * 16'h1111);
+      sb_seq      = {~mix, mix ^ 32'h5A5A_0F0F};
+      redo_gen    = {mix[15:0], mix[31:16]};
+      free_places = mix ^ 32'hFFFF_0000;
+      step();
+      expect_rd(12'h140, {16'b0, redo_status}, "REDO_STATUS");
+      expect_rd(12'h144, sb_seq[31:0], "SB_SEQ_LO");
+      expect_rd(12'h148, sb_seq[63:32], "SB_SEQ_HI");
+      expect_rd(12'h14C, redo_gen, "REDO_GEN");
+      expect_rd(12'h150, free_places, "FREE_PLACES");
+    end
+
+    // Read-only: writes ignored without an error or a PROG_ERR code
+    for (int k = 0; k < 5; k++) wr32(12'h140 + 12'(4 * k), 32'hFFFF_FFFF);
+    expect_rd(12'h140, {16'b0, redo_status}, "REDO_STATUS after a write");
+    expect_rd(12'h144, sb_seq[31:0], "SB_SEQ_LO after a write");
+    expect_rd(12'h148, sb_seq[63:32], "SB_SEQ_HI after a write");
+    expect_rd(12'h14C, redo_gen, "REDO_GEN after a write");
+    expect_rd(12'h150, free_places, "FREE_PLACES after a write");
+    expect_rd(12'h014, 32'h0, "PROG_ERR after read-only writes");
+  endtask
+
   // Events expected in the log after the queue-full run
-  int kept_cycle[$];
+  int kept_cycle [$];
   int kept_source[$];
 
   task automatic test_log();
@@ -745,9 +953,10 @@ module tb_regs;
     for (int s = 0; s < N_EV; s++) begin
       for (int k = 0; k < 8; k++) begin
         read_entry(3 + s * 8 + k);
-        check(le[0][31:16] == 16'(s * 16 + k) && le[0][11:8] == 4'(s) &&
-                  le[3][31:16] == 16'(3 + s * 8 + k), $sformatf(
-              "back-to-back source %0d event %0d", s, k));
+        check(
+            le[0][31:16] == 16'(s * 16 + k) && le[0][11:8] == 4'(s) &&
+                  le[3][31:16] == 16'(3 + s * 8 + k),
+            $sformatf("back-to-back source %0d event %0d", s, k));
       end
     end
     expect_rd(12'h060, 32'h0000_1B1B, "27 entries, no overflow");
@@ -856,7 +1065,8 @@ module tb_regs;
     repeat (20) step();
     rd32(12'h060);
     check(rd[16] && int'(rd[6:0]) == kept_cycle.size(), $sformatf(
-          "queue full: %0d entries, expected %0d, OVERFLOW %0d", rd[6:0], kept_cycle.size(), rd[16]));
+          "queue full: %0d entries, expected %0d, OVERFLOW %0d", rd[6:0], kept_cycle.size(), rd[16]
+          ));
     for (int i = 0; i < kept_cycle.size(); i++) begin
       read_entry((40 + i) % 64);
       check(le[0][31:16] == 16'(kept_cycle[i] * 16 + kept_source[i]), $sformatf(
@@ -881,7 +1091,7 @@ module tb_regs;
 
   task automatic test_counters();
     reset_dut();
-    for (int n = 0; n < NUM_COUNTERS; n++) begin
+    for (int n = 0; n < COUNTERS; n++) begin
       for (int k = 0; k <= n; k++) begin
         cnt[n] = 1'b1;
         step();
@@ -893,7 +1103,9 @@ module tb_regs;
     repeat (5) step();
     cnt = '0;
     step();
-    for (int n = 0; n < NUM_COUNTERS; n++) expect_rd(12'h100 + 12'(4 * n), 32'(n + 6), "counter");
+    for (int n = 0; n < COUNTERS; n++) begin
+      expect_rd(12'h100 + 12'(4 * n), 32'(n + 6), $sformatf("counter %0d", n));
+    end
 
     // Saturation
     u_dut.cnt_r[4] = 32'hFFFF_FFFD;
@@ -901,12 +1113,18 @@ module tb_regs;
     repeat (5) step();
     cnt[4] = 1'b0;
     expect_rd(12'h110, 32'hFFFF_FFFF, "saturated counter");
+    u_dut.cnt_r[15] = 32'hFFFF_FFFE;
+    cnt[15] = 1'b1;
+    repeat (3) step();
+    cnt[15] = 1'b0;
+    expect_rd(12'h13C, 32'hFFFF_FFFF, "saturated counter 15");
+    expect_rd(12'h138, 32'd20, "counter 14 beside a saturated one");
 
     // Cleared at start
     good_layout();
     wr32(12'h008, 32'h1);
     repeat (60) step();
-    for (int n = 0; n < NUM_COUNTERS; n++) expect_rd(12'h100 + 12'(4 * n), 32'h0, "cleared");
+    for (int n = 0; n < COUNTERS; n++) expect_rd(12'h100 + 12'(4 * n), 32'h0, "cleared");
     stop_engine();
   endtask
 
@@ -935,6 +1153,28 @@ module tb_regs;
     wr32(12'h00C, 32'h1);
     repeat (2) step();
     check(irq, "PROG_ERR interrupt");
+
+    // POINT_LOST, the top bit
+    wr32(12'h020, 32'hFFFF_FFFF);
+    wr32(12'h024, 32'(1) << 17);
+    repeat (2) step();
+    check(!irq, "interrupt with only POINT_LOST enabled");
+    irq_set = IRQ_W'(1) << IRQ_POINT_LOST;
+    step();
+    irq_set = '0;
+    repeat (2) step();
+    check(irq, "POINT_LOST interrupt not raised");
+    expect_rd(12'h020, 32'h0002_0000, "IRQ_STATUS.POINT_LOST");
+    apb(1'b1, 12'h020, 32'hFFFF_FFFF, 4'b1011);
+    expect_rd(12'h020, 32'h0002_0000, "POINT_LOST cleared by other lanes");
+    apb(1'b1, 12'h020, 32'h0002_0000, 4'b0100);
+    repeat (2) step();
+    check(!irq, "POINT_LOST interrupt after W1C");
+    expect_rd(12'h020, 32'h0, "IRQ_STATUS after POINT_LOST W1C");
+    irq_set = '1;
+    step();
+    irq_set = '0;
+    expect_rd(12'h020, 32'(2 ** IRQ_BITS - 1), "every interrupt bit");
   endtask
 
   task automatic test_scrub();
@@ -964,6 +1204,8 @@ module tb_regs;
     test_status_inputs();
     test_checks();
     test_enabled();
+    test_start_fail();
+    test_redo_regs();
     test_log();
     test_counters();
     test_irq();

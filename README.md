@@ -5,8 +5,10 @@ It sits between a shared L2 cache and the DRAM controller of a spacecraft SoC.
 Before the first write to a protected 64-byte line in each undo interval lands,
 the engine logs the old line as a CRC-checked record in a DRAM ring. A rollback
 replays the ring backwards, checking every record, and returns the protected
-regions to the start of a chosen interval. The redo path to MRAM is specified
-but not built in this release.
+regions to the start of a chosen interval. The units of the redo path to MRAM
+(copier, free-list manager, committer with its node mover and superblock
+writer, base apply) are built and tested on their own, but are not yet
+connected at the top level, so the MRAM port stays idle in this release.
 
 ```
         L2 (AXI4 slave)   hint        APB4      err[15:0]
@@ -42,7 +44,9 @@ but not built in this release.
 | APB4 registers, programming checks, error log, counters, interrupts, C header | Built |
 | SECDED on every internal RAM over 4,096 bits, with background scrubbing | Built |
 | Region guard on every engine write | Built |
-| Redo checkpoints to MRAM (copier, free list, committer, consolidator, restore) | Not built |
+| Trie walker with eight pipelined previous-trie claims, forward lookup in parallel with the current-trie walk, folds and a recoverable lost trie | Built |
+| Redo copier, MRAM free-list manager, metadata committer (post-order node copy, superblocks), base apply engine | Built and tested as units; not connected at the top level |
+| Consolidator and recovery from MRAM (`CMD.RESTORE`, REDO policy) | Not built |
 
 ## Layout
 
@@ -65,36 +69,42 @@ but not built in this release.
 | `make mutants` | The mutant table against each unit's test (deliberate test bugs, applied to copies) |
 | `make model` | Murphi models with rumur, outside CI (`apt-get install rumur`) |
 | `make synth` | Synthesis and static timing on IHP SG13G2, outside CI |
+| `make pnr` | OpenROAD flow on IHP SG13G2 through global placement with repair, unit by unit, outside CI |
 
 CI (`.ci/run`) runs `make lint elab mutants test`.
 
 ## Measured results
 
-Every figure below was printed by `make test`, at a fixed DRAM latency with
-random backpressure off.
+Every figure below was printed by `make test` at a fixed DRAM latency with
+random backpressure off, except where a unit test is named.
 
 | Target | Specification | Measured | Test |
 |---|---|---|---|
-| Added write latency, line already logged | at most 2 cycles | 2 cycles | `fast_path` |
+| Added write latency, line already logged | at most 2 cycles | 2 cycles | `fast_path`, `stream_latency` |
 | Logged-write throughput | one line every 4 cycles | 4.00 cycles per line | `fast_path` |
-| First writes, sequential lines, DRAM latency 40 | one line every 12 cycles | 9.75 cycles per line (10.14 from the first AW) | `first_write_seq` |
-| First writes, a new page per write, DRAM latency 40 | one line every 12 cycles | 10.27 cycles per line in steady state (13.42 from the first AW over 64 lines) | `first_write_page` |
+| First writes, sequential lines, DRAM latency 40, 512 lines | one line every 12 cycles | 9.79 in steady state, 10.18 from the first AW | `first_write_seq` |
+| First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 12.74 in steady state, 13.12 from the first AW (missed) | `first_write_page` |
 | Undo replay, full build | one line every 10 cycles | 5.32 cycles per line | `rollback_basic` |
-| Undo replay, undo-only build | one line every 10 cycles | 10.52 cycles per line (missed, see below) | `rollback_basic` (undo-only) |
+| Undo replay, undo-only build | one line every 10 cycles | 10.52 cycles per line (missed) | `rollback_basic` (undo-only) |
+| Redo copy, 8 claims, DRAM and MRAM latency 40 | one line every 8 cycles | 7.27 to 7.35 cycles per line | unit test `copier` |
+| Base apply, MRAM latency 40 | background | 6.1 cycles per line (7.6 with the pointer returns) | unit test `apply` |
+| Trie claims, 8 in flight, resident leaf | a claim every 4 to 6 cycles | 3.05 cycles per claim | unit test `trie` |
 
-The Murphi models pass at their documented sizes (`make model`, see
-`doc/models.rst`). `make synth` runs, but its timing is not yet usable
-(see below).
+Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Redo path not built | The copier, free-list manager, committer, consolidator and redo recovery are specified (interface specification, section 10) but not implemented. The MRAM port carries nothing, the forwarding window closes at once, the REDO policy is refused and `CMD.RESTORE` returns `NOT_BUILT`. A failing record in the full build stops the rollback with DRAM partly rolled back and reports the failure, because the redo recovery it escalates to does not exist. |
-| Undo-only replay rate missed | The undo-only build reads and checks every record before it writes any line, so two passes share the read channel: 10.52 cycles per line against the specification's 10 (`make test`, `rollback_basic` on the undo-only build, listed as known-fail). The write pass alone runs at 7.1 cycles per line (unit test `recov`). |
-| Timing at 96 MHz not established | `make synth` completes on IHP SG13G2 with the SRAM macros, but nets of several thousand loads (reset, the trie cache's request and frame tables) are left unbuffered by the hierarchical synthesis, so its slack figures (WNS -359 ns) describe fan-out, not logic depth. No placement has been run, and `make pnr` does not exist yet. The trie cache's frame tables should be rewritten as packed vectors with decoded enables. |
+| Redo cluster not connected at the top level | The copier, free list, committer and base apply pass their unit tests, but when they were connected at the top level several tests failed (a write decision changed while the filter stalled under the full capture, a trie read answered with no read outstanding, a stop while a redo job runs, first writes slowed to 17 cycles per line by the capture). The top level therefore ties the cluster off: the MRAM port is idle, the forwarding window closes at once and no superblock is written. The 21 redo tests in `dv/tests.list` are listed as known-fail for this reason. |
+| Consolidator and recovery from MRAM not built | `CMD.RESTORE` returns `NOT_BUILT`, the REDO policy is refused, and a failing record in a full-build rollback stops the rollback with DRAM partly rolled back. |
+| First writes on a new page miss the target | 12.74 cycles per line in steady state and 13.12 from the first AW over 512 lines against 12 (`first_write_page`, known-fail). Inside the forwarding window the walker alone needs 8.52 cycles per operation (unit test `trie`). |
+| Undo-only replay rate missed | 10.52 cycles per line against 10 after a second attempt (the check pass now reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
+| Lone hint after start | The first hint after a start takes 544 cycles to its record against the specified bound of 440 at DRAM latency 40 (`hint_bound`, known-fail); hints under load take 57 to 71 cycles. |
+| Timing at 96 MHz not closed | Placed figures exist for three units only (`make pnr`); `fj_undo_wr` and `fj_mem_port` have failing paths (see `doc/synthesis.rst`). The CRC-32C step was rewritten as parallel XOR trees after that run and is not yet re-timed. |
+| `fj_commit.sv` over the size rule | About 1,000 lines of logic against the house limit of about 600; `fj_trie_walk.sv` is close to it. |
 | Coverage and formal targets not built | `make coverage` and `make formal` are not written yet. |
-| Three open mutant survivors | M12 (`o_idle` of the undo-log writer during reset is unspecified), M22 (a one-cycle W delay in a rare buffer state, not checked by any test) and M31 (the replay engine's done flag in reset, which looks equivalent but is not proved) survive their unit tests and are listed in `dv/mutants/known.tsv`. M02 is proved equivalent with eqy and waived. |
-| CI time | A clean-clone run of `.ci/run` took about 25 minutes on 8 cores, most of it `make mutants`; on 2 cores `make test` alone took about 30 minutes. The aim is 10 minutes on 2 cores. |
-| Icarus and assertions | Icarus does not run the concurrent assertions, so they are checked only in the Verilator runs. |
-| Trie claim path | Previous-trie claims are served one at a time and have not been checked against the copier's needs, because the copier is not built. |
+| Mutant survivors and undecided rows | M34 (the copier's return valid set in reset) and M36 (the free list's packer dirty flag set in reset) are open survivors in `dv/mutants/known.tsv`. M26 to M30 run the trie unit test, which fails on the unmutated design (its window-rate check), so their kills decide nothing until that test passes. M02 is waived with an eqy proof. |
+| Trie unit test | Fails one check: the walker needs 8.52 cycles per first write inside the forwarding window against its 8-cycle budget (known-fail in `dv/tests.list`). |
+| CI time | Last measured at 35 minutes under `taskset -c 0,1` with other builds on the machine (about 20 minutes of processor time); not measured on an idle 2-core machine. |
+| Icarus and assertions | Icarus does not run the concurrent assertions, and the hint-bound test runs on Verilator only. |

@@ -104,7 +104,7 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Timing at 96 MHz not closed | Placed figures exist for three units only (`make pnr`); `fj_undo_wr` and `fj_mem_port` have failing paths (see `doc/synthesis.rst`). The CRC-32C step was rewritten as parallel XOR trees after that run and is not yet re-timed. |
 | `fj_commit.sv` over the size rule | About 1,000 lines of logic against the house limit of about 600; `fj_trie_walk.sv` is close to it. |
 | Coverage and formal targets not built | `make coverage` and `make formal` are not written yet. |
-| Mutant survivors and undecided rows | M34 (the copier's return valid set in reset) and M36 (the free list's packer dirty flag set in reset) are open survivors in `dv/mutants/known.tsv`. M26 to M30 run the trie unit test, which fails on the unmutated design (its window-rate check), so their kills decide nothing until that test passes. M02 is waived with an eqy proof. |
+| Mutant survivors and undecided rows | M34 (the copier's return valid set in reset) and M36 (the free list's packer dirty flag set in reset) are open survivors in `dv/mutants/known.tsv`. M26 to M30 run the trie unit test, which fails on the unmutated design (its window-rate check), so their kills decide nothing until that test passes. M02 is waived with an eqy proof. M20 is reported line-gone, because formatting changed the spacing of its line; the table keeps it until a replacement row is drawn. |
 | Trie unit test | Fails one check: the walker needs 8.52 cycles per first write inside the forwarding window against its 8-cycle budget (known-fail in `dv/tests.list`). |
-| CI time | Last measured at 35 minutes under `taskset -c 0,1` with other builds on the machine (about 20 minutes of processor time); not measured on an idle 2-core machine. |
+| CI time | A clean-clone run of `.ci/run` took 15 minutes on 8 cores (`JOBS` = 8, 80 minutes of processor time). It has not been measured on an idle 2-core machine, where the aim is 10 minutes and the processor time suggests about 40. |
 | Icarus and assertions | Icarus does not run the concurrent assertions, and the hint-bound test runs on Verilator only. |

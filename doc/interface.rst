@@ -842,6 +842,13 @@ The event codes are listed below.
      - REDO_COMMIT
      - Generation of the committed trie; address = superblock sequence
        number [35:0]
+   * - 0x12
+     - RESTORE_DONE
+     - Prefix length; address = chosen sequence number [35:0]
+   * - 0x13
+     - RESTORE_FAILED
+     - 1 no recovery point, 2 line failed in the apply pass; address 0 or
+       line address
    * - 0x14
      - RING_LINE_BAD
      - MRAM address of the ring line
@@ -852,6 +859,10 @@ The event codes are listed below.
    * - 0x16
      - BASE_APPLIED
      - Base generation after the apply
+   * - 0x17
+     - RESTORE_OTHER
+     - Prefix length of the superblock not chosen; address = its sequence
+       number [35:0]
 
 6.6 Counters
 ------------
@@ -918,6 +929,15 @@ DRAM unlogged, because the engine is disabled.
 
 Writing ``CTRL.ENABLE`` = 0 stops logging at once. Writes already decided
 finish normally, and the retained intervals are discarded.
+
+In builds with ``REDO_EN`` = 1 a stop also abandons the redo checkpoint in
+progress, a base apply in progress and the forwarding window. The engine
+issues no new MRAM burst after the stop, waits for the responses of every
+burst in flight, and then leaves the MRAM port idle. The superblocks are left
+as they were, so the newest committed checkpoint stays a recovery point. No
+``REDO_ABORT`` is logged for it. ``REDO_STATUS`` bits [11:6] stay high
+until the MRAM responses are in, and a start written before they fall is
+refused with ``BUSY``.
 
 7.3 Freeze
 ----------
@@ -1236,7 +1256,8 @@ In a redo build the start (3.1) also runs the steps below before
 
 The new current trie then has every protected line folded into it (10.8),
 so its checkpoint is marked full. Until that checkpoint is committed no
-recovery point exists.
+recovery point exists. The first redo boundary after a start waits until
+this capture is finished (3.5).
 
 10.5 Commit order
 -----------------
@@ -1452,3 +1473,55 @@ Prefix i is a recovery point when the base image is valid or i is at least
 boundary that ends the last generation of entry i-1 (or the base
 generation for prefix 0), that is at the advance at which ``GEN`` became that
 generation plus one.
+
+10.12 Restore
+-------------
+
+A restore writes the protected regions back to one recovery point (10.11)
+from MRAM. It is started by ``CMD.RESTORE`` with ``POSITION`` p, by the REDO
+policy of an error class with its ``DEPTH`` field as p, and by a record that
+fails its check during an undo rollback in a redo build (p = 0). p = 0 asks
+for the newest recovery point of a superblock and p = k for the one k
+entries shorter. A restore runs under a ``ROLLBACK`` quiesce once every
+accepted write and every MRAM write has completed. Written while
+``CTRL.ENABLE`` is 0, for example after a power loss, ``CMD.RESTORE`` first
+runs the programming checks of 6.3 and leaves the engine enabled.
+
+The validate pass writes nothing. Both slots are read, and a superblock is
+taken further only when it is valid (10.3.4) and its regions equal the
+programmed regions. Its chain entries are then checked oldest first. An
+entry passes when every node reachable from its root has a header whose
+CRC matches and whose level, prefix and generation agree with its place in
+the trie and the entry (generation from the entry's first to its last), every
+child number is below the entry's node count, and every valid leaf entry
+points to a pool line whose tag passes (CRC, line address equal to the
+entry's line, pointer equal to p). If the base image is valid, the tag of
+every base line of the area in use must pass as well, or the superblock
+gives no recovery point. The valid prefix of a superblock ends before its
+first entry that fails. In each superblock the recovery point that p selects
+within the valid prefix is taken, and of the two the one ending at the later
+redo boundary (higher last generation, then higher sequence number) is
+chosen. The other one, if it exists, is reported with event
+``RESTORE_OTHER``. If neither superblock gives a recovery point, the restore
+fails with ``RESTORE_FAILED`` and DRAM is not written.
+
+The apply pass copies the base image of the area in use, if valid, line j
+to protected line j, and then writes every valid leaf entry of each chosen
+trie, oldest first, from its pool line to its line. Several MRAM reads are
+outstanding at any time. A line read again in this pass is checked against
+its tag again, and a failure there ends the restore with
+``RESTORE_FAILED`` (detail 2) after the lines written so far. Then a
+superblock holding the chosen prefix and the chosen superblock's free list,
+with the next sequence number, is written to the slot of the chosen
+superblock and then, with the sequence number after it, to the other slot.
+The build slots are formatted, the undo ring and the filter are cleared, and
+a new redo generation starts with an empty current trie. ``RESTORE_DONE``
+(detail: prefix length, address: chosen sequence number) and its interrupt
+end the restore, and the quiesce is released. Lines referenced only by
+entries beyond the chosen prefix stay out of the free list until the next
+start.
+
+An error event during a restore is logged. A REDO request with a larger p
+abandons the restore and starts it again from the validate pass. Any other
+request waits for the restore to end. In this release the restore engine is
+built and tested on its own and is not yet connected.

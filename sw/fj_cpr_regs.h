@@ -265,6 +265,7 @@
 #define FJ_CPR_EV_RING_LINE_BAD     0x14u
 #define FJ_CPR_EV_POINT_LOST        0x15u
 #define FJ_CPR_EV_BASE_APPLIED      0x16u
+#define FJ_CPR_EV_RESTORE_OTHER     0x17u
 
 /* Detail values of EV_REDO_ABORT */
 #define FJ_CPR_RABORT_MRAM          1u

@@ -601,7 +601,8 @@ package fj_cpr_pkg;
     EV_RESTORE_FAILED    = 8'h13,
     EV_RING_LINE_BAD     = 8'h14,
     EV_POINT_LOST        = 8'h15,
-    EV_BASE_APPLIED      = 8'h16
+    EV_BASE_APPLIED      = 8'h16,
+    EV_RESTORE_OTHER     = 8'h17
   } event_e;
 
   // Redo abort causes (detail field of EV_REDO_ABORT)

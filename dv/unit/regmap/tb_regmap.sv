@@ -193,6 +193,7 @@ module tb_regmap;
     cmp("EV_RING_LINE_BAD", int'(EV_RING_LINE_BAD));
     cmp("EV_POINT_LOST", int'(EV_POINT_LOST));
     cmp("EV_BASE_APPLIED", int'(EV_BASE_APPLIED));
+    cmp("EV_RESTORE_OTHER", int'(EV_RESTORE_OTHER));
     cmp("ACT_LOG", int'(ACT_LOG));
     cmp("ACT_IRQ", int'(ACT_IRQ));
     cmp("ACT_UNDO", int'(ACT_UNDO));

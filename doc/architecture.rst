@@ -83,6 +83,10 @@ undo-log writer in order:
 * the undo-log writer opens the new interval's ring segment when the mark
   arrives.
 
+There is at most one mark in the stream ahead of the filter. While the
+interceptor still holds a mark (``o_mark_pend``), the scheduler raises no new
+quiesce request, because the next advance would change the epoch under it.
+
 Hazards do not gate decisions. A write is decided at once, and its release
 to DRAM waits both for its decision and for every older interceptor entry on
 its line. The old-line read of a first write must see every older write to

@@ -101,7 +101,9 @@ Any other hint is accepted and dropped.
 An AW or hint accepted in the cycle of ``i_advance`` belongs to the old epoch.
 From the next cycle a mark ``{DEC_MARK, 0, 0, i_epoch}`` is presented and
 held until ``i_dec_ready``, and no AW or hint is accepted until it is taken.
-A pending mark is dropped while ``i_enable`` is low.
+A pending mark is dropped while ``i_enable`` is low. ``o_mark_pend`` is high
+while a mark waits, and the scheduler raises no new quiesce request then, so
+``i_advance`` never comes with a mark still pending.
 
 2.4 Reads
 ---------

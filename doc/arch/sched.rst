@@ -98,6 +98,9 @@ The scheduler has the ports below, besides ``i_clk`` and ``i_rst_n``.
    * - ``i_freeze``
      - in
      - Hold a ``CHECKPOINT`` quiesce with no advance
+   * - ``i_mark_pend``
+     - in
+     - The interceptor still holds the mark of the last advance
    * - ``i_slot_ready``, ``i_redo_hold``
      - in
      - Redo boundary allowed
@@ -110,6 +113,13 @@ The scheduler has the ports below, besides ``i_clk`` and ``i_rst_n``.
    * - ``o_quiescing``
      - out
      - ``o_quiesce_req`` or ``i_quiesce_ack`` is high
+
+No quiesce request is raised from idle while ``i_mark_pend`` is high. The
+filter can hold the mark for a long time when its miss queue is full, and a
+second advance in that time would change the epoch that the mark carries, so
+one interval would never be seen by the filter. A checkpoint, rollback or
+freeze that comes meanwhile is served once the mark is taken, in the usual
+order of priority.
 
 3 Rollback and freeze
 =====================

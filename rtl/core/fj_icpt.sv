@@ -70,6 +70,7 @@ module fj_icpt
     output logic     o_dec_valid,
     input  logic     i_dec_ready,
     output dec_req_t o_dec,
+    output logic     o_mark_pend,
     input  logic     i_rel_flt_valid,
     input  ent_t     i_rel_flt_ent,
     input  logic     i_rel_trie_valid,
@@ -264,7 +265,8 @@ module fj_icpt
     end
   end
 
-  assign dec_fire = o_dec_valid && i_dec_ready;
+  assign dec_fire    = o_dec_valid && i_dec_ready;
+  assign o_mark_pend = mark_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -516,6 +518,10 @@ module fj_icpt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !dec_stall_r || !i_enable || (o_dec_valid && o_dec.kind == DEC_MARK && o_dec == dec_prev_r))
   else $error("fj_icpt: decision changed while stalled");
+
+  a_one_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_advance && i_enable && mark_pending_r))
+  else $error("fj_icpt: advance while the previous mark is pending");
 
   a_dec_only_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -28,6 +28,7 @@ module fj_sched
     output logic o_rb_quiesced,
     input  logic i_rb_done,
     input  logic i_freeze,
+    input  logic i_mark_pend,
 
     // Redo boundary
     input  logic i_slot_ready,
@@ -115,8 +116,13 @@ module fj_sched
     do_rb_adv   = 1'b0;
 
     case (state_r)
+      // No new quiesce starts while the interceptor still holds the mark of
+      // the previous advance, because a second advance would change the
+      // epoch under that mark and the filter would never see the first one.
       S_IDLE: begin
-        if (i_rb_req) begin
+        if (i_mark_pend) begin
+          state_nxt = S_IDLE;
+        end else if (i_rb_req) begin
           state_nxt = S_RB_WAIT;
           mode_nxt  = QMODE_ROLLBACK;
         end else if (i_freeze) begin
@@ -360,6 +366,10 @@ module fj_sched
       o_quiesce_mode
   ))
   else $error("fj_sched: mode changed while acknowledged");
+
+  a_no_advance_on_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_advance && i_mark_pend))
+  else $error("fj_sched: advance while the previous mark is pending");
 
   a_epoch_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_epoch != $past(

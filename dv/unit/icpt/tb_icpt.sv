@@ -77,6 +77,7 @@ module tb_icpt;
   logic         advance = 0;
   logic dec_valid, dec_ready = 0;
   dec_req_t dec;
+  logic     mark_pend;
   logic     rel_valid[3];
   ent_t     rel_ent  [3];
   logic dram_aw_valid, dram_aw_ready;
@@ -144,6 +145,7 @@ module tb_icpt;
       .o_dec_valid       (dec_valid),
       .i_dec_ready       (dec_ready),
       .o_dec             (dec),
+      .o_mark_pend       (mark_pend),
       .i_rel_flt_valid   (rel_valid[0]),
       .i_rel_flt_ent     (rel_ent[0]),
       .i_rel_trie_valid  (rel_valid[1]),
@@ -879,12 +881,13 @@ module tb_icpt;
         end
       end
 
-      // Interval advance, the epoch changes after the advance cycle
+      // Interval advance, the epoch changes after the advance cycle. Like the
+      // scheduler, no advance is made while the previous mark is pending.
       if (advance) begin
         advance = 0;
         epoch.gin = epoch.gin + 1;
         epoch.stamp = epoch.stamp + 1;
-      end else if (($urandom % 1000) < advance_pct) begin
+      end else if (!mark_pend && !mark_owed && ($urandom % 1000) < advance_pct) begin
         advance = 1;
       end
 

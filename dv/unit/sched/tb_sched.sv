@@ -77,6 +77,7 @@ module tb_sched;
   logic   boundary;
   logic   timeout;
   logic   quiescing;
+  logic   mark_pend;
 
   fj_sched u_dut (
       .i_clk          (clk),
@@ -96,6 +97,7 @@ module tb_sched;
       .o_rb_quiesced  (rb_quiesced),
       .i_rb_done      (rb_done),
       .i_freeze       (freeze),
+      .i_mark_pend    (mark_pend),
       .i_slot_ready   (slot_ready),
       .i_redo_hold    (redo_hold),
       .i_hold_commit  (hold_commit),
@@ -136,6 +138,26 @@ module tb_sched;
       ack_count <= 0;
     end else begin
       ack_count <= 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interceptor model: each mark is taken mark_hold cycles after it appears
+  // ---------------------------------------------------------------------------
+  int mark_hold;
+  int mark_left;
+
+  always @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      mark_pend <= 1'b0;
+      mark_left <= 0;
+    end else if (advance) begin
+      if (mark_pend) fail("advance while the previous mark is pending");
+      mark_pend <= 1'b1;
+      mark_left <= mark_hold;
+    end else if (mark_pend) begin
+      if (mark_left == 0) mark_pend <= 1'b0;
+      else mark_left <= mark_left - 1;
     end
   end
 
@@ -352,6 +374,7 @@ module tb_sched;
     slot_ready          = 1'b1;
     redo_hold           = 1'b0;
     ack_delay           = 3;
+    mark_hold           = 0;
     last_adv            = 0;
     advances            = 0;
     boundaries          = 0;
@@ -652,6 +675,28 @@ module tb_sched;
     wait_quiet();
     cfg.redo_ratio <= 7'd3;
     if (mids == 0) fail("o_mid never pulsed");
+
+    // Stalled mark: a checkpoint that comes due waits until the mark is taken
+    $display("[10] stalled mark");
+    cfg.undo_period <= 32'd100_000;
+    mark_hold = 400;
+    wait_quiet();
+    sw_ckpt <= 1'b1;
+    @(posedge clk);
+    sw_ckpt <= 1'b0;
+    wait_advances(1, 200);
+    a0 = last_adv;
+    n = advances;
+    force_ckpt <= 1'b1;
+    @(posedge clk);
+    force_ckpt <= 1'b0;
+    cycles(300);
+    if (advances != n || qreq) fail("checkpoint quiesce started with the mark pending");
+    wait_advances(1, 400);
+    if (last_adv - a0 <= 400) fail($sformatf("advance %0d cycles after the previous one", last_adv - a0));
+    mark_hold = 0;
+    cfg.undo_period <= PERIOD;
+    wait_quiet();
 
     $display("advances %0d (checkpoint %0d, rollback %0d), boundaries %0d, timeouts %0d, mids %0d, overruns %0d",
              advances, ck_advances, rb_advances, boundaries, timeouts, mids, overruns);

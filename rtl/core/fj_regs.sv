@@ -54,7 +54,8 @@ module fj_regs
     input  logic     [            15:0] i_redo_status,
     input  logic     [            63:0] i_sb_seq,
     input  logic     [            31:0] i_redo_gen,
-    input  logic     [            31:0] i_free_places
+    input  logic     [            31:0] i_free_places,
+    input  logic                        i_redo_busy
 );
 
   localparam int unsigned N_SRC = N_EV + 2;
@@ -268,7 +269,7 @@ module fj_regs
   assign cmd_write  = write && (i_apb_paddr == REG_CMD);
   assign cmd_bits   = i_apb_pwdata[3:0];
   assign cmd_depth  = i_apb_pwdata[CMD_DEPTH_LSB+:4];
-  assign check_start = ctrl_on && (en_state_r == EN_OFF);
+  assign check_start = ctrl_on && (en_state_r == EN_OFF) && !i_redo_busy;
   assign check_pass = check_done && (en_state_r == EN_CHECK) && (check_code == PERR_NONE);
   assign check_fail = check_done && (en_state_r == EN_CHECK) && (check_code != PERR_NONE);
 
@@ -280,6 +281,8 @@ module fj_regs
     if (write && is_rw_star && locked) begin
       apb_perr = PERR_CHANGE_ENABLED;
     end else if (ctrl_off && locked && i_rollback) begin
+      apb_perr = PERR_BUSY;
+    end else if (ctrl_on && (en_state_r == EN_OFF) && i_redo_busy) begin
       apb_perr = PERR_BUSY;
     end else if (cmd_write && ($countones(cmd_bits) > 1)) begin
       apb_perr = PERR_BUSY;
@@ -329,7 +332,7 @@ module fj_regs
       if (do_rollback) depth_r <= cmd_depth;
 
       unique case (en_state_r)
-        EN_OFF: if (check_start) en_state_r <= EN_CHECK;
+        EN_OFF:  if (check_start) en_state_r <= EN_CHECK;
         EN_CHECK: begin
           if (check_pass) en_state_r <= EN_STARTING;
           else if (check_fail) en_state_r <= EN_OFF;
@@ -338,7 +341,7 @@ module fj_regs
           if (i_start_fail) en_state_r <= EN_OFF;
           else if (i_start_done) en_state_r <= EN_ON;
         end
-        EN_ON: ;
+        EN_ON:   ;
         default: en_state_r <= EN_OFF;
       endcase
       // Logging stops in the cycle of the write

@@ -212,7 +212,10 @@ module fj_cpr_top
   node_t                        prev_int_count;
   node_t                        prev_leaf_count;
   logic                         prev_synced;
+  logic                         prev_flushed;
+  logic                         mark_pend;
   logic                         prev_drop;
+  logic                         fwd_exhausted_walk;
   logic                         trie_lost;
   pa_t                          lost_addr;
   logic                         trie_idle;
@@ -406,7 +409,8 @@ module fj_cpr_top
       .i_redo_status  (redo_status),
       .i_sb_seq       (sb_seq),
       .i_redo_gen     (redo_gen),
-      .i_free_places  (free_places)
+      .i_free_places  (free_places),
+      .i_redo_busy    (1'b0)
   );
 
   // ===========================================================================
@@ -430,6 +434,7 @@ module fj_cpr_top
       .o_rb_quiesced  (rb_quiesced),
       .i_rb_done      (rb_done),
       .i_freeze       (freeze),
+      .i_mark_pend    (mark_pend),
       .i_slot_ready   (slot_ready),
       .i_redo_hold    (redo_hold_job),
       .i_hold_commit  (redo_hold_commit),
@@ -512,6 +517,7 @@ module fj_cpr_top
       .o_dec_valid       (dec_valid),
       .i_dec_ready       (dec_ready),
       .o_dec             (dec),
+      .o_mark_pend       (mark_pend),
       .i_rel_flt_valid   (rel_flt_valid),
       .i_rel_flt_ent     (rel_flt_ent),
       .i_rel_trie_valid  (rel_trie_valid),
@@ -592,6 +598,7 @@ module fj_cpr_top
       .o_fwd_ent         (fwd_dec_ent),
       .o_fwd             (fwd_dec),
       .o_fwd_ptr         (fwd_dec_ptr),
+      .o_fwd_exhausted   (fwd_exhausted_walk),
       .i_pclaim_valid    (pclaim_valid),
       .o_pclaim_ready    (pclaim_ready),
       .i_pclaim_line     (pclaim_line),
@@ -613,6 +620,7 @@ module fj_cpr_top
       .o_prev_int_count  (prev_int_count),
       .o_prev_leaf_count (prev_leaf_count),
       .o_prev_synced     (prev_synced),
+      .o_prev_flushed    (prev_flushed),
       .i_prev_drop       (prev_drop),
       .o_dram_aw_valid   (d_aw_valid[DSRC_TRIE]),
       .i_dram_aw_ready   (d_aw_ready[DSRC_TRIE]),
@@ -943,7 +951,7 @@ module fj_cpr_top
     logic unused_redo;
     assign unused_redo = ^{pclaim_ready, pclaim_rsp_valid, pclaim_rsp, fold_ready, alloc_take,
                            prev_slot, prev_valid, prev_gen, prev_int_count, prev_leaf_count,
-                           prev_synced, claim_ready, claim_granted, undo_fwd_idle,
+                           prev_synced, prev_flushed, fwd_exhausted_walk, claim_ready, claim_granted, undo_fwd_idle,
                            undo_fwd_error, fwd_exhausted, rb_folded, sched_mid, sched_overrun,
                            redo_ar_ready, redo_on};
 
@@ -1172,7 +1180,7 @@ module fj_cpr_top
                            i_m_mram_axi_rresp, i_m_mram_axi_rlast, m_aw_valid, m_aw,
                            m_w_valid, m_w, m_ar_valid, m_ar, redo_ar_ready, pclaim_ready,
                            pclaim_rsp_valid, pclaim_rsp, fold_ready, alloc_take, prev_valid,
-                           prev_slot, prev_gen, prev_int_count, prev_leaf_count, prev_synced,
+                           prev_slot, prev_gen, prev_int_count, prev_leaf_count, prev_synced, prev_flushed, fwd_exhausted_walk,
                            claim_ready, claim_granted, undo_fwd_idle, undo_fwd_error,
                            fwd_exhausted, rb_folded, sched_mid, sched_overrun, cnt_fwd,
                            redo_on};

@@ -92,6 +92,7 @@ module tb_regs;
   logic     [            63:0] sb_seq;
   logic     [            31:0] redo_gen;
   logic     [            31:0] free_places;
+  logic                        redo_busy;
 
   for (genvar k = 0; k < N_EV; k++) begin : g_ev
     assign ev[k] = ev_u[k];
@@ -143,7 +144,8 @@ module tb_regs;
       .i_redo_status  (redo_status),
       .i_sb_seq       (sb_seq),
       .i_redo_gen     (redo_gen),
-      .i_free_places  (free_places)
+      .i_free_places  (free_places),
+      .i_redo_busy    (redo_busy)
   );
 
   // ===========================================================================
@@ -324,6 +326,7 @@ module tb_regs;
     sb_seq      = '0;
     redo_gen    = '0;
     free_places = '0;
+    redo_busy = 1'b0;
     rst_n       = 1'b0;
     repeat (3) step();
     rst_n = 1'b1;
@@ -869,6 +872,22 @@ module tb_regs;
     step();
     check(enable, "start failure while enabled");
     expect_rd(12'h010, 32'h1, "STATUS.ENABLED after a late failure");
+    stop_engine();
+
+    // Start refused while the redo path drains
+    redo_busy = 1'b1;
+    clear_pulses();
+    expect_prog_err_case(PERR_BUSY, "start while the redo path drains");
+    check(n_start == 0, "start pulse while the redo path drains");
+    check(!enable, "o_enable while the redo path drains");
+    redo_busy = 1'b0;
+    expect_prog_err_case(8'd0, "start after the drain");
+    check(n_start == 1, "start pulse after the drain");
+    start_done = 1'b1;
+    step();
+    start_done = 1'b0;
+    step();
+    check(enable, "o_enable after the drain");
     stop_engine();
   endtask
 

@@ -60,6 +60,17 @@ different contexts are in flight and the cache takes a lookup in every
 cycle. A step whose sector is not in the cache starts a one-beat fill and
 parks its context until the fill has been checked and written to the cache.
 
+Operations go ahead of folds, so that the full capture after a start does
+not slow the writes it runs beside. At the input, operations and claims are
+taken in turn, and a fold is taken only in a cycle in which neither is
+waiting. The arbiter of the lookup stage picks a fold only when no other
+context is ready, except a fold that has a chained successor, which is
+picked like an operation so that it does not hold up the operations behind
+it. Folds are never locked out. A fold that has waited ``FOLD_AGE`` (32)
+cycles at the input with a context free for it is taken ahead of the
+operations, and once a ready fold has waited 32 cycles in the table, folds
+join the round robin with every other context until one of them is picked.
+
 Requests on one page are chained in arrival order within each trie.
 Operations and folds of a page form one chain in the current trie, and
 forward lookups and claims of a page form one chain in the previous trie. A
@@ -72,9 +83,10 @@ Two hazards arise between steps of different pages that share an interior
 sector. A step whose sector was rewritten by the decide stage in its lookup
 cycle or in the next one is retried. A lookup of the sector being written in
 the same cycle is not sent, because the node RAMs take no read and write of
-one word in a cycle, and that step is also retried. For the same reason a
-write into the write-back burst that the cleaner is reading is held back and
-retried. The frames used by the read and decide stages are pinned against
+one word in a cycle, and that step is also retried. For the same reason the
+cleaner delays its read of a sector by one cycle when the decide stage
+writes that sector. The burst then carries the new contents, and the dirty
+bit is cleared by the delayed read. The frames used by the read and decide stages are pinned against
 replacement. A step that finds no free frame or fill slot waits for a fill
 to land or for a retry tick every eight cycles, so that it does not take
 every lookup slot while the cleaner frees frames.
@@ -117,6 +129,10 @@ of the redo path are listed below. They are tied inactive inside when
      - out
      - logic, ``mptr_t``
      - Forward to ``o_fwd_ptr`` (1) or no forward (0)
+   * - ``o_fwd_exhausted``
+     - out
+     - logic
+     - The forward needed a pointer and found the allocator exhausted
    * - ``i_fold_valid``, ``o_fold_ready``, ``i_fold``
      - in, out, in
      - ``fold_req_t``
@@ -157,6 +173,10 @@ of the redo path are listed below. They are tied inactive inside when
      - out
      - logic
      - The stored image of the previous slot is complete
+   * - ``o_prev_flushed``
+     - out
+     - logic
+     - The write-back started by the last swap has completed
 
 The handshake rules are given in the table below.
 
@@ -166,9 +186,12 @@ The handshake rules are given in the table below.
    * - Port
      - Rule
    * - ``i_pclaim_valid``, ``o_pclaim_ready``
-     - Up to eight claims are open. Operations and copier requests are
-       taken in turn, one per cycle, and nothing is taken while a mark is
-       held.
+     - Up to eight claims are open. Operations and claims are taken in
+       turn, one per cycle, and nothing is taken while a mark is held.
+   * - ``i_fold_valid``, ``o_fold_ready``
+     - Up to two folds are open. A fold is taken when no operation or claim
+       can be taken in the cycle, or after it has waited 32 cycles with a
+       context free for it.
    * - ``o_pclaim_rsp_valid``
      - One pulse per claim, in any order.
    * - ``o_alloc_take``
@@ -178,6 +201,11 @@ The handshake rules are given in the table below.
    * - ``o_fwd_valid``
      - Exactly one pulse for every log request with ``fwd`` set, never
        before the handshake of that request.
+   * - ``o_fwd_exhausted``
+     - Registered pulse in the cycle of the ``o_fwd_valid`` it belongs to.
+       It is asserted only when the entry in the previous trie is valid
+       with pointer 0 and ``i_alloc_exhausted`` was high at the decision,
+       and ``o_fwd`` is then 0.
    * - ``o_rel_valid``, ``o_fill_valid``
      - Registered pulses. A logged-before line gives both in the same cycle.
    * - ``o_log_valid``
@@ -187,6 +215,10 @@ The handshake rules are given in the table below.
    * - ``o_prev_synced``
      - Registered level. High when no sector of the previous slot is dirty
        in the cache and no write-back of it is open.
+   * - ``o_prev_flushed``
+     - Registered level, low while ``o_prev_valid`` is low. It falls at
+       the swap and rises when the flush started by the swap has ended.
+       Later pointer writes into the previous trie do not lower it.
    * - ``o_idle``
      - No context, mark or log request held, and no fill, write-back or
        flush open. Formatting may run.
@@ -283,7 +315,11 @@ closes it. The previous slot is flushed at the swap, when the window closes
 and whenever it is dirty while the window is closed. A flush ends when no
 frame of the slot is dirty and none of its bursts is open, and
 ``o_prev_synced`` is high from then until the next pointer write, so the
-committer can read the slot from DRAM. ``o_prev_int_count`` and
+committer can read the slot from DRAM. ``o_prev_flushed`` rises at the end
+of the flush started by the swap and stays high until the next swap. The
+valid, folded and stamp fields of a trie no longer change after its swap,
+so the copier can walk the stored slot once ``o_prev_flushed`` is high even
+while forwards and claims still write pointers into it. ``o_prev_int_count`` and
 ``o_prev_leaf_count`` bound the nodes of the stored image. Frames of a slot
 are invalidated without write-back when its formatting starts and on
 ``i_prev_drop``. Without ``REDO_EN`` the frames of the old current trie are
@@ -322,7 +358,7 @@ data sits in ``fj_ram_1r1w`` wrappers.
 
 Each sector has a valid, a zero and a dirty bit. A fill reads exactly one
 sector and is checked against ``sector_crc`` before it is written. Up to
-eight fills are open, and a fill whose sector is covered by an unanswered
+16 fills are open, and a fill whose sector is covered by an unanswered
 write-back is retried after that write's B. A victim is chosen round robin
 among frames that are neither dirty nor pinned by a parked step, a step in
 the pipeline, an open fill or the cleaner. The cleaner writes back dirty
@@ -382,7 +418,11 @@ testbench. The free list is a prefetch queue with random refill and a mode
 in which it runs dry. A reference model keeps the valid, folded, stamp and
 pointer fields of every line of the current and previous tries. It checks
 every answer, filter fill, log request and forward decision, and every claim
-answer by its tag. A pointer must come from the allocator and be given out
+answer by its tag. A forward of 0 for a line whose previous entry is valid
+with pointer 0 must carry ``o_fwd_exhausted``, and any other forward must
+not. Whenever ``o_prev_flushed`` rises, the valid, folded and stamp fields
+of the stored previous slot are compared with the model, and the level must
+not fall without a swap. A pointer must come from the allocator and be given out
 once, and a line that a claim or forward skipped must have been given a
 pointer by the other. Claims with random tags race forward lookups of the
 same lines, and folds are mixed with writes. The stored image of the
@@ -402,11 +442,11 @@ operation, and the testbench reports it as a failure.
    * - Stream
      - Cycles per answer
    * - First writes, a new page each time, no previous trie
-     - 4.85
+     - 4.67
    * - First writes, a new page each time, window closed
-     - 5.02
+     - 5.05
    * - First writes, a new page each time, window open, every line forwarded
-     - 8.52 (8.98 to the last forward)
+     - 8.97 (9.43 to the last forward)
    * - First writes on a resident leaf
      - 3.05
    * - Logged-before lines on a resident leaf
@@ -414,10 +454,13 @@ operation, and the testbench reports it as a failure.
    * - Claims, 8 open, resident leaf, every claim allocated
      - 3.05
    * - Claims, 8 open, a new page each time
-     - 7.48
+     - 7.49
+   * - First writes, a new page each time, during a fold flood of 3,072
+       folds (without the flood)
+     - 5.25 (4.80)
 
 In the window every operation dirties a new leaf of the current trie and a
 leaf of the previous trie, so two one-beat write-back bursts are needed per
 operation, and the cleaner is busy in about three quarters of the cycles.
-The eight fill slots of the cache are the next limit, at about 7.3 cycles
-per operation for 1.25 fills.
+With 16 fill slots the lookup stage is the limit, at about 8.3 lookups
+per operation used in about 85 % of the cycles.

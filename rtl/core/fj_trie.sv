@@ -34,6 +34,7 @@ module fj_trie
     output ent_t  o_fwd_ent,
     output logic  o_fwd,
     output mptr_t o_fwd_ptr,
+    output logic  o_fwd_exhausted,
 
     input  logic       i_pclaim_valid,
     output logic       o_pclaim_ready,
@@ -59,6 +60,7 @@ module fj_trie
     output node_t o_prev_int_count,
     output node_t o_prev_leaf_count,
     output logic  o_prev_synced,
+    output logic  o_prev_flushed,
     input  logic  i_prev_drop,
 
     output logic   o_dram_aw_valid,
@@ -136,11 +138,6 @@ module fj_trie
   pa_t                          fmt_err_addr;
   logic                         fmt_hold;
 
-  // Write-back burst being read by the cleaner
-  logic                         wb_block_r;
-  pa_t                          wb_block_lo_r;
-  pa_t                          wb_block_hi_r;
-
   // Write channels of the two writers
   logic                         wb_aw_valid;
   logic                         wb_aw_ready;
@@ -182,6 +179,7 @@ module fj_trie
       .o_fwd_ent         (o_fwd_ent),
       .o_fwd             (o_fwd),
       .o_fwd_ptr         (o_fwd_ptr),
+      .o_fwd_exhausted   (o_fwd_exhausted),
       .i_pclaim_valid    (i_pclaim_valid),
       .o_pclaim_ready    (o_pclaim_ready),
       .i_pclaim_line     (i_pclaim_line),
@@ -203,14 +201,12 @@ module fj_trie
       .o_prev_int_count  (o_prev_int_count),
       .o_prev_leaf_count (o_prev_leaf_count),
       .o_prev_synced     (o_prev_synced),
+      .o_prev_flushed    (o_prev_flushed),
       .i_prev_drop       (i_prev_drop),
       .o_trie_lost       (o_trie_lost),
       .o_lost_addr       (o_lost_addr),
       .o_idle            (o_idle),
       .o_cnt_trie_hit    (o_cnt_trie_hit),
-      .i_wb_block        (wb_block_r),
-      .i_wb_block_lo     (wb_block_lo_r),
-      .i_wb_block_hi     (wb_block_hi_r),
       .o_leaf_base       (leaf_base),
       .o_int_base        (int_base),
       .o_req_valid       (req_valid),
@@ -354,15 +350,14 @@ module fj_trie
 
   localparam int unsigned W_OPEN = 4;
 
-  writer_e                        aw_lock_r;
-  writer_e                        aw_sel;
-  writer_e                        w_owner;
-  logic    [                 1:0] w_owner_bits;
-  logic                           w_owner_valid;
-  logic                           w_queue_ready;
-  logic                           aw_take;
-  logic                           w_last_take;
-  logic    [$clog2(W_OPEN+1)-1:0] wb_open_r;
+  writer_e       aw_lock_r;
+  writer_e       aw_sel;
+  writer_e       w_owner;
+  logic    [1:0] w_owner_bits;
+  logic          w_owner_valid;
+  logic          w_queue_ready;
+  logic          aw_take;
+  logic          w_last_take;
 
   always_comb begin
     if (aw_lock_r != WR_NONE) aw_sel = aw_lock_r;
@@ -408,34 +403,6 @@ module fj_trie
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) aw_lock_r <= WR_NONE;
     else aw_lock_r <= writer_e'((o_dram_aw_valid && !i_dram_aw_ready) ? aw_sel : WR_NONE);
-  end
-
-  // Sectors of the write-back burst being read. The cleaner reads them from
-  // the node RAMs, which take no read and write of one word in a cycle, so
-  // the walker holds back a write to them. The cleaner reads one burst at a
-  // time, so the newest range covers every read still to come.
-  logic wb_aw_take;
-  logic wb_w_last;
-
-  assign wb_aw_take = aw_take && (aw_sel == WR_WB);
-  assign wb_w_last  = w_last_take && (w_owner == WR_WB);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_open_r     <= '0;
-      wb_block_r    <= 1'b0;
-      wb_block_lo_r <= '0;
-      wb_block_hi_r <= '0;
-    end else begin
-      wb_open_r <= wb_open_r + wb_aw_take - wb_w_last;
-      if (wb_aw_take) begin
-        wb_block_r    <= 1'b1;
-        wb_block_lo_r <= o_dram_aw.addr;
-        wb_block_hi_r <= o_dram_aw.addr + PA_W'({o_dram_aw.len, 4'h0});
-      end else if (wb_w_last && wb_open_r == 1) begin
-        wb_block_r <= 1'b0;
-      end
-    end
   end
 
   assign wb_b_valid  = i_dram_b_valid && (i_dram_b.id[IID_W-1:IID_W-2] != IID_FMT);

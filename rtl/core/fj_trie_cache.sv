@@ -434,7 +434,7 @@ module fj_trie_cache
 
   assign fill_ar.addr = req_addr;
   assign fill_ar.len  = 8'd0;
-  assign fill_ar.id   = {IID_FILL, (IID_W - 2 - FILL_W)'(0), fill_free_idx};
+  assign fill_ar.id   = {IID_FILL, (IID_W - 2)'(fill_free_idx)};
 
   /* verilator lint_off PINCONNECTEMPTY */
   fj_fifo #(
@@ -579,6 +579,10 @@ module fj_trie_cache
       .i_int_rdata       (int_rdata),
       .i_leaf_double     (leaf_double),
       .i_int_double      (int_double),
+      .i_wr_valid        (i_wr_valid),
+      .i_wr_int          (i_wr_int),
+      .i_wr_frame        (i_wr_frame),
+      .i_wr_sector       (i_wr_sector),
       .i_chk_int         (i_req_int),
       .i_chk_slot        (i_req_slot),
       .i_chk_node        (req_node),

@@ -14,7 +14,7 @@ package fj_trie_pkg;
     RSP_BUSY = 2'd3
   } cache_rsp_e;
 
-  localparam int unsigned FILL_SLOTS = 8;
+  localparam int unsigned FILL_SLOTS = 16;
   localparam int unsigned FILL_W = $clog2(FILL_SLOTS);
   localparam int unsigned WB_SLOTS = 16;
   localparam int unsigned WB_W = $clog2(WB_SLOTS);
@@ -35,6 +35,8 @@ package fj_trie_pkg;
   localparam int unsigned CTX_OPS = 22;
   localparam int unsigned CTX_CLAIMS = 8;
   localparam int unsigned CTX_FOLDS = 2;
+  localparam int unsigned FOLD_AGE = 32;
+  localparam int unsigned FOLD_AGE_W = $clog2(FOLD_AGE + 1);
   localparam int unsigned SHORT_W = 16;
 
   typedef enum logic [2:0] {

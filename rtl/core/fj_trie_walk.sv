@@ -34,6 +34,7 @@ module fj_trie_walk
     output ent_t  o_fwd_ent,
     output logic  o_fwd,
     output mptr_t o_fwd_ptr,
+    output logic  o_fwd_exhausted,
 
     input  logic       i_pclaim_valid,
     output logic       o_pclaim_ready,
@@ -59,16 +60,13 @@ module fj_trie_walk
     output node_t o_prev_int_count,
     output node_t o_prev_leaf_count,
     output logic  o_prev_synced,
+    output logic  o_prev_flushed,
     input  logic  i_prev_drop,
 
     output logic o_trie_lost,
     output pa_t  o_lost_addr,
     output logic o_idle,
     output logic o_cnt_trie_hit,
-
-    input logic i_wb_block,
-    input pa_t  i_wb_block_lo,
-    input pa_t  i_wb_block_hi,
 
     output pa_t o_leaf_base[BUILD_SLOTS],
     output pa_t o_int_base [BUILD_SLOTS],
@@ -198,6 +196,7 @@ module fj_trie_walk
       .o_prev_int_count (o_prev_int_count),
       .o_prev_leaf_count(o_prev_leaf_count),
       .o_prev_synced    (o_prev_synced),
+      .o_prev_flushed   (o_prev_flushed),
       .o_trie_lost      (o_trie_lost),
       .o_lost_addr      (o_lost_addr),
       .o_lost           (lost),
@@ -256,6 +255,7 @@ module fj_trie_walk
   logic        [   CTX-1:0] c_logout_r;
   logic        [   CTX-1:0] c_fwd_r;
   mptr_t                    c_fwd_ptr_r  [CTX];
+  logic        [   CTX-1:0] c_fwd_exh_r;
 
   logic        [   CTX-1:0] free_vec;
   logic        [   CTX-1:0] prev_vec;
@@ -283,23 +283,27 @@ module fj_trie_walk
   // ---------------------------------------------------------------------------
   // Input acceptance
   // ---------------------------------------------------------------------------
-  // One source per cycle. Operations and copier requests take turns so that
-  // neither side starves the other.
-  ctx_t  free_lo;
-  ctx_t  free_hi;
-  logic  accept_ok;
-  logic  op_room;
-  logic  claim_room;
-  logic  fold_room;
-  logic  op_first_r;
-  logic  op_want;
-  logic  side_want;
-  logic  take_mark;
-  logic  take_claim;
-  logic  take_fold;
-  logic  take_fwd;
-  logic  mark_pending_r;
-  line_t side_line;
+  // One source per cycle. Operations and claims take turns. Folds come after
+  // both, so that a full capture does not slow the writes, and a fold that
+  // has waited FOLD_AGE cycles goes ahead of them once.
+  ctx_t                   free_lo;
+  ctx_t                   free_hi;
+  logic                   accept_ok;
+  logic                   op_room;
+  logic                   claim_room;
+  logic                   fold_room;
+  logic                   op_first_r;
+  logic                   op_want;
+  logic                   claim_want;
+  logic                   fold_want;
+  logic  [FOLD_AGE_W-1:0] fold_in_age_r;
+  logic                   fold_in_due;
+  logic                   take_mark;
+  logic                   take_claim;
+  logic                   take_fold;
+  logic                   take_fwd;
+  logic                   mark_pending_r;
+  line_t                  side_line;
 
   always_comb begin
     free_lo = '0;
@@ -313,12 +317,20 @@ module fj_trie_walk
   assign claim_room = REDO_EN && (claim_count < CTX_CLAIMS);
   assign fold_room = REDO_EN && (fold_count < CTX_FOLDS);
   assign op_want = i_op_valid && op_room;
-  assign side_want = (i_pclaim_valid && claim_room) || (i_fold_valid && fold_room);
+  assign claim_want = i_pclaim_valid && claim_room;
+  assign fold_want = i_fold_valid && fold_room;
+  assign fold_in_due = fold_want && (fold_in_age_r == FOLD_AGE_W'(FOLD_AGE));
 
-  assign o_op_ready = accept_ok && op_room && !(side_want && !op_first_r);
-  assign o_pclaim_ready = accept_ok && claim_room && !(op_want && op_first_r);
-  assign o_fold_ready   = accept_ok && fold_room && !(op_want && op_first_r) &&
-      !(i_pclaim_valid && claim_room);
+  assign o_op_ready = accept_ok && op_room && !(claim_want && !op_first_r) && !fold_in_due;
+  assign o_pclaim_ready = accept_ok && claim_room && !(op_want && op_first_r) && !fold_in_due;
+  assign o_fold_ready = accept_ok && fold_room && (fold_in_due || (!op_want && !claim_want));
+
+  // Cycles a fold has waited at the input with a context free for it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fold_in_age_r <= '0;
+    else if (take_fold || !fold_want || !accept_ok) fold_in_age_r <= '0;
+    else if (!fold_in_due) fold_in_age_r <= fold_in_age_r + 1'b1;
+  end
 
   assign take_op = i_op_valid && o_op_ready && (i_op.kind != DEC_MARK);
   assign take_mark = i_op_valid && o_op_ready && (i_op.kind == DEC_MARK);
@@ -396,6 +408,37 @@ module fj_trie_walk
   // A context that goes on to its next node keeps the lookup slot
   assign pick = (ready_vec != '0) && !x_next;
 
+  // Folds are picked after every other ready context. A fold that holds up
+  // a chained successor, or whose wait has reached FOLD_AGE, is picked as an
+  // operation.
+  logic [       CTX-1:0] fold_kind;
+  logic [       CTX-1:0] fold_low;
+  logic [       CTX-1:0] ready_high;
+  logic [       CTX-1:0] pick_req;
+  logic [FOLD_AGE_W-1:0] fold_pick_age_r;
+  logic                  fold_pick_due;
+  logic                  fold_ready;
+  logic                  fold_picked;
+
+  always_comb begin
+    for (int unsigned i = 0; i < CTX; i++) begin
+      fold_kind[i] = (c_role_r[i] == ROLE_FOLD) && !c_succ_r[i];
+    end
+  end
+
+  assign fold_pick_due = (fold_pick_age_r == FOLD_AGE_W'(FOLD_AGE));
+  assign fold_low = fold_kind & {CTX{!fold_pick_due}};
+  assign ready_high = ready_vec & ~fold_low;
+  assign pick_req = (ready_high != '0) ? ready_high : ready_vec;
+  assign fold_ready = (ready_vec & fold_kind) != '0;
+  assign fold_picked = pick && (c_role_r[pick_idx] == ROLE_FOLD);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fold_pick_age_r <= '0;
+    else if (fold_picked || !fold_ready) fold_pick_age_r <= '0;
+    else if (!fold_pick_due) fold_pick_age_r <= fold_pick_age_r + 1'b1;
+  end
+
   // Only the index of the grant is used
   /* verilator lint_off PINCONNECTEMPTY */
   fj_rr_arb #(
@@ -403,7 +446,7 @@ module fj_trie_walk
   ) u_pick (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (ready_vec),
+      .i_req      (pick_req),
       .i_take     (pick),
       .o_grant    (),
       .o_grant_idx(pick_idx)
@@ -511,24 +554,6 @@ module fj_trie_walk
     end
   end
 
-  // Address of the sector a step may write, for the write-back guard
-  pa_t   s2_wr_addr;
-  pa_t   x_wr_addr_r;
-  slot_t s2_slot;
-  logic  x_wr_block;
-
-  assign s2_slot = ((s2_role_r == ROLE_FWD) || (s2_role_r == ROLE_CLAIM)) ? prev_slot : cur_slot;
-  assign s2_wr_addr = s2_int ?
-      int_base[s2_slot] + PA_W'({s2_pos_r.node, 10'h0}) + PA_W'({s2_sector, 4'h0}) :
-      leaf_base[s2_slot] + PA_W'({i_rsp_node, 9'h0}) + PA_W'({s2_sector, 4'h0});
-  assign x_wr_block = i_wb_block && (x_wr_addr_r >= i_wb_block_lo) &&
-      (x_wr_addr_r <= i_wb_block_hi);
-
-  always_ff @(posedge i_clk) begin
-    x_wr_addr_r <= s2_wr_addr;
-  end
-
-
   always_ff @(posedge i_clk) begin
     if (x_next) begin
       s1_idx_r  <= x_idx_r;
@@ -583,6 +608,7 @@ module fj_trie_walk
   logic       x_fwd_done;
   logic       x_fwd;
   mptr_t      x_fwd_ptr;
+  logic       x_fwd_exhausted;
   logic       x_dec;
   logic       x_dec_log;
   logic       x_prev;
@@ -618,7 +644,6 @@ module fj_trie_walk
       .i_pos            (x_pos_r),
       .i_stale          (x_stale_r),
       .i_retry          (x_retry_r),
-      .i_wr_block       (x_wr_block),
       .i_stamp          (x_epoch.stamp),
       .i_has_sib        (c_has_sib_r[x_idx_r]),
       .i_dec            (c_dec_r[x_idx_r]),
@@ -667,6 +692,7 @@ module fj_trie_walk
       .o_fwd_done       (x_fwd_done),
       .o_fwd            (x_fwd),
       .o_fwd_ptr        (x_fwd_ptr),
+      .o_fwd_exhausted  (x_fwd_exhausted),
       .o_dec            (x_dec),
       .o_dec_log        (x_dec_log)
   );
@@ -704,15 +730,17 @@ module fj_trie_walk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_fwd_valid <= 1'b0;
-      o_fwd_ent   <= '0;
-      o_fwd       <= 1'b0;
-      o_fwd_ptr   <= '0;
+      o_fwd_valid     <= 1'b0;
+      o_fwd_ent       <= '0;
+      o_fwd           <= 1'b0;
+      o_fwd_ptr       <= '0;
+      o_fwd_exhausted <= 1'b0;
     end else begin
-      o_fwd_valid <= REDO_EN && send;
-      o_fwd_ent   <= c_ent_r[send_idx];
-      o_fwd       <= c_fwd_r[send_idx];
-      o_fwd_ptr   <= c_fwd_ptr_r[send_idx];
+      o_fwd_valid     <= REDO_EN && send;
+      o_fwd_ent       <= c_ent_r[send_idx];
+      o_fwd           <= c_fwd_r[send_idx];
+      o_fwd_ptr       <= c_fwd_ptr_r[send_idx];
+      o_fwd_exhausted <= REDO_EN && send && c_fwd_exh_r[send_idx];
     end
   end
 
@@ -821,6 +849,7 @@ module fj_trie_walk
         c_state_r[x_idx_r]   <= C_DONE;
         c_fwd_r[x_idx_r]     <= x_fwd;
         c_fwd_ptr_r[x_idx_r] <= x_fwd_ptr;
+        c_fwd_exh_r[x_idx_r] <= x_fwd_exhausted;
       end
 
       // Accept
@@ -978,6 +1007,11 @@ module fj_trie_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !((take_op || take_claim || take_fold) && free_vec == '0) && !(take_fwd && free_lo == free_hi))
   else $error("fj_trie_walk: context accepted with no free entry");
+
+  a_fwd_exhausted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_fwd_exhausted && (!o_fwd_valid || o_fwd)))
+  else $error("fj_trie_walk: exhaustion flagged on a made forward");
 `endif
 
 endmodule

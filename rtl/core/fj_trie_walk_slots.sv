@@ -53,6 +53,7 @@ module fj_trie_walk_slots
     output node_t o_prev_int_count,
     output node_t o_prev_leaf_count,
     output logic  o_prev_synced,
+    output logic  o_prev_flushed,
 
     output logic o_trie_lost,
     output pa_t  o_lost_addr,
@@ -290,6 +291,8 @@ module fj_trie_walk_slots
   logic                   prev_dirty_r;
   logic                   flush_set;
   logic                   flush_end;
+  logic                   swap_flush_r;
+  logic                   flushed_r;
 
   always_comb begin
     drop_mask = '0;
@@ -308,10 +311,24 @@ module fj_trie_walk_slots
     if (!i_rst_n) begin
       flush_r      <= 1'b0;
       prev_dirty_r <= 1'b0;
+      swap_flush_r <= 1'b0;
+      flushed_r    <= 1'b0;
     end else if (i_start || recover) begin
       flush_r      <= 1'b0;
       prev_dirty_r <= 1'b0;
+      swap_flush_r <= 1'b0;
+      flushed_r    <= 1'b0;
     end else begin
+      // The flush started by the swap ends the only period in which the
+      // valid bits of the previous trie can still be missing from DRAM
+      if (swap) begin
+        swap_flush_r <= REDO_EN;
+        flushed_r    <= 1'b0;
+      end else if (swap_flush_r && flush_end) begin
+        swap_flush_r <= 1'b0;
+        flushed_r    <= 1'b1;
+      end
+
       if (flush_set) flush_r <= 1'b1;
       else if (flush_end) flush_r <= 1'b0;
       if (swap) prev_dirty_r <= 1'b1;
@@ -373,6 +390,7 @@ module fj_trie_walk_slots
   assign o_cur_slot        = cur_slot_r;
   assign o_prev_slot       = prev_slot_r;
   assign o_prev_valid      = prev_walk_r;
+  assign o_prev_flushed    = prev_walk_r && flushed_r;
   assign o_prev_gen        = prev_gen_r;
   assign o_prev_int_count  = int_next_r[prev_slot_r];
   assign o_prev_leaf_count = leaf_next_r[prev_slot_r];

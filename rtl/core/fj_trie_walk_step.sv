@@ -14,7 +14,6 @@ module fj_trie_walk_step
     input walk_pos_t       i_pos,
     input logic            i_stale,
     input logic            i_retry,
-    input logic            i_wr_block,
     input stamp_t          i_stamp,
     input logic            i_has_sib,
     input logic            i_dec,
@@ -69,6 +68,7 @@ module fj_trie_walk_step
     output logic       o_fwd_done,
     output logic       o_fwd,
     output mptr_t      o_fwd_ptr,
+    output logic       o_fwd_exhausted,
     output logic       o_dec,
     output logic       o_dec_log
 );
@@ -172,6 +172,7 @@ module fj_trie_walk_step
     o_fwd_done = 1'b0;
     o_fwd = 1'b0;
     o_fwd_ptr = '0;
+    o_fwd_exhausted = 1'b0;
     o_dec = 1'b0;
     o_dec_log = 1'b0;
     alloc_go = 1'b0;
@@ -307,35 +308,14 @@ module fj_trie_walk_step
             o_fwd_ptr  = i_alloc_ptr;
             o_wr_valid = 1'b1;
           end else if (i_alloc_exhausted) begin
-            o_fwd_done = 1'b1;
+            o_fwd_done      = 1'b1;
+            o_fwd_exhausted = 1'b1;
           end else begin
             o_park       = 1'b1;
             o_park_state = C_ALLOC;
           end
         end
       endcase
-    end
-
-    // A write into the burst that the cleaner is reading is retried
-    if (i_valid && o_wr_valid && i_wr_block) begin
-      act_next     = 1'b0;
-      o_park       = 1'b1;
-      o_park_state = C_READY;
-      o_pinned     = 1'b0;
-      o_free       = 1'b0;
-      o_alloc_int  = 1'b0;
-      o_alloc_leaf = 1'b0;
-      o_sc_set     = 1'b0;
-      o_rel        = 1'b0;
-      o_fill       = 1'b0;
-      o_hit        = 1'b0;
-      o_log        = 1'b0;
-      o_claim      = 1'b0;
-      o_fwd_done   = 1'b0;
-      o_dec        = 1'b0;
-      o_dec_log    = 1'b0;
-      alloc_go     = 1'b0;
-      o_wr_valid   = 1'b0;
     end
   end
 

@@ -41,6 +41,11 @@ module fj_trie_wb
     input  logic                     i_leaf_double,
     input  logic                     i_int_double,
 
+    input logic       i_wr_valid,
+    input logic       i_wr_int,
+    input logic [5:0] i_wr_frame,
+    input logic [5:0] i_wr_sector,
+
     input  logic        i_chk_int,
     input  slot_t       i_chk_slot,
     input  node_t       i_chk_node,
@@ -204,10 +209,18 @@ module fj_trie_wb
 
   assign cl_base = cl_int_r ? i_int_base[cl_slot] : i_leaf_base[cl_slot];
 
-  // Read port: the walker's lookup read wins
-  assign cl_rd     = (cl_state_r == CL_DATA) && (cl_left_r != '0) &&
+  // Read port: the walker's lookup read wins. A read of the sector that the
+  // walker writes in this cycle waits one cycle, because the node RAMs take
+  // no read and write of one word together. The sector then goes out with
+  // the new data and its dirty bit is cleared by the delayed read.
+  logic wr_same;
+
+  assign wr_same = i_wr_valid && (i_wr_int == cl_int_r) && (i_wr_frame == cl_frame_r) &&
+      (i_wr_sector == cl_next_r);
+
+  assign cl_rd = (cl_state_r == CL_DATA) && (cl_left_r != '0) &&
       ((5'(wfifo_count) + 5'(cl_rd_pending_r)) < 5'(WFIFO_DEPTH)) &&
-      !(cl_int_r ? i_int_port_busy : i_leaf_port_busy);
+      !(cl_int_r ? i_int_port_busy : i_leaf_port_busy) && !wr_same;
   assign o_cl_rd = cl_rd;
   assign o_cl_sector = cl_next_r;
 

@@ -138,6 +138,8 @@ module tb_trie;
   node_t      prev_int_count;
   node_t      prev_leaf_count;
   logic       prev_synced;
+  logic       prev_flushed;
+  logic       fwd_exhausted;
   logic       prev_drop;
   logic       aw_valid;
   logic       aw_ready;
@@ -185,6 +187,7 @@ module tb_trie;
       .o_fwd_ent         (fwd_ent),
       .o_fwd             (fwd),
       .o_fwd_ptr         (fwd_ptr),
+      .o_fwd_exhausted   (fwd_exhausted),
       .i_pclaim_valid    (pclaim_valid),
       .o_pclaim_ready    (pclaim_ready),
       .i_pclaim_line     (pclaim_line),
@@ -206,6 +209,7 @@ module tb_trie;
       .o_prev_int_count  (prev_int_count),
       .o_prev_leaf_count (prev_leaf_count),
       .o_prev_synced     (prev_synced),
+      .o_prev_flushed    (prev_flushed),
       .i_prev_drop       (prev_drop),
       .o_dram_aw_valid   (aw_valid),
       .i_dram_aw_ready   (aw_ready),
@@ -599,6 +603,7 @@ module tb_trie;
   longint            n_log = 0;
   longint            n_fwd = 0;
   longint            n_nofwd = 0;
+  longint            n_fwd_exh = 0;
   longint            n_rel_off = 0;
   longint            mark_seq            [     64];
   int unsigned       mark_head = 0;
@@ -609,6 +614,8 @@ module tb_trie;
   bit                ecc_seen = 0;
 
   always @(posedge clk) if (ecc_uncorr) ecc_seen <= 1'b1;
+
+  always @(posedge clk) if (fwd_exhausted && !fwd_valid) fail("exhaustion pulse without a forward answer");
 
   // Fills first, so that a fill and its release in one cycle pair up
   always @(posedge clk) begin
@@ -754,6 +761,7 @@ module tb_trie;
 
   task automatic check_fwd();
     int idx;
+    bit need;
     if (!REDO) fail("forward answer without the redo path");
     if (!os_fwd_wait[fwd_ent]) begin
       fail($sformatf("forward answer for entry %0d with no open log request", fwd_ent));
@@ -762,6 +770,16 @@ module tb_trie;
     os_fwd_wait[fwd_ent] = 0;
     last_fwd = cycle;
     idx = line_index(os_fwd_line[fwd_ent]);
+    need = mp_exists && idx >= 0 && mp_valid[idx] && mp_ptr[idx] == '0;
+    if (fwd_exhausted) begin
+      n_fwd_exh++;
+      if (fwd) fail("exhaustion flagged on a forward that was made");
+      else if (!need) fail("exhaustion flagged for a line that needs no pointer");
+      else if (!exhaust_seen) fail("exhaustion flagged while the allocator was not dry");
+    end else if (!fwd && need && !lost_q && enable) begin
+      fail($sformatf("no forward and no exhaustion for line %h that needs a pointer",
+                     os_fwd_line[fwd_ent]));
+    end
     if (fwd) begin
       n_fwd++;
       if (lost_now()) fail("forward made while tracking is lost");
@@ -1085,6 +1103,61 @@ module tb_trie;
     $display("  image of slot %0d: %0d valid lines match", slot, checked);
   endtask
 
+  // Valid, folded and stamp of the stored previous trie. Pointers may
+  // still be written back after the flushed level rises, so they are skipped.
+  longint n_flush_checks = 0;
+  bit     flushed_q = 0;
+  bit     flush_check_pend = 0;
+  slot_t  flushed_slot_q;
+
+  task automatic check_flushed_image(input int slot);
+    int node;
+    int bad;
+    logic [127:0] sec;
+    leaf_ent_t ent;
+    bad = 0;
+    for (int idx = 0; idx < POOL_LINES; idx++) begin
+      line_t line;
+      line = pool_line(idx);
+      node = 0;
+      for (int level = 0; level < 3 && node >= 0; level++) begin
+        int k;
+        k = (level == 0) ? int'(line[29:22]) : (level == 1) ? int'(line[21:14]) : int'(line[13:6]);
+        sec = read_sector(slot, 1'b1, node, k / 4);
+        node = int'(sec[(k%4)*24+:24]);
+        if (node == 0) node = -1;
+      end
+      if (node >= 0) begin
+        sec = read_sector(slot, 1'b0, node, int'(line[5:1]));
+        ent = line[0] ? sec[95:48] : sec[47:0];
+      end else begin
+        ent = '0;
+      end
+      if (ent.valid != mp_valid[idx] || (ent.valid && (ent.stamp != mp_stamp[idx] ||
+          ent.folded != mp_folded[idx]))) begin
+        if (bad < 4) fail($sformatf("flushed slot %0d holds %h for line %h", slot, ent, line));
+        bad++;
+      end
+    end
+    n_flush_checks++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && !start) begin
+      if (prev_flushed && !prev_valid) fail("flushed level high without a walkable previous trie");
+      if (flushed_q && !prev_flushed && prev_valid && prev_slot == flushed_slot_q)
+        fail("flushed level fell without a swap");
+      if (prev_flushed && !flushed_q) flush_check_pend = 1;
+      if (!prev_flushed) flush_check_pend = 0;
+      if (flush_check_pend && mp_exists && !lost_q && mp_gen == prev_gen) begin
+        flush_check_pend = 0;
+        check_flushed_image(int'(prev_slot));
+      end
+    end
+    flushed_q = rst_n && !start && prev_flushed;
+    flushed_slot_q = prev_slot;
+  end
+
   task automatic check_formatted(input int slot);
     int bad;
     bad = 0;
@@ -1223,6 +1296,7 @@ module tb_trie;
       end
     end
     check_roles();
+    if (prev_synced && prev_valid && !prev_flushed) fail("previous slot synced but not flushed");
     if (prev_synced && mp_exists) check_image(prev_slot_tb, 1'b1);
   endtask
 
@@ -1349,6 +1423,52 @@ module tb_trie;
   longint t_rate;
   longint ar0;
   longint w0;
+
+  // ---------------------------------------------------------------------------
+  // Fold flood against a first-write stream
+  // ---------------------------------------------------------------------------
+  // Every sector of FLOOD_PAGES pages is folded, as by a full capture, while
+  // first writes go to new pages and, one in eight, to a flooded page.
+  localparam int unsigned FLOOD_PAGES = 96;
+  localparam int unsigned FLOOD_OPS = 256;
+  localparam longint FOLD_WAIT_LIMIT = 1000;
+
+  bit     flood_on = 0;
+  longint fold_wait = 0;
+  longint fold_wait_max = 0;
+  longint flood_folds_at_last = 0;
+
+  always @(posedge clk) begin
+    if (flood_on && fold_valid && !fold_ready) fold_wait++;
+    else fold_wait = 0;
+    if (fold_wait > fold_wait_max) fold_wait_max = fold_wait;
+  end
+
+  task automatic flood_stream(input bit with_flood, output real per_op);
+    longint folds0;
+    do_start();
+    repeat (20) @(posedge clk);
+    folds0 = n_fold;
+    if (with_flood) begin
+      for (int p = 0; p < FLOOD_PAGES; p++) begin
+        for (int k = 0; k < 32; k++) push_fold(STREAM_BASE + page_t'(p), 5'(k), 2'b11);
+      end
+    end
+    flood_on   = with_flood;
+    first_take = -1;
+    for (int i = 0; i < FLOOD_OPS; i++) begin
+      if (i % 8 == 7) push_op(DEC_WRITE, {STREAM_BASE + page_t'(i / 8), 6'(i % 64)}, epoch);
+      else push_op(DEC_WRITE, {STREAM2_BASE + page_t'(i % 64), 6'((i % 64 + (i / 64) * 16) % 64)}, epoch);
+    end
+    while (q_head != q_tail || answered != issued) @(posedge clk);
+    flood_folds_at_last = n_fold - folds0;
+    per_op = rate(first_take, last_answer, FLOOD_OPS);
+    wait_drain();
+    flood_on = 0;
+    if (with_flood && n_fold - folds0 != FLOOD_PAGES * 32) begin
+      fail($sformatf("%0d of %0d flood folds taken", n_fold - folds0, FLOOD_PAGES * 32));
+    end
+  endtask
 
   function automatic real rate(input longint t0, input longint t1, input int n);
     return real'(t1 - t0 + 1) / n;
@@ -1558,6 +1678,22 @@ module tb_trie;
              rate(first_take, last_answer, STREAM2_PAGES));
     if (REDO) check_synced();
     check_skips();
+
+    // The flooded trie is compared with the model once it is the previous one
+    if (REDO) begin
+      real base_rate;
+      real flood_rate;
+      flood_stream(1'b0, base_rate);
+      flood_stream(1'b1, flood_rate);
+      $display("RATE first writes against a fold flood: %0.2f cycles per op, %0.2f without, %0d of %0d folds taken by the last answer, longest fold wait %0d cycles",
+               flood_rate, base_rate, flood_folds_at_last, FLOOD_PAGES * 32, fold_wait_max);
+      if (flood_rate > base_rate + 1.0) fail("fold flood slows first writes by more than 1 cycle per op");
+      if (flood_folds_at_last >= FLOOD_PAGES * 32) fail("fold flood over before the first writes");
+      if (fold_wait_max > FOLD_WAIT_LIMIT) fail("folds starved by the first-write stream");
+      new_generation();
+      check_synced();
+      close_window();
+    end
     lat_min  = 10;
     lat_span = 50;
 
@@ -1645,6 +1781,12 @@ module tb_trie;
       fail($sformatf("%0d pointers taken, %0d given out", n_taken, n_reported));
     end
     if (!REDO && (n_taken != 0 || n_fwd + n_nofwd != 0)) fail("redo traffic in the undo-only build");
+    // The dry allocator runs in interval 14 only
+    if (REDO && (n_flush_checks == 0 || (n_intervals > 14 && n_fwd_exh == 0))) begin
+      fail($sformatf("%0d flushed images and %0d exhausted forwards checked", n_flush_checks,
+                     n_fwd_exh));
+    end
+    $display("flushed images checked: %0d, exhausted forwards: %0d", n_flush_checks, n_fwd_exh);
     if (n_recover < (REDO ? 4 : 3)) fail($sformatf("only %0d recoveries seen", n_recover));
 
     repeat (20) @(posedge clk);

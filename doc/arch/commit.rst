@@ -36,8 +36,14 @@ The cluster is split into the modules below.
    * - Module
      - Function
    * - ``fj_commit``
-     - Controller, chain state, slot records, limit and arena choice,
-       superblock images, status
+     - Sub-unit wiring, DRAM read ID, slot and sequence status
+   * - ``fj_commit_ctl``
+     - Controller state machine, abort causes, sub-unit requests, status
+       word
+   * - ``fj_commit_chain``
+     - Chain state, slot records, limit and arena choice, superblock image
+   * - ``fj_commit_pkg``
+     - Superblock purpose and chain state types
    * - ``fj_commit_node``
      - Node mover: build slot to arena with checks and node headers
    * - ``fj_commit_sb``
@@ -178,6 +184,15 @@ document.
    * - ``i_enable``
      - in
      - Low holds the controller off and clears its state
+   * - ``i_stop``
+     - in
+     - High freezes the controller in its state. No sub-unit request, job,
+       event or superblock is started, so the status word keeps its busy
+       bits
+   * - ``i_clear``
+     - in
+     - One-cycle pulse at the end of a stop. Clears the controller, the
+       chain and the node mover, superblock and free-list sub-units
    * - ``i_start``, ``o_start_done``, ``o_start_fail``
      - in, out
      - Start job of interface section 10.4
@@ -426,6 +441,10 @@ The cases run, each with three seeds, are listed below.
      - Four commits of dense tries with random latency and backpressure
    * - ``dense_perf``
      - Node copy rate of dense tries, as ``perf``
+   * - ``stop_copy``, ``stop_commit``
+     - ``i_stop`` during the copy and during the node moves: the status word
+       is held for 2000 cycles, no superblock write and no event, busy bits
+       low after ``i_clear``, then a new start and a commit
 
 The node copy rate is measured from the first build slot read to the last
 arena beat of each commit, over four commits. Arena beats include the

@@ -66,6 +66,10 @@ The job port is used as follows.
    * - ``i_abort``
      - Pulse. Stops a ``COPY`` job, which then ends with ``ABORTED``. It is
        ignored in the other modes
+   * - ``i_halt``
+     - Level, used for a stop of the engine. Stops the walk and the claims
+       in every mode as in 3.4 and refuses new jobs. The cluster resets the
+       copier once its responses are in
    * - ``o_idle``
      - High while no job runs
    * - ``o_cnt_copied``
@@ -258,7 +262,8 @@ The models are listed below.
        a chosen write
 
 After each job the testbench checks the status, that the unit is idle, and
-that no claim, read or write is left open. The checks per mode are listed
+that no claim, read or write is left open. It also checks that no output is
+valid during reset and in the 20 cycles after it. The checks per mode are listed
 below.
 
 .. list-table:: Job checks

@@ -17,6 +17,7 @@ module fj_copier
     output logic       o_job_done,
     output copy_stat_e o_job_status,
     input  logic       i_abort,
+    input  logic       i_halt,
 
     // Interceptor claims
     output logic                           o_claim_valid,
@@ -132,7 +133,7 @@ module fj_copier
   logic                        copying;
   logic                        node_bad;
 
-  assign o_job_ready = (state_r == ST_IDLE) && line_init_done;
+  assign o_job_ready = (state_r == ST_IDLE) && line_init_done && !i_halt;
   assign job_take    = i_job_valid && o_job_ready;
   assign copying     = (mode_r == JOB_COPY);
   assign walk_start  = (state_r == ST_START) && (mode_r != JOB_CAPTURE);
@@ -447,6 +448,7 @@ module fj_copier
         if (copying && (i_abort || line_fail || node_bad || mwr_err)) begin
           stop_r <= 1'b1;
         end
+        if (i_halt) stop_r <= 1'b1;
       end
 
       case (state_r)

@@ -148,6 +148,8 @@ module tb_commit;
   // ---------------------------------------------------------------------------
   cfg_t              cfg;
   logic              enable;
+  logic              stop;
+  logic              clear;
   logic              start;
   logic              start_done;
   logic              start_fail;
@@ -230,6 +232,8 @@ module tb_commit;
       .i_rst_n           (rst_n),
       .i_cfg             (cfg),
       .i_enable          (enable),
+      .i_stop            (stop),
+      .i_clear           (clear),
       .i_start           (start),
       .o_start_done      (start_done),
       .o_start_fail      (start_fail),
@@ -1459,6 +1463,8 @@ module tb_commit;
 
     rst_n = 1'b0;
     enable = 1'b0;
+    stop = 1'b0;
+    clear = 1'b0;
     start = 1'b0;
     redo_boundary = 1'b0;
     gen = '0;
@@ -1787,6 +1793,46 @@ module tb_commit;
         build_trie(cur_gen, 10);
         do_start();
         run_normal(1, 20);
+      end
+
+      // Stop during the copy or the node moves: the controller freezes with
+      // its busy bits, writes no superblock, logs nothing and starts again
+      "stop_copy", "stop_commit": begin
+        logic [15:0] frozen;
+        int          writes;
+        int          events;
+        run_normal(1, 20);
+        boundary(20, 1'b1);
+        if (test == "stop_copy") while (!redo_status[RST_COPYING]) step();
+        else while (!redo_status[RST_COMMITTING]) step();
+        stop = 1'b1;
+        step();
+        frozen = redo_status;
+        writes = sb_writes;
+        events = ev_q.size();
+        repeat (2000) begin
+          step();
+          if (redo_status != frozen)
+            fail($sformatf("REDO_STATUS %h during the stop, %h before", redo_status, frozen));
+        end
+        if (frozen[11:6] == '0) fail("no busy bit during the stop");
+        if (sb_writes != writes) fail("superblock written during the stop");
+        if (ev_q.size() != events) fail("event logged during the stop");
+        enable = 1'b0;
+        clear  = 1'b1;
+        step();
+        stop  = 1'b0;
+        clear = 1'b0;
+        step();
+        if (redo_status[11:6] != '0) fail($sformatf("busy bits %b after the stop", redo_status[11:6]));
+        repeat (50) step();
+        if (!idle || hold_job || hold_commit) fail("controller not idle after the stop");
+        if (ev_q.size() != events) fail("event logged at the end of the stop");
+        cur_gen++;
+        build_trie(cur_gen, 10);
+        do_start();
+        run_normal(1, 20);
+        if (sb_commits < 2) fail($sformatf("%0d commits, expected at least 2", sb_commits));
       end
 
       // Apply with an MRAM error: the marked superblock stays current

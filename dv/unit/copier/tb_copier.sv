@@ -60,6 +60,13 @@ module tb_copier;
     end
   endtask
 
+  // Nothing is offered while in reset or in the cycles right after it
+  task automatic check_reset_quiet(input string when);
+    if (job_done || claim_valid || drop_valid || pclaim_valid || fold_valid || ret_valid ||
+        dram_ar_valid || mram_aw_valid || mram_w_valid || cnt_copied)
+      fail($sformatf("output valid %s", when));
+  endtask
+
   // ---------------------------------------------------------------------------
   // CRC-32C and line contents
   // ---------------------------------------------------------------------------
@@ -368,6 +375,7 @@ module tb_copier;
       .o_job_done        (job_done),
       .o_job_status      (job_status),
       .i_abort           (abort),
+      .i_halt            (1'b0),
       .o_claim_valid     (claim_valid),
       .i_claim_ready     (claim_ready),
       .o_claim_tag       (claim_tag),
@@ -996,8 +1004,15 @@ module tb_copier;
 
     if (crc_check_string() != 32'hE306_9283) fail("testbench CRC-32C check value");
 
-    repeat (5) @(negedge clk);
+    repeat (5) begin
+      @(negedge clk);
+      check_reset_quiet("in reset");
+    end
     rst_n = 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      check_reset_quiet("after reset");
+    end
 
     // Copy with random latencies and backpressure
     build_trie(0, 35, 30, 10, 15);

@@ -718,6 +718,20 @@ module tb_freelist;
     $display("  hazard waits: %0d cycles for reads, %0d cycles for writes", hazard_rd, hazard_wr);
     $display("  bad lines %0d injected, %0d reports; error responses %0d injected, %0d seen; %0d pointers lost",
              ring_bad_expected, ring_bad_seen, mram_err_expected, mram_err_seen, lost_count);
+
+    // A format of a pool with no free line leaves nothing held for the ring
+    wait_idle("the last return");
+    cfg.mram_pool_lines = 24'd1;
+    format = 1'b1;
+    tick();
+    n = 0;
+    while (!format_done && n < 1000) begin
+      tick();
+      n = n + 1;
+    end
+    if (!format_done) fail("format of an empty pool did not finish");
+    repeat (4) tick();
+    if (!ret_idle) fail("o_ret_idle low after the format of an empty pool");
     if (errors == 0) begin
       $display("PASS: tb_freelist seed %0d", seed);
       $finish;

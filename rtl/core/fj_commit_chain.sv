@@ -1,0 +1,233 @@
+// =============================================================================
+// fj_commit_chain.sv : redo chain, slot records and superblock image
+// =============================================================================
+
+module fj_commit_chain
+  import fj_cpr_pkg::*;
+  import fj_commit_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input cfg_t i_cfg,
+    input logic i_enable,
+    input logic i_clear,
+
+    // Controller
+    input sb_use_e    i_sb_use,
+    input chain_ent_t i_entry,
+    input logic       i_img_load,
+    input logic       i_sb_taken,
+    input logic       i_mark_ok,
+    input logic       i_write_ok,
+
+    // Superblock results
+    input logic        i_sb_good,
+    input logic        i_sb_bad,
+    input logic        i_sb_slot,
+    input logic [63:0] i_sb_seq,
+
+    // Free list positions
+    input fpos_t i_fl_head,
+    input fpos_t i_fl_tail,
+
+    output chain_state_t              o_eng,
+    output logic         [       2:0] o_img_len,
+    output gen_t                      o_top_gen,
+    output fpos_t                     o_committed_head,
+    output fpos_t                     o_limit,
+    output logic                      o_arena_found,
+    output arena_t                    o_arena_free,
+    output logic         [ARENAS-1:0] o_arenas_used,
+    output sb_t                       o_sb_image
+);
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  chain_state_t                          eng_r;
+  chain_state_t                          img_r;
+  chain_state_t                          img_nxt;
+  fpos_t                                 committed_head_r;
+  fpos_t                                 img_head_r;
+  fpos_t                                 img_tail_r;
+
+  // Slot records for the limit rule
+  logic         [       1:0]             rec_valid_r;
+  logic         [       1:0][      63:0] rec_seq_r;
+  fpos_t        [       1:0]             rec_tail_r;
+  logic         [       1:0][ARENAS-1:0] rec_arenas_r;
+  fpos_t                                 limit;
+  logic         [ARENAS-1:0]             img_arenas;
+  logic         [ARENAS-1:0]             arenas_used;
+
+  // ---------------------------------------------------------------------------
+  // Limit
+  // ---------------------------------------------------------------------------
+  // The limit is the tail of the older of the two slots' newest good superblocks
+  always_comb begin
+    if (rec_valid_r != 2'b11) limit = '0;
+    else if (rec_seq_r[0] < rec_seq_r[1]) limit = rec_tail_r[0];
+    else limit = rec_tail_r[1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arena allocation
+  // ---------------------------------------------------------------------------
+  function automatic logic [ARENAS-1:0] chain_arenas(chain_ent_t [CHAIN_MAX-1:0] chain,
+                                                     logic [2:0] len);
+    logic [ARENAS-1:0] mask;
+    mask = '0;
+    for (int i = 0; i < CHAIN_MAX; i++) begin
+      if (3'(i) < len) mask[chain[i].arena] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // An arena that either slot may still reference, or the engine chain, is in use
+  assign img_arenas  = chain_arenas(img_r.chain, img_r.len);
+  assign arenas_used = rec_arenas_r[0] | rec_arenas_r[1] | chain_arenas(eng_r.chain, eng_r.len);
+
+  always_comb begin
+    o_arena_found = 1'b0;
+    o_arena_free  = '0;
+    for (int a = ARENAS - 1; a >= 0; a--) begin
+      if (!arenas_used[a]) begin
+        o_arena_found = 1'b1;
+        o_arena_free  = arena_t'(a);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next superblock image
+  // ---------------------------------------------------------------------------
+  chain_ent_t [CHAIN_MAX-1:0] eng_chain;
+  chain_ent_t [CHAIN_MAX-1:0] chain_nxt;
+  logic       [          2:0] chain_top;
+
+  // Icarus takes no variable index into a struct member, so the chain is
+  // indexed and rebuilt in variables of its own.
+  assign eng_chain = eng_r.chain;
+  assign chain_top = eng_r.len - 1'b1;
+  assign o_top_gen = eng_chain[chain_top].last_gen;
+
+  always_comb begin
+    img_nxt      = eng_r;
+    img_nxt.mark = 1'b0;
+    chain_nxt    = eng_chain;
+    case (i_sb_use)
+      SB_START: begin
+        img_nxt   = '0;
+        chain_nxt = '0;
+      end
+      SB_COMMIT: begin
+        chain_nxt[eng_r.len] = i_entry;
+        img_nxt.len = eng_r.len + 1'b1;
+      end
+      SB_MARK: begin
+        img_nxt.mark = 1'b1;
+      end
+      SB_FINAL: begin
+        chain_nxt          = eng_chain >> $bits(chain_ent_t);
+        img_nxt.len        = eng_r.len - 1'b1;
+        img_nxt.base_valid = 1'b1;
+        img_nxt.base_area  = !eng_r.base_area;
+        img_nxt.base_gen   = eng_r.chain[0].last_gen;
+      end
+      SB_DROP: begin
+        chain_nxt[chain_top] = '0;
+        img_nxt.len = eng_r.len - 1'b1;
+      end
+      default: ;
+    endcase
+    img_nxt.chain = chain_nxt;
+  end
+
+  always_comb begin
+    o_sb_image                  = '0;
+    o_sb_image.head.magic       = SB_MAGIC;
+    o_sb_image.head.version     = SB_VERSION;
+    o_sb_image.free.head        = img_head_r;
+    o_sb_image.free.tail        = img_tail_r;
+    o_sb_image.free.limit       = (i_sb_use == SB_START) ? img_tail_r : limit;
+    o_sb_image.region_lo[0]     = i_cfg.region[0];
+    o_sb_image.region_lo[1]     = i_cfg.region[1];
+    o_sb_image.region_hi[0]     = i_cfg.region[2];
+    o_sb_image.region_hi[1]     = i_cfg.region[3];
+    o_sb_image.state.base_valid = img_r.base_valid;
+    o_sb_image.state.base_area  = img_r.base_area;
+    o_sb_image.state.apply_mark = img_r.mark;
+    o_sb_image.state.apply_idx  = '0;
+    o_sb_image.state.chain_len  = img_r.len;
+    o_sb_image.state.base_gen   = img_r.base_gen;
+    o_sb_image.chain            = img_r.chain;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chain registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable || i_clear) begin
+      eng_r            <= '0;
+      img_r            <= '0;
+      rec_valid_r      <= '0;
+      rec_seq_r        <= '0;
+      rec_tail_r       <= '0;
+      rec_arenas_r     <= '0;
+      committed_head_r <= '0;
+      img_head_r       <= '0;
+      img_tail_r       <= '0;
+    end else begin
+      // Slot records follow every completed superblock write
+      if (i_sb_good) begin
+        rec_valid_r[i_sb_slot]  <= 1'b1;
+        rec_seq_r[i_sb_slot]    <= i_sb_seq;
+        rec_tail_r[i_sb_slot]   <= img_tail_r;
+        rec_arenas_r[i_sb_slot] <= img_arenas;
+      end else if (i_sb_bad) begin
+        rec_arenas_r[i_sb_slot] <= rec_arenas_r[i_sb_slot] | img_arenas;
+      end
+
+      if (i_img_load) begin
+        img_r <= img_nxt;
+        img_head_r <= (i_sb_use == SB_COMMIT) ? i_fl_head :
+                      (i_sb_use == SB_START) ? '0 : committed_head_r;
+        img_tail_r <= i_fl_tail;
+      end
+
+      // The chain is taken as written even after a failed write
+      if (i_sb_taken) begin
+        if (i_mark_ok || (i_sb_use != SB_MARK)) eng_r <= img_r;
+        if (i_sb_use != SB_START) committed_head_r <= img_head_r;
+        else if (i_write_ok) committed_head_r <= '0;
+      end
+    end
+  end
+
+  assign o_eng = eng_r;
+  assign o_img_len = img_r.len;
+  assign o_committed_head = committed_head_r;
+  assign o_limit = limit;
+  assign o_arenas_used = arenas_used;
+
+  // Fields that this unit does not need
+  logic unused_cfg;
+
+  assign unused_cfg = ^i_cfg;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef FJ_ASSERT
+  a_chain_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) eng_r.len <= 3'(CHAIN_APPLY))
+  else $error("fj_commit: chain longer than five entries");
+
+  a_base_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (eng_r.len != '0) |-> (eng_r.base_valid || eng_r.chain[0].full))
+  else $error("fj_commit: base not valid and entry 0 not full");
+`endif
+
+endmodule

@@ -1,0 +1,775 @@
+// =============================================================================
+// fj_commit_ctl.sv : redo commit controller state machine
+// =============================================================================
+
+module fj_commit_ctl
+  import fj_cpr_pkg::*;
+  import fj_copier_pkg::*;
+  import fj_commit_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  cfg_t i_cfg,
+    input  logic i_enable,
+    input  logic i_stop,
+    input  logic i_clear,
+    input  logic i_start,
+    output logic o_start_done,
+    output logic o_start_fail,
+
+    // Scheduler
+    input  logic i_redo_boundary,
+    input  gen_t i_gen,
+    input  logic i_mid,
+    output logic o_hold_commit,
+    output logic o_hold_job,
+    input  logic i_overrun,
+    output logic o_force_redo,
+
+    // Walker
+    input  logic  i_prev_valid,
+    input  slot_t i_prev_slot,
+    input  gen_t  i_prev_gen,
+    input  node_t i_prev_int_count,
+    input  node_t i_prev_leaf_count,
+    input  logic  i_prev_synced,
+    input  logic  i_prev_flushed,
+    output logic  o_fwd_done,
+    output logic  o_prev_drop,
+    input  logic  i_trie_lost,
+
+    // Copier jobs
+    output logic       o_cjob_valid,
+    input  logic       i_cjob_ready,
+    output copy_job_t  o_cjob,
+    input  logic       i_cjob_done,
+    input  copy_stat_e i_cjob_status,
+    output logic       o_cabort,
+
+    // Apply engine
+    output logic o_apply_start,
+    input  logic i_apply_done,
+    input  logic i_apply_mram_err,
+
+    // Forwards
+    input logic i_fwd_idle,
+    input logic i_fwd_err,
+    input logic i_fwd_exhausted,
+
+    // Rollback across a redo boundary
+    input  logic i_rb_cross,
+    output logic o_rb_cross_done,
+    input  logic i_rb_done,
+
+    // Chain and image
+    input  chain_state_t       i_eng,
+    input  logic         [2:0] i_img_len,
+    input  fpos_t              i_committed_head,
+    input  logic               i_arena_found,
+    input  arena_t             i_arena_free,
+    output sb_use_e            o_sb_use,
+    output chain_ent_t         o_entry,
+    output logic               o_img_load,
+    output logic               o_sb_taken,
+    output logic               o_mark_ok,
+
+    // Checkpoint for the node committer
+    output slot_t o_ck_slot,
+    output gen_t  o_ck_gen,
+    output node_t o_ck_int_count,
+    output node_t o_ck_leaf_count,
+
+    // Superblock writer
+    output logic o_sb_scan,
+    input  logic i_sb_scan_done,
+    output logic o_sb_write,
+    output logic o_sb_both,
+    output logic o_sb_retry,
+    input  logic i_sb_write_done,
+    input  logic i_sb_write_ok,
+    input  logic i_sb_good,
+    input  logic i_sb_ready,
+    input  logic i_sb_slot,
+
+    // Node committer
+    output logic o_node_start,
+    input  logic i_node_done,
+    input  logic i_node_check_fail,
+    input  logic i_node_mram_err,
+    input  logic i_node_ready,
+
+    // Free list
+    output logic         o_fl_format,
+    input  logic         i_fl_format_done,
+    output logic         o_fl_head_reset,
+    output fpos_t        o_fl_head_value,
+    input  logic  [31:0] i_fl_free_places,
+    output logic         o_fl_flush,
+    input  logic         i_fl_ret_idle,
+    input  logic         i_fl_mram_err,
+
+    // Status and events
+    output logic    [15:0] o_redo_status,
+    output logic           o_halted,
+    output logic           o_ev_commit,
+    output logic           o_ev_abort,
+    output rabort_e        o_ev_abort_cause,
+    output logic           o_ev_applied,
+    output logic           o_ev_forced_apply,
+
+    output logic o_idle
+);
+
+  localparam logic [3:0] SETTLE_CYCLES = 4'd8;
+
+  typedef enum logic [4:0] {
+    C_OFF,
+    C_SCAN,
+    C_FORMAT,
+    C_IDLE,
+    C_JOB_ISSUE,
+    C_JOB,
+    C_SETTLE,
+    C_SYNC,
+    C_NODES,
+    C_FLUSH,
+    C_FLUSH_WAIT,
+    C_SB,
+    C_SB_WAIT,
+    C_APPLY,
+    C_ABORT_SETTLE,
+    C_ABORT,
+    C_HALT
+  } ctl_e;
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  ctl_e              ctl_r;
+  sb_use_e           sb_use_r;
+  logic              started_r;
+  logic              halted_r;
+  logic              sb_stop_r;
+  logic              sb_skip_r;
+  logic       [ 3:0] settle_r;
+  logic       [31:0] prot_lines_r;
+
+  // Checkpoint of the previous trie
+  logic              ck_active_r;
+  logic              ck_mid_r;
+  logic              ck_copied_r;
+  logic              ck_sb_r;
+  logic              ck_full_r;
+  gen_t              ck_gen_r;
+  slot_t             ck_slot_r;
+  node_t             ck_ints_r;
+  node_t             ck_leaves_r;
+  logic              ck_latched_r;
+  arena_t            ck_arena_r;
+  logic              committed_r;
+  logic              cur_full_r;
+  logic              lost_r;
+
+  // Pending work
+  logic              abort_pend_r;
+  rabort_e           abort_cause_r;
+  logic              cap_pend_r;
+  logic              fold_pend_r;
+  logic              fold_free_r;
+  logic              fold_wait_rb_r;
+  logic              fold_latched_r;
+  logic              fold_ran_r;
+  logic              rb_pend_r;
+  logic              apply_pend_r;
+  logic              exh_loop_r;
+  logic              exh_apply_r;
+  logic              prev_drop_pend_r;
+  copy_mode_e        job_mode_r;
+  logic              cabort_sent_r;
+  logic              job_running;
+
+  // ---------------------------------------------------------------------------
+  // Protected lines
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    prot_lines_r <= {
+      (26'(i_cfg.region[0].pages) + 26'(i_cfg.region[1].pages) +
+                      26'(i_cfg.region[2].pages) + 26'(i_cfg.region[3].pages)),
+      6'd0
+    };
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry of the checkpoint
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_entry           = '0;
+    o_entry.valid     = 1'b1;
+    o_entry.level     = CKLVL_SECOND;
+    o_entry.full      = ck_full_r;
+    o_entry.arena     = ck_arena_r;
+    o_entry.first_gen = ck_gen_r;
+    o_entry.last_gen  = ck_gen_r;
+    o_entry.ints      = ck_ints_r;
+    o_entry.leaves    = ck_leaves_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Controller
+  // ---------------------------------------------------------------------------
+  logic ck_abortable;
+  logic abort_trig;
+  rabort_e abort_trig_cause;
+  logic prev_ready;
+  logic fold_ready;
+  logic rb_now;
+  logic ring_fail;
+  logic mark_ok;
+  logic exh_more;
+  logic job_take;
+
+  assign ck_abortable = ck_active_r && !ck_sb_r;
+  assign prev_ready = i_prev_valid && i_prev_flushed && (i_prev_gen == ck_gen_r);
+  assign fold_ready = fold_latched_r || prev_ready;
+  assign exh_more = exh_loop_r && (i_eng.len != '0) && (i_fl_free_places < prot_lines_r);
+  assign job_take = o_cjob_valid && i_cjob_ready;
+  assign job_running = (ctl_r == C_JOB_ISSUE) || (ctl_r == C_JOB);
+  assign rb_now = i_rb_cross && started_r;
+  assign ring_fail = i_fl_mram_err && started_r;
+  assign mark_ok = i_sb_write_done && i_sb_good && !sb_skip_r;
+
+  // Abort causes, first one wins
+  always_comb begin
+    abort_trig = 1'b1;
+    abort_trig_cause = RABORT_NONE;
+    if (i_trie_lost) abort_trig_cause = RABORT_LOST;
+    else if (i_fwd_err) abort_trig_cause = RABORT_MRAM;
+    else if (i_fwd_exhausted) abort_trig_cause = RABORT_EXHAUST;
+    else if (i_overrun) abort_trig_cause = RABORT_OVERRUN;
+    else if (i_rb_cross) abort_trig_cause = RABORT_ROLLBACK;
+    else if ((ctl_r == C_JOB) && (job_mode_r == JOB_COPY) && i_cjob_done) begin
+      case (i_cjob_status)
+        COPY_EXHAUSTED: abort_trig_cause = RABORT_EXHAUST;
+        COPY_MRAM_ERR: abort_trig_cause = RABORT_MRAM;
+        COPY_NODE_BAD: abort_trig_cause = RABORT_CHECK;
+        default: abort_trig = 1'b0;
+      endcase
+    end else if ((ctl_r == C_NODES) && i_node_done && (i_node_check_fail || i_node_mram_err)) begin
+      abort_trig_cause = rabort_e'(i_node_mram_err ? RABORT_MRAM : RABORT_CHECK);
+    end else if ((ctl_r == C_SYNC) && !i_arena_found) begin
+      abort_trig_cause = RABORT_EXHAUST;
+    end else begin
+      abort_trig = 1'b0;
+    end
+  end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable || i_clear) begin
+      ctl_r             <= C_OFF;
+      sb_use_r          <= SB_START;
+      started_r         <= 1'b0;
+      halted_r          <= 1'b0;
+      sb_stop_r         <= 1'b0;
+      sb_skip_r         <= 1'b0;
+      settle_r          <= '0;
+      ck_active_r       <= 1'b0;
+      ck_mid_r          <= 1'b0;
+      ck_copied_r       <= 1'b0;
+      ck_sb_r           <= 1'b0;
+      ck_full_r         <= 1'b0;
+      ck_gen_r          <= '0;
+      ck_slot_r         <= '0;
+      ck_ints_r         <= '0;
+      ck_leaves_r       <= '0;
+      ck_latched_r      <= 1'b0;
+      ck_arena_r        <= '0;
+      committed_r       <= 1'b0;
+      cur_full_r        <= 1'b0;
+      lost_r            <= 1'b0;
+      abort_pend_r      <= 1'b0;
+      abort_cause_r     <= RABORT_NONE;
+      cap_pend_r        <= 1'b0;
+      fold_pend_r       <= 1'b0;
+      fold_free_r       <= 1'b0;
+      fold_wait_rb_r    <= 1'b0;
+      fold_latched_r    <= 1'b0;
+      fold_ran_r        <= 1'b0;
+      rb_pend_r         <= 1'b0;
+      apply_pend_r      <= 1'b0;
+      exh_loop_r        <= 1'b0;
+      exh_apply_r       <= 1'b0;
+      prev_drop_pend_r  <= 1'b0;
+      job_mode_r        <= JOB_COPY;
+      cabort_sent_r     <= 1'b0;
+      o_fwd_done        <= 1'b0;
+      o_start_done      <= 1'b0;
+      o_start_fail      <= 1'b0;
+      o_force_redo      <= 1'b0;
+      o_prev_drop       <= 1'b0;
+      o_cabort          <= 1'b0;
+      o_apply_start     <= 1'b0;
+      o_rb_cross_done   <= 1'b0;
+      o_ev_commit       <= 1'b0;
+      o_ev_abort        <= 1'b0;
+      o_ev_abort_cause  <= RABORT_NONE;
+      o_ev_applied      <= 1'b0;
+      o_ev_forced_apply <= 1'b0;
+    end else if (i_stop) begin
+      // A stop freezes every state until the cluster clears it
+      o_start_done      <= 1'b0;
+      o_start_fail      <= 1'b0;
+      o_force_redo      <= 1'b0;
+      o_prev_drop       <= 1'b0;
+      o_cabort          <= 1'b0;
+      o_apply_start     <= 1'b0;
+      o_rb_cross_done   <= 1'b0;
+      o_ev_commit       <= 1'b0;
+      o_ev_abort        <= 1'b0;
+      o_ev_applied      <= 1'b0;
+      o_ev_forced_apply <= 1'b0;
+    end else begin
+      o_start_done      <= 1'b0;
+      o_start_fail      <= 1'b0;
+      o_force_redo      <= 1'b0;
+      o_prev_drop       <= 1'b0;
+      o_cabort          <= 1'b0;
+      o_apply_start     <= 1'b0;
+      o_rb_cross_done   <= 1'b0;
+      o_ev_commit       <= 1'b0;
+      o_ev_abort        <= 1'b0;
+      o_ev_applied      <= 1'b0;
+      o_ev_forced_apply <= 1'b0;
+
+      // Redo boundary
+      if (i_redo_boundary && started_r) begin
+        o_fwd_done   <= halted_r;
+        committed_r  <= 1'b0;
+        ck_latched_r <= 1'b0;
+        ck_copied_r  <= 1'b0;
+        ck_sb_r      <= 1'b0;
+        ck_mid_r     <= i_mid;
+        ck_gen_r     <= i_gen - 1'b1;
+        ck_full_r    <= cur_full_r;
+        cur_full_r   <= 1'b0;
+        fold_ran_r   <= 1'b0;
+        // A full chain cannot take the next commit, so the marked superblock
+        // that was stopped by write errors is tried again here
+        if (apply_pend_r) sb_stop_r <= 1'b0;
+        if (lost_r) begin
+          lost_r      <= 1'b0;
+          cap_pend_r  <= 1'b1;
+          ck_active_r <= 1'b0;
+        end else begin
+          ck_active_r <= !halted_r;
+        end
+      end else if (i_mid) begin
+        ck_mid_r <= 1'b1;
+      end
+
+      // Lost trie: no fold into it, a capture follows its boundary
+      if (i_trie_lost && started_r) begin
+        lost_r         <= 1'b1;
+        fold_pend_r    <= 1'b0;
+        fold_wait_rb_r <= 1'b0;
+        cap_pend_r     <= 1'b0;
+      end
+
+      // Abort requests of the checkpoint in progress
+      if (abort_trig && ck_abortable && !abort_pend_r) begin
+        abort_pend_r  <= 1'b1;
+        abort_cause_r <= abort_trig_cause;
+      end
+
+      // Rollback across the boundary, answered once the abort or drop is done
+      if (rb_now) rb_pend_r <= 1'b1;
+      if (i_rb_cross && !started_r) o_rb_cross_done <= 1'b1;
+      if (i_rb_done) fold_wait_rb_r <= 1'b0;
+
+      // A failed ring write must never lie before a published tail
+      if (ring_fail && !halted_r) begin
+        halted_r         <= 1'b1;
+        o_ev_abort       <= 1'b1;
+        o_ev_abort_cause <= RABORT_MRAM;
+      end
+
+      case (ctl_r)
+        C_OFF: begin
+          if (i_start) begin
+            started_r <= 1'b0;
+            ctl_r     <= C_SCAN;
+          end
+        end
+
+        // Start: scan both slots, format the ring, two empty superblocks
+        C_SCAN: begin
+          if (i_sb_scan_done) ctl_r <= C_FORMAT;
+        end
+
+        C_FORMAT: begin
+          if (i_fl_format_done) begin
+            sb_use_r <= SB_START;
+            ctl_r    <= C_FLUSH;
+          end
+        end
+
+        C_IDLE: begin
+          if (halted_r) begin
+            ctl_r <= C_HALT;
+          end else if (abort_pend_r) begin
+            o_fwd_done <= 1'b1;
+            settle_r   <= SETTLE_CYCLES;
+            ctl_r      <= C_ABORT_SETTLE;
+          end else if (rb_pend_r && ck_abortable) begin
+            abort_pend_r  <= 1'b1;
+            abort_cause_r <= RABORT_ROLLBACK;
+          end else if (rb_pend_r && committed_r) begin
+            sb_use_r <= SB_DROP;
+            ctl_r    <= C_FLUSH;
+          end else if (rb_pend_r) begin
+            // A fold of T(g) that already ran is repeated after the replay
+            rb_pend_r       <= 1'b0;
+            o_rb_cross_done <= 1'b1;
+            fold_wait_rb_r  <= 1'b1;
+            if (!lost_r && (ck_latched_r || fold_ran_r) && !fold_pend_r) begin
+              fold_pend_r    <= 1'b1;
+              fold_free_r    <= 1'b0;
+              fold_latched_r <= 1'b1;
+            end
+          end else if (!sb_stop_r &&
+                       (apply_pend_r || (exh_more && !fold_pend_r && !cap_pend_r))) begin
+            apply_pend_r <= 1'b0;
+            exh_apply_r  <= !apply_pend_r;
+            sb_use_r     <= SB_MARK;
+            ctl_r        <= C_FLUSH;
+          end else if (cap_pend_r && !fold_wait_rb_r) begin
+            cap_pend_r <= 1'b0;
+            job_mode_r <= JOB_CAPTURE;
+            ctl_r      <= C_JOB_ISSUE;
+          end else if (fold_pend_r && !fold_wait_rb_r && fold_ready) begin
+            fold_pend_r    <= 1'b0;
+            fold_latched_r <= 1'b1;
+            job_mode_r     <= copy_mode_e'(fold_free_r ? JOB_FOLD_FREE : JOB_FOLD);
+            if (!fold_latched_r) begin
+              ck_slot_r   <= i_prev_slot;
+              ck_ints_r   <= i_prev_int_count;
+              ck_leaves_r <= i_prev_leaf_count;
+            end
+            ctl_r <= C_JOB_ISSUE;
+          end else if (prev_drop_pend_r && !fold_pend_r) begin
+            prev_drop_pend_r <= 1'b0;
+            o_prev_drop      <= 1'b1;
+          end else if (ck_active_r && ck_mid_r && !ck_copied_r && prev_ready &&
+                       (i_eng.len != 3'(CHAIN_APPLY))) begin
+            ck_copied_r  <= 1'b1;
+            ck_latched_r <= 1'b1;
+            ck_slot_r    <= i_prev_slot;
+            ck_ints_r    <= i_prev_int_count;
+            ck_leaves_r  <= i_prev_leaf_count;
+            job_mode_r   <= JOB_COPY;
+            ctl_r        <= C_JOB_ISSUE;
+          end
+          if (!exh_more && !apply_pend_r && !fold_pend_r) exh_loop_r <= 1'b0;
+        end
+
+        C_JOB_ISSUE: begin
+          cabort_sent_r <= 1'b0;
+          if (job_take) ctl_r <= C_JOB;
+        end
+
+        C_JOB: begin
+          if (job_mode_r == JOB_COPY && (abort_pend_r || halted_r) && !cabort_sent_r) begin
+            o_cabort      <= 1'b1;
+            cabort_sent_r <= 1'b1;
+          end
+          if (i_cjob_done) begin
+            sb_use_r <= SB_NONE;
+            if (job_mode_r == JOB_CAPTURE) cur_full_r <= 1'b1;
+            if ((job_mode_r != JOB_COPY) && (i_cjob_status == COPY_NODE_BAD)) cur_full_r <= 1'b1;
+            if (job_mode_r == JOB_FOLD) fold_ran_r <= 1'b1;
+            if ((job_mode_r == JOB_COPY) && (i_cjob_status == COPY_OK) && !abort_pend_r &&
+                !abort_trig && !halted_r) begin
+              o_fwd_done <= 1'b1;
+              settle_r   <= SETTLE_CYCLES;
+              ctl_r      <= C_SETTLE;
+            end else if (job_mode_r == JOB_FOLD_FREE) begin
+              ctl_r <= C_FLUSH;
+            end else begin
+              ctl_r <= C_IDLE;
+            end
+          end
+        end
+
+        // The walker needs a few cycles to drop o_prev_synced after o_fwd_done
+        C_SETTLE: begin
+          settle_r <= settle_r - 1'b1;
+          if (abort_pend_r || halted_r) ctl_r <= C_IDLE;
+          else if (settle_r == '0) ctl_r <= C_SYNC;
+        end
+
+        C_SYNC: begin
+          if (abort_pend_r || abort_trig || halted_r) begin
+            ctl_r <= C_IDLE;
+          end else if (i_fwd_idle && i_prev_synced && i_node_ready) begin
+            ck_arena_r <= i_arena_free;
+            ctl_r      <= C_NODES;
+          end
+        end
+
+        C_NODES: begin
+          if (i_node_done) begin
+            if (i_node_check_fail || i_node_mram_err || abort_pend_r) begin
+              ctl_r <= C_IDLE;
+            end else begin
+              sb_use_r <= SB_COMMIT;
+              ck_sb_r  <= 1'b1;
+              ctl_r    <= C_FLUSH;
+            end
+          end
+        end
+
+        // A partly filled tail ring line is written before every superblock
+        C_FLUSH: begin
+          settle_r <= 4'd2;
+          ctl_r    <= C_FLUSH_WAIT;
+        end
+
+        C_FLUSH_WAIT: begin
+          if (settle_r != '0) begin
+            settle_r <= settle_r - 1'b1;
+          end else if (i_fl_ret_idle && ((sb_use_r == SB_NONE) || halted_r || ring_fail)) begin
+            ctl_r <= C_IDLE;
+          end else if (i_fl_ret_idle && i_sb_ready) begin
+            if (sb_use_r == SB_COMMIT) sb_stop_r <= 1'b0;
+
+            // Stopped after three errors: the drop takes effect unwritten
+            if (sb_stop_r && (sb_use_r != SB_COMMIT)) begin
+              sb_skip_r <= 1'b1;
+              ctl_r     <= C_SB_WAIT;
+            end else begin
+              ctl_r <= C_SB;
+            end
+          end
+        end
+
+        C_SB: begin
+          ctl_r <= C_SB_WAIT;
+        end
+
+        C_SB_WAIT: begin
+          if (i_sb_write_done || sb_skip_r) begin
+            if (!sb_skip_r && o_sb_retry && !i_sb_good) sb_stop_r <= 1'b1;
+            sb_skip_r <= 1'b0;
+            ctl_r     <= C_IDLE;
+            case (sb_use_r)
+              SB_START: begin
+                if (i_sb_write_ok) begin
+                  started_r    <= 1'b1;
+                  cap_pend_r   <= 1'b1;
+                  o_start_done <= 1'b1;
+                end else begin
+                  o_start_fail <= 1'b1;
+                  ctl_r        <= C_OFF;
+                end
+              end
+              SB_COMMIT: begin
+                o_ev_commit      <= i_sb_write_ok;
+                ck_active_r      <= 1'b0;
+                committed_r      <= 1'b1;
+                prev_drop_pend_r <= 1'b1;
+                apply_pend_r     <= (i_img_len == 3'(CHAIN_APPLY));
+              end
+              SB_MARK: begin
+                if (mark_ok) begin
+                  o_apply_start     <= 1'b1;
+                  o_ev_forced_apply <= exh_apply_r;
+                  ctl_r             <= C_APPLY;
+                end else if (!exh_apply_r) begin
+                  apply_pend_r <= 1'b1;
+                end
+              end
+              SB_FINAL: begin
+                o_ev_applied <= 1'b1;
+              end
+              default: begin
+                committed_r     <= 1'b0;
+                rb_pend_r       <= 1'b0;
+                o_rb_cross_done <= 1'b1;
+                fold_pend_r     <= 1'b1;
+                fold_free_r     <= 1'b1;
+                fold_latched_r  <= 1'b1;
+                fold_wait_rb_r  <= 1'b1;
+              end
+            endcase
+          end
+        end
+
+        C_APPLY: begin
+          if (i_apply_done) begin
+            if (i_apply_mram_err || halted_r || ring_fail) begin
+              halted_r         <= 1'b1;
+              o_ev_abort       <= !halted_r;
+              o_ev_abort_cause <= RABORT_MRAM;
+              sb_use_r         <= SB_NONE;
+              ctl_r            <= C_FLUSH;
+            end else begin
+              sb_use_r <= SB_FINAL;
+              ctl_r    <= C_FLUSH;
+            end
+          end
+        end
+
+        // Abort: stop forwards, wait for every write of the checkpoint
+        C_ABORT_SETTLE: begin
+          settle_r <= settle_r - 1'b1;
+          if (settle_r == '0) ctl_r <= C_ABORT;
+        end
+
+        C_ABORT: begin
+          if (i_fwd_idle && (i_prev_synced || (abort_cause_r == RABORT_LOST))) begin
+            abort_pend_r     <= 1'b0;
+            ck_active_r      <= 1'b0;
+            o_ev_abort       <= 1'b1;
+            o_ev_abort_cause <= abort_cause_r;
+            ctl_r            <= C_IDLE;
+            case (abort_cause_r)
+              RABORT_LOST: ;
+              RABORT_CHECK: begin
+                cap_pend_r       <= 1'b1;
+                prev_drop_pend_r <= 1'b1;
+                o_force_redo     <= 1'b1;
+              end
+              default: begin
+                fold_pend_r      <= 1'b1;
+                fold_free_r      <= 1'b0;
+                fold_latched_r   <= ck_latched_r;
+                fold_wait_rb_r   <= (abort_cause_r == RABORT_ROLLBACK);
+                prev_drop_pend_r <= 1'b1;
+                o_force_redo     <= 1'b1;
+              end
+            endcase
+            if (abort_cause_r == RABORT_EXHAUST) exh_loop_r <= 1'b1;
+
+            // A rollback that met an abort of any cause is answered here
+            if (rb_pend_r || rb_now) begin
+              rb_pend_r       <= 1'b0;
+              o_rb_cross_done <= 1'b1;
+              fold_wait_rb_r  <= (abort_cause_r != RABORT_LOST);
+            end
+          end
+        end
+
+        // An apply whose writes failed leaves the marked superblock current
+        default: begin
+          o_fwd_done  <= 1'b1;
+          ck_active_r <= 1'b0;
+          if ((rb_pend_r || rb_now) && i_fwd_idle) begin
+            rb_pend_r       <= 1'b0;
+            o_rb_cross_done <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+  // ---------------------------------------------------------------------------
+  // Sub-unit requests
+  // ---------------------------------------------------------------------------
+  assign o_sb_scan = (ctl_r == C_OFF) && i_start && i_enable && !i_stop;
+  assign o_fl_format = (ctl_r == C_SCAN) && i_sb_scan_done && !i_stop;
+  assign o_fl_head_reset = !i_stop && (((ctl_r == C_SCAN) && i_sb_scan_done) ||
+      ((ctl_r == C_ABORT) && i_fwd_idle && (i_prev_synced || (abort_cause_r == RABORT_LOST))));
+  assign o_fl_head_value = (ctl_r == C_SCAN) ? '0 : i_committed_head;
+  assign o_fl_flush = (ctl_r == C_FLUSH) && !i_stop;
+  assign o_sb_write = (ctl_r == C_SB) && !i_stop;
+  assign o_sb_both = (sb_use_r == SB_START) || (sb_use_r == SB_DROP);
+  assign o_sb_retry = (sb_use_r != SB_START);
+  assign o_node_start  = (ctl_r == C_SYNC) && !i_stop && !abort_pend_r && !abort_trig && i_fwd_idle &&
+      i_prev_synced && i_node_ready;
+
+  assign o_cjob_valid = (ctl_r == C_JOB_ISSUE);
+  assign o_cjob.mode = job_mode_r;
+  assign o_cjob.slot = ck_slot_r;
+  assign o_cjob.int_count = ck_ints_r;
+  assign o_cjob.leaf_count = ck_leaves_r;
+
+  // Chain and image
+  assign o_sb_use = sb_use_r;
+  assign o_img_load = (ctl_r == C_FLUSH_WAIT) && !i_stop && (settle_r == '0) && i_fl_ret_idle && i_sb_ready &&
+      !((sb_use_r == SB_NONE) || halted_r || ring_fail);
+  assign o_sb_taken = (ctl_r == C_SB_WAIT) && !i_stop && (i_sb_write_done || sb_skip_r);
+  assign o_mark_ok = mark_ok;
+
+  assign o_ck_slot = ck_slot_r;
+  assign o_ck_gen = ck_gen_r;
+  assign o_ck_int_count = ck_ints_r;
+  assign o_ck_leaf_count = ck_leaves_r;
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  assign o_hold_commit = ck_active_r;
+
+  // A halted controller serves nothing, so it must not hold the boundary either
+  assign o_hold_job = !halted_r && (cap_pend_r || fold_pend_r || rb_pend_r ||
+      (!sb_stop_r && (apply_pend_r || exh_more)) || (job_running && (job_mode_r != JOB_COPY)) || (ctl_r == C_APPLY) ||
+      ((ctl_r != C_IDLE) && (ctl_r != C_OFF) && !ck_active_r));
+
+  always_comb begin
+    o_redo_status = '0;
+    o_redo_status[RST_CHAIN_LSB+:3] = i_eng.len;
+    o_redo_status[RST_BASE_VALID] = i_eng.base_valid;
+    o_redo_status[RST_BASE_AREA] = i_eng.base_area;
+    o_redo_status[RST_APPLY_MARK] = i_eng.mark;
+    o_redo_status[RST_WINDOW] = ck_active_r && !o_fwd_done;
+    o_redo_status[RST_COPYING] = job_running && (job_mode_r == JOB_COPY);
+    o_redo_status[RST_COMMITTING] = ck_active_r && ((ctl_r == C_NODES) || ck_sb_r);
+    o_redo_status[RST_APPLYING]           = (ctl_r == C_APPLY) ||
+        ((sb_use_r == SB_MARK || sb_use_r == SB_FINAL) && (ctl_r == C_SB_WAIT || ctl_r == C_FLUSH_WAIT));
+    o_redo_status[RST_FOLDING]            = job_running &&
+        ((job_mode_r == JOB_FOLD) || (job_mode_r == JOB_FOLD_FREE));
+    o_redo_status[RST_CAPTURE] = job_running && (job_mode_r == JOB_CAPTURE);
+    o_redo_status[RST_SB_SLOT] = i_sb_slot;
+  end
+
+  assign o_halted = halted_r;
+  assign o_idle = ((ctl_r == C_IDLE) || (ctl_r == C_OFF) || (ctl_r == C_HALT)) && !o_hold_job &&
+      !ck_active_r && i_fl_ret_idle && i_node_ready && i_sb_ready;
+
+  // Fields that this unit does not need
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_cfg, i_eng};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef FJ_ASSERT
+  a_job_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_cjob_valid && !i_cjob_ready) |=> (o_cjob_valid && $stable(
+      o_cjob
+  )))
+  else $error("fj_commit: copier job changed while stalled");
+
+  a_job_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cjob_done |-> (ctl_r == C_JOB))
+  else $error("fj_commit: copier done with no job running");
+
+  a_apply_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply_done |-> (ctl_r == C_APPLY))
+  else $error("fj_commit: apply done with no apply running");
+
+  a_sb_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ctl_r == C_SB) |-> !sb_stop_r)
+  else $error("fj_commit: superblock issued after three errors");
+
+  a_sb_halted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ctl_r == C_SB) |-> !halted_r)
+  else $error("fj_commit: superblock issued while halted");
+
+  a_drop_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((ctl_r == C_SB) && (sb_use_r == SB_DROP)) |-> (i_eng.len != '0))
+  else $error("fj_commit: drop with an empty chain");
+`endif
+
+endmodule

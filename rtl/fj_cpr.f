@@ -4,6 +4,7 @@ rtl/core/fj_trie_pkg.sv
 rtl/core/fj_undo_wr_pkg.sv
 rtl/core/fj_recov_pkg.sv
 rtl/core/fj_copier_pkg.sv
+rtl/core/fj_commit_pkg.sv
 rtl/common/fj_secded_enc.sv
 rtl/common/fj_secded_dec.sv
 rtl/common/fj_ram_sp.sv
@@ -45,9 +46,17 @@ rtl/core/fj_commit_mux.sv
 rtl/core/fj_commit_ev.sv
 rtl/core/fj_commit_sb.sv
 rtl/core/fj_commit_node.sv
+rtl/core/fj_commit_chain.sv
+rtl/core/fj_commit_ctl.sv
 rtl/core/fj_commit.sv
 rtl/core/fj_apply_pkg.sv
 rtl/core/fj_apply_walk.sv
 rtl/core/fj_apply_copy.sv
 rtl/core/fj_apply.sv
+rtl/core/fj_restore_pkg.sv
+rtl/core/fj_restore_sb.sv
+rtl/core/fj_restore_walk.sv
+rtl/core/fj_restore_leaf.sv
+rtl/core/fj_restore_line.sv
+rtl/core/fj_restore.sv
 rtl/top/fj_cpr_top.sv

@@ -1,0 +1,314 @@
+.. ============================================================================
+.. restore.rst : restore engine datasheet
+.. ============================================================================
+
+===============================
+fj_restore Restore Engine
+===============================
+
+1 Design
+========
+
+The restore engine runs section 10.12 of the interface specification. A
+validate pass reads both superblock slots and checks every structure that a
+recovery point depends on, the choice is made per section 10.11, and an
+apply pass writes the chosen recovery point to DRAM. Two superblocks are
+then written, to the chosen slot first and to the other slot after the
+first B response. Nothing is written to DRAM or MRAM before the choice.
+
+The engine is split into the modules below.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``fj_restore``
+     - Sequencer, result cache, choice, new superblock image, events, AR merge
+   * - ``fj_restore_sb``
+     - Reads and checks both slots, writes one superblock with its CRC
+   * - ``fj_restore_walk``
+     - Interior node walk of one arena trie, node checks
+   * - ``fj_restore_leaf``
+     - Leaf reads and checks, line jobs from leaves or from a base area
+   * - ``fj_restore_line``
+     - Line and tag reads, tag checks, DRAM writes of restored lines
+   * - ``fj_restore_pkg``
+     - Sizes, IIDs, failure details, job and leaf types
+
+A run checks one source: the base area of a superblock or one chain entry.
+The walk, leaf and line units form one pipeline, and the sequencer waits
+until all three are idle before it reads the result. A run of the validate
+pass writes nothing. A run of the apply pass writes every line that passes
+its tag check to DRAM. The DRAM writes of one run are all answered before
+the next run starts, so a line that is written by two sources lands in
+source order.
+
+The MRAM client tells its reads apart by IID as listed below.
+
+.. list-table:: MRAM IDs
+   :header-rows: 1
+
+   * - IID
+     - Use
+   * - 0 0 ssss
+     - Line slot s: a 4-beat line read, then a 1-beat tag read
+   * - 10 0000
+     - Both superblock slot reads, and the superblock writes
+   * - 11 0000
+     - Interior node: the header, then the 64-beat body
+   * - 11 0001
+     - Leaf: the header, then the 32-beat body
+
+Each stream uses one IID, so its bursts return in issue order. The header
+of a node is read before its body, so it is in hand when the body CRC
+completes, and a tag is read after its line for the same reason.
+
+2 Ports
+=======
+
+The engine has the ports below, besides ``i_clk`` and ``i_rst_n``.
+
+.. list-table:: fj_restore ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - Regions, ``meta_int_nodes``, ``meta_slot_pages`` and the MRAM map
+   * - ``i_start``, ``i_position``
+     - in
+     - Pulse while ``o_busy`` is low, with the position p (4 bits)
+   * - ``i_abandon``
+     - in
+     - Pulse. No further request is issued, every response is drained and
+       the engine returns to idle without ``o_done``
+   * - ``o_busy``
+     - out
+     - A restore is running or an event is still queued
+   * - ``o_done``, ``o_ok``, ``o_fail_detail``
+     - out
+     - Pulse at the end, with the result and the failure detail (table 4)
+   * - ``o_chosen_slot``, ``o_prefix_len``, ``o_chosen_seq``
+     - out
+     - The chosen recovery point, held until the next start
+   * - ``o_other_valid``, ``o_other_prefix_len``, ``o_other_seq``
+     - out
+     - The recovery point of the other superblock, if it gives one
+   * - ``o_new_sb``, ``o_new_slot``
+     - out
+     - The second superblock as written, with its CRC, and its slot
+   * - ``o_lines_restored``, ``o_apply_cycles``
+     - out
+     - DRAM writes answered OKAY, and cycles spent in the apply pass
+   * - ``o_ev_valid``, ``i_ev_ready``, ``o_ev``
+     - out, in, out
+     - ``RESTORE_OTHER``, ``RESTORE_DONE`` and ``RESTORE_FAILED``, two at
+       most per restore, ``GIN`` and source left zero
+   * - ``o_mram_*``, ``i_mram_*``
+     - 
+     - MRAM client: AR and R for every read, AW, W and B for superblocks
+   * - ``o_dram_*``, ``i_dram_*``
+     - 
+     - DRAM client: AW, W and B of restored lines, IID the write tag
+
+W beats of a DRAM line leave only after its AW has been accepted. The unit
+keeps no state between restores other than its results.
+
+3 Validate pass
+===============
+
+3.1 Superblocks
+---------------
+
+Both slots are read under one IID. A slot is valid when its CRC, magic and
+version match, no reserved bit is set, the chain length is at most 6, the
+entries below the length are valid and the others zero, each entry has a
+level below 3, a first generation not above its last, an interior count from
+1 to ``META_INT_NODES`` and a leaf count that fits in a build slot, the
+apply index is below the length when the mark is set (zero otherwise), and
+every free-list position has a place below 15 and a ring line inside the
+ring. A valid slot is taken further only when its regions equal ``i_cfg``.
+
+Slot 0 is checked before slot 1. An entry of slot 1 that equals an entry
+already checked in slot 0, and a base area already checked for slot 0, take
+the earlier result, because MRAM does not change during a restore.
+
+3.2 Tries
+---------
+
+The walker loads the root, then descends depth first. Each of the three
+interior levels keeps its node in a 256-word node RAM and a 256-bit mask of
+nonzero entries, filled while the body arrives, so the next child comes from
+a priority encoder. A child is taken in two cycles (sector read, then
+decision). A leaf number goes to the leaf unit, which reads the leaf into
+one of eight leaf buffers and issues the next leaf at once, so up to eight
+leaves are in flight. The checks are listed below.
+
+.. list-table:: Node checks
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Header CRC
+     - Matches the CRC over the node bytes and the header, CRC field zero
+   * - Level, prefix, node number
+     - Agree with the place of the node in the trie
+   * - Generation
+     - From the entry's first generation to its last
+   * - Children
+     - Nonzero and below ``ints`` (interior) or ``leaves`` (level 2)
+   * - Leaf region
+     - The leaf's page lies in a programmed region
+   * - Leaf entries
+     - A valid entry points from 1 to ``MRAM_POOL_LINES`` - 1
+   * - Read
+     - No error response, no uncorrectable node or leaf RAM word
+
+The leaf region check is not in the specification. It keeps a restore from
+writing DRAM outside the regions, and a committed trie always passes it.
+Sector CRCs are not checked again, because the header CRC covers every
+byte of the node.
+
+Each valid leaf entry, and each line of a base area, becomes a line job.
+The line unit gives it one of 16 slots and reads the line and then its tag.
+Data beats go into a 64-word line RAM and advance the slot CRC, and the tag
+beat finishes it. A line passes when the CRC over the 64 bytes and the tag
+matches, the tag holds the expected line address and pointer (0 for a base
+line), and no beat had an error response. Slots are checked and freed in
+order.
+
+The first failure stops the run. The walk and leaf units stop issuing, every
+outstanding response is drained, and the entry or base area fails. The
+valid prefix of a superblock ends before its first failing entry, and a base
+area that fails leaves the superblock without a recovery point.
+
+4 Choice and results
+====================
+
+Within the valid prefix V of a slot, the position p selects the prefix of
+length V - p. It is a recovery point when the base image is valid, or when
+some entry below it is full. Of the two slots, the one ending at the higher
+generation is chosen, then the one with the higher sequence number.
+Generations are compared without wrap. The other slot, if it gives a
+recovery point, is reported with ``RESTORE_OTHER``.
+
+The written superblocks hold the chosen prefix, the chosen free list, its
+base fields and regions. An apply mark is kept when its entry lies inside
+the prefix and cleared otherwise. The first takes sequence number S + 1 and
+the second S + 2, where S is the highest sequence number of a valid slot, so
+a superblock of the other slot never ties with them.
+
+The failure details are given below. The event carries the same detail and
+address.
+
+.. list-table:: Failure details
+   :header-rows: 1
+
+   * - Detail
+     - Cause
+     - Address
+   * - 1
+     - No recovery point in either slot
+     - 0
+   * - 2
+     - A line failed its tag check in the apply pass (a leaf that fails
+       there gives address 0)
+     - Line address or 0
+   * - 3
+     - Error response on a superblock write
+     - 0
+   * - 4
+     - Error response on a DRAM write
+     - Line address
+
+Details 3 and 4 are not defined by the specification. After a failure in
+the apply pass the lines already written stay written, and no superblock is
+written.
+
+5 Assertions
+============
+
+The modules carry the concurrent assertions below under ``FJ_ASSERT``.
+
+.. list-table:: Assertions
+   :header-rows: 1
+
+   * - Name
+     - Property
+   * - ``a_ar_hold``, ``a_aw_hold``, ``a_w_hold``, ``a_leaf_hold``,
+       ``a_job_hold``
+     - Valid and payload stay stable until ready
+   * - ``a_start_idle``, ``a_request_idle``
+     - A start or request only while idle
+   * - ``a_r_expected``, ``a_r_last``, ``a_r_slot_open``, ``a_r_known``,
+       ``a_b_expected``
+     - Responses match an outstanding request and its length
+   * - ``a_buf_room``, ``a_release_held``, ``a_dtag_free``, ``a_w_queue``,
+       ``a_slot_order``, ``a_ev_room``
+     - Buffers, tags and queues are taken only when free
+   * - ``a_no_dram_in_validate``, ``a_sb_write_after_apply``
+     - DRAM is written only in the apply pass, superblocks only after it
+
+6 Verification
+==============
+
+The unit testbench (``dv/unit/restore``) builds its own images from the
+interface specification with a bytewise CRC: base areas, arena tries with
+node numbers taken in a random page order, pool lines, tags and both
+superblocks. The MRAM model has a random latency of 20 to 60 cycles, ready
+at 70 % and interleaved bursts. The DRAM model completes bursts out of order
+and lands the data at the B response, so a missing barrier between sources
+shows as wrong data. The testbench computes the choice, the events, the
+expected DRAM contents and both new superblocks, and compares them.
+
+.. list-table:: Cases
+   :header-rows: 1
+
+   * - Case
+     - Content
+   * - Plain
+     - Base and four tries, no base with a full first trie, base only,
+       p from 1 to 4
+   * - Corruption
+     - A node header, a node byte, a pool line, a tag and a base line
+   * - Two superblocks
+     - A newer one with a corrupt last entry, an older one with a longer
+       intact chain, a bad CRC in one or both, other regions
+   * - No recovery point
+     - No base with the full trie corrupt, a corrupt base under both
+   * - Apply mark
+     - A mark kept and a mark dropped
+   * - Abandon
+     - In the validate pass and in the apply pass, then a full restore
+   * - Throughput
+     - 32 pages, MRAM and DRAM latency 40, no backpressure
+   * - Detection sweep
+     - Every bit of a superblock and of a leaf and the root with their
+       headers (``SWEEP=full``), bursts of 2 to 32 bits
+
+The results obtained in this release are recorded below. The throughput
+figures are apply cycles per restored line at MRAM and DRAM latency 40 with
+no backpressure.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - Verilator 5.052, seed 1, directed cases (``+quick``)
+     - Pass
+   * - Verilator 5.052, seed 1, random cases
+     - Fails: in the second random case no recovery point is found where
+       the reference expects prefix 2 of slot 0
+   * - Verilator 5.052, throughput (``+rate``)
+     - 6.55 cycles per line with base and half the lines, 6.63 with a full
+       trie and no base
+   * - Verilator 5.052, sampled sweep
+     - Every injected error detected: 31 of 31 superblock bursts, 70 of 70
+       leaf bits and 31 of 31 leaf bursts, 137 of 137 root bits and 31 of
+       31 root bursts
+   * - Icarus Verilog 13, seed 1
+     - Fails: the first restore does not leave the superblock read

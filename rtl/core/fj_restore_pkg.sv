@@ -1,0 +1,62 @@
+// =============================================================================
+// fj_restore_pkg.sv : restore engine types
+// =============================================================================
+
+package fj_restore_pkg;
+  import fj_cpr_pkg::*;
+
+  localparam int unsigned LINE_SLOTS = 16;
+  localparam int unsigned LSLOT_W = $clog2(LINE_SLOTS);
+  localparam int unsigned LEAF_BUFS = 8;
+  localparam int unsigned LBUF_W = $clog2(LEAF_BUFS);
+  localparam int unsigned DTAGS = 16;
+  localparam int unsigned DTAG_W = $clog2(DTAGS);
+  localparam int unsigned NODE_LEVELS = 3;
+
+  // MRAM IIDs: bit 5 clear for line slots, set for the other streams
+  localparam iid_t IID_SB = 6'b10_0000;
+  localparam iid_t IID_INT = 6'b11_0000;
+  localparam iid_t IID_LEAF = 6'b11_0001;
+  localparam int unsigned IID_STREAM = 5;
+
+  // Failure details of RESTORE_FAILED
+  localparam logic [2:0] RFAIL_NONE = 3'd0;
+  localparam logic [2:0] RFAIL_POINT = 3'd1;
+  localparam logic [2:0] RFAIL_LINE = 3'd2;
+  localparam logic [2:0] RFAIL_SB = 3'd3;
+  localparam logic [2:0] RFAIL_DRAM = 3'd4;
+
+  typedef logic [LSLOT_W-1:0] lslot_t;
+  typedef logic [LBUF_W-1:0] lbuf_t;
+
+  // Leaf lookup from the interior walk
+  typedef struct packed {
+    node_t leaf;
+    page_t page;
+  } leaf_req_t;
+
+  // One line to read and check, and to write in the apply pass
+  typedef struct packed {
+    line_t line;
+    mptr_t ptr;
+    ma_t   data_addr;
+    ma_t   tag_addr;
+  } line_job_t;
+
+  // Valid bit and pointer of both lines of a leaf sector
+  typedef struct packed {
+    mptr_t odd_ptr;
+    logic  odd_valid;
+    mptr_t even_ptr;
+    logic  even_valid;
+  } leaf_pair_t;
+
+  // Arena node addresses of one chain entry
+  typedef struct packed {
+    ma_t int_base;
+    ma_t leaf_base;
+    ma_t int_hdr_base;
+    ma_t leaf_hdr_base;
+  } arena_map_t;
+
+endpackage

@@ -208,34 +208,41 @@ module fj_dram_monitor
     clear();
   end
 
+  // Bus bookkeeping is dropped only in reset, because engine reads and
+  // writes can be in flight when a start is seen
   task automatic clear();
     aw_head = 0;
     aw_tail = 0;
     w_beat = 0;
     wb_head = 0;
     wb_tail = 0;
-    h_n = 0;
-    pos_known = 0;
-    seq_known = 0;
-    skips_owed = 0;
     r_next = 0;
-    pend_n = 0;
     for (int i = 0; i < 256; i++) begin
-      bq_head[i]  = 0;
-      bq_tail[i]  = 0;
-      rq_head[i]  = 0;
-      rq_tail[i]  = 0;
-      rec_seen[i] = 0;
-    end
-    for (int i = 0; i < SNAP_LINES; i++) begin
-      rec_last_gin[i] = -1;
-      log_gin_a[i] = -1;
-      log_gin_b[i] = -1;
+      bq_head[i] = 0;
+      bq_tail[i] = 0;
+      rq_head[i] = 0;
+      rq_tail[i] = 0;
     end
     for (int i = 0; i < DATA_LINES; i++) begin
       out_w[i] = 0;
       out_r[i] = 0;
       out_w_src0[i] = 0;
+    end
+    clear_log();
+  endtask
+
+  // Ring and record state, dropped at every start
+  task automatic clear_log();
+    h_n = 0;
+    pos_known = 0;
+    seq_known = 0;
+    skips_owed = 0;
+    pend_n = 0;
+    for (int i = 0; i < 256; i++) rec_seen[i] = 0;
+    for (int i = 0; i < SNAP_LINES; i++) begin
+      rec_last_gin[i] = -1;
+      log_gin_a[i] = -1;
+      log_gin_b[i] = -1;
     end
   endtask
 
@@ -368,7 +375,7 @@ module fj_dram_monitor
 
       // Start and rollback bookkeeping from the reference model
       if (tb_top.u_ref.enabled && !was_enabled) begin
-        clear();
+        clear_log();
         pos_known = 1;
         exp_pos   = tb_top.u_ref.cfg_ring_base;
       end

@@ -70,6 +70,7 @@ module fj_ref_model
   int           stamp;
   int           gen;
   bit           trie_lost;
+  bit           redo_forced;
   int           ret_n;
   int           ret_gin        [    MAXRET];
   int           ret_slot       [    MAXRET];
@@ -229,6 +230,7 @@ module fj_ref_model
   task automatic started();
     enabled   = 1;
     trie_lost = 0;
+    redo_forced = 0;
     cur_gin++;
     start_gin = cur_gin;
     stamp = 0;
@@ -299,11 +301,12 @@ module fj_ref_model
     cur_gin++;
     advances++;
     stamp++;
-    if (stamp >= cfg_ratio || trie_lost) begin
+    if (stamp >= cfg_ratio || trie_lost || redo_forced) begin
       stamp = 0;
       gen   = (gen + 1) % 65536;
     end
     trie_lost = 0;
+    redo_forced = 0;
     push_interval();
     for (int i = 0; i < SNAP_LINES; i++) adv_snap[i] = shadow[i];
     adv_gin = cur_gin;
@@ -394,6 +397,7 @@ module fj_ref_model
     stamp = 0;
     gen = 0;
     trie_lost = 0;
+    redo_forced = 0;
     ret_n = 0;
     rb_depth = 0;
     rb_expect_fail = 0;

@@ -85,6 +85,7 @@ initial begin
   test_names.push_back("redo_cr_src_check");
   test_names.push_back("redo_cr_ring_room");
   test_names.push_back("redo_cr_mark_base");
+  test_names.push_back("redo_stop");
   test_names.push_back("redo_checker_selftest");
 end
 
@@ -527,6 +528,14 @@ initial begin : run_redo_cr_mark_base
   wait (tests_go);
   if (test_name == "redo_cr_mark_base") begin
     t_redo_cr_mark_base();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_stop
+  wait (tests_go);
+  if (test_name == "redo_stop") begin
+    t_redo_stop();
     finish_test();
   end
 end

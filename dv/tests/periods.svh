@@ -40,7 +40,15 @@ task automatic t_undo_period();
   end_checks();
 endtask
 
+// A redo job postpones the boundary (3.5), so the advance that the ratio makes
+// a boundary is taken only once REDO_STATUS shows no job
+task automatic boundary_ready(input string what);
+  if (REDO_EN == 0 || (u_ref.stamp + 1 < u_ref.cfg_ratio && !u_ref.redo_forced)) return;
+  wait_redo_quiet(400000, what);
+endtask
+
 task automatic t_redo_boundary();
+  int aborts0, aborts1, gen0;
   prog_layout(16, 32);
   prog_ratio(3);
   enable_engine();
@@ -51,6 +59,7 @@ task automatic t_redo_boundary();
     for (int i = 0; i < 24; i++) write_rand_line(i % 16, DATA_BASE + 36'(urand(256) * 64));
     l2_idle();
     wait_trie_idle(400);
+    boundary_ready($sformatf("advance %0d", k + 1));
     checkpoint();
     expect_stamp_gen($sformatf("advance %0d", k + 1));
   end
@@ -58,6 +67,8 @@ task automatic t_redo_boundary();
   l2_idle();
 
   // Depth is capped by the ratio, and the deepest rollback crosses the boundary
+  cnt_read(CNT_REDO_ABORTS, aborts0);
+  gen0 = u_ref.gen;
   expect_retained("capped by the ratio");
   rollback(3, 1);
   compare_dram("across a redo boundary");
@@ -66,11 +77,16 @@ task automatic t_redo_boundary();
   compare_dram("second rollback across the boundary");
   adopt_stamp_gen();
 
+  // An aborted checkpoint forces the next advance to be a boundary
+  cnt_read(CNT_REDO_ABORTS, aborts1);
+  if (aborts1 != aborts0 && u_ref.gen == gen0) u_ref.redo_forced = 1;
+
   // Boundaries keep their rhythm after the rollback
   for (int k = 0; k < 4; k++) begin
     for (int i = 0; i < 16; i++) write_rand_line(i % 16, DATA_BASE + 36'(urand(256) * 64));
     l2_idle();
     wait_trie_idle(400);
+    boundary_ready($sformatf("advance %0d after the rollback", k + 1));
     checkpoint();
     expect_stamp_gen($sformatf("advance %0d after the rollback", k + 1));
   end

@@ -618,7 +618,7 @@ task automatic t_redo_start_twice();
   s_old = sb_max_valid();
   reg_write(R_CTRL, 0);
   u_ref.stopped();
-  wait_cycles(50);
+  wait_redo_quiet(100000, "stop");
 
   // Second start over a populated MRAM
   redo_start_or_stop(16, 2, 0, 0);
@@ -627,7 +627,7 @@ task automatic t_redo_start_twice();
   // Third start with the newer slot corrupt: numbering follows the valid one
   reg_write(R_CTRL, 0);
   u_ref.stopped();
-  wait_cycles(50);
+  wait_redo_quiet(100000, "stop");
   sb_decode_both();
   s_old = sb_max_valid();
   u_mram.flip_bits(36'(s_old % 2) * 36'h1000 + 36'h20, 5, 1);
@@ -790,7 +790,14 @@ task automatic t_redo_cr_src_check();
   check(!found || addr == {line[25:0], 6'd0}, $sformatf("POINT_LOST at %h, line %h", addr,
         {line, 6'd0}));
   irq_expect(IRQ_POINT_LOST, 1, "source check");
-  expect_event(EV_BASE_APPLIED, -1, "apply goes on");
+
+  // The line is reported in the middle of the apply, which then goes on to its end
+  found = 0;
+  for (int t = 0; t < 400 && !found; t++) begin
+    find_event(EV_BASE_APPLIED, -1, 32, found, d0, addr);
+    if (!found) wait_cycles(500);
+  end
+  check(found, "apply goes on: no BASE_APPLIED after the lost line");
 
   // The next checkpoint takes the line again
   cnt_read(CNT_COMMITS, c);
@@ -838,20 +845,24 @@ task automatic t_redo_cr_mark_base();
   cnt_read(CNT_COMMITS, c);
   commits_to(c + 3, 32);
 
+  // Every commit from here on is followed by an apply, so let the last one end first
+  wait_redo_quiet(400000, "apply before the power loss");
+
   // The commit that makes the chain five again, then a power loss inside its apply
   n0 = sbw_n;
-  base0 = mp_aw[MSRC_BASE];
+  base0 = -1;
   for (int i = 0; i < 32; i++) write_rand_line(i % 16, {prot_line(urand(mr_p)), 6'd0});
   next_boundary("second apply", g);
   n = 0;
   mark = -1;
   while (n < 400000) begin
     mark = marked_since(n0);
-    if (mark >= 0 && sbw_resp[mark%MCK_SBLOG] == 0 && mp_aw[MSRC_BASE] > base0 + 32) break;
+    if (mark >= 0 && sbw_resp[mark%MCK_SBLOG] == 0 && base0 < 0) base0 = mp_aw[MSRC_BASE];
+    if (base0 >= 0 && mp_aw[MSRC_BASE] > base0 + 32) break;
     @(posedge clk);
     n++;
   end
-  check(mark >= 0 && mp_aw[MSRC_BASE] > base0 + 32, "no marked apply under way");
+  check(mark >= 0 && base0 >= 0 && mp_aw[MSRC_BASE] > base0 + 32, "no marked apply under way");
   power_loss(10);
   mram_check("power loss during the marked apply", 1);
   check(sb_mark[sb_cur] && sb_bvalid[sb_cur], $sformatf("current slot mark %0b base %0b",
@@ -860,6 +871,125 @@ task automatic t_redo_cr_mark_base();
   next_boundary("after restart", g);
   wait_commits(1, 200000, "commit after restart");
   redo_end("redo_cr_mark_base");
+endtask
+
+// -----------------------------------------------------------------------------
+// redo_stop
+// -----------------------------------------------------------------------------
+localparam int STOP_LATENCY = 600;
+
+// Stop with MRAM bursts in flight, check 7.2 and start again (10.4)
+task automatic stop_in_job(input int busy_bit, input string what);
+  logic [31:0] held, st;
+  logic [127:0] image[2][16];
+  int aborts0, commits0, sbw0, aw0, open0, n;
+
+  // State before the stop
+  reg_read(R_REDO_STATUS, held);
+  check(held[busy_bit], $sformatf("%s: REDO_STATUS %h before the stop", what, held));
+  cnt_read(CNT_REDO_ABORTS, aborts0);
+  cnt_read(CNT_COMMITS, commits0);
+  irq_clear_all();
+  check(sbw_done == sbw_n, $sformatf("%s: superblock write open at the stop", what));
+  for (int s = 0; s < 2; s++)
+  for (int i = 0; i < 16; i++) image[s][i] = mbeat(30'(s * 4096 + i * 16));
+  sbw0 = sbw_n;
+  reg_write(R_CTRL, 32'd0);
+  stop_cycle = cycle;
+  u_ref.stopped();
+  check(mp_wr_open + mp_rd_open > 0, $sformatf("%s: no MRAM burst open at the stop", what));
+
+  // Busy bits stay up while responses are open, and a start is refused meanwhile
+  reg_read(R_REDO_STATUS, st);
+  check((st[11:6] & held[11:6]) == held[11:6], $sformatf(
+        "%s: REDO_STATUS %h right after the stop, %h before it", what, st, held));
+  reg_write(R_PROG_ERR, 32'd0);
+  aw0 = mp_aw[0] + mp_aw[1] + mp_aw[2] + mp_aw[3];
+  reg_write(R_CTRL, 32'd1);
+  reg_read(R_REDO_STATUS, st);
+  check(st[11:6] != 0, $sformatf("%s: busy bits fell before the refused start was checked", what));
+  reg_expect(R_PROG_ERR, PE_BUSY, 32'hFF, {what, ": start while busy"});
+  reg_expect(R_CTRL, 0, 32'h1, {what, ": CTRL after the refused start"});
+  reg_expect(R_STATUS, 0, 32'h3, {what, ": STATUS after the refused start"});
+
+  // The bits fall only once every response is in
+  n = 0;
+  do begin
+    open0 = mp_wr_open + mp_rd_open;
+    reg_read(R_REDO_STATUS, st);
+    if (st[11:6] == 0)
+      check(!(open0 > 0 && mp_wr_open + mp_rd_open > 0), $sformatf(
+            "%s: REDO_STATUS %h with %0d MRAM bursts open", what, st, mp_wr_open + mp_rd_open));
+    else wait_cycles(8);
+    n++;
+  end while (st[11:6] != 0 && n < 4000);
+  check(st[11:6] == 0, $sformatf("%s: REDO_STATUS %h long after the stop", what, st));
+  check(mp_wr_open == 0 && mp_rd_open == 0, $sformatf("%s: %0d writes and %0d reads open", what,
+        mp_wr_open, mp_rd_open));
+
+  // Idle port, untouched superblocks, no abort and no commit
+  wait_cycles(3000);
+  check(mp_wr_open == 0 && mp_rd_open == 0 && stop_bursts == 0, $sformatf(
+        "%s: MRAM port not idle after the stop", what));
+  check(mp_aw[0] + mp_aw[1] + mp_aw[2] + mp_aw[3] == aw0, $sformatf(
+        "%s: MRAM writes after the refused start", what));
+  check(sbw_n == sbw0, $sformatf("%s: %0d superblock writes after the stop", what, sbw_n - sbw0));
+  for (int s = 0; s < 2; s++)
+  for (int i = 0; i < 16; i++)
+  check(mbeat(30'(s * 4096 + i * 16)) == image[s][i], $sformatf(
+        "%s: superblock slot %0d beat %0d changed", what, s, i));
+  expect_counter(CNT_REDO_ABORTS, aborts0, {what, ": abort counter"});
+  expect_counter(CNT_COMMITS, commits0, {what, ": commit counter"});
+  irq_expect(IRQ_REDO_ABORT, 0, what);
+  expect_no_event(EV_REDO_ABORT, what);
+  mram_check({what, ": after the stop"}, 1);
+  stop_cycle = -1;
+endtask
+
+task automatic t_redo_stop();
+  int g;
+
+  // Copying
+  redo_start_or_stop(4, 2, 0, 0);
+  next_boundary("first", g);
+  wait_commits(1, 300000, "first commit");
+  for (int i = 0; i < 64; i++) write_rand_line(i % 16, {prot_line(i * 3), 6'd0});
+  next_boundary("copy", g);
+  u_mram.set_timing(STOP_LATENCY, STOP_LATENCY, 0, 0);
+  checkpoint();
+  wait_mram_aw(MSRC_COPY, 30'd0, '1, 200000, "copy");
+  stop_in_job(7, "stop while copying");
+  u_mram.set_timing(10, 10, 0, 0);
+
+  // Committing
+  redo_start_or_stop(4, 2, 0, 0);
+  next_boundary("first after the restart", g);
+  wait_commits(1, 300000, "full capture after the restart");
+  for (int i = 0; i < 64; i++) write_rand_line(i % 16, {prot_line(i * 5), 6'd0});
+  next_boundary("commit", g);
+  u_mram.set_timing(STOP_LATENCY / 2, STOP_LATENCY / 2, 0, 0);
+  checkpoint();
+  wait_mram_aw(MSRC_COMMIT, arena_addr(0), arena_addr(8), 400000, "commit");
+  stop_in_job(8, "stop while committing");
+  u_mram.set_timing(10, 10, 0, 0);
+
+  // Applying: the marked superblock stays current
+  redo_start_or_stop(4, 1, 0, 0);
+  commits_to(4, 32);
+  for (int i = 0; i < 32; i++) write_rand_line(i % 16, {prot_line(urand(mr_p)), 6'd0});
+  u_mram.set_timing(STOP_LATENCY / 2, STOP_LATENCY / 2, 0, 0);
+  next_boundary("apply", g);
+  wait_mram_aw(MSRC_BASE, 30'd0, '1, 400000, "apply");
+  stop_in_job(9, "stop while applying");
+  check(sb_cur >= 0 && sb_mark[sb_cur], "marked superblock not current after the stop");
+  u_mram.set_timing(10, 10, 0, 0);
+
+  // A start after the bits fell formats MRAM again
+  redo_start_or_stop(4, 2, 0, 0);
+  for (int i = 0; i < 32; i++) write_rand_line(i % 16, {prot_line(i * 7), 6'd0});
+  next_boundary("after the last restart", g);
+  wait_commits(1, 300000, "commit after the last restart");
+  redo_end("redo_stop");
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1003,6 +1133,30 @@ task automatic t_redo_checker_selftest();
   e0 = mck_errors;
   mram_check("self-test, restored", 1);
   check(mck_errors == e0, "restored image not clean");
+
+  // One copy per line: writes after the boundary into generation 5 against entry 0
+  bnd_gen[5] = 5;
+  bnd_adv[5] = u_ref.adv_count + 10;
+  mram_check("self-test, one copy", 1);
+  for (int j = 0; j < 64; j++) pool_write_seen(prot_line(j), 200 + j, bnd_adv[5] - 1);
+  for (int j = 0; j < 64; j++) pool_write_seen(prot_line(j), j + 1, bnd_adv[5]);
+  e0 = mck_errors;
+  one_copy_check(1, 0, "self-test, one copy clean");
+  check(mck_errors == e0, "one copy per line: clean writes reported");
+  pool_write_seen(prot_line(9), 300, bnd_adv[5] + 1);
+  pool_write_seen(prot_line(9), 10, bnd_adv[5] + 2);
+  e0 = mck_errors;
+  one_copy_check(1, 0, "self-test, second copy");
+  check(mck_errors > e0, "a line copied twice for one checkpoint was not seen");
+  bnd_adv[5] = bnd_adv[5] + 3;
+  for (int j = 0; j < 64; j++) pool_write_seen(prot_line(j), j == 11 ? 301 : j + 1, bnd_adv[5]);
+  e0 = mck_errors;
+  one_copy_check(1, 0, "self-test, other pool line");
+  check(mck_errors > e0, "a line whose copy is not the referenced pool line was not seen");
+  bnd_adv[5] = u_ref.adv_count + 20;
+  e0 = mck_errors;
+  one_copy_check(1, 0, "self-test, no copy");
+  check(mck_errors > e0, "lines with no copy since the boundary were not seen");
 
   // The faults above were planted, so they do not count against the test
   mck_errors = 0;

@@ -91,6 +91,16 @@ longint      sbw_last_b_cycle;
 logic [511:0] ring_seen     [MCK_RING];
 bit          ring_seen_on   [MCK_RING];
 
+// Pool writes of forwards and copies per protected line, and the advance that
+// began each generation
+int          pw_last_adv    [MCK_LINES];
+int          pw_prev_adv    [MCK_LINES];
+int          pw_last_ptr    [MCK_LINES];
+int          bnd_adv        [64];
+int          bnd_gen        [64];
+int          one_gen_done;
+int          one_checked;
+
 // Port traffic by source
 int          mp_aw          [4];
 int          mp_pool_aw     [4];
@@ -661,9 +671,50 @@ task automatic free_collect(input int s);
 endtask
 
 // -----------------------------------------------------------------------------
+// One copy per line: pool writes against the newest entry
+// -----------------------------------------------------------------------------
+task automatic pool_write_seen(input logic [29:0] line, input int ptr, input int adv);
+  int j;
+  j = prot_index(line);
+  if (j < 0) begin
+    mck_fail($sformatf("pool line %0d tagged with unprotected line %h", ptr, line));
+    return;
+  end
+  pw_prev_adv[j] = pw_last_adv[j];
+  pw_last_adv[j] = adv;
+  pw_last_ptr[j] = ptr;
+endtask
+
+// Every line of the entry has exactly one pool write since the boundary that
+// began its checkpoint, into the pool line the entry names, and no other line has one
+task automatic one_copy_check(input int s, input int e, input string what);
+  int g, first, bad, p;
+  g = ent_last(sb_ent[s][e]) + 1;
+  if (bnd_gen[g%64] != g) begin
+    mck_fail($sformatf("%s: boundary into generation %0d was not seen", what, g));
+    return;
+  end
+  first = bnd_adv[g%64];
+  bad = 0;
+  for (int j = 0; j < mr_p; j++) begin
+    p = tr_ptr[s][e][j];
+    if (p == 0 ? pw_last_adv[j] >= first :
+        pw_last_adv[j] < first || pw_prev_adv[j] >= first || pw_last_ptr[j] != p) begin
+      bad++;
+      if (bad <= 2)
+        mck_fail($sformatf("%s: line %h of generation %0d in pool line %0d, last written to %0d%s",
+                           what, prot_line(j), g - 1, p, pw_last_adv[j] >= first ? pw_last_ptr[j] : 0,
+                           pw_prev_adv[j] >= first ? " after an earlier copy" : ""));
+    end
+  end
+  if (bad > 2) mck_fail($sformatf("%s: %0d lines without exactly one copy", what, bad));
+  one_checked++;
+endtask
+
+// -----------------------------------------------------------------------------
 // Full check of MRAM contents
 // -----------------------------------------------------------------------------
-task automatic mram_check_now(input string what, input bit need_point);
+task automatic mram_check_now(input string what, input bit need_point, input bit at_sb);
   bit ok, sok[2];
   int points, other;
   if (REDO_EN == 0) return;
@@ -695,6 +746,13 @@ task automatic mram_check_now(input string what, input bit need_point);
                                        sb_seq[sb_cur]));
   points_check(sb_cur, 0, points);
   mck_points = points;
+
+  // At the superblock that adds an entry, no later pool write exists yet
+  if (at_sb && sok[sb_cur] && sb_len[sb_cur] > 0 &&
+      ent_last(sb_ent[sb_cur][sb_len[sb_cur]-1]) > one_gen_done) begin
+    one_copy_check(sb_cur, sb_len[sb_cur] - 1, what);
+    one_gen_done = ent_last(sb_ent[sb_cur][sb_len[sb_cur]-1]);
+  end
   if (need_point && points == 0) mck_fail($sformatf("%s: no recovery point in slot %0d", what, sb_cur));
 
   // No pool line is both allocatable and referenced
@@ -743,6 +801,7 @@ bit          mq_open  [MQ];
 bit          mq_wdone [MQ];
 int          mq_sbw   [MQ];
 logic [511:0] mq_ring [MQ];
+int          mq_adv   [MQ];
 int mq_tail, mq_whead, mq_wbeat;
 bit mck_port_rst;
 
@@ -759,6 +818,17 @@ initial begin
   mck_watch_seen = 0;
   mck_lost_line = -1;
   mck_bad_pool = -1;
+  one_gen_done = -1;
+  one_checked = 0;
+  for (int j = 0; j < MCK_LINES; j++) begin
+    pw_last_adv[j] = -1;
+    pw_prev_adv[j] = -1;
+    pw_last_ptr[j] = 0;
+  end
+  for (int i = 0; i < 64; i++) begin
+    bnd_adv[i] = -1;
+    bnd_gen[i] = -1;
+  end
   sbw_start = -1;
   mr_p = 0;
   sbw_n = 0;
@@ -885,6 +955,7 @@ always @(posedge clk) begin
       mq_open[k] = 1;
       mq_wdone[k] = 0;
       mq_sbw[k] = -1;
+      mq_adv[k] = u_ref.adv_count;
       mp_aw[src]++;
       if (mp_first_aw[src] < 0) mp_first_aw[src] = cycle;
       if (m_awaddr >= mr_pool_base && m_awaddr < mr_pool_base + 30'(mr_pool_lines * 64))
@@ -911,6 +982,9 @@ always @(posedge clk) begin
         if (m_wstrb != 16'hFFFF) mck_fail($sformatf("MRAM W strobes %h at %h", m_wstrb, ba));
         if (mq_sbw[k] >= 0) sbw_beat[mq_sbw[k]%MCK_SBLOG][mq_wbeat%16] = m_wdata;
         if (mq_wbeat < 4) mq_ring[k][128*mq_wbeat+:128] = m_wdata;
+        if (mr_p != 0 && int'(mq_id[k][7:6]) <= MSRC_COPY && ba >= mr_tag_base &&
+            ba < mr_tag_base + 30'(mr_pool_lines * 16))
+          pool_write_seen(m_wdata[29:0], int'(ba - mr_tag_base) / 16, mq_adv[k]);
         if (m_wlast != (mq_wbeat == int'(mq_len[k]))) mck_fail($sformatf("MRAM WLAST wrong at %h", ba));
         if (m_wlast) begin
           if (mq_sbw[k] >= 0) begin
@@ -963,6 +1037,62 @@ always @(posedge clk) begin
 end
 
 // -----------------------------------------------------------------------------
+// Open bursts, bursts after a stop and an AW trigger
+// -----------------------------------------------------------------------------
+longint      stop_cycle;
+int          stop_bursts;
+int          mp_wr_open;
+int          mp_rd_open;
+bit          m_aw_held;
+bit          m_ar_held;
+int          trig_src;
+logic [29:0] trig_lo;
+logic [29:0] trig_hi;
+bit          trig_hit;
+
+initial begin
+  stop_cycle  = -1;
+  stop_bursts = 0;
+  mp_wr_open  = 0;
+  mp_rd_open  = 0;
+  m_aw_held   = 0;
+  m_ar_held   = 0;
+  trig_src    = -1;
+  trig_hit    = 0;
+end
+
+// A burst may still start in the cycle after the access phase of the stop
+always @(posedge clk) begin
+  if (!rst_n) begin
+    mp_wr_open = 0;
+    mp_rd_open = 0;
+    m_aw_held  = 0;
+    m_ar_held  = 0;
+  end else if (REDO_EN != 0) begin
+    if (stop_cycle >= 0 && cycle > stop_cycle + 1) begin
+      if (m_awvalid && !m_aw_held) begin
+        stop_bursts++;
+        mck_fail($sformatf("MRAM AW to %h from source %0d after the stop", m_awaddr, m_awid[7:6]));
+      end
+      if (m_arvalid && !m_ar_held) begin
+        stop_bursts++;
+        mck_fail($sformatf("MRAM AR to %h from source %0d after the stop", m_araddr, m_arid[7:6]));
+      end
+    end
+    if (m_awvalid && m_awready_dut) begin
+      mp_wr_open++;
+      if (trig_src >= 0 && int'(m_awid[7:6]) == trig_src && m_awaddr >= trig_lo && m_awaddr < trig_hi)
+        trig_hit = 1;
+    end
+    if (m_bvalid && m_bready) mp_wr_open--;
+    if (m_arvalid && m_arready) mp_rd_open++;
+    if (m_rvalid && m_rready && m_rlast) mp_rd_open--;
+    m_aw_held = m_awvalid && !m_awready_dut;
+    m_ar_held = m_arvalid && !m_arready;
+  end
+end
+
+// -----------------------------------------------------------------------------
 // Check server
 // -----------------------------------------------------------------------------
 // Every check runs from this one process, because Verilator would otherwise
@@ -993,7 +1123,7 @@ initial begin : check_server
       kind = 1;
       ck_pend_guard = 0;
     end
-    if (kind == 0) mram_check_now(what, need);
+    if (kind == 0) mram_check_now(what, need, !from_req);
     else if (kind == 1) guard_refresh_now();
     else for (int s = 0; s < 2; s++) sb_decode(s);
     if (from_req) ck_req = 0;
@@ -1037,6 +1167,8 @@ initial begin : gen_watcher
       mck_fail("a second advance came before GEN was read");
     end else if (int'(g[15:0]) != mck_last_gen) begin
       u_ref.boundary_seen(int'(g[15:0]));
+      bnd_adv[int'(g[15:0])%64] = seen;
+      bnd_gen[int'(g[15:0])%64] = int'(g[15:0]);
       mck_last_gen = int'(g[15:0]);
     end
   end
@@ -1098,6 +1230,10 @@ task automatic redo_start(input int pages, input int ratio, input int pool, inpu
   prog_ratio(ratio);
   prog_mram_sized(pool, ring_places, 0);
   mck_on = 1;
+
+  // A power loss resets GEN, so generation numbers start over
+  one_gen_done = -1;
+  for (int i = 0; i < 64; i++) bnd_gen[i] = -1;
   sb_decode_both();
   s_before = sb_max_valid();
   w_before = sbw_n;
@@ -1173,6 +1309,37 @@ task automatic expect_redo_regs(input string what);
           what, rg, sb_bgen[sb_cur]));
 endtask
 
+// A stop keeps REDO_STATUS[11:6] high until its MRAM responses are in (7.2)
+task automatic wait_redo_quiet(input int limit, input string what);
+  logic [31:0] st;
+  int n;
+  n = 0;
+  reg_read(R_REDO_STATUS, st);
+  while (st[11:6] != 0 && n < limit) begin
+    wait_cycles(16);
+    n += 16;
+    reg_read(R_REDO_STATUS, st);
+  end
+  check(st[11:6] == 0, $sformatf("%s: REDO_STATUS %h after %0d cycles", what, st, n));
+endtask
+
+// Wait for the next MRAM AW of a source into [lo, hi)
+task automatic wait_mram_aw(input int src, input logic [29:0] lo, input logic [29:0] hi,
+                            input int limit, input string what);
+  int n;
+  trig_hit = 0;
+  trig_lo  = lo;
+  trig_hi  = hi;
+  trig_src = src;
+  n = 0;
+  while (!trig_hit && n < limit) begin
+    @(posedge clk);
+    n++;
+  end
+  trig_src = -1;
+  check(trig_hit, $sformatf("%s: no MRAM write from source %0d within %0d cycles", what, src, limit));
+endtask
+
 // Quiet end of a redo test: no open MRAM write, then every check once more
 task automatic redo_end(input string what);
   int n;
@@ -1187,6 +1354,9 @@ task automatic redo_end(input string what);
     n += 16;
   end
   mram_check({what, ": end"}, 1);
+  check(mck_decodes > 0 && mck_lines > 0 && one_checked > 0, $sformatf(
+        "%s: MRAM checker ran %0d decodes, %0d line compares, %0d one-copy checks", what,
+        mck_decodes, mck_lines, one_checked));
   end_checks();
 endtask
 

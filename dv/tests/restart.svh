@@ -88,6 +88,7 @@ task automatic t_stop_restart();
   compare_dram("writes while stopped");
 
   // Restart: new interval number, empty ring, nothing to roll back to
+  if (REDO_EN != 0) wait_redo_quiet(100000, "stop");
   enable_engine();
   check(u_ref.cur_gin == gin + 1, "start did not take a new interval number");
   expect_stamp_gen("restart");

@@ -37,8 +37,11 @@ VARIANTS = {
 
 # Builds gate every top-level test, so they go first. The unit scripts and
 # Icarus runs are the long jobs after them and start before the short
-# Verilator runs, which then fill the gaps at the end.
+# Verilator runs, which then fill the gaps at the end. Verilator tests given a
+# larger cycle watchdog run longest and rank with the unit scripts, and within
+# a priority the larger watchdog starts first.
 PRIO_BUILD, PRIO_UNIT, PRIO_LONG, PRIO_TEST = 0, 1, 2, 3
+DEFAULT_WATCHDOG = 400000
 
 
 # -----------------------------------------------------------------------------
@@ -89,6 +92,13 @@ def parse_list(path):
     return tests
 
 
+def watchdog_of(test):
+    for plusarg in test.get("plusargs", []):
+        if plusarg.startswith("+WATCHDOG="):
+            return int(plusarg.split("=", 1)[1])
+    return DEFAULT_WATCHDOG
+
+
 def tag_of(test, sim=None):
     if test["kind"] == "unit":
         return f"unit.{test['name']}"
@@ -131,6 +141,22 @@ def run_process(args, timeout, shell=False):
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
+def use_ccache(build_dir):
+    """Put ccache in front of the C++ compiler when it is installed.
+
+    The mutant builds and the test builds of a unit share most of their
+    generated C++, so a cache kept for the whole run saves most recompiles.
+    """
+    masquerade = "/usr/lib/ccache"
+    if not os.path.isfile(os.path.join(masquerade, "c++")):
+        print("ccache not installed, compiling without a cache", flush=True)
+        return
+    if not os.environ.get("PATH", "").startswith(masquerade + os.pathsep):
+        os.environ["PATH"] = masquerade + os.pathsep + os.environ.get("PATH", "")
+    os.environ.setdefault("CCACHE_DIR", os.path.join(build_dir, "ccache"))
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
+
+
 def build(sim, variant, build_dir, no_dut, jobs):
     out = os.path.join(build_dir, sim if variant == "full" else f"{sim}-{variant}")
     os.makedirs(out, exist_ok=True)
@@ -139,8 +165,11 @@ def build(sim, variant, build_dir, no_dut, jobs):
     # Icarus 13 rejects the design's concurrent assertions, so only Verilator runs them
     defines = (["FJ_ASSERT"] if sim == "verilator" else []) + (["FJ_TB_NO_DUT"] if no_dut else [])
     if sim == "verilator":
-        # Compile time dominates the short test runs, so the C++ is not optimized
+        # Compile time dominates the short test runs, so the C++ is not optimized.
+        # The variable-lifetime passes are skipped because they double the build
+        # time of this model and do not change what it simulates.
         cmd = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert",
+               "-fno-life", "-fno-life-post",
                "-Irtl/common", "-Idv/tests", "--top-module", "tb_top", "-Mdir", os.path.join(out, "obj"),
                "-o", "tb", "-j", str(jobs), "--output-split", "20000",
                "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
@@ -232,9 +261,9 @@ class Pool:
         self.lock = threading.Condition()
         self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
 
-    def add(self, priority, job):
+    def add(self, priority, job, size=0):
         with self.lock:
-            heapq.heappush(self.heap, (priority, self.order, job))
+            heapq.heappush(self.heap, (priority, -size, self.order, job))
             self.order += 1
             self.lock.notify()
 
@@ -246,7 +275,7 @@ class Pool:
                 if not self.heap:
                     self.lock.notify_all()
                     return
-                _, _, job = heapq.heappop(self.heap)
+                job = heapq.heappop(self.heap)[-1]
                 self.active += 1
             try:
                 job()
@@ -281,6 +310,7 @@ def main():
     os.environ.setdefault("OBJCACHE", f"{sys.executable} {ROOT}/dv/model_compile.py")
     os.environ.setdefault("FJ_COMPILE_OPT", "-O0")
     os.environ.setdefault("FJ_COMPILE_CACHE", os.path.join(build_dir, "runtime"))
+    use_ccache(build_dir)
     sims = ["verilator", "icarus"] if args.sim == "both" else [args.sim]
     tests = [t for t in parse_list(args.list) if re.search(args.filter, t["name"])]
     if args.no_unit or args.no_dut:
@@ -324,8 +354,13 @@ def main():
                 if binary is None:
                     record(test, (tag_of(test, sim), "FAIL", "build failed", 0.0, [], 0.0))
                 else:
-                    pool.add(PRIO_LONG if sim == "icarus" else PRIO_TEST,
-                             lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)))
+                    watchdog = watchdog_of(test)
+                    if sim == "icarus":
+                        priority = PRIO_LONG
+                    else:
+                        priority = PRIO_UNIT if watchdog > DEFAULT_WATCHDOG else PRIO_TEST
+                    pool.add(priority, lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)),
+                             watchdog)
         return job
 
     for (sim, variant), chosen in sorted(groups.items(), key=lambda item: item[0][0] != "verilator"):

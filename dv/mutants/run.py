@@ -55,6 +55,22 @@ def load_notes(path):
     return notes
 
 
+def use_ccache(build):
+    """Put ccache in front of the C++ compiler when it is installed.
+
+    A mutant changes one module, so most of the C++ that Verilator writes for
+    its unit is the same as for the other rows and the test run.
+    """
+    masquerade = "/usr/lib/ccache"
+    if not os.path.isfile(os.path.join(masquerade, "c++")):
+        print("ccache not installed, compiling without a cache", flush=True)
+        return
+    if not os.environ.get("PATH", "").startswith(masquerade + os.pathsep):
+        os.environ["PATH"] = masquerade + os.pathsep + os.environ.get("PATH", "")
+    os.environ.setdefault("CCACHE_DIR", os.path.join(build, "ccache"))
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
+
+
 def cost(row):
     if "run_tests.py" in row["test"]:
         return UNIT_COST["top"]
@@ -161,6 +177,7 @@ def main():
     os.environ.setdefault("OBJCACHE", f"{sys.executable} {ROOT}/dv/model_compile.py")
     os.environ.setdefault("FJ_COMPILE_OPT", "-O0")
     os.environ.setdefault("FJ_COMPILE_CACHE", os.path.join(build, "runtime"))
+    use_ccache(build)
 
     units = set(filter(None, args.units.split(",")))
     ids = set(filter(None, args.ids.split(",")))

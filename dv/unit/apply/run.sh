@@ -5,19 +5,24 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${1:-$root/build/unit/apply}
 mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+
+# Sources are named from the top of the tree, so that the generated C++ is the
+# same in every copy of the tree and the compiler cache can serve mutant builds
+cd "$root"
 
 src=(
-  "$root/rtl/common/fj_cpr_pkg.sv"
-  "$root/rtl/core/fj_apply_pkg.sv"
-  "$root/rtl/common/fj_secded_enc.sv"
-  "$root/rtl/common/fj_secded_dec.sv"
-  "$root/rtl/common/fj_ram_1r1w.sv"
-  "$root/rtl/common/fj_fifo.sv"
-  "$root/rtl/core/fj_apply_walk.sv"
-  "$root/rtl/core/fj_apply_copy.sv"
-  "$root/rtl/core/fj_apply.sv"
-  "$root/dv/unit/freelist/tb_mram.sv"
-  "$here/tb_apply.sv"
+  "rtl/common/fj_cpr_pkg.sv"
+  "rtl/core/fj_apply_pkg.sv"
+  "rtl/common/fj_secded_enc.sv"
+  "rtl/common/fj_secded_dec.sv"
+  "rtl/common/fj_ram_1r1w.sv"
+  "rtl/common/fj_fifo.sv"
+  "rtl/core/fj_apply_walk.sv"
+  "rtl/core/fj_apply_copy.sv"
+  "rtl/core/fj_apply.sv"
+  "dv/unit/freelist/tb_mram.sv"
+  "dv/unit/apply/tb_apply.sv"
 )
 seeds=(1 2 3)
 

@@ -9,6 +9,7 @@ mkdir -p "$build"
 src=(
   "$root/rtl/common/fj_cpr_pkg.sv"
   "$root/rtl/core/fj_copier_pkg.sv"
+  "$root/rtl/core/fj_commit_pkg.sv"
   "$root/rtl/common/fj_secded_enc.sv"
   "$root/rtl/common/fj_secded_dec.sv"
   "$root/rtl/common/fj_ram_1r1w.sv"
@@ -18,11 +19,13 @@ src=(
   "$root/rtl/core/fj_commit_ev.sv"
   "$root/rtl/core/fj_commit_sb.sv"
   "$root/rtl/core/fj_commit_node.sv"
+  "$root/rtl/core/fj_commit_chain.sv"
+  "$root/rtl/core/fj_commit_ctl.sv"
   "$root/rtl/core/fj_commit.sv"
   "$here/tb_commit.sv"
 )
 
-tests=(normal node_err sb_err bad_sector exhaust overrun rb_progress rb_abort rb_same rb_halted rb_fold rb_committed lost reset apply_err copy_status fwd_dirty fwd_exh_idle ring_err sb_stop perf dense dense_perf)
+tests=(normal node_err sb_err bad_sector exhaust overrun rb_progress rb_abort rb_same rb_halted rb_fold rb_committed lost reset apply_err copy_status fwd_dirty fwd_exh_idle ring_err sb_stop perf dense dense_perf stop_copy stop_commit)
 seeds=(1 2 3)
 
 verilator --binary --timing -j 0 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \

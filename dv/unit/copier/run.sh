@@ -5,20 +5,25 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${1:-$root/build/unit/copier}
 mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+
+# Sources are named from the top of the tree, so that the generated C++ is the
+# same in every copy of the tree and the compiler cache can serve mutant builds
+cd "$root"
 
 src=(
-  "$root/rtl/common/fj_cpr_pkg.sv"
-  "$root/rtl/core/fj_copier_pkg.sv"
-  "$root/rtl/common/fj_secded_enc.sv"
-  "$root/rtl/common/fj_secded_dec.sv"
-  "$root/rtl/common/fj_ram_1r1w.sv"
-  "$root/rtl/common/fj_fifo.sv"
-  "$root/rtl/common/fj_rr_arb.sv"
-  "$root/rtl/core/fj_copier_walk.sv"
-  "$root/rtl/core/fj_copier_line.sv"
-  "$root/rtl/core/fj_copier_mwr.sv"
-  "$root/rtl/core/fj_copier.sv"
-  "$here/tb_copier.sv"
+  "rtl/common/fj_cpr_pkg.sv"
+  "rtl/core/fj_copier_pkg.sv"
+  "rtl/common/fj_secded_enc.sv"
+  "rtl/common/fj_secded_dec.sv"
+  "rtl/common/fj_ram_1r1w.sv"
+  "rtl/common/fj_fifo.sv"
+  "rtl/common/fj_rr_arb.sv"
+  "rtl/core/fj_copier_walk.sv"
+  "rtl/core/fj_copier_line.sv"
+  "rtl/core/fj_copier_mwr.sv"
+  "rtl/core/fj_copier.sv"
+  "dv/unit/copier/tb_copier.sv"
 )
 seeds=(1 2 3 4 5)
 

@@ -5,12 +5,17 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${1:-$root/build/unit/freelist}
 mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+
+# Sources are named from the top of the tree, so that the generated C++ is the
+# same in every copy of the tree and the compiler cache can serve mutant builds
+cd "$root"
 
 src=(
-  "$root/rtl/common/fj_cpr_pkg.sv"
-  "$root/rtl/core/fj_freelist.sv"
-  "$here/tb_mram.sv"
-  "$here/tb_freelist.sv"
+  "rtl/common/fj_cpr_pkg.sv"
+  "rtl/core/fj_freelist.sv"
+  "dv/unit/freelist/tb_mram.sv"
+  "dv/unit/freelist/tb_freelist.sv"
 )
 seeds=(1 2 3 4)
 

@@ -7,22 +7,27 @@ root="$(cd "$here/../../.." && pwd)"
 build="${1:-$root/build/unit/icpt}"
 seed="${SEED:-1}"
 mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+
+# Sources are named from the top of the tree, so that the generated C++ is the
+# same in every copy of the tree and the compiler cache can serve mutant builds
+cd "$root"
 
 sources=(
-  "$root/rtl/common/fj_cpr_pkg.sv"
-  "$root/rtl/core/fj_icpt_pkg.sv"
-  "$root/rtl/common/fj_secded_enc.sv"
-  "$root/rtl/common/fj_secded_dec.sv"
-  "$root/rtl/common/fj_ram_1r1w.sv"
-  "$root/rtl/common/fj_fifo.sv"
-  "$root/rtl/common/fj_rr_arb.sv"
-  "$root/rtl/core/fj_icpt_cam.sv"
-  "$root/rtl/core/fj_icpt_wbuf.sv"
-  "$root/rtl/core/fj_icpt_wr.sv"
-  "$root/rtl/core/fj_icpt_rd.sv"
-  "$root/rtl/core/fj_icpt.sv"
-  "$here/icpt_dram_model.sv"
-  "$here/tb_icpt.sv"
+  "rtl/common/fj_cpr_pkg.sv"
+  "rtl/core/fj_icpt_pkg.sv"
+  "rtl/common/fj_secded_enc.sv"
+  "rtl/common/fj_secded_dec.sv"
+  "rtl/common/fj_ram_1r1w.sv"
+  "rtl/common/fj_fifo.sv"
+  "rtl/common/fj_rr_arb.sv"
+  "rtl/core/fj_icpt_cam.sv"
+  "rtl/core/fj_icpt_wbuf.sv"
+  "rtl/core/fj_icpt_wr.sv"
+  "rtl/core/fj_icpt_rd.sv"
+  "rtl/core/fj_icpt.sv"
+  "dv/unit/icpt/icpt_dram_model.sv"
+  "dv/unit/icpt/tb_icpt.sv"
 )
 
 status=0

@@ -5,18 +5,23 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 build="${1:-$root/build/unit/mem_port}"
 mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+
+# Sources are named from the top of the tree, so that the generated C++ is the
+# same in every copy of the tree and the compiler cache can serve mutant builds
+cd "$root"
 rtl=(
-  "$root/rtl/common/fj_cpr_pkg.sv"
-  "$root/rtl/common/fj_secded_enc.sv"
-  "$root/rtl/common/fj_secded_dec.sv"
-  "$root/rtl/common/fj_ram_sp.sv"
-  "$root/rtl/common/fj_ram_1r1w.sv"
-  "$root/rtl/common/fj_fifo.sv"
-  "$root/rtl/common/fj_skid.sv"
-  "$root/rtl/common/fj_rr_arb.sv"
-  "$root/rtl/core/fj_mem_port.sv"
+  "rtl/common/fj_cpr_pkg.sv"
+  "rtl/common/fj_secded_enc.sv"
+  "rtl/common/fj_secded_dec.sv"
+  "rtl/common/fj_ram_sp.sv"
+  "rtl/common/fj_ram_1r1w.sv"
+  "rtl/common/fj_fifo.sv"
+  "rtl/common/fj_skid.sv"
+  "rtl/common/fj_rr_arb.sv"
+  "rtl/core/fj_mem_port.sv"
 )
-tb="$here/tb_mem_port.sv"
+tb="dv/unit/mem_port/tb_mem_port.sv"
 
 verilator --binary --timing -j 2 -Wno-fatal -DFJ_ASSERT --assert --top-module tb_mem_port \
   --Mdir "$build/obj_vl" "${rtl[@]}" "$tb" > "$build/verilator_build.log" 2>&1 ||

@@ -5,15 +5,20 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 build="${1:-$root/build/unit/recov}"
 mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+
+# Sources are named from the top of the tree, so that the generated C++ is the
+# same in every copy of the tree and the compiler cache can serve mutant builds
+cd "$root"
 rtl=(
-  "$root/rtl/common/fj_cpr_pkg.sv"
-  "$root/rtl/core/fj_recov_pkg.sv"
-  "$root/rtl/common/fj_fifo.sv"
-  "$root/rtl/core/fj_recov_intake.sv"
-  "$root/rtl/core/fj_recov_replay.sv"
-  "$root/rtl/core/fj_recov.sv"
+  "rtl/common/fj_cpr_pkg.sv"
+  "rtl/core/fj_recov_pkg.sv"
+  "rtl/common/fj_fifo.sv"
+  "rtl/core/fj_recov_intake.sv"
+  "rtl/core/fj_recov_replay.sv"
+  "rtl/core/fj_recov.sv"
 )
-tb="$here/tb_recov.sv"
+tb="dv/unit/recov/tb_recov.sv"
 
 for redo in 1 0; do
   out="$build/redo$redo"

@@ -5,18 +5,23 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 build="${1:-$root/build/unit/regs}"
 mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+
+# Sources are named from the top of the tree, so that the generated C++ is the
+# same in every copy of the tree and the compiler cache can serve mutant builds
+cd "$root"
 rtl=(
-  "$root/rtl/common/fj_cpr_pkg.sv"
-  "$root/rtl/common/fj_secded_enc.sv"
-  "$root/rtl/common/fj_secded_dec.sv"
-  "$root/rtl/common/fj_ram_sp.sv"
-  "$root/rtl/common/fj_fifo.sv"
-  "$root/rtl/common/fj_rr_arb.sv"
-  "$root/rtl/core/fj_regs_check.sv"
-  "$root/rtl/core/fj_regs_log.sv"
-  "$root/rtl/core/fj_regs.sv"
+  "rtl/common/fj_cpr_pkg.sv"
+  "rtl/common/fj_secded_enc.sv"
+  "rtl/common/fj_secded_dec.sv"
+  "rtl/common/fj_ram_sp.sv"
+  "rtl/common/fj_fifo.sv"
+  "rtl/common/fj_rr_arb.sv"
+  "rtl/core/fj_regs_check.sv"
+  "rtl/core/fj_regs_log.sv"
+  "rtl/core/fj_regs.sv"
 )
-tb="$here/tb_regs.sv"
+tb="dv/unit/regs/tb_regs.sv"
 
 for redo in 1 0; do
   out="$build/redo$redo"

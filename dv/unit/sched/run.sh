@@ -5,11 +5,16 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${1:-$root/build/unit/sched}
 mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+
+# Sources are named from the top of the tree, so that the generated C++ is the
+# same in every copy of the tree and the compiler cache can serve mutant builds
+cd "$root"
 
 src=(
-  "$root/rtl/common/fj_cpr_pkg.sv"
-  "$root/rtl/core/fj_sched.sv"
-  "$here/tb_sched.sv"
+  "rtl/common/fj_cpr_pkg.sv"
+  "rtl/core/fj_sched.sv"
+  "dv/unit/sched/tb_sched.sv"
 )
 
 status=0

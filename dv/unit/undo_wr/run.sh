@@ -5,15 +5,20 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${1:-$root/build/unit/undo_wr}
 mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+
+# Sources are named from the top of the tree, so that the generated C++ is the
+# same in every copy of the tree and the compiler cache can serve mutant builds
+cd "$root"
 
 src=(
-  "$root/rtl/common/fj_cpr_pkg.sv"
-  "$root/rtl/core/fj_undo_wr_pkg.sv"
-  "$root/rtl/common/fj_skid.sv"
-  "$root/rtl/core/fj_undo_seg.sv"
-  "$root/rtl/core/fj_undo_fwd.sv"
-  "$root/rtl/core/fj_undo_wr.sv"
-  "$here/tb_undo_wr.sv"
+  "rtl/common/fj_cpr_pkg.sv"
+  "rtl/core/fj_undo_wr_pkg.sv"
+  "rtl/common/fj_skid.sv"
+  "rtl/core/fj_undo_seg.sv"
+  "rtl/core/fj_undo_fwd.sv"
+  "rtl/core/fj_undo_wr.sv"
+  "dv/unit/undo_wr/tb_undo_wr.sv"
 )
 
 status=0

@@ -280,6 +280,13 @@ not finished its first pass after 30 minutes and was stopped, so
 Before timing repair, ``fj_mem_port`` had a WNS of -4.557 ns over 385
 endpoints.
 
+A later attempt on ``fj_regs`` and ``fj_undo_wr``, with the CRC-32C step as
+XOR trees, was stopped in floorplan and in timing repair on a machine that
+was out of memory, so neither unit has a new figure. The stage metrics,
+whose power report on the unbuffered netlist ran for over an hour, are now
+skipped (``SKIP_REPORT_METRICS``), and ``make pnr-report-<unit>
+PNR_ODB=<database>`` reports a stopped run from its last database.
+
 6 Failing paths
 ===============
 
@@ -325,6 +332,13 @@ budgets add up on one path. Before timing repair the worst such path, from
 a chain of ten buffers. The AR, AW and W channels toward the controller
 should leave through ``fj_skid``, and the W owner should be taken from a
 register set at the AW grant, with one copy per 32-bit slice of the data.
+
+That change was made and placed. ``make pnr-fj_mem_port`` then gave 15,733
+cells and a WNS of +0.047 ns with no failing endpoint, and the unit test
+passed on both simulators. It adds one cycle to every AR and AW and up to two
+to W, so ``fast_path`` measured an added write latency of 3 cycles against
+the limit of 2. The change is therefore not in this release. Meeting both
+needs that cycle to be recovered elsewhere on the write path.
 
 7 Flop arrays with many write ports
 ===================================

@@ -63,3 +63,7 @@ export PDN_TCL            = $(FJ_ROOT)/syn/pdn.tcl
 # netlist and timing-driven placement take hours on the larger units.
 export REMOVE_ABC_BUFFERS = 1
 export GPL_TIMING_DRIVEN  = 0
+
+# The stage metrics include a power report on the unbuffered netlist, which
+# runs for over an hour on the larger units. pnr_report.tcl gives the figures.
+export SKIP_REPORT_METRICS = 1

@@ -3,7 +3,18 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 3_6_place_repair_timing.odb 3_place.sdc
+
+# A stopped run is reported from the last database it wrote
+if {[info exists ::env(PNR_ODB)] && $::env(PNR_ODB) ne ""} {
+  set odb $::env(PNR_ODB)
+} else {
+  set odb 3_6_place_repair_timing.odb
+}
+if {[file exists $::env(RESULTS_DIR)/3_place.sdc]} {
+  load_design $odb 3_place.sdc
+} else {
+  load_design $odb 2_floorplan.sdc
+}
 estimate_parasitics -placement
 
 set out_dir $::env(WORK_HOME)
@@ -24,6 +35,7 @@ foreach inst [[ord::get_db_block] getInsts] {
 
 set summary [open $out_dir/summary.txt w]
 puts $summary "unit         $::env(DESIGN_NAME)"
+puts $summary "stage        [file rootname $odb]"
 puts $summary "cells        $cells"
 puts $summary "wns_ns       [format %.3f [sta::worst_slack -max -corner slow]]"
 puts $summary "tns_ns       [format %.3f [sta::total_negative_slack -max -corner slow]]"

@@ -260,8 +260,10 @@ found with the fix taken out again and passes with it in.
    * - RR-3
      - Recovery never tried the intact older superblock
      - Major
-     - Rule in the interface specification (10.11)
-     - Not built (recovery from MRAM)
+     - Rules in the interface specification (10.11, 10.12), built in the
+       restore engine
+     - Unit test ``restore`` (a newer superblock with a corrupt entry against
+       an intact older one); the engine is not connected at the top level
    * - RR-4
      - One error response on a node sector fill stopped all checkpointing
        until a new start
@@ -324,15 +326,17 @@ level.
        writes kept the previous trie dirty
      - Critical
      - The committer starts the copy on a new input that only the swap
-       write-back raises; the walker output that drives it is not built yet
-     - Unit test ``commit`` (``fwd_dirty``)
+       write-back raises, driven by the walker's ``o_prev_flushed``
+     - Unit tests ``commit`` (``fwd_dirty``) and ``trie`` (flag after the
+       swap write-back)
    * - RT-4
      - A write that needed no pool line aborted the checkpoint whenever the
        allocator happened to be empty
      - Major
-     - Not fixed yet: the walker must report exhaustion only for a forward
-       that needed a line
-     - Unit test ``commit`` (``fwd_exh_idle``) for the committer's side
+     - The walker reports exhaustion (``o_fwd_exhausted``) only for a
+       forward that needed a line
+     - Unit tests ``commit`` (``fwd_exh_idle``) and ``trie`` (window with
+       an exhausted allocator)
    * - RT-5
      - A free-list MRAM error outside an open checkpoint was dropped, and a
        failed ring write could later be published
@@ -351,3 +355,28 @@ level.
      - Minor
      - The window starts at the base-image tags
      - To be checked when the cluster is connected
+   * - RT-8
+     - With the cluster connected, the full capture at start stalled the
+       filter long enough for a second advance to change the epoch under a
+       mark that was still waiting, so the filter would have missed one
+       interval's mark
+     - Critical
+     - The scheduler starts no quiesce while the interceptor holds an
+       untaken mark (``o_mark_pend``), and both units assert it
+     - Unit tests ``sched`` (section 10, stalled mark) and ``icpt``
+   * - RT-9
+     - A stop during a redo job reset the committer while the copier still
+       ran, and a start could be taken before the MRAM responses were in
+     - Major
+     - A stop drains the cluster before its units are cleared (7.2 of the
+       interface specification), and a start is refused with ``BUSY`` while
+       it drains
+     - Unit tests ``commit`` (``stop_copy``, ``stop_commit``) and ``regs``
+       (start while draining)
+   * - RT-10
+     - Folds of the full capture took the walker ahead of write
+       operations, which slowed first writes at start to 17 cycles per line
+     - Major
+     - Operations go ahead of folds, with an age limit of 32 cycles so that
+       folds are not starved
+     - Unit test ``trie`` (first writes against a fold flood)

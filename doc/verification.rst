@@ -135,7 +135,8 @@ The MRAM checker (``dv/tests/redo_lib.svh``) decodes both superblock slots,
 their chains, arenas, pool lines, tags, base images and free ring from the
 MRAM store with its own CRC-32C, and watches the MRAM port. The redo tests
 run the full decode after every superblock write that completes with OKAY
-and at their end. Its checks are listed below.
+and at their end, and fail at their end when the checker compared no pool
+line or made no one-copy check. Its checks are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -187,6 +188,14 @@ and at their end. Its checks are listed below.
        empty chains, base not valid, head at (0, 0), tail and limit after
        the last pointer, ring lines holding 1 to the pool size less one in
        order with a good CRC, ``SB_SEQ`` of S + 2
+   * - One pool write per line
+     - At the superblock that adds an entry for T(g), every line of the
+       entry has exactly one forward or copy (source 0 or 1 tag write) since
+       the advance at which ``GEN`` became g + 1, into the pool line that the
+       entry names, and no other line has one
+   * - Stop (7.2)
+     - No MRAM AW or AR valid rises later than the cycle after the access
+       phase of the ``CTRL`` write
 
 A test passes only when every check ran and none failed. Each test
 prints one final line, ``TEST <name> PASS`` or ``TEST <name> FAIL: <reason>``,
@@ -307,9 +316,12 @@ The tests are listed below.
    * - redo_boundary
      - ``REDO_RATIO`` of 3, seven checkpoints, rollback of depth 3 across a
        boundary, one of depth 2, four more checkpoints, a depth-2 rollback,
-       a rollback command of depth 4 and a depth-1 rollback
-     - ``STAMP`` back to 0 and ``GEN`` up by one every third advance,
-       ``RETAINED`` capped at 3, ``DEPTH_RANGE``, refusal, snapshot compare
+       a rollback command of depth 4 and a depth-1 rollback. In redo builds
+       the advance that the ratio makes a boundary is taken once
+       ``REDO_STATUS`` [11:6] reads zero, because a redo job postpones it
+     - ``STAMP`` back to 0 and ``GEN`` up by one every third advance, and
+       at the next advance after a redo abort, ``RETAINED`` capped at 3,
+       ``DEPTH_RANGE``, refusal, snapshot compare
    * - policy_redo_refused
      - Class 1 with policy REDO on line 2
      - ``ERR_INTAKE``, ``ROLLBACK_REFUSED`` (detail 4), ``ROLLBACK_FAILED``
@@ -326,7 +338,7 @@ The tests are listed below.
        logged, one record per hinted line after the start
    * - stop_restart
      - ``CTRL.ENABLE`` 1, 0 with 200 writes in flight, 100 writes while
-       stopped, 1 again
+       stopped, 1 again once ``REDO_STATUS`` [11:6] reads zero
      - No record while stopped, DRAM contents, ``NOT_ENABLED``, new ``GIN``,
        ``RETAINED`` of 1, first record at the ring base, rollback
    * - old_read_order
@@ -423,7 +435,7 @@ still part of the run.
        with the generation of entry 0, base valid, chain of 4, ``REDO_GEN``
    * - redo_start_twice
      - Start, two commits, stop, start again, stop, corrupt the newer slot,
-       start a third time
+       start a third time, each start once ``REDO_STATUS`` [11:6] reads zero
      - Start checks each time, numbers above the old ones, then above the
        valid slot only
    * - redo_cr_drop_first
@@ -448,22 +460,33 @@ still part of the run.
    * - redo_cr_src_check
      - One bit flipped in a pool line of entry 0 before the chain reaches
        five (``FIX_SRC_CHECK``)
-     - ``POINT_LOST`` (1) with the line address, ``BASE_APPLIED``, the line
-       in the next checkpoint
+     - ``POINT_LOST`` (1) with the line address, ``BASE_APPLIED`` by the
+       end of the same apply, the line in the next checkpoint
    * - redo_cr_ring_room
      - A ring of exactly the pool lines, then one of the pool plus P, and
        24 commits with applies so that the ring wraps (``FIX_RING_ROOM``)
      - ``MRAM_TOO_SMALL``, then no ring write over a free place of either
        slot
    * - redo_cr_mark_base
-     - Power loss during the second apply, after 32 base-line writes
-       (``FIX_MARK_BASE``)
+     - Power loss during a later apply, 32 base-line writes after its marked
+       superblock, with the apply before it finished (``FIX_MARK_BASE``)
      - Marked superblock current with the base valid, and every recovery
        point of it, the base alone included, decodes to its boundary
+   * - redo_stop
+     - ``CTRL.ENABLE`` = 0 at the first copier write, at the first arena
+       write of a commit and at the first base-line write of an apply, with
+       MRAM latency of 300 or 600 cycles, then a start while the busy bits
+       are high, and a start after they fall
+     - No MRAM burst after the stop, ``REDO_STATUS`` [11:6] high until the
+       last response, ``BUSY`` and ``CTRL.ENABLE`` 0 for the early start,
+       superblocks unchanged, no ``REDO_ABORT`` and no commit, the current
+       slot (the marked one for the apply) decodes to its boundary, start
+       checks of 10.4 for the late start
 
 Of the binding decisions of the same model, ``DEC_LINE_CRC`` is covered by
 redo_cr_src_check, ``DEC_FOLD_ALL`` by redo_lost_trie and ``DEC_LATE_FREE``
-by the free and referenced check, which runs in every redo test.
+by the free and referenced check, which runs in every redo test with the
+one-pool-write check.
 
 4 Performance figures
 =====================
@@ -560,8 +583,8 @@ not the runs, dominates the time.
 6 Results
 =========
 
-The whole list was run with ``dv/run_tests.py`` on Verilator 5.052 and Icarus
-Verilog 13, with the redo cluster tied off at the top level. Every line
+The whole list was run by ``.ci/run`` (``make test``) on Verilator 5.052 and
+Icarus Verilog 13, with the redo cluster tied off at the top level. Every line
 without a ``known_fail:`` marker passed. The lines with a marker are listed
 below with their reason.
 
@@ -574,37 +597,44 @@ below with their reason.
      - 12.74 cycles per line in steady state and 13.12 from the first AW over
        512 lines, against 12
    * - rollback_basic (undo-only build)
-     - Replay at 10.52 cycles per line against 10, because the undo-only
+     - Replay at 10.54 cycles per line against 10, because the undo-only
        build reads every record twice
    * - hint_bound (both builds)
      - The first hint after a start takes 544 cycles against the bound of
        440 at DRAM latency 40; 24 hints under load take at most 71 cycles
    * - unit trie
-     - The walker needs 8.52 cycles per first write inside the forwarding
-       window against its 8-cycle budget; every other check passes
-   * - The 21 redo tests (redo_intervals to redo_cr_drain)
+     - The walker needs 8.97 cycles per first write inside the forwarding
+       window against its 8-cycle budget
+   * - unit commit
+     - ``stop_commit`` on seed 3 finds the controller not idle 50 cycles
+       after the clear that ends a stop
+   * - unit restore
+     - One random case finds no recovery point where the testbench model
+       expects one, and the Icarus build of the testbench fails
+   * - The 22 redo tests (redo_intervals to redo_stop)
      - The redo cluster is not connected at the top level, so no superblock
        is written and each test fails at its start check
 
 redo_checker_selftest passes on both simulators, so the MRAM decoder of the
-checker is itself tested. The unit testbenches of the copier, free list,
-committer and base apply pass, with the figures given in their datasheets.
+checker is itself tested. The unit testbenches of the copier, free list and
+base apply pass, with the figures given in their datasheets.
 
 6.1 Redo path
 -------------
 
-With the redo cluster connected, the start of a full build first stayed in
-``STARTING`` because the committer was held in reset until the engine was
-enabled. With that fixed, smoke and fast_path passed, and redo_intervals ran
-to its end with 905 forwards but no copy and no commit, because the copy
-waited for a level that forward writes keep low (review finding RT-3). A
-later run of the whole list with the cluster connected showed further
-failures (a decision that changed while the filter stalled under the full
-capture, a trie read answered with no read outstanding in the DRAM monitor,
-a stop while a redo job ran, and first writes at 17 cycles per line while the
-capture ran). The cluster was tied off again for this release. The figures
-of section 4 for the forwarding window and the copier at the top level have
-not been measured.
+With the redo cluster connected, the start first stalled on a mark that
+the filter could not take while the full capture flooded the walker, and a
+second advance changed the epoch under it (review finding RT-10 and RT-8).
+The DRAM monitor also lost track of reads in flight at the start, because it
+cleared its bus queues when the engine became enabled; it now clears only its
+ring and record state then. With those fixed and the start refused only while
+the cluster drains, the connected build passed redo_base_apply,
+redo_exhaustion, redo_cr_src_check and redo_cr_mark_base, while
+redo_cr_ring_room still reported record-count errors in the DRAM monitor.
+The other redo tests ran for more than four minutes each without a result
+and were stopped, so the figures of section 4 for the forwarding window and
+the copier at the top level are not measured. An earlier connected run gave
+25.94 cycles per line in redo_copier_rate against 8.
 
 7 Cases for recovery from MRAM
 ==============================

@@ -45,8 +45,9 @@ connected at the top level, so the MRAM port stays idle in this release.
 | SECDED on every internal RAM over 4,096 bits, with background scrubbing | Built |
 | Region guard on every engine write | Built |
 | Trie walker with eight pipelined previous-trie claims, forward lookup in parallel with the current-trie walk, folds and a recoverable lost trie | Built |
-| Redo copier, MRAM free-list manager, metadata committer (post-order node copy, superblocks), base apply engine | Built and tested as units; not connected at the top level |
-| Consolidator and recovery from MRAM (`CMD.RESTORE`, REDO policy) | Not built |
+| Redo copier, MRAM free-list manager, metadata committer (post-order node copy, superblocks, drain on stop), base apply engine | Built and tested as units; not connected at the top level |
+| Restore engine (validate and apply passes from MRAM, choice between the two superblocks) | Built as a unit, which fails part of its unit test; not connected |
+| Consolidator, `CMD.RESTORE` and the REDO policy | Not built |
 
 ## Layout
 
@@ -71,7 +72,9 @@ connected at the top level, so the MRAM port stays idle in this release.
 | `make synth` | Synthesis and static timing on IHP SG13G2, outside CI |
 | `make pnr` | OpenROAD flow on IHP SG13G2 through global placement with repair, unit by unit, outside CI |
 
-CI (`.ci/run`) runs `make lint elab mutants test`.
+CI (`.ci/run`) installs ccache, runs `make lint`, `make elab`, `make test` and
+`make mutants` with one compiler cache, and prints the wall and processor time
+of each phase.
 
 ## Measured results
 
@@ -86,7 +89,8 @@ random backpressure off, except where a unit test is named.
 | First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 12.74 in steady state, 13.12 from the first AW (missed) | `first_write_page` |
 | Undo replay, full build | one line every 10 cycles | 5.32 cycles per line | `rollback_basic` |
 | Undo replay, undo-only build | one line every 10 cycles | 10.52 cycles per line (missed) | `rollback_basic` (undo-only) |
-| Redo copy, 8 claims, DRAM and MRAM latency 40 | one line every 8 cycles | 7.27 to 7.35 cycles per line | unit test `copier` |
+| Redo copy, 8 claims, DRAM and MRAM latency 40 | one line every 8 cycles | 7.27 to 7.34 cycles per line | unit test `copier` |
+| Restore apply pass, MRAM and DRAM latency 40 | several MRAM reads outstanding | 6.55 cycles per line (base and trie), 6.63 (trie only) | unit test `restore`, Verilator, seed 1 |
 | Base apply, MRAM latency 40 | background | 6.1 cycles per line (7.6 with the pointer returns) | unit test `apply` |
 | Trie claims, 8 in flight, resident leaf | a claim every 4 to 6 cycles | 3.05 cycles per claim | unit test `trie` |
 
@@ -96,15 +100,17 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 
 | Issue | Reason |
 |---|---|
-| Redo cluster not connected at the top level | The copier, free list, committer and base apply pass their unit tests, but when they were connected at the top level several tests failed (a write decision changed while the filter stalled under the full capture, a trie read answered with no read outstanding, a stop while a redo job runs, first writes slowed to 17 cycles per line by the capture). The top level therefore ties the cluster off: the MRAM port is idle, the forwarding window closes at once and no superblock is written. The 21 redo tests in `dv/tests.list` are listed as known-fail for this reason. |
-| Consolidator and recovery from MRAM not built | `CMD.RESTORE` returns `NOT_BUILT`, the REDO policy is refused, and a failing record in a full-build rollback stops the rollback with DRAM partly rolled back. |
-| First writes on a new page miss the target | 12.74 cycles per line in steady state and 13.12 from the first AW over 512 lines against 12 (`first_write_page`, known-fail). Inside the forwarding window the walker alone needs 8.52 cycles per operation (unit test `trie`). |
-| Undo-only replay rate missed | 10.52 cycles per line against 10 after a second attempt (the check pass now reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
+| Redo cluster not connected at the top level | The copier, free list, committer and base apply pass their unit tests. When the cluster is connected, the start completes and `redo_base_apply`, `redo_exhaustion`, `redo_cr_src_check` and `redo_cr_mark_base` pass, but the copy runs at 25.94 cycles per line against 8 (`redo_copier_rate`), `redo_cr_ring_room` reports record-count errors, and the other redo tests were not run to their end. The top level therefore ties the cluster off: the MRAM port is idle, the forwarding window closes at once and no superblock is written. The 22 redo tests in `dv/tests.list` are known-fail for this reason. |
+| Restore engine unfinished | The engine passes its 25 directed cases and every sampled error injection on Verilator, but one random case finds no recovery point where the testbench model expects one, and the Icarus build of its testbench fails (unit test `restore`, known-fail). It is not connected, so `CMD.RESTORE` returns `NOT_BUILT`, the REDO policy is refused, and a failing record in a full-build rollback stops the rollback with DRAM partly rolled back. |
+| Consolidator not built | Builds with `CONSOLIDATOR_EN` = 1 behave as builds without it. |
+| Committer stop test | `stop_commit` fails on seed 3 of the committer's unit test: the controller is not idle 50 cycles after the clear that ends a stop (unit test `commit`, known-fail). |
+| First writes on a new page miss the target | 12.74 cycles per line in steady state and 13.12 from the first AW over 512 lines against 12 (`first_write_page`, known-fail). |
+| Forwarding-window rate of the walker | Inside the forwarding window the walker alone needs 8.97 cycles per first write against its budget of 8 (unit test `trie`, known-fail). Its lookup stage is busy in about 85 % of the cycles, so a lookup of the leaf tag and the level-2 node in one cycle is needed. |
+| Undo-only replay rate missed | 10.52 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
 | Lone hint after start | The first hint after a start takes 544 cycles to its record against the specified bound of 440 at DRAM latency 40 (`hint_bound`, known-fail); hints under load take 57 to 71 cycles. |
-| Timing at 96 MHz not closed | Placed figures exist for three units only (`make pnr`); `fj_undo_wr` and `fj_mem_port` have failing paths (see `doc/synthesis.rst`). The CRC-32C step was rewritten as parallel XOR trees after that run and is not yet re-timed. |
-| `fj_commit.sv` over the size rule | About 1,000 lines of logic against the house limit of about 600; `fj_trie_walk.sv` is close to it. |
+| Timing at 96 MHz not closed | Placed figures exist for three units only (`make pnr`). `fj_mem_port` fails by 0.358 ns; a version with registered outputs meets timing but adds a cycle of write latency, so it is not in this release. `fj_undo_wr` failed by 27.5 ns before the CRC-32C step was rewritten as XOR trees and has not been re-timed. See `doc/synthesis.rst`. |
+| Files over the size rule | `fj_trie_walk.sv` has about 830 lines of logic and `fj_commit_ctl.sv` about 650, against the house limit of about 600. |
 | Coverage and formal targets not built | `make coverage` and `make formal` are not written yet. |
-| Mutant survivors and undecided rows | M34 (the copier's return valid set in reset) and M36 (the free list's packer dirty flag set in reset) are open survivors in `dv/mutants/known.tsv`. M26 to M30 run the trie unit test, which fails on the unmutated design (its window-rate check), so their kills decide nothing until that test passes. M02 is waived with an eqy proof. M20 is reported line-gone, because formatting changed the spacing of its line; the table keeps it until a replacement row is drawn. |
-| Trie unit test | Fails one check: the walker needs 8.52 cycles per first write inside the forwarding window against its 8-cycle budget (known-fail in `dv/tests.list`). |
-| CI time | A clean-clone run of `.ci/run` took 15 minutes on 8 cores (`JOBS` = 8, 80 minutes of processor time). It has not been measured on an idle 2-core machine, where the aim is 10 minutes and the processor time suggests about 40. |
+| Mutant survivors and undecided rows | M34 (the copier's return valid set in reset) and M36 (the free list's packer dirty flag set in reset) are listed in `dv/mutants/known.tsv`; new reset checks in their unit tests are meant to kill them. M26 to M30 run the trie unit test, which fails on the unmutated design (its window-rate check), so their kills decide nothing until that test passes. M02 is waived with an eqy proof. M20 is reported line-gone, because formatting changed the spacing of its line; the table keeps it until a replacement row is drawn. |
+| CI time | See the measured phase times printed at the end of `.ci/run`. It has not been measured on an idle 2-core machine, where the aim is 10 minutes. |
 | Icarus and assertions | Icarus does not run the concurrent assertions, and the hint-bound test runs on Verilator only. |

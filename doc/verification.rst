@@ -597,7 +597,7 @@ below with their reason.
      - 12.74 cycles per line in steady state and 13.12 from the first AW over
        512 lines, against 12
    * - rollback_basic (undo-only build)
-     - Replay at 10.54 cycles per line against 10, because the undo-only
+     - Replay at 10.52 cycles per line against 10, because the undo-only
        build reads every record twice
    * - hint_bound (both builds)
      - The first hint after a start takes 544 cycles against the bound of

@@ -111,6 +111,6 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Timing at 96 MHz not closed | Placed figures exist for three units only (`make pnr`). `fj_mem_port` fails by 0.358 ns; a version with registered outputs meets timing but adds a cycle of write latency, so it is not in this release. `fj_undo_wr` failed by 27.5 ns before the CRC-32C step was rewritten as XOR trees and has not been re-timed. See `doc/synthesis.rst`. |
 | Files over the size rule | `fj_trie_walk.sv` has about 830 lines of logic and `fj_commit_ctl.sv` about 650, against the house limit of about 600. |
 | Coverage and formal targets not built | `make coverage` and `make formal` are not written yet. |
-| Mutant survivors and undecided rows | M34 (the copier's return valid set in reset) and M36 (the free list's packer dirty flag set in reset) are listed in `dv/mutants/known.tsv`; new reset checks in their unit tests are meant to kill them. M26 to M30 run the trie unit test, which fails on the unmutated design (its window-rate check), so their kills decide nothing until that test passes. M02 is waived with an eqy proof. M20 is reported line-gone, because formatting changed the spacing of its line; the table keeps it until a replacement row is drawn. |
-| CI time | See the measured phase times printed at the end of `.ci/run`. It has not been measured on an idle 2-core machine, where the aim is 10 minutes. |
+| Undecided mutant rows | M26 to M30 run the trie unit test, which fails on the unmutated design (its window-rate check), so their kills decide nothing until that test passes. M02 survives and is waived with an eqy proof. M20 is reported line-gone, because formatting changed the spacing of its line; the table keeps it until a replacement row is drawn. The other 30 rows are killed (`make mutants`). |
+| CI time | A clean-clone run of `.ci/run` took 956 s on 8 cores (`JOBS` = 8) with 4,450 s of processor time, which points to about 37 minutes on 2 cores against the aim of 10 and the limit of 30. It has not been measured on an idle 2-core machine. |
 | Icarus and assertions | Icarus does not run the concurrent assertions, and the hint-bound test runs on Verilator only. |

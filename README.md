@@ -112,5 +112,5 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Files over the size rule | `fj_trie_walk.sv` has about 830 lines of logic and `fj_commit_ctl.sv` about 650, against the house limit of about 600. |
 | Coverage and formal targets not built | `make coverage` and `make formal` are not written yet. |
 | Undecided mutant rows | M26 to M30 run the trie unit test, which fails on the unmutated design (its window-rate check), so their kills decide nothing until that test passes. M02 survives and is waived with an eqy proof. M20 is reported line-gone, because formatting changed the spacing of its line; the table keeps it until a replacement row is drawn. The other 30 rows are killed (`make mutants`). |
-| CI time | A clean-clone run of `.ci/run` took 956 s on 8 cores (`JOBS` = 8) with 4,450 s of processor time, which points to about 37 minutes on 2 cores against the aim of 10 and the limit of 30. It has not been measured on an idle 2-core machine. |
+| CI time over the limit on 2 cores | A clean-clone run of `.ci/run` under `taskset -c 0,1` with `JOBS` = 2 took 2,030 s (34 minutes: 1,224 s of tests, 764 s of mutants) against the limit of 30 minutes and the aim of 10. On 8 cores it took 956 s. |
 | Icarus and assertions | Icarus does not run the concurrent assertions, and the hint-bound test runs on Verilator only. |

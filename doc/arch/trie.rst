@@ -28,13 +28,20 @@ The unit is split into the modules below.
    * - ``fj_trie``
      - Unit top, sharing of the DRAM write channel, B routing
    * - ``fj_trie_walk``
-     - Context table, input acceptance, walk pipeline, log queue, answers
+     - Walker top, mark handling, log queue, answers
+   * - ``fj_trie_walk_ctx``
+     - Context table, input acceptance, chains, engine selection, forward
+       answers
+   * - ``fj_trie_walk_pipe``
+     - Lookup, read and decide stages, cache requests, read hazards
    * - ``fj_trie_walk_step``
      - Decision of one walk step
    * - ``fj_trie_walk_slots``
      - Slot roles, allocators, shortcut registers, formatting, lost state
    * - ``fj_trie_cache``
-     - Request decision, fill table, fill CRC check, RAM write ports
+     - Lookup lanes, request decision, RAM read and write ports, errors
+   * - ``fj_trie_fill``
+     - Fill table, fill requests, fill CRC check
    * - ``fj_trie_pool``
      - Frame tags, sector bits and data RAM of one pool
    * - ``fj_trie_wb``
@@ -86,14 +93,26 @@ the same cycle is not sent, because the node RAMs take no read and write of
 one word in a cycle, and that step is also retried. For the same reason the
 cleaner delays its read of a sector by one cycle when the decide stage
 writes that sector. The burst then carries the new contents, and the dirty
-bit is cleared by the delayed read. The frames used by the read and decide stages are pinned against
-replacement. A step that finds no free frame or fill slot waits for a fill
-to land or for a retry tick every eight cycles, so that it does not take
-every lookup slot while the cleaner frees frames.
+bit is cleared by the delayed read. A paired lookup is not sent when either
+of its sectors is being written. The frames used by the read and decide
+stages are pinned against replacement.
 
-A leaf frame is tagged by slot and page, so a leaf hit costs one step. On a
-leaf miss the walk starts from the root, or from the level-2 node when the
-shortcut register of the slot holds the node for PA[35:20].
+A step that finds no free frame or fill slot parks. It is ready again as
+soon as the cache reports a victim frame in its pool together with a free
+fill slot, when a fill lands, or at a retry tick every eight cycles. The
+tick covers the cases that the report does not show, such as a fill held
+back by an open write-back of its sector.
+
+A leaf frame is tagged by slot and page, so a leaf hit costs one step. Each
+slot has a shortcut register that holds the level-2 node of the last
+PA[35:20] walked through level 1. When the shortcut matches, the leaf tag
+lookup carries that level-2 node, and the interior pool looks it up in the
+same cycle. The cache answers from the leaf when it is resident and
+otherwise from the level-2 node, and the step then goes on as a level-2
+step, so a walk to a new leaf under a known level-2 node costs two lookups
+instead of three. When the shortcut does not match, a leaf miss restarts the
+walk at the root, or at the level-2 node if the shortcut was set while the
+step was in flight.
 
 2 Ports
 =======
@@ -433,8 +452,10 @@ cache word and by a fill error response, each followed by the recovery mark,
 a check of the roles and normal operation.
 
 The figures measured on Verilator at a fixed DRAM latency of 40 cycles are
-listed below. The window figure is over the budget of 8 cycles per
-operation, and the testbench reports it as a failure.
+listed below. The window figure meets its budget of 8 cycles per operation
+with no margin. The Icarus run enters the rate phase after 6 random
+intervals instead of 24 and measures 8.29 cycles in the window, which the
+testbench reports as a failure.
 
 .. list-table:: Measured rates
    :header-rows: 1
@@ -442,11 +463,11 @@ operation, and the testbench reports it as a failure.
    * - Stream
      - Cycles per answer
    * - First writes, a new page each time, no previous trie
-     - 4.67
+     - 4.02
    * - First writes, a new page each time, window closed
-     - 5.05
+     - 4.70
    * - First writes, a new page each time, window open, every line forwarded
-     - 8.97 (9.43 to the last forward)
+     - 8.00 (8.45 to the last forward)
    * - First writes on a resident leaf
      - 3.05
    * - Logged-before lines on a resident leaf
@@ -454,13 +475,15 @@ operation, and the testbench reports it as a failure.
    * - Claims, 8 open, resident leaf, every claim allocated
      - 3.05
    * - Claims, 8 open, a new page each time
-     - 7.49
+     - 7.07
    * - First writes, a new page each time, during a fold flood of 3,072
        folds (without the flood)
-     - 5.25 (4.80)
+     - 4.87 (4.72)
 
 In the window every operation dirties a new leaf of the current trie and a
 leaf of the previous trie, so two one-beat write-back bursts are needed per
-operation, and the cleaner is busy in about three quarters of the cycles.
-With 16 fill slots the lookup stage is the limit, at about 8.3 lookups
-per operation used in about 85 % of the cycles.
+operation, and the cleaner is busy in about 78 % of the cycles. A leaf
+victim is missing in about a third of the cycles, and the steps that are
+turned away for it take about two of the eight lookups per operation. The
+lookup stage is used in about 88 % of the cycles, so leaf frames and the
+cleaner, not the lookup stage, set the next limit.

@@ -90,8 +90,8 @@ module fj_trie
   // ---------------------------------------------------------------------------
   // Walker to cache
   // ---------------------------------------------------------------------------
-  pa_t                          leaf_base       [BUILD_SLOTS];
-  pa_t                          int_base        [BUILD_SLOTS];
+  pa_t                          leaf_base        [BUILD_SLOTS];
+  pa_t                          int_base         [BUILD_SLOTS];
   logic                         req_valid;
   logic                         req_int;
   slot_t                        req_slot;
@@ -100,6 +100,9 @@ module fj_trie
   logic       [            5:0] req_sector;
   logic                         req_install;
   logic                         req_new;
+  logic                         req_l2;
+  node_t                        req_l2_node;
+  logic       [            5:0] req_l2_sector;
   logic       [LEAF_FRAMES-1:0] pin_leaf;
   logic       [ INT_FRAMES-1:0] pin_int;
   cache_rsp_e                   rsp_status;
@@ -108,6 +111,9 @@ module fj_trie
   logic       [     FILL_W-1:0] rsp_tag;
   logic       [           95:0] rsp_data;
   logic                         rsp_double;
+  logic                         rsp_l2;
+  logic                         leaf_room;
+  logic                         int_room;
   logic                         wr_valid;
   logic                         wr_int;
   logic       [            5:0] wr_frame;
@@ -126,6 +132,8 @@ module fj_trie
   logic                         fill_busy;
   logic                         wb_idle;
   logic                         cache_init_done;
+  logic                         slots_start_done;
+  logic                         start_wait_r;
 
   // Formatter
   logic                         fmt_go;
@@ -154,6 +162,17 @@ module fj_trie
   mem_w_t                       fmt_w;
   logic                         fmt_b_valid;
 
+  // Start end
+  // The walker takes no work until the node cache has swept its RAMs, so the
+  // start is not reported done before that sweep ends.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) start_wait_r <= 1'b0;
+    else if (cache_init_done) start_wait_r <= 1'b0;
+    else if (slots_start_done) start_wait_r <= 1'b1;
+  end
+
+  assign o_start_done = (slots_start_done || start_wait_r) && cache_init_done;
+
   fj_trie_walk #(
       .REDO_EN(REDO_EN)
   ) u_walk (
@@ -162,7 +181,7 @@ module fj_trie
       .i_cfg             (i_cfg),
       .i_enable          (i_enable),
       .i_start           (i_start),
-      .o_start_done      (o_start_done),
+      .o_start_done      (slots_start_done),
       .o_slot_ready      (o_slot_ready),
       .i_op_valid        (i_op_valid),
       .o_op_ready        (o_op_ready),
@@ -217,6 +236,9 @@ module fj_trie
       .o_req_sector      (req_sector),
       .o_req_install     (req_install),
       .o_req_new         (req_new),
+      .o_req_l2          (req_l2),
+      .o_req_l2_node     (req_l2_node),
+      .o_req_l2_sector   (req_l2_sector),
       .o_pin_leaf        (pin_leaf),
       .o_pin_int         (pin_int),
       .i_rsp_status      (rsp_status),
@@ -225,6 +247,9 @@ module fj_trie
       .i_rsp_tag         (rsp_tag),
       .i_rsp_data        (rsp_data),
       .i_rsp_double      (rsp_double),
+      .i_rsp_l2          (rsp_l2),
+      .i_leaf_room       (leaf_room),
+      .i_int_room        (int_room),
       .o_wr_valid        (wr_valid),
       .o_wr_int          (wr_int),
       .o_wr_frame        (wr_frame),
@@ -254,60 +279,66 @@ module fj_trie
   );
 
   fj_trie_cache u_cache (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_leaf_base  (leaf_base),
-      .i_int_base   (int_base),
-      .i_req_valid  (req_valid),
-      .i_req_int    (req_int),
-      .i_req_slot   (req_slot),
-      .i_req_key    (req_key),
-      .i_req_node   (req_node),
-      .i_req_sector (req_sector),
-      .i_req_install(req_install),
-      .i_req_new    (req_new),
-      .i_pin_leaf   (pin_leaf),
-      .i_pin_int    (pin_int),
-      .o_rsp_status (rsp_status),
-      .o_rsp_frame  (rsp_frame),
-      .o_rsp_node   (rsp_node),
-      .o_rsp_tag    (rsp_tag),
-      .o_rsp_data   (rsp_data),
-      .o_rsp_double (rsp_double),
-      .i_wr_valid   (wr_valid),
-      .i_wr_int     (wr_int),
-      .i_wr_frame   (wr_frame),
-      .i_wr_sector  (wr_sector),
-      .i_wr_node    (wr_node),
-      .i_wr_payload (wr_payload),
-      .o_wake_valid (wake_valid),
-      .o_wake_tag   (wake_tag),
-      .i_flush_mask (flush_mask),
-      .o_flush_busy (flush_busy),
-      .i_inv_all    (inv_all),
-      .i_inv_mask   (inv_mask),
-      .i_lost       (lost_state),
-      .o_lost       (cache_lost),
-      .o_lost_addr  (cache_lost_addr),
-      .o_fill_busy  (fill_busy),
-      .o_wb_idle    (wb_idle),
-      .o_ar_valid   (o_dram_ar_valid),
-      .i_ar_ready   (i_dram_ar_ready),
-      .o_ar         (o_dram_ar),
-      .i_r_valid    (i_dram_r_valid),
-      .i_r          (i_dram_r),
-      .o_aw_valid   (wb_aw_valid),
-      .i_aw_ready   (wb_aw_ready),
-      .o_aw         (wb_aw),
-      .o_w_valid    (wb_w_valid),
-      .i_w_ready    (wb_w_ready),
-      .o_w          (wb_w),
-      .i_b_valid    (wb_b_valid),
-      .i_b          (i_dram_b),
-      .o_init_done  (cache_init_done),
-      .i_scrub_tick (i_scrub_tick),
-      .o_ecc_corr   (o_ecc_corr),
-      .o_ecc_uncorr (o_ecc_uncorr)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_leaf_base    (leaf_base),
+      .i_int_base     (int_base),
+      .i_req_valid    (req_valid),
+      .i_req_int      (req_int),
+      .i_req_slot     (req_slot),
+      .i_req_key      (req_key),
+      .i_req_node     (req_node),
+      .i_req_sector   (req_sector),
+      .i_req_install  (req_install),
+      .i_req_new      (req_new),
+      .i_req_l2       (req_l2),
+      .i_req_l2_node  (req_l2_node),
+      .i_req_l2_sector(req_l2_sector),
+      .i_pin_leaf     (pin_leaf),
+      .i_pin_int      (pin_int),
+      .o_rsp_status   (rsp_status),
+      .o_rsp_frame    (rsp_frame),
+      .o_rsp_node     (rsp_node),
+      .o_rsp_tag      (rsp_tag),
+      .o_rsp_data     (rsp_data),
+      .o_rsp_double   (rsp_double),
+      .o_rsp_l2       (rsp_l2),
+      .o_leaf_room    (leaf_room),
+      .o_int_room     (int_room),
+      .i_wr_valid     (wr_valid),
+      .i_wr_int       (wr_int),
+      .i_wr_frame     (wr_frame),
+      .i_wr_sector    (wr_sector),
+      .i_wr_node      (wr_node),
+      .i_wr_payload   (wr_payload),
+      .o_wake_valid   (wake_valid),
+      .o_wake_tag     (wake_tag),
+      .i_flush_mask   (flush_mask),
+      .o_flush_busy   (flush_busy),
+      .i_inv_all      (inv_all),
+      .i_inv_mask     (inv_mask),
+      .i_lost         (lost_state),
+      .o_lost         (cache_lost),
+      .o_lost_addr    (cache_lost_addr),
+      .o_fill_busy    (fill_busy),
+      .o_wb_idle      (wb_idle),
+      .o_ar_valid     (o_dram_ar_valid),
+      .i_ar_ready     (i_dram_ar_ready),
+      .o_ar           (o_dram_ar),
+      .i_r_valid      (i_dram_r_valid),
+      .i_r            (i_dram_r),
+      .o_aw_valid     (wb_aw_valid),
+      .i_aw_ready     (wb_aw_ready),
+      .o_aw           (wb_aw),
+      .o_w_valid      (wb_w_valid),
+      .i_w_ready      (wb_w_ready),
+      .o_w            (wb_w),
+      .i_b_valid      (wb_b_valid),
+      .i_b            (i_dram_b),
+      .o_init_done    (cache_init_done),
+      .i_scrub_tick   (i_scrub_tick),
+      .o_ecc_corr     (o_ecc_corr),
+      .o_ecc_uncorr   (o_ecc_uncorr)
   );
 
   // Fills and write-backs go ahead of formatting

@@ -20,6 +20,9 @@ module fj_trie_cache
     input logic  [5:0] i_req_sector,
     input logic        i_req_install,
     input logic        i_req_new,
+    input logic        i_req_l2,
+    input node_t       i_req_l2_node,
+    input logic  [5:0] i_req_l2_sector,
 
     input logic [LEAF_FRAMES-1:0] i_pin_leaf,
     input logic [ INT_FRAMES-1:0] i_pin_int,
@@ -30,6 +33,9 @@ module fj_trie_cache
     output logic       [FILL_W-1:0] o_rsp_tag,
     output logic       [      95:0] o_rsp_data,
     output logic                    o_rsp_double,
+    output logic                    o_rsp_l2,
+    output logic                    o_leaf_room,
+    output logic                    o_int_room,
 
     input logic         i_wr_valid,
     input logic         i_wr_int,
@@ -85,6 +91,13 @@ module fj_trie_cache
   // ---------------------------------------------------------------------------
   // Request side
   // ---------------------------------------------------------------------------
+  logic                          use_l2;
+  logic                          req_int;
+  logic       [             5:0] req_sector;
+  logic                          req_install;
+  node_t                         int_key;
+  node_t                         int_node;
+  logic       [             5:0] int_sector;
   logic                          lk_hit;
   logic       [             5:0] lk_frame;
   logic                          lk_sec_valid;
@@ -234,8 +247,8 @@ module fj_trie_cache
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_lk_slot     (i_req_slot),
-      .i_lk_key      (i_req_key),
-      .i_lk_sector   (i_req_sector[IS_W-1:0]),
+      .i_lk_key      (int_key),
+      .i_lk_sector   (int_sector[IS_W-1:0]),
       .o_lk_hit      (int_hit),
       .o_lk_frame    (int_lk_frame),
       .o_lk_sec_valid(int_sec_valid),
@@ -248,8 +261,8 @@ module fj_trie_cache
       .i_ins         (int_ins),
       .i_ins_frame   (int_vic_frame),
       .i_ins_slot    (i_req_slot),
-      .i_ins_key     (i_req_key),
-      .i_ins_node    (i_req_node),
+      .i_ins_key     (int_key),
+      .i_ins_node    (int_node),
       .i_ins_new     (i_req_new),
       .i_rd_en       (int_rd_any),
       .i_rd_frame    (int_rd_frame[IF_W-1:0]),
@@ -281,54 +294,83 @@ module fj_trie_cache
   assign o_init_done = leaf_init_done && int_init_done;
 
   // ---------------------------------------------------------------------------
+  // Lane select
+  // ---------------------------------------------------------------------------
+  // A leaf tag lookup may carry a level-2 node. The interior pool looks that
+  // node up beside the tag, and the request goes on as the level-2 lookup when
+  // the leaf is not resident.
+  assign int_key     = i_req_l2 ? i_req_l2_node : i_req_key;
+  assign int_node    = i_req_l2 ? i_req_l2_node : i_req_node;
+  assign int_sector  = i_req_l2 ? i_req_l2_sector : i_req_sector;
+  assign use_l2      = i_req_l2 && !leaf_hit;
+  assign req_int     = i_req_int || use_l2;
+  assign req_sector  = use_l2 ? i_req_l2_sector : i_req_sector;
+  assign req_install = i_req_install || use_l2;
+
+  // ---------------------------------------------------------------------------
   // Fill table
   // ---------------------------------------------------------------------------
-  logic  [FILL_SLOTS-1:0] fill_valid_r;
-  logic  [FILL_SLOTS-1:0] fill_int_r;
-  logic  [           5:0] fill_frame_r   [FILL_SLOTS];
-  logic  [           5:0] fill_sector_r  [FILL_SLOTS];
-  node_t                  fill_node_r    [FILL_SLOTS];
-  pa_t                    fill_addr_r    [FILL_SLOTS];
-  logic  [FILL_SLOTS-1:0] fill_arrived_r;
-  logic  [FILL_SLOTS-1:0] fill_ok_r;
-  beat_t                  fill_data_r    [FILL_SLOTS];
+  logic                    fill_free;
+  logic  [     FILL_W-1:0] fill_free_idx;
+  logic                    fill_match;
+  logic  [     FILL_W-1:0] fill_match_idx;
+  logic                    fill_alloc;
+  logic                    fill_ready;
+  logic                    land_en;
+  logic  [     FILL_W-1:0] land_idx;
+  logic                    land_int;
+  logic                    land_ok;
+  logic  [            5:0] land_frame;
+  logic  [            5:0] land_sector;
+  beat_t                   land_data;
+  logic  [LEAF_FRAMES-1:0] fill_pin_leaf;
+  logic  [ INT_FRAMES-1:0] fill_pin_int;
+  logic                    fill_err;
+  pa_t                     fill_err_addr;
 
-  logic  [FILL_SLOTS-1:0] fill_free_vec;
-  logic  [    FILL_W-1:0] fill_free_idx;
-  logic  [FILL_SLOTS-1:0] fill_match_vec;
-  logic  [    FILL_W-1:0] fill_match_idx;
-  logic                   fill_alloc;
-  logic  [FILL_SLOTS-1:0] land_ready;
-  logic                   land_en;
-  logic  [    FILL_W-1:0] land_idx;
-  logic                   ar_fifo_ready;
+  fj_trie_fill u_fill (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_match_int   (req_int),
+      .i_match_frame (lk_frame),
+      .i_match_sector(req_sector),
+      .o_free        (fill_free),
+      .o_free_idx    (fill_free_idx),
+      .o_match       (fill_match),
+      .o_match_idx   (fill_match_idx),
+      .i_alloc       (fill_alloc),
+      .i_alloc_int   (req_int),
+      .i_alloc_frame (status_frame),
+      .i_alloc_sector(req_sector),
+      .i_alloc_node  (req_node),
+      .i_alloc_addr  (req_addr),
+      .o_alloc_ready (fill_ready),
+      .o_ar_valid    (o_ar_valid),
+      .i_ar_ready    (i_ar_ready),
+      .o_ar          (o_ar),
+      .i_r_valid     (i_r_valid),
+      .i_r           (i_r),
+      .i_wr_busy     (i_wr_valid),
+      .o_land        (land_en),
+      .o_land_idx    (land_idx),
+      .o_land_int    (land_int),
+      .o_land_ok     (land_ok),
+      .o_land_frame  (land_frame),
+      .o_land_sector (land_sector),
+      .o_land_data   (land_data),
+      .o_pin_leaf    (fill_pin_leaf),
+      .o_pin_int     (fill_pin_int),
+      .o_busy        (o_fill_busy),
+      .o_err         (fill_err),
+      .o_err_addr    (fill_err_addr)
+  );
 
-  assign fill_free_vec = ~fill_valid_r;
+  assign o_wake_valid = land_en;
+  assign o_wake_tag   = land_idx;
 
   always_comb begin
-    fill_free_idx  = '0;
-    fill_match_idx = '0;
-    land_idx       = '0;
-    for (int f = FILL_SLOTS - 1; f >= 0; f--) begin
-      fill_match_vec[f] = fill_valid_r[f] && (fill_int_r[f] == i_req_int) &&
-          (fill_frame_r[f] == lk_frame) && (fill_sector_r[f] == i_req_sector);
-      land_ready[f] = fill_valid_r[f] && fill_arrived_r[f];
-      if (fill_free_vec[f]) fill_free_idx = FILL_W'(f);
-      if (fill_match_vec[f]) fill_match_idx = FILL_W'(f);
-      if (land_ready[f]) land_idx = FILL_W'(f);
-    end
-  end
-
-  // The walker has the write ports first, so a fill lands in an idle cycle
-  assign land_en = (|land_ready) && !i_wr_valid;
-
-  always_comb begin
-    leaf_pin = i_pin_leaf;
-    int_pin  = i_pin_int;
-    for (int unsigned f = 0; f < FILL_SLOTS; f++) begin
-      if (fill_valid_r[f] && fill_int_r[f]) int_pin[fill_frame_r[f][IF_W-1:0]] = 1'b1;
-      if (fill_valid_r[f] && !fill_int_r[f]) leaf_pin[fill_frame_r[f][LF_W-1:0]] = 1'b1;
-    end
+    leaf_pin = i_pin_leaf | fill_pin_leaf;
+    int_pin  = i_pin_int | fill_pin_int;
     if (cl_busy && cl_int) int_pin[cl_frame[IF_W-1:0]] = 1'b1;
     if (cl_busy && !cl_int) leaf_pin[cl_frame[LF_W-1:0]] = 1'b1;
   end
@@ -337,21 +379,25 @@ module fj_trie_cache
   // Request decision
   // ---------------------------------------------------------------------------
 
-  assign lk_hit = i_req_int ? int_hit : leaf_hit;
-  assign lk_frame = i_req_int ? 6'(int_lk_frame) : 6'(leaf_lk_frame);
-  assign lk_sec_valid = i_req_int ? int_sec_valid : leaf_sec_valid;
-  assign lk_sec_zero = i_req_int ? int_sec_zero : leaf_sec_zero;
-  assign lk_node = i_req_int ? int_lk_node : leaf_lk_node;
-  assign vic_ok = i_req_int ? int_vic_ok : leaf_vic_ok;
-  assign vic_frame = i_req_int ? 6'(int_vic_frame) : 6'(leaf_vic_frame);
+  assign lk_hit = req_int ? int_hit : leaf_hit;
+  assign lk_frame = req_int ? 6'(int_lk_frame) : 6'(leaf_lk_frame);
+  assign lk_sec_valid = req_int ? int_sec_valid : leaf_sec_valid;
+  assign lk_sec_zero = req_int ? int_sec_zero : leaf_sec_zero;
+  assign lk_node = req_int ? int_lk_node : leaf_lk_node;
+  assign vic_ok = req_int ? int_vic_ok : leaf_vic_ok;
+  assign vic_frame = req_int ? 6'(int_vic_frame) : 6'(leaf_vic_frame);
 
   // A leaf found by its page names its own node
-  assign req_node = lk_hit ? lk_node : i_req_node;
-  assign req_addr = (i_req_int ? i_int_base[i_req_slot] : i_leaf_base[i_req_slot]) + node_offset(
-      i_req_int, req_node
-  ) + PA_W'({i_req_sector, 4'h0});
+  assign req_node = lk_hit ? lk_node : (use_l2 ? i_req_l2_node : i_req_node);
+  assign req_addr = (req_int ? i_int_base[i_req_slot] : i_leaf_base[i_req_slot]) + node_offset(
+      req_int, req_node
+  ) + PA_W'({req_sector, 4'h0});
 
-  assign can_fill = (|fill_free_vec) && !wb_conflict && ar_fifo_ready;
+  assign can_fill = fill_free && !wb_conflict && fill_ready;
+
+  // A step turned away for want of a frame or fill slot may try again
+  assign o_leaf_room = leaf_vic_ok && fill_free && fill_ready;
+  assign o_int_room = int_vic_ok && fill_free && fill_ready;
 
   always_comb begin
     status       = RSP_BUSY;
@@ -366,7 +412,7 @@ module fj_trie_cache
       status = RSP_HIT;
       req_rd = 1'b1;
     end else if (lk_hit) begin
-      if (|fill_match_vec) begin
+      if (fill_match) begin
         // A fill landing in this cycle would wake nobody, so retry instead
         if (!(land_en && land_idx == fill_match_idx)) begin
           status     = RSP_WAIT;
@@ -376,15 +422,15 @@ module fj_trie_cache
         status     = RSP_WAIT;
         fill_alloc = 1'b1;
       end
-    end else if (!i_req_install) begin
+    end else if (!req_install) begin
       status = RSP_MISS;
     end else if (vic_ok && (i_req_new || can_fill)) begin
       status       = cache_rsp_e'(i_req_new ? RSP_HIT : RSP_WAIT);
       status_frame = vic_frame;
       status_zero  = 1'b1;
       fill_alloc   = !i_req_new;
-      leaf_ins     = !i_req_int;
-      int_ins      = i_req_int;
+      leaf_ins     = !req_int;
+      int_ins      = req_int;
     end
     if (!i_req_valid) begin
       req_rd     = 1'b0;
@@ -406,6 +452,7 @@ module fj_trie_cache
       o_rsp_frame  <= '0;
       o_rsp_node   <= '0;
       o_rsp_tag    <= '0;
+      o_rsp_l2     <= 1'b0;
       rsp_zero_r   <= 1'b0;
       rsp_int_r    <= 1'b0;
       rsp_rd_r     <= 1'b0;
@@ -415,8 +462,9 @@ module fj_trie_cache
       o_rsp_frame  <= status_frame;
       o_rsp_node   <= req_node;
       o_rsp_tag    <= status_tag;
+      o_rsp_l2     <= use_l2;
       rsp_zero_r   <= status_zero;
-      rsp_int_r    <= i_req_int;
+      rsp_int_r    <= req_int;
       rsp_rd_r     <= req_rd;
       rsp_addr_r   <= req_addr;
     end else begin
@@ -426,99 +474,6 @@ module fj_trie_cache
 
   assign o_rsp_data   = rsp_zero_r ? '0 : (rsp_int_r ? int_rdata[95:0] : leaf_rdata[95:0]);
   assign o_rsp_double = rsp_rd_r && !rsp_zero_r && (rsp_int_r ? int_double : leaf_double);
-
-  // ---------------------------------------------------------------------------
-  // Fill requests
-  // ---------------------------------------------------------------------------
-  mem_a_t fill_ar;
-
-  assign fill_ar.addr = req_addr;
-  assign fill_ar.len  = 8'd0;
-  assign fill_ar.id   = {IID_FILL, (IID_W - 2)'(fill_free_idx)};
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  fj_fifo #(
-      .WIDTH($bits(mem_a_t)),
-      .DEPTH(FILL_SLOTS)
-  ) u_ar_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(fill_alloc),
-      .o_ready(ar_fifo_ready),
-      .i_data (fill_ar),
-      .o_valid(o_ar_valid),
-      .i_ready(i_ar_ready),
-      .o_data (o_ar),
-      .o_count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // ---------------------------------------------------------------------------
-  // Fill data check
-  // ---------------------------------------------------------------------------
-  // R is registered before the CRC to keep the check off the bus path
-  logic                  r_valid_r;
-  // Every fill is a single beat, so the last flag carries nothing
-  /* verilator lint_off UNUSEDSIGNAL */
-  mem_r_t                r_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     [FILL_W-1:0] r_tag;
-  sec_pos_t              r_pos;
-  logic                  r_ok;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_valid_r <= 1'b0;
-      r_r       <= '0;
-    end else begin
-      r_valid_r <= i_r_valid;
-      if (i_r_valid) r_r <= i_r;
-    end
-  end
-
-  assign r_tag = r_r.id[FILL_W-1:0];
-  assign r_pos.pool = fill_int_r[r_tag] ? POOL_INT : POOL_LEAF;
-  assign r_pos.node = fill_node_r[r_tag];
-  assign r_pos.sector = fill_sector_r[r_tag];
-  assign r_ok = (r_r.resp == AXI_OKAY) && (r_r.data[127:96] == sector_crc(r_r.data[95:0], r_pos));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_valid_r   <= '0;
-      fill_arrived_r <= '0;
-      fill_ok_r      <= '0;
-      fill_int_r     <= '0;
-      for (int unsigned f = 0; f < FILL_SLOTS; f++) begin
-        fill_frame_r[f]  <= '0;
-        fill_sector_r[f] <= '0;
-        fill_node_r[f]   <= '0;
-        fill_addr_r[f]   <= '0;
-      end
-    end else begin
-      if (land_en) fill_valid_r[land_idx] <= 1'b0;
-      if (fill_alloc) begin
-        fill_valid_r[fill_free_idx]   <= 1'b1;
-        fill_arrived_r[fill_free_idx] <= 1'b0;
-        fill_int_r[fill_free_idx]     <= i_req_int;
-        fill_frame_r[fill_free_idx]   <= status_frame;
-        fill_sector_r[fill_free_idx]  <= i_req_sector;
-        fill_node_r[fill_free_idx]    <= req_node;
-        fill_addr_r[fill_free_idx]    <= req_addr;
-      end
-      if (r_valid_r) begin
-        fill_arrived_r[r_tag] <= 1'b1;
-        fill_ok_r[r_tag]      <= r_ok;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (r_valid_r) fill_data_r[r_tag] <= r_r.data;
-  end
-
-  assign o_wake_valid = land_en;
-  assign o_wake_tag   = land_idx;
-  assign o_fill_busy  = |fill_valid_r;
 
   // ---------------------------------------------------------------------------
   // Write ports
@@ -538,12 +493,12 @@ module fj_trie_cache
       leaf_wr   = !i_wr_int;
       int_wr    = i_wr_int;
     end else begin
-      wr_frame  = fill_frame_r[land_idx];
-      wr_sector = fill_sector_r[land_idx];
-      wr_data   = fill_data_r[land_idx];
+      wr_frame  = land_frame;
+      wr_sector = land_sector;
+      wr_data   = land_data;
       wr_dirty  = 1'b0;
-      leaf_wr   = land_en && fill_ok_r[land_idx] && !i_lost && !fill_int_r[land_idx];
-      int_wr    = land_en && fill_ok_r[land_idx] && !i_lost && fill_int_r[land_idx];
+      leaf_wr   = land_en && land_ok && !i_lost && !land_int;
+      int_wr    = land_en && land_ok && !i_lost && land_int;
     end
   end
 
@@ -583,10 +538,10 @@ module fj_trie_cache
       .i_wr_int          (i_wr_int),
       .i_wr_frame        (i_wr_frame),
       .i_wr_sector       (i_wr_sector),
-      .i_chk_int         (i_req_int),
+      .i_chk_int         (req_int),
       .i_chk_slot        (i_req_slot),
       .i_chk_node        (req_node),
-      .i_chk_sector      (i_req_sector),
+      .i_chk_sector      (req_sector),
       .o_conflict        (wb_conflict),
       .o_aw_valid        (o_aw_valid),
       .i_aw_ready        (i_aw_ready),
@@ -607,12 +562,12 @@ module fj_trie_cache
   // ---------------------------------------------------------------------------
   // Read ports
   // ---------------------------------------------------------------------------
-  assign leaf_rd = req_rd && !i_req_int;
-  assign int_rd = req_rd && i_req_int;
+  assign leaf_rd = req_rd && !req_int;
+  assign int_rd = req_rd && req_int;
   assign leaf_rd_frame = leaf_rd ? lk_frame[LF_W-1:0] : cl_frame[LF_W-1:0];
   assign leaf_rd_sector = leaf_rd ? i_req_sector[LS_W-1:0] : cl_sector[LS_W-1:0];
   assign int_rd_frame = int_rd ? lk_frame : cl_frame;
-  assign int_rd_sector = int_rd ? i_req_sector : cl_sector;
+  assign int_rd_sector = int_rd ? req_sector : cl_sector;
 
   assign leaf_rd_any = leaf_rd || (cl_rd && !cl_int);
   assign int_rd_any = int_rd || (cl_rd && cl_int);
@@ -642,9 +597,9 @@ module fj_trie_cache
       o_ecc_uncorr <= leaf_scrub_uncorr || int_scrub_uncorr ||
           (leaf_user_rd_r && leaf_double) || (int_user_rd_r && int_double);
       o_lost <= 1'b0;
-      if (r_valid_r && !r_ok) begin
+      if (fill_err) begin
         o_lost      <= 1'b1;
-        o_lost_addr <= fill_addr_r[r_tag];
+        o_lost_addr <= fill_err_addr;
       end else if (wb_b_err) begin
         o_lost      <= 1'b1;
         o_lost_addr <= wb_b_err_addr;
@@ -668,24 +623,6 @@ module fj_trie_cache
   a_no_fill_over_wb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fill_alloc && wb_conflict))
   else $error("fj_trie_cache: fill of a sector with a write-back in flight");
-
-  logic   ar_hold_r;
-  mem_a_t ar_prev_r;
-
-  always_ff @(posedge i_clk) begin
-    ar_hold_r <= i_rst_n && o_ar_valid && !i_ar_ready;
-    ar_prev_r <= o_ar;
-  end
-
-  a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ar_hold_r || (o_ar_valid && o_ar == ar_prev_r))
-  else $error("fj_trie_cache: AR changed while stalled");
-
-  a_r_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(r_valid_r && (!fill_valid_r[r_tag] || fill_arrived_r[r_tag])))
-  else $error("fj_trie_cache: read data for no fill");
-
 `endif
 
 endmodule

@@ -39,6 +39,8 @@ package fj_trie_pkg;
   localparam int unsigned FOLD_AGE_W = $clog2(FOLD_AGE + 1);
   localparam int unsigned SHORT_W = 16;
 
+  typedef logic [CTX_W-1:0] ctx_t;
+
   typedef enum logic [2:0] {
     LV_TAG,
     LV_ROOT,

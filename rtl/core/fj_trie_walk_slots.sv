@@ -44,6 +44,10 @@ module fj_trie_walk_slots
     input  logic  [    SHORT_W-1:0] i_sc_prefix,
     output logic                    o_sc_hit,
     output node_t                   o_sc_node,
+    input  slot_t                   i_pair_slot,
+    input  logic  [    SHORT_W-1:0] i_pair_prefix,
+    output logic                    o_pair_hit,
+    output node_t                   o_pair_node,
     input  logic                    i_prev_write,
 
     output slot_t o_cur_slot,
@@ -379,6 +383,8 @@ module fj_trie_walk_slots
 
   assign o_sc_hit          = sc_valid_r[i_sc_slot] && (sc_prefix_r[i_sc_slot] == i_sc_prefix);
   assign o_sc_node         = sc_node_r[i_sc_slot];
+  assign o_pair_hit        = sc_valid_r[i_pair_slot] && (sc_prefix_r[i_pair_slot] == i_pair_prefix);
+  assign o_pair_node       = sc_node_r[i_pair_slot];
 
   assign o_slot_ready      = running_r && spare_ready_r;
   assign o_running         = running_r && !starting_r;

@@ -20,10 +20,13 @@ rtl=(
   "rtl/common/fj_rr_arb.sv"
   "rtl/core/fj_trie_pool.sv"
   "rtl/core/fj_trie_wb.sv"
+  "rtl/core/fj_trie_fill.sv"
   "rtl/core/fj_trie_cache.sv"
   "rtl/core/fj_trie_fmt.sv"
   "rtl/core/fj_trie_walk_step.sv"
   "rtl/core/fj_trie_walk_slots.sv"
+  "rtl/core/fj_trie_walk_ctx.sv"
+  "rtl/core/fj_trie_walk_pipe.sv"
   "rtl/core/fj_trie_walk.sv"
   "rtl/core/fj_trie.sv"
 )

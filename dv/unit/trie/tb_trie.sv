@@ -1363,31 +1363,31 @@ module tb_trie;
     if (probe_on && $test$plusargs("probe")) begin
       probe_cycles++;
       for (int i = 0; i < 32; i++) begin
-        if (dut.u_walk.c_state_r[i] != 0) probe_sum[0]++;
-        if (dut.u_walk.c_state_r[i] == 4) probe_sum[1]++;
-        if (dut.u_walk.c_state_r[i] == 8) probe_sum[2]++;
-        if (dut.u_walk.c_state_r[i] == 7) probe_sum[3]++;
-        if (dut.u_walk.c_state_r[i] == 1) probe_sum[4]++;
-        if (dut.u_walk.c_state_r[i] == 2) probe_sum[5]++;
+        if (dut.u_walk.u_ctx.c_state_r[i] != 0) probe_sum[0]++;
+        if (dut.u_walk.u_ctx.c_state_r[i] == 4) probe_sum[1]++;
+        if (dut.u_walk.u_ctx.c_state_r[i] == 8) probe_sum[2]++;
+        if (dut.u_walk.u_ctx.c_state_r[i] == 7) probe_sum[3]++;
+        if (dut.u_walk.u_ctx.c_state_r[i] == 1) probe_sum[4]++;
+        if (dut.u_walk.u_ctx.c_state_r[i] == 2) probe_sum[5]++;
       end
-      probe_sum[6] += $countones(dut.u_cache.fill_valid_r);
+      probe_sum[6] += $countones(dut.u_cache.u_fill.fill_valid_r);
       probe_sum[7] += dut.u_walk.o_req_valid;
       for (int i = 0; i < 32; i++) begin
-        if (dut.u_walk.c_state_r[i] == 9) probe_y[0]++;
-        if (dut.u_walk.c_state_r[i] == 3) probe_y[1]++;
+        if (dut.u_walk.u_ctx.c_state_r[i] == 9) probe_y[0]++;
+        if (dut.u_walk.u_ctx.c_state_r[i] == 3) probe_y[1]++;
       end
       probe_y[2] += $countones(dut.u_cache.leaf_frame_dirty);
       probe_y[3] += !dut.u_cache.leaf_vic_ok;
       probe_y[4] += !dut.u_cache.int_vic_ok;
       probe_y[5] += (dut.u_cache.u_wb.cl_state_r != 0);
       probe_y[6] += $countones(dut.u_cache.int_frame_dirty);
-      probe_y[7] += (dut.u_cache.fill_valid_r == '1);
-      if (dut.u_walk.x_valid_r) begin
-        probe_x[dut.u_walk.x_status_r]++;
-        if (dut.u_walk.x_stale_r) probe_x[4]++;
-        if (dut.u_walk.x_retry_r) probe_x[5]++;
-        if (dut.u_walk.x_park) probe_x[6]++;
-        if (dut.u_walk.x_next) probe_x[7]++;
+      probe_y[7] += (dut.u_cache.u_fill.fill_valid_r == '1);
+      if (dut.u_walk.u_pipe.x_valid_r) begin
+        probe_x[dut.u_walk.u_pipe.x_status_r]++;
+        if (dut.u_walk.u_pipe.x_stale_r) probe_x[4]++;
+        if (dut.u_walk.u_pipe.x_retry_r) probe_x[5]++;
+        if (dut.u_walk.u_pipe.o_park) probe_x[6]++;
+        if (dut.u_walk.u_pipe.o_next) probe_x[7]++;
       end
     end
   end

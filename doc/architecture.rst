@@ -129,8 +129,9 @@ Every unit has ``i_clk`` and ``i_rst_n``. Structure types are in
 Each engine unit that reaches a memory has one client port to a
 ``fj_mem_port``. For a prefix ``<p>`` it has the signals below. Every burst
 is INCR with 16-byte beats and never crosses a 4 KB boundary. W beats follow
-the client's own AW order. Clients always accept B and R, so they must have
-room for every response before issuing the request.
+the client's own AW order. A client holds AW and AR, with their payload,
+until they are taken. Clients always accept B and R, so they must have room
+for every response before issuing the request.
 
 .. list-table:: Memory client port
    :header-rows: 1
@@ -171,8 +172,12 @@ The master side is a full AXI4 master: ``o_m_awvalid``, ``i_m_awready``,
 ``i_m_rresp``, ``i_m_rlast``. The master ID is ``{client, iid}``.
 
 ``o_m_bready`` and ``o_m_rready`` are high in every cycle outside reset.
-AW and AR are arbitrated round robin. W beats leave in AW order. Client 0
-(the L2 path on DRAM) passes AW, W, B and R without a register stage.
+AW and AR are arbitrated round robin. The selected client of each channel
+is held in a register chosen one cycle ahead, so a client input reaches the
+master only through the payload multiplexer. With no other request waiting
+the select returns to client 0 (the L2 path on DRAM), whose AW, W, B and R
+pass without a register stage. Another client reaches the master one cycle
+after it asks. W beats leave in AW order.
 
 The region guard has, per client, an enable ``i_guard_en[c]`` and four
 windows ``i_guard_win[c][k]`` (``region_t``, page base and page count, zero

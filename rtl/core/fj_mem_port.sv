@@ -69,6 +69,7 @@ module fj_mem_port
   localparam int unsigned ERR_B_DEPTH = 2;
   localparam int unsigned PAGE_LSB = 12;
   localparam int unsigned BEAT_LSB = 4;
+  localparam logic [SRC_W-1:0] PARK_CLIENT = '0;
 
   typedef struct packed {
     logic [SRC_W-1:0] client;
@@ -121,61 +122,86 @@ module fj_mem_port
   end
 
   // ---------------------------------------------------------------------------
-  // AW arbitration
+  // AW select
   // ---------------------------------------------------------------------------
-  // A presented AW is locked until the master takes it, to keep AXI valid and
-  // payload stable. A locked AW is never blocked, even if the windows change.
-  logic                   aw_lock_r;
-  logic   [    SRC_W-1:0] aw_lock_idx_r;
-  logic   [N_CLIENTS-1:0] aw_req;
-  logic   [N_CLIENTS-1:0] aw_grant;
-  logic   [    SRC_W-1:0] aw_sel;
-  logic                   aw_any;
+  // The client on the master AW is chosen one cycle ahead, so a client input
+  // reaches the master only through the payload multiplexer. With nothing else
+  // waiting the select rests on client 0, whose AW then goes out in the cycle
+  // it is raised. A guarded client is presented once its guard result is
+  // registered, and a presented AW is held until the master takes it, even if
+  // the windows change.
+  logic                   aw_sel_valid;
+  logic                   aw_checked_r;
+  logic                   aw_block_r;
+  logic   [    SRC_W-1:0] aw_sel_r;
+  logic   [N_CLIENTS-1:0] aw_others;
+  logic                   aw_pick_any;
+  logic   [    SRC_W-1:0] aw_pick;
+  logic                   aw_guarded;
+  logic                   aw_go;
   logic                   aw_blocked;
   logic                   aw_take;
+  logic                   aw_lock;
+  logic                   aw_stay;
   logic                   w_order_room;
   mem_a_t                 aw_sel_a;
 
+  assign aw_sel_valid = i_c_aw_valid[aw_sel_r];
+  assign aw_sel_a     = i_c_aw[aw_sel_r];
+  assign aw_guarded   = i_guard_en[aw_sel_r];
+  assign aw_go        = run_r && aw_sel_valid && w_order_room && (aw_checked_r || !aw_guarded);
+  assign aw_blocked   = aw_guarded && aw_block_r;
+  assign aw_take      = aw_go && (aw_blocked || i_m_awready);
+  assign o_m_awvalid  = aw_go && !aw_blocked;
+
   always_comb begin
-    if (aw_lock_r) begin
-      aw_req = '0;
-      aw_req[aw_lock_idx_r] = 1'b1;
-    end else begin
-      aw_req = i_c_aw_valid & {N_CLIENTS{run_r && w_order_room}};
+    o_c_aw_ready           = '0;
+    o_c_aw_ready[aw_sel_r] = aw_take;
+  end
+
+  assign o_m_awid    = {aw_sel_r, aw_sel_a.id};
+  assign o_m_awaddr  = aw_sel_a.addr[ADDR_W-1:0];
+  assign o_m_awlen   = aw_sel_a.len;
+  assign o_m_awsize  = AXI_SIZE_16;
+  assign o_m_awburst = AXI_INCR;
+
+  assign aw_lock = o_m_awvalid && !i_m_awready;
+  assign aw_stay = aw_sel_valid && !aw_take;
+
+  // Next client, round robin from the current one
+  always_comb begin
+    aw_others           = i_c_aw_valid;
+    aw_others[aw_sel_r] = 1'b0;
+    aw_pick_any         = 1'b0;
+    aw_pick             = aw_sel_r;
+    for (int unsigned step = N_CLIENTS - 1; step > 0; step--) begin
+      int unsigned c;
+      c = int'(aw_sel_r) + step;
+      if (c >= N_CLIENTS) c = c - N_CLIENTS;
+      if (aw_others[c]) begin
+        aw_pick_any = 1'b1;
+        aw_pick     = SRC_W'(c);
+      end
     end
   end
 
-  fj_rr_arb #(
-      .N(N_CLIENTS)
-  ) u_aw_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (aw_req),
-      .i_take     (aw_take),
-      .o_grant    (aw_grant),
-      .o_grant_idx(aw_sel)
-  );
-
-  assign aw_any       = (aw_req != '0);
-  assign aw_sel_a     = i_c_aw[aw_sel];
-  assign aw_blocked   = !aw_lock_r && guard_block[aw_sel];
-  assign aw_take      = aw_any && (aw_blocked || i_m_awready);
-  assign o_m_awvalid  = aw_any && !aw_blocked;
-  assign o_c_aw_ready = aw_grant & {N_CLIENTS{aw_blocked || i_m_awready}};
-
-  assign o_m_awid     = {aw_sel, aw_sel_a.id};
-  assign o_m_awaddr   = aw_sel_a.addr[ADDR_W-1:0];
-  assign o_m_awlen    = aw_sel_a.len;
-  assign o_m_awsize   = AXI_SIZE_16;
-  assign o_m_awburst  = AXI_INCR;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_lock_r     <= 1'b0;
-      aw_lock_idx_r <= '0;
-    end else begin
-      aw_lock_r <= o_m_awvalid && !i_m_awready;
-      if (o_m_awvalid) aw_lock_idx_r <= aw_sel;
+      aw_sel_r     <= PARK_CLIENT;
+      aw_checked_r <= 1'b0;
+      aw_block_r   <= 1'b0;
+    end else if (!aw_lock) begin
+      if (aw_stay) begin
+        aw_checked_r <= 1'b1;
+        aw_block_r   <= guard_block[aw_sel_r];
+      end else if (aw_pick_any) begin
+        aw_sel_r     <= aw_pick;
+        aw_checked_r <= 1'b1;
+        aw_block_r   <= guard_block[aw_pick];
+      end else begin
+        aw_sel_r     <= PARK_CLIENT;
+        aw_checked_r <= 1'b0;
+      end
     end
   end
 
@@ -218,14 +244,14 @@ module fj_mem_port
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign owner_valid = run_r && (head_valid || (o_m_awvalid && !early_done_r));
-  assign owner = head_valid ? head.client : aw_sel;
+  assign owner = head_valid ? head.client : aw_sel_r;
   assign owner_drop = head_valid && head.drop;
   assign owner_w = i_c_w[owner];
   assign w_take = owner_valid && i_c_w_valid[owner] && (owner_drop ? err_room : i_m_wready);
   assign w_last_take = w_take && owner_w.last;
   assign early_last = !head_valid && w_last_take;
 
-  assign order_in.client = aw_sel;
+  assign order_in.client = aw_sel_r;
   assign order_in.drop = aw_blocked;
   assign order_in.id = aw_sel_a.id;
   assign order_push = aw_take && !early_done_r && !early_last;
@@ -299,61 +325,65 @@ module fj_mem_port
     end else begin
       o_guard_hit <= aw_take && aw_blocked;
       if (aw_take && aw_blocked) begin
-        o_guard_client <= aw_sel;
+        o_guard_client <= aw_sel_r;
         o_guard_addr   <= PA_W'(aw_sel_a.addr[ADDR_W-1:0]);
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // AR arbitration
+  // AR select
   // ---------------------------------------------------------------------------
-  logic                   ar_lock_r;
-  logic   [    SRC_W-1:0] ar_lock_idx_r;
-  logic   [N_CLIENTS-1:0] ar_req;
-  logic   [N_CLIENTS-1:0] ar_grant;
-  logic   [    SRC_W-1:0] ar_sel;
+  // Chosen one cycle ahead and resting on client 0, as for AW. After a take
+  // with nothing else waiting the select stays for one cycle, so that a client
+  // can issue reads back to back.
+  logic                   ar_sel_valid;
+  logic   [    SRC_W-1:0] ar_sel_r;
+  logic   [N_CLIENTS-1:0] ar_others;
+  logic                   ar_pick_any;
+  logic   [    SRC_W-1:0] ar_pick;
   logic                   ar_take;
+  logic                   ar_stay;
   mem_a_t                 ar_sel_a;
 
+  assign ar_sel_valid = i_c_ar_valid[ar_sel_r];
+  assign ar_sel_a     = i_c_ar[ar_sel_r];
+  assign o_m_arvalid  = run_r && ar_sel_valid;
+  assign ar_take      = o_m_arvalid && i_m_arready;
+  assign ar_stay      = ar_sel_valid && !ar_take;
+
   always_comb begin
-    if (ar_lock_r) begin
-      ar_req = '0;
-      ar_req[ar_lock_idx_r] = 1'b1;
-    end else begin
-      ar_req = i_c_ar_valid & {N_CLIENTS{run_r}};
+    o_c_ar_ready           = '0;
+    o_c_ar_ready[ar_sel_r] = ar_take;
+  end
+
+  assign o_m_arid    = {ar_sel_r, ar_sel_a.id};
+  assign o_m_araddr  = ar_sel_a.addr[ADDR_W-1:0];
+  assign o_m_arlen   = ar_sel_a.len;
+  assign o_m_arsize  = AXI_SIZE_16;
+  assign o_m_arburst = AXI_INCR;
+
+  // Next client, round robin from the current one
+  always_comb begin
+    ar_others           = i_c_ar_valid;
+    ar_others[ar_sel_r] = 1'b0;
+    ar_pick_any         = 1'b0;
+    ar_pick             = ar_sel_r;
+    for (int unsigned step = N_CLIENTS - 1; step > 0; step--) begin
+      int unsigned c;
+      c = int'(ar_sel_r) + step;
+      if (c >= N_CLIENTS) c = c - N_CLIENTS;
+      if (ar_others[c]) begin
+        ar_pick_any = 1'b1;
+        ar_pick     = SRC_W'(c);
+      end
     end
   end
 
-  fj_rr_arb #(
-      .N(N_CLIENTS)
-  ) u_ar_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (ar_req),
-      .i_take     (ar_take),
-      .o_grant    (ar_grant),
-      .o_grant_idx(ar_sel)
-  );
-
-  assign ar_sel_a     = i_c_ar[ar_sel];
-  assign o_m_arvalid  = (ar_req != '0);
-  assign ar_take      = o_m_arvalid && i_m_arready;
-  assign o_c_ar_ready = ar_grant & {N_CLIENTS{i_m_arready}};
-  assign o_m_arid     = {ar_sel, ar_sel_a.id};
-  assign o_m_araddr   = ar_sel_a.addr[ADDR_W-1:0];
-  assign o_m_arlen    = ar_sel_a.len;
-  assign o_m_arsize   = AXI_SIZE_16;
-  assign o_m_arburst  = AXI_INCR;
-
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_lock_r     <= 1'b0;
-      ar_lock_idx_r <= '0;
-    end else begin
-      ar_lock_r <= o_m_arvalid && !i_m_arready;
-      if (o_m_arvalid) ar_lock_idx_r <= ar_sel;
-    end
+    if (!i_rst_n) ar_sel_r <= PARK_CLIENT;
+    else if (ar_pick_any && !ar_stay) ar_sel_r <= ar_pick;
+    else if (!ar_stay && !ar_take) ar_sel_r <= PARK_CLIENT;
   end
 
   // ---------------------------------------------------------------------------
@@ -405,6 +435,11 @@ module fj_mem_port
       o_c_aw_ready == '0 && o_c_w_ready == '0 && o_c_ar_ready == '0))
   else $error("fj_mem_port: handshake signal active after reset");
 
+  a_guard_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(aw_take && i_guard_en[aw_sel_r] && !aw_checked_r))
+  else $error("fj_mem_port: guarded AW taken before its guard result");
+
   a_order_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(order_push && !w_order_room))
   else $error("fj_mem_port: W order FIFO overflow");
@@ -419,6 +454,13 @@ module fj_mem_port
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_c_ar_valid[c] |-> ({1'b0, i_c_ar[c].addr[PAGE_LSB-1:BEAT_LSB]} + {1'b0, i_c_ar[c].len}) <= 9'd255)
     else $error("fj_mem_port: client %0d AR crosses 4 KB", c);
+
+    a_client_ar_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_c_ar_valid[c] && !o_c_ar_ready[c]) |=> (i_c_ar_valid[c] && $stable(
+        i_c_ar[c]
+    )))
+    else $error("fj_mem_port: client %0d dropped AR before ready", c);
 
     a_client_aw_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

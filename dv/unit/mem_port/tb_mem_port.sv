@@ -517,6 +517,81 @@ module tb_mem_port;
           "client 0 W not on the master in the same cycle");
   endtask
 
+  // The select is registered, so any other client reaches the master one
+  // cycle after it asks, a guarded one with its guard result
+  task automatic test_engine_staged();
+    @(negedge clk);
+    force c_ar_valid[3] = 1'b1;
+    force c_ar[3] = {24'h00_0200, 8'h40, 4'h0, 8'd0, 6'd9};
+    force c_aw_valid[2] = 1'b1;
+    force c_aw[2] = {WIN_BASE, 8'h30, 4'h0, 8'd0, 6'd11};
+    force c_w_valid[2] = 1'b1;
+    force c_w[2] = {128'h2222, 16'hFFFF, 1'b1};
+    #1;
+    check(!m_arvalid && !m_awvalid && !m_wvalid && c_ar_ready == '0 && c_aw_ready == '0,
+          "client request on the master in the cycle it was raised");
+    @(negedge clk);
+    #1;
+    check(m_arvalid && m_arid == {2'd3, 6'd9} && c_ar_ready == 4'b1000,
+          "client 3 AR not on the master one cycle after it was raised");
+    check(m_awvalid && m_awid == {2'd2, 6'd11} && c_aw_ready == 4'b0100,
+          "guarded AW not on the master one cycle after it was raised");
+    check(m_wvalid && m_wdata == 128'h2222 && c_w_ready == 4'b0100, "W beat not sent with its AW");
+
+    // A second AR right after the first is taken at once
+    @(negedge clk);
+    release c_aw_valid[2];
+    release c_aw[2];
+    release c_w_valid[2];
+    release c_w[2];
+    c_aw_valid[2] = 1'b0;
+    c_w_valid[2]  = 1'b0;
+    force c_ar[3] = {24'h00_0200, 8'h50, 4'h0, 8'd0, 6'd10};
+    #1;
+    check(m_arvalid && m_arid == {2'd3, 6'd10} && c_ar_ready == 4'b1000,
+          "client 3 AR not taken back to back");
+    check(!m_awvalid && !m_wvalid, "guarded AW or W repeated");
+    @(negedge clk);
+    release c_ar_valid[3];
+    release c_ar[3];
+    c_ar_valid[3] = 1'b0;
+  endtask
+
+  // Client 0 alone is taken every cycle, and against a second client the
+  // two alternate with no idle master cycle. The client models have ended,
+  // so the requests are driven directly.
+  task automatic test_client0_stream();
+    int taken[2];
+    for (int k = 0; k < 4; k++) begin
+      @(negedge clk);
+      c_ar_valid[0] = 1'b1;
+      c_ar[0] = {WIN_BASE, 8'(k * 16), 4'h0, 8'd0, 6'(20 + k)};
+      #1;
+      check(m_arvalid && m_arid == {2'd0, 6'(20 + k)} && c_ar_ready == 4'b0001, $sformatf(
+            "client 0 AR %0d not taken in the cycle it was raised", k));
+    end
+    taken = '{0, 0};
+    c_ar_valid[1] = 1'b1;
+    c_ar[1] = {24'h00_0300, 8'h00, 4'h0, 8'd0, 6'd1};
+    repeat (8) begin
+      @(negedge clk);
+      #1;
+      check(m_arvalid && $onehot(c_ar_ready[1:0]), "master AR idle with two clients asking");
+      if (c_ar_ready[0]) taken[0]++;
+      if (c_ar_ready[1]) taken[1]++;
+    end
+    check(taken[0] == 4 && taken[1] == 4, $sformatf(
+          "clients 0 and 1 took %0d and %0d of 8 AR cycles", taken[0], taken[1]));
+
+    // Client 1 is next, and leaves once taken
+    @(negedge clk);
+    c_ar_valid[0] = 1'b0;
+    #1;
+    check(c_ar_ready == 4'b0010, "client 1 AR not taken after client 0 left");
+    @(negedge clk);
+    c_ar_valid[1] = 1'b0;
+  endtask
+
   // The stalled client 0 request is withdrawn only under reset
   task automatic release_client0();
     release c_aw_valid[0];
@@ -645,14 +720,23 @@ module tb_mem_port;
           "guard hits %0d, expected %0d", guard_hits, blocked_total));
     $display("mem_port: %0d writes, %0d blocked, %0d reads", writes_done, guard_hits, NC * NR);
 
-    // Client 0 direct path, slave stalled so nothing completes
-    ready_rate   = 0;
+    // Select timing, slave always ready
+    ready_rate   = 100;
     stop_clients = '1;
+    test_engine_staged();
+    test_client0_stream();
+
+    // Client 0 direct path, slave stalled so nothing completes
+    ready_rate = 0;
+    repeat (2) @(negedge clk);
     test_client0_direct();
 
-    // Reset with a request pending, then a request in the first cycle after it
+    // Reset with a request pending, then a request in the first cycle after it.
+    // The clients withdraw only once the reset edge has passed, as synchronous
+    // clients would.
     @(negedge clk);
     rst_n = 1'b0;
+    @(negedge clk);
     release_client0();
     force c_aw_valid[1] = 1'b1;
     force c_ar_valid[3] = 1'b1;
@@ -687,8 +771,9 @@ module tb_mem_port;
     repeat (2) @(negedge clk);
     test_early_w_stops();
     rst_n = 1'b0;
+    @(negedge clk);
     release_early_w();
-    repeat (3) @(negedge clk);
+    repeat (2) @(negedge clk);
 
     if (errors == 0) begin
       $display("PASS: tb_mem_port");

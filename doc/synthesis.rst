@@ -46,6 +46,8 @@ The scripts are listed below.
      - OpenROAD flow setup shared by every unit
    * - ``syn/pdn.tcl``
      - Power grid for standard cells and SRAM macros
+   * - ``syn/macro_place.tcl``
+     - SRAM macros fixed in columns along the left core edge
    * - ``syn/pnr_report.tcl``
      - Slow-corner timing report of a placed unit
    * - ``syn/Makefile.synth``
@@ -72,8 +74,8 @@ writes only below ``$(BUILD)/pnr/<unit>/`` and reads the SRAM views from
    * - Synthesis
      - Yosys through ``slang``, FSM extraction off, ABC area script, flat
    * - Floorplan
-     - Core from 35 % utilization, 20 um margin, macro placement with a
-       20 um halo, ABC buffers removed
+     - Core from 35 % utilization, 20 um margin, macros in columns from
+       the left core edge with a 20 um halo, ABC buffers removed
    * - Power grid
      - ``syn/pdn.tcl``, TopMetal1 and TopMetal2 ring and stripes, Metal5
        straps over the Metal4 supply pins (``VDD!``, ``VDDARRAY!``,
@@ -88,6 +90,18 @@ writes only below ``$(BUILD)/pnr/<unit>/`` and reads the SRAM views from
        placement again
    * - Report
      - ``syn/pnr_report.tcl``, slow corner, placement parasitics
+
+The macros are placed by ``syn/macro_place.tcl`` and fixed, so the
+hierarchical macro placer of the flow skips them. That placer ran for over
+half an hour on ``fj_filter`` and ``fj_icpt``, which hold eight and ten
+macros. ``FJ_RTL_F`` may name another file list than ``rtl/fj_cpr.f``, with
+paths relative to the repository, for a unit whose new files are not yet in
+the shared list.
+
+``syn/pnr_report.tcl`` writes ``summary.txt``, the 50 worst endpoints
+(``failing.txt``), the five worst paths in full (``paths.txt``), every
+failing endpoint with its start point (``failing_start.txt``) and the failing
+endpoints grouped by start and end register (``failing_groups.txt``).
 
 Both the slow and the fast corner are loaded. The hold margin of 0.2 ns takes
 effect from clock tree synthesis on, which this flow does not reach, and
@@ -239,59 +253,126 @@ thousands of loads remain. Timing is taken from ``make pnr`` below.
 5 Placement and timing
 ======================
 
-The figures below were measured by ``make pnr`` after ``repair_timing``
-(``3_6_place_repair_timing.odb``), unless the stage column says otherwise.
-Cells count standard cells, buffers from repair and macros. The units were
-run three at a time by ``make pnr-<unit>`` on a shared machine.
+The figures below were measured by the make target in the second column
+after ``repair_timing`` (``3_6_place_repair_timing.odb``), unless the stage
+column says otherwise. The units were run one at a time. Cells count standard
+cells, buffers from repair and macros. Each run took its unit from the tree
+as it stood when the run began, so a unit that was still being changed may
+differ from the released sources, and section 6 names those cases.
+``fj_undo_wr`` is listed before and after each change of section 6.
 
 .. list-table:: Timing per unit at 96 MHz, slow corner, after global placement and repair
    :header-rows: 1
 
    * - Unit
+     - Target
      - Stage
      - Cells
      - WNS (ns)
      - TNS (ns)
      - Failing endpoints
-   * - ``fj_sched``
+   * - ``fj_undo_wr``, before the changes
+     - ``make pnr-fj_undo_wr``
      - Timing repair
-     - 1,799
-     - +3.409
+     - 71,442
+     - -0.181
+     - -17.812
+     - 297
+   * - ``fj_undo_wr``, first change
+     - ``make pnr-fj_undo_wr``
+     - Timing repair
+     - 75,920
+     - -0.178
+     - -0.287
+     - 12
+   * - ``fj_undo_wr``, second change
+     - ``make pnr-fj_undo_wr``
+     - Timing repair
+     - 73,810
+     - -0.079
+     - -0.351
+     - 14
+   * - ``fj_filter``
+     - ``make pnr-fj_filter``
+     - Timing repair
+     - 19,033
+     - -3.946
+     - -2,615.731
+     - 1,135
+   * - ``fj_regs``
+     - ``make pnr-fj_regs``, then ``make pnr-report-fj_regs PNR_ODB=3_5_place_dp.odb``
+     - Detailed placement, before timing repair
+     - 62,257
+     - -21.664
+     - -30,385.904
+     - 3,401
+   * - ``fj_recov``
+     - ``make pnr-fj_recov``
+     - Timing repair
+     - 65,827
+     - -0.265
+     - -0.607
+     - 4
+   * - ``fj_sched``
+     - ``make pnr-fj_sched``
+     - Timing repair
+     - 1,794
+     - +3.455
      - 0
      - 0
-   * - ``fj_mem_port``
+   * - ``fj_freelist``
+     - ``make pnr-fj_freelist``
+     - Timing repair
+     - 29,837
+     - +0.024
+     - 0
+     - 0
+   * - ``fj_apply``
+     - ``make pnr-fj_apply``
+     - Timing repair
+     - 53,313
+     - -5.568
+     - -7,029.349
+     - 3,475
+   * - ``fj_mem_port``, earlier sources
+     - ``make pnr-fj_mem_port``
      - Timing repair
      - 13,206
      - -0.358
      - -11.24
      - 89
-   * - ``fj_undo_wr``
-     - Design repair, before detailed placement
-     - 52,582
-     - -27.529
-     - -30,786
-     - 3,650
+   * - ``fj_mem_port``, registered selects
+     - ``make pnr-fj_mem_port``
+     - Timing repair
+     - 12,344
+     - +0.336
+     - 0
+     - 0
 
-The runs of ``fj_regs``, ``fj_icpt``, ``fj_trie``, ``fj_filter`` and
-``fj_recov`` had not reached timing repair when these figures were taken, so
-those units are not measured yet. For ``fj_undo_wr``, ``repair_timing`` had
-not finished its first pass after 30 minutes and was stopped, so
-``syn/pnr_report.tcl`` was run on the database after design repair instead.
-Before timing repair, ``fj_mem_port`` had a WNS of -4.557 ns over 385
-endpoints.
+``fj_regs`` and ``fj_recov`` first stopped in synthesis, because the shared
+file list did not yet name their new modules, and were then run with
+``FJ_RTL_F`` naming a copy of the list with those files added. An earlier run of ``fj_filter``
+spent over 30 minutes in the hierarchical macro placer without finishing and
+was stopped, which led to ``syn/macro_place.tcl``. The ``fj_sched`` row was
+measured again on the current sources. The first ``fj_mem_port`` row is
+carried over from the earlier release and the second is the released unit
+(6.5).
 
-A later attempt on ``fj_regs`` and ``fj_undo_wr``, with the CRC-32C step as
-XOR trees, was stopped in floorplan and in timing repair on a machine that
-was out of memory, so neither unit has a new figure. The stage metrics,
-whose power report on the unbuffered netlist ran for over an hour, are now
-skipped (``SKIP_REPORT_METRICS``), and ``make pnr-report-<unit>
-PNR_ODB=<database>`` reports a stopped run from its last database.
+``fj_icpt``, ``fj_copier``, ``fj_commit``, ``fj_restore`` and ``fj_trie``
+(whole or in parts) have no figures yet, because the runs above took the
+time available. They are run
+in the same way with ``make pnr-<unit>``, adding ``FJ_RTL_F`` where the
+shared list lacks a new file.
+
+The clock-to-output delay of the SRAM macros at the slow corner is 6.56 ns
+for 512 x 32, 6.42 ns for the single-port 512 x 64 and 7.41 ns for
+1024 x 32, which leaves about 3.5 ns for the logic between a macro output
+and a flop. Section 6 gives its effect on ``fj_filter`` and ``fj_regs``.
 
 6 Failing paths
 ===============
 
-The worst path of each failing unit is given below, with the change that
-removes it. Neither path lies in ``fj_trie_pool`` or ``fj_trie_cache``.
+The worst path of each failing unit is given below.
 
 .. list-table:: Worst paths after placement
    :header-rows: 1
@@ -302,43 +383,215 @@ removes it. Neither path lies in ``fj_trie_pool`` or ``fj_trie_cache``.
      - Slack (ns)
      - Logic on the path
    * - ``fj_undo_wr``
-     - ``fwd_p_r[1]``
-     - ``u_fwd.crc_r[22]``
-     - -27.53
-     - 67 cells, 48 of them XOR or XNOR, through ``crc32c_beat``
-   * - ``fj_mem_port``
-     - ``i_c_ar_valid[1]``
-     - ``o_m_araddr[4]``
-     - -0.36
-     - 22 cells from a client valid through the AR arbiter and address
-       multiplexer to the controller port, 6 of them fanout buffers
+     - ``wr_beat_r[0]``
+     - ``o_dram_w[106]``
+     - -0.08
+     - Record beat select through the 32-to-1 buffer multiplexer into the
+       W register, 21 cells, 14 of them fanout buffers
+   * - ``fj_filter``
+     - ``g_way[2].u_ram`` macro, ``B_DOUT[3]``
+     - ``o_rel_valid``
+     - -3.95
+     - Macro access of 6.68 ns, SECDED syndrome, tag compare and hit, then
+       the output budget of 3.125 ns
+   * - ``fj_regs``
+     - ``i_apb_paddr[3]``
+     - ``u_log.q_slot_r[0][71]``
+     - -21.66
+     - APB address decode into the enable of the error-log queue, 49
+       cells, 21 of them buffers, before timing repair
+   * - ``fj_apply``
+     - ``u_copy.u_line_ram`` macro output
+     - ``u_copy.o_lost_line``
+     - -5.57
+     - Macro access, then the tag check of the source line and the lost
+       decision in the same cycle; the interior-node RAM of ``u_walk``
+       fails the same way at -5.23 ns
+   * - ``fj_recov``
+     - ``u_replay.chk_ptr_r[0]``
+     - ``u_replay.flags_r[3]``
+     - -0.27
+     - Check pointer through the reorder-buffer header multiplexer, the line
+       page and the per-region range compare into the address flag, 34
+       cells, 8 of them buffers
 
-``crc32c_beat`` in ``fj_cpr_pkg`` is written as a loop over the 128 data bits,
-and synthesis keeps its serial structure, which is 80 gate levels deep in a
-generic mapping. Every output bit is the XOR of a fixed subset of the input
-bits, so the function can instead be computed as one XOR reduction per output
-bit over a constant mask. The masks can be derived at elaboration by running
-``crc32c_beat`` on each unit vector, so no table needs to be generated by
-hand. This form is 8 gate levels deep with slightly fewer cells (1,506 against
-1,552), and it matched the loop on 20,000 random inputs. ``sector_crc`` uses
-the same function, so the fill check and the write port of ``fj_trie_cache``
-and every other CRC user would gain from it as well.
+6.1 Undo-log writer
+-------------------
 
-Every failing endpoint of ``fj_mem_port`` is an output toward the
-controller (``o_m_araddr``, ``o_m_awaddr``, ``o_m_wdata``) or a ready toward a
-client, reached combinationally from a client input, so the input and output
-budgets add up on one path. Before timing repair the worst such path, from
-``i_c_aw_valid[1]`` to ``o_m_wdata[92]``, ran through the W owner select with
-a chain of ten buffers. The AR, AW and W channels toward the controller
-should leave through ``fj_skid``, and the W owner should be taken from a
-register set at the AW grant, with one copy per 32-bit slice of the data.
+Before the changes, the 297 failing endpoints of ``fj_undo_wr`` fell into
+three groups. The largest ran from ``i_cfg.ring_pages`` through the page
+increment and wrap of the next ring position, the overflow compare and the
+request decision into the enables of the segment table, the buffer fields
+and the early pointer table (-0.18 ns, 245 endpoints). The second ran from
+the forward beat counter and pointer through the buffer multiplexer into the
+MRAM registers and the forward CRC (-0.18 ns, 15 endpoints). The third ran
+from the write pointer into the tracker fields (-0.15 ns, 31 endpoints). The
+other 6 ran from the truncation inputs and into the DRAM W register.
 
-That change was made and placed. ``make pnr-fj_mem_port`` then gave 15,733
-cells and a WNS of +0.047 ns with no failing endpoint, and the unit test
-passed on both simulators. It adds one cycle to every AR and AW and up to two
-to W, so ``fast_path`` measured an added write latency of 3 cycles against
-the limit of 2. The change is therefore not in this release. Meeting both
-needs that cycle to be recovered elsewhere on the write path.
+The first change moved the next ring position into a register, wrote the
+fields of the next free buffer and tracker and of the early pointer table
+whenever their slot is unused, and selected the forward read by a one-hot
+register loaded from the next buffer and beat. This left 12 endpoints, the
+worst on the forward CRC (-0.18 ns). The select had been written with one
+copy per 32-bit slice, but synthesis merged the copies into one register
+with a fanout of 128. The second change computes the line CRC of each
+forward tag as the old line is read, next to the record CRC, so the forward
+path holds only the multiplexer, and drops the duplicate selects. The unit
+test passed on both simulators after each change, and the top-level tests
+``smoke``, ``fast_path``, ``first_write_seq``, ``first_write_page``,
+``rollback_basic``, ``rollback_random`` (seeds 1 to 3), ``ring_overflow``,
+``ring_wrap_drop``, ``error_during_rollback`` and ``hint_bound`` gave the
+same results and figures as before (added write latency 2 cycles, 12.74
+cycles per line in ``first_write_page`` and 544 cycles in ``hint_bound``,
+both known failures).
+
+The sources placed in the second change differ from the released ones only
+in how ``fj_undo_seg`` writes the successor of the write position, which
+computes the same function. The
+14 endpoints left after the second change, which is the recorded figure, are
+listed below.
+
+.. list-table:: Remaining failing paths of fj_undo_wr
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Endpoints
+     - Worst slack (ns)
+     - Proposed change
+   * - ``wr_beat_r``
+     - ``o_dram_w``
+     - 1
+     - -0.08
+     - One-hot select of the record beat loaded from the next write
+       pointer and beat, as on the forward path
+   * - ``i_dram_w_ready``
+     - ``o_dram_w``
+     - 8
+     - -0.04
+     - W register loaded through ``fj_skid``, so that the ready input
+       no longer enables 146 flops
+   * - ``fwd_p_r``
+     - ``u_fwd.o_mram_aw``
+     - 3
+     - -0.02
+     - MRAM pool address added when the forward decision is stored
+   * - ``i_start``
+     - ``u_seg.o_cur_seg``
+     - 2
+     - -0.004
+     - Not examined, as the slack is -4 ps
+
+6.2 First-write filter
+----------------------
+
+Of the 1,135 failing endpoints of ``fj_filter``, 935 start at an SRAM macro
+output, whose access time is given in section 5 (3.90 ns for 512 x 32 at the
+typical corner). The filter compares tags, checks the SECDED
+syndrome and decides its walk write-back in the cycle in which the read word
+leaves the macro, and the scrubber inside ``fj_ram_1r1w`` does the same, so
+these paths need about 4 ns after an access of 6.7 ns. The failing groups
+are listed below.
+
+.. list-table:: Failing paths of fj_filter
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Endpoints
+     - Worst slack (ns)
+   * - Macro output
+     - ``o_rel_valid``, ``o_cnt_hit``
+     - 2
+     - -3.95
+   * - Macro output
+     - Scrub and write-back registers in ``fj_ram_1r1w``
+     - 224
+     - -3.70
+   * - Macro output
+     - Macro write port (walk write-back)
+     - 222
+     - -3.66
+   * - Macro output
+     - Miss queue, forwarding registers, walk position, ready
+     - 487
+     - -3.60
+   * - ``i_fill``
+     - Macro write port, registers in ``fj_ram_1r1w``, forwarding
+       registers
+     - 157
+     - -3.32
+   * - ``i_fill``
+     - ``fill_ptr_r``
+     - 43
+     - -0.12
+
+No change was made to ``fj_filter``. No change within the unit closes the
+macro output paths without adding a cycle to the lookup. A register on the macro
+output, in ``fj_ram_1r1w`` under ``FJ_SRAM_MACRO``, would leave the whole
+cycle after it for the compare and the write-back decision, and it is the
+change proposed. It adds one cycle to every lookup, which breaks the added
+write latency of 2 cycles in ``fast_path`` unless the lookup starts a cycle
+earlier, for example from the AW address as the interceptor registers it
+rather than from the decision stream. The fill path from ``i_fill`` through
+the 512-entry way pointer can be closed within the unit by registering the
+fill and its way choice, which delays a fill by two cycles and must drop a
+fill still in flight when a mark or a clear is taken. This was not attempted,
+as the testbench model sees a fill in the cycle it arrives and would change
+with it. The same
+access time applies to every macro user (``fj_icpt``, ``fj_regs``,
+``fj_apply`` and ``fj_trie_cache``).
+
+6.3 Register file
+-----------------
+
+``fj_regs`` was timed as it stood with its new decoder and interrupt
+modules (``fj_regs_dec``, ``fj_regs_irq``), which the shared file list did
+not yet name, and its timing repair was stopped after 14 minutes without a
+pass, so the figures are those before repair. Of the 3,401 failing
+endpoints, 1,568 run from ``i_apb_paddr`` through the register decode into
+the error-log queue registers (``u_log.q_slot_r``), and most of the others
+also start at the APB address, into the macro of the log, the read data
+register and the configuration registers. The log macro output reaches
+``o_apb_prdata`` at -7.78 ns and the write-back register of its scrubber at
+-6.22 ns. The decode should be registered in the APB setup cycle, so that
+the access cycle starts from a flop and an input never reaches a register
+enable, and the log read should be registered after the macro, which one
+APB wait state allows.
+
+6.4 Recovery
+------------
+
+``fj_recov`` was timed as it stood with its new modules (``fj_recov_avail``,
+``fj_recov_restore``, ``fj_recov_server``), which the shared file list did
+not yet name. Three of its four failing endpoints are the check flags of the
+replay (``u_replay.flags_r``), reached from the check pointer through the
+header multiplexer of the reorder buffer, and the fourth ends in
+``rp_count_r`` at -6 ps. The region check should be made on each header as
+it enters the reorder buffer and kept there as one flag, so that the check
+stage selects a flag instead of comparing the selected header with every
+region.
+
+6.5 Memory port
+---------------
+
+In the earlier sources every failing endpoint of ``fj_mem_port`` was an
+output toward the controller (``o_m_araddr``, ``o_m_awaddr``,
+``o_m_wdata``) or a ready toward a client, reached combinationally from a
+client input through the arbiter (-0.36 ns, 89 endpoints), so the input and
+output budgets added up on one path. Skid buffers on the controller side met
+timing (+0.047 ns) but added a cycle to the write path, so ``fast_path``
+measured 3 cycles of added write latency against the limit of 2.
+
+In the released unit the AW and AR selects are registers chosen one cycle
+ahead, and the W owner is the head of the order FIFO or the AW select, so a
+client input reaches the controller only through the payload multiplexer.
+With nothing else waiting the selects rest on client 0, so an L2 request
+still leaves in the cycle it is raised, and other clients take one more
+cycle. The unit meets timing with a WNS of +0.336 ns, its worst path running
+from the read pointer of the W order FIFO to ``o_m_wdata``. ``fast_path``
+measures 2 cycles of added latency and 4.00 cycles per line, while
+``first_write_page`` moved from 12.74 to 12.80 cycles per line.
 
 7 Flop arrays with many write ports
 ===================================

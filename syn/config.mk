@@ -5,12 +5,14 @@
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
-# FJ_ROOT and FJ_UNIT are set by the pnr target in Makefile.synth
+# FJ_ROOT and FJ_UNIT are set by the pnr target in Makefile.synth. FJ_RTL_F
+# may name another file list, with paths relative to FJ_ROOT.
 export DESIGN_NAME     = $(FJ_UNIT)
 export DESIGN_NICKNAME = fj_cpr_$(FJ_UNIT)
 export PLATFORM        = ihp-sg13g2
+FJ_RTL_F              ?= $(FJ_ROOT)/rtl/fj_cpr.f
 
-export VERILOG_FILES := $(addprefix $(FJ_ROOT)/,$(shell cat $(FJ_ROOT)/rtl/fj_cpr.f)) \
+export VERILOG_FILES := $(addprefix $(FJ_ROOT)/,$(shell cat $(FJ_RTL_F))) \
                         $(FJ_ROOT)/syn/fj_ram_macro_sp.sv \
                         $(FJ_ROOT)/syn/fj_ram_macro_1r1w.sv
 export VERILOG_DEFINES = -D FJ_SRAM_MACRO
@@ -57,6 +59,7 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 20
 export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 20 20
+export MACRO_PLACEMENT_TCL = $(FJ_ROOT)/syn/macro_place.tcl
 export PDN_TCL            = $(FJ_ROOT)/syn/pdn.tcl
 
 # Timing is repaired after global placement only. Repair on the unplaced

@@ -232,7 +232,9 @@ A decision to forward writes the old line as one 4-beat burst to
 ``mram_pool_base + ptr * 64`` (ID 0) and then its tag as one beat to
 ``mram_tag_base + ptr * 16`` (ID 1). The tag holds the line address, the
 pointer and a CRC-32C over the 64 line bytes and the tag beat with its CRC
-field zero, computed as the beats stream out. A request with ``fwd`` set is
+field zero. The line part of that CRC is computed per buffer as the old line
+is read, next to the record CRC, and the tag beat is added as the tag is
+sent. A request with ``fwd`` set is
 read and forwarded even when no record is written (logging off, the segment
 aborted, or overflow), and its write is released once the old line is
 buffered. The release does not wait for the MRAM writes, but ``o_fwd_idle``
@@ -248,6 +250,22 @@ depth from 1 to ``o_seg_count``. Segments 0 to depth-1 are removed, the table
 moves up by depth entries, and the write position and sequence number take the
 start and sequence number of segment depth-1. No record request may arrive
 before the next mark.
+
+4.4 Timing structure
+--------------------
+
+The choices below keep the unit close to one 96 MHz cycle after placement.
+
+* The position after the write position is held in its own register in
+  ``fj_undo_seg``, so the overflow compare is a compare of two registers. It
+  is refreshed in every cycle without a ring event, and so settles in the
+  cycle after a truncation, as the next request is then a mark.
+* The data fields of the next free buffer, of the next free tracker and of
+  the early pointer table are written in every cycle in which their slot is
+  unused, so their write enables do not depend on the request decision.
+* The forward read of the buffer array is selected by a one-hot register
+  loaded from the next buffer and beat, and the forward path adds only the
+  tag beat to a line CRC that was computed as the line was read.
 
 5 Assertions
 ============
@@ -269,6 +287,11 @@ The module carries the concurrent assertions below under ``FJ_ASSERT``.
      - Exactly one release per record request
    * - ``a_seq_step`` (``fj_undo_seg``)
      - The sequence number steps by one per record
+   * - ``a_next_pos`` (``fj_undo_seg``)
+     - The registered next position follows the write position when a
+       record is written
+   * - ``a_fwd_select``
+     - The forward read select matches the forward buffer and beat
    * - ``a_r_expected``, ``a_r_last``, ``a_b_expected``, ``a_b_expected``
        (``fj_undo_fwd``)
      - Responses match an outstanding request

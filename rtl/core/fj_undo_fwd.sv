@@ -17,8 +17,10 @@ module fj_undo_fwd
     input  logic        i_head_rerr,
     input  line_t       i_head_line,
     input  mptr_t       i_head_ptr,
+    input  crc_t        i_head_crc,
     output logic        o_head_done,
     output logic  [1:0] o_rd_beat,
+    output logic  [1:0] o_rd_beat_nxt,
     input  beat_t       i_rd_data,
 
     // MRAM client, writes only
@@ -83,6 +85,13 @@ module fj_undo_fwd
 
   assign o_head_done = head_skip || head_bad || (w_load && beat_r == TAG_BEAT);
   assign o_rd_beat = beat_r[1:0];
+
+  // Next beat, for the read select registers of the parent
+  always_comb begin
+    if (start) o_rd_beat_nxt = '0;
+    else if (w_load) o_rd_beat_nxt = beat_r[1:0] + 2'd1;
+    else o_rd_beat_nxt = beat_r[1:0];
+  end
 
   // ---------------------------------------------------------------------------
   // Tag beat
@@ -149,7 +158,7 @@ module fj_undo_fwd
       maw_r.id   <= IID_LINE;
       line_r     <= i_head_line;
       ptr_r      <= i_head_ptr;
-      crc_r      <= CRC_INIT;
+      crc_r      <= i_head_crc;
     end else if (maw_valid_r && i_mram_aw_ready && tag_aw_r) begin
       maw_r.addr <= PA_W'(ma_t'(i_cfg.mram_tag_base + MA_W'({ptr_r, 4'd0})));
       maw_r.len  <= '0;
@@ -162,7 +171,6 @@ module fj_undo_fwd
       end else begin
         mw_r.data <= i_rd_data;
         mw_r.last <= (beat_r == 3'(LINE_BEATS - 1));
-        crc_r     <= crc32c_beat(crc_r, i_rd_data);
       end
       mw_r.strb <= '1;
     end

@@ -38,20 +38,41 @@ module fj_undo_seg
 
   localparam logic [5:0] LAST_SLOT = 6'(RECORDS_PER_PAGE - 1);
   localparam logic [SEG_CNT_W-1:0] SEG_FULL = SEG_CNT_W'(RETAINED);
+  // Slot 1 of page 0
+  localparam ring_pos_t FIRST_NEXT = ring_pos_t'(1);
 
   seg_t      [ RETAINED-1:0] seg_r;
   seg_t      [ RETAINED-1:0] seg_nxt;
   logic      [SEG_CNT_W-1:0] seg_count_r;
   logic      [SEG_CNT_W-1:0] seg_count_nxt;
   ring_pos_t                 wr_pos_r;
+  ring_pos_t                 next_pos_r;
   seq_t                      next_seq_r;
   logic                      dropped_r;
 
   // ---------------------------------------------------------------------------
   // Ring position
   // ---------------------------------------------------------------------------
-  ring_pos_t                 next_pos;
-  logic      [         11:0] slot_offset;
+  function automatic ring_pos_t ring_step(ring_pos_t pos, logic [23:0] pages);
+    ring_pos_t step;
+    step = pos;
+    if (pos.slot == LAST_SLOT) begin
+      step.slot = '0;
+      if (pos.page + 24'd1 == pages) step.page = '0;
+      else step.page = pos.page + 24'd1;
+    end else begin
+      step.slot = pos.slot + 6'd1;
+    end
+    return step;
+  endfunction
+
+  // The position after the write position is kept in a register, so that the
+  // overflow compare does not wait on the page increment and wrap. It is
+  // refreshed in every cycle without a ring event, which also settles it in
+  // the cycle after a truncation, as the next request is then a mark.
+  ring_pos_t        next_pos;
+  ring_pos_t        record_next;
+  logic      [11:0] slot_offset;
 
   always_comb begin
     next_pos = wr_pos_r;
@@ -64,6 +85,8 @@ module fj_undo_seg
     end
   end
 
+  assign record_next = ring_step(next_pos_r, i_cfg.ring_pages);
+
   // Slot offset is slot * 80, which stays below 4 KB
   assign slot_offset = {wr_pos_r.slot, 6'd0} + {2'd0, wr_pos_r.slot, 4'd0};
   assign o_rec_addr  = {i_cfg.ring_base + page_t'(wr_pos_r.page), slot_offset};
@@ -74,7 +97,7 @@ module fj_undo_seg
   seg_t oldest_seg;
 
   assign oldest_seg = seg_r[SEG_IDX_W'(seg_count_r-1'b1)];
-  assign o_overflow_hit = (next_pos == seg_r[0].start);
+  assign o_overflow_hit = (next_pos_r == seg_r[0].start);
 
   // A segment is lost only when this record lands on its start one full lap
   // later. An empty segment sharing the position with a newer one survives.
@@ -135,6 +158,7 @@ module fj_undo_seg
       seg_r       <= '0;
       seg_count_r <= '0;
       wr_pos_r    <= '0;
+      next_pos_r  <= FIRST_NEXT;
       next_seq_r  <= '0;
       dropped_r   <= 1'b0;
     end else begin
@@ -143,13 +167,17 @@ module fj_undo_seg
       dropped_r   <= i_drop;
       if (i_start) begin
         wr_pos_r   <= '0;
+        next_pos_r <= FIRST_NEXT;
         next_seq_r <= '0;
       end else if (i_truncate_valid) begin
         wr_pos_r   <= trunc_seg.start;
         next_seq_r <= trunc_seg.seq;
       end else if (i_record) begin
-        wr_pos_r   <= next_pos;
+        wr_pos_r   <= next_pos_r;
+        next_pos_r <= record_next;
         next_seq_r <= next_seq_r + 1'b1;
+      end else begin
+        next_pos_r <= next_pos;
       end
     end
   end
@@ -176,6 +204,10 @@ module fj_undo_seg
   a_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_pos_r.slot <= LAST_SLOT)
   else $error("fj_undo_seg: slot past the last record of a page");
+
+  a_next_pos :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record |-> (next_pos_r == next_pos))
+  else $error("fj_undo_seg: next position out of step with the write position");
 
   a_seq_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

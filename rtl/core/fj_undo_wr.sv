@@ -94,6 +94,7 @@ module fj_undo_wr
   localparam logic [7:0] LINE_LEN = 8'(LINE_BEATS - 1);
   localparam logic [PTR_W-1:0] BUF_FULL = PTR_W'(BUFFERS);
   localparam logic [TPTR_W-1:0] TRK_FULL = TPTR_W'(TRACKERS);
+  localparam int unsigned BEATS = BUFFERS * LINE_BEATS;
 
   // ---------------------------------------------------------------------------
   // Request intake
@@ -135,6 +136,7 @@ module fj_undo_wr
   mptr_t                     buf_fwd_ptr   [           BUFFERS];
   pa_t                       buf_addr      [           BUFFERS];
   crc_t                      buf_crc       [           BUFFERS];
+  crc_t                      buf_fwd_crc   [           BUFFERS];
   beat_t                     buf_data      [BUFFERS*LINE_BEATS];
   logic      [          1:0] buf_beat      [           BUFFERS];
   logic      [  BUFFERS-1:0] buf_rdone_r;
@@ -305,8 +307,11 @@ module fj_undo_wr
     end
   end
 
+  // The pointer is written for every decision, because an entry has at most
+  // one decision in flight and its slot is unused unless the decision is
+  // early. This keeps the request decision off the enable.
   always_ff @(posedge i_clk) begin
-    if (dec_early) early_ptr_r[i_fwd_ent] <= i_fwd_ptr;
+    if (i_fwd_valid) early_ptr_r[i_fwd_ent] <= i_fwd_ptr;
   end
 
   // ---------------------------------------------------------------------------
@@ -348,6 +353,7 @@ module fj_undo_wr
   mem_r_t             r_r;
   logic   [BUF_W-1:0] r_idx;
   logic   [      1:0] r_beat;
+  crc_t               r_fwd_crc;
   logic               r_err;
   logic               r_last;
   logic               read_fail;
@@ -365,6 +371,10 @@ module fj_undo_wr
   assign r_beat    = buf_beat[r_idx];
   assign r_err     = (r_r.resp != AXI_OKAY) && (r_r.resp != AXI_EXOKAY);
   assign r_last    = r_valid_r && (r_beat == LINE_LAST_BEAT);
+
+  // The line CRC of a forward tag runs as the line is read, so that the
+  // forward path only adds the tag beat
+  assign r_fwd_crc = (r_beat == '0) ? CRC_INIT : buf_fwd_crc[r_idx];
   assign read_fail = r_last && (buf_rerr_r[r_idx] || r_err);
 
   // ---------------------------------------------------------------------------
@@ -449,12 +459,33 @@ module fj_undo_wr
   // ---------------------------------------------------------------------------
   // Forward to MRAM
   // ---------------------------------------------------------------------------
-  logic [BUF_W-1:0] fwd_idx;
-  logic             fwd_done;
-  logic [      1:0] fwd_beat;
-  logic             fwd_engine_idle;
+  logic  [BUF_W-1:0] fwd_idx;
+  logic              fwd_done;
+  // Read only by the select assertion
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [      1:0] fwd_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [      1:0] fwd_beat_nxt;
+  logic  [BUF_W-1:0] fwd_idx_nxt;
+  logic              fwd_engine_idle;
+  logic  [BEATS-1:0] fwd_sel_r;
+  beat_t             fwd_rd_data;
 
-  assign fwd_idx = fwd_p_r[BUF_W-1:0];
+  assign fwd_idx     = fwd_p_r[BUF_W-1:0];
+  assign fwd_idx_nxt = fwd_idx + BUF_W'(fwd_done);
+
+  // One-hot read select, loaded from the next buffer and beat, so that the
+  // multiplexer does not wait on a decode of the pointer
+  always_ff @(posedge i_clk) begin
+    fwd_sel_r <= BEATS'(1) << {fwd_idx_nxt, fwd_beat_nxt};
+  end
+
+  always_comb begin
+    fwd_rd_data = '0;
+    for (int e = 0; e < BEATS; e++) begin
+      if (fwd_sel_r[e]) fwd_rd_data |= buf_data[e];
+    end
+  end
 
   fj_undo_fwd u_fwd (
       .i_clk          (i_clk),
@@ -466,9 +497,11 @@ module fj_undo_wr
       .i_head_rerr    (buf_rerr_r[fwd_idx]),
       .i_head_line    (buf_line[fwd_idx]),
       .i_head_ptr     (buf_fwd_ptr[fwd_idx]),
+      .i_head_crc     (buf_fwd_crc[fwd_idx]),
       .o_head_done    (fwd_done),
       .o_rd_beat      (fwd_beat),
-      .i_rd_data      (buf_data[{fwd_idx, fwd_beat}]),
+      .o_rd_beat_nxt  (fwd_beat_nxt),
+      .i_rd_data      (fwd_rd_data),
       .o_mram_aw_valid(o_mram_aw_valid),
       .i_mram_aw_ready(i_mram_aw_ready),
       .o_mram_aw      (o_mram_aw),
@@ -536,8 +569,11 @@ module fj_undo_wr
     end
   end
 
+  // The fields of the next buffer are written in every cycle that it is
+  // free, so that the enable does not wait on the request decision. The last
+  // write before the allocation is the one that holds.
   always_ff @(posedge i_clk) begin
-    if (act_alloc) begin
+    if (buf_room) begin
       buf_line[alloc_idx]    <= req.line;
       buf_gin[alloc_idx]     <= req.epoch.gin;
       buf_seq[alloc_idx]     <= next_seq;
@@ -553,6 +589,7 @@ module fj_undo_wr
     if (r_valid_r) begin
       buf_data[{r_idx, r_beat}] <= r_r.data;
       buf_crc[r_idx]            <= crc32c_beat(buf_crc[r_idx], r_r.data);
+      buf_fwd_crc[r_idx]        <= crc32c_beat(r_fwd_crc, r_r.data);
       buf_beat[r_idx]           <= r_beat + 2'd1;
     end
   end
@@ -644,8 +681,9 @@ module fj_undo_wr
     end
   end
 
+  // As for the buffers, the next tracker is written while it is free
   always_ff @(posedge i_clk) begin
-    if (wr_start || wr_skip) begin
+    if (trk_room) begin
       trk_ent[trk_idx]  <= buf_ent[write_idx];
       trk_addr[trk_idx] <= buf_addr[write_idx];
       trk_buf[trk_idx]  <= write_idx;
@@ -799,6 +837,11 @@ module fj_undo_wr
       b_valid_r |-> ((trk_alloc_p_r != trk_free_p_r) && trk_record_r[b_idx] &&
       !trk_pend_r[b_idx] && !trk_done_r[b_idx]))
   else $error("fj_undo_wr: write response for an idle tracker");
+
+  a_fwd_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fwd_sel_r == (BEATS'(1) << {fwd_idx, fwd_beat}))
+  else $error("fj_undo_wr: forward read select out of step");
 
   a_truncate_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

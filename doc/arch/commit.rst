@@ -26,7 +26,9 @@ drop ``o_prev_synced`` for its write-back, and then waits for
 build slot into the lowest free arena, the partly filled tail ring line is
 flushed, and the superblock that appends T(g) to the chain is written. Its
 B response publishes the commit (event ``REDO_COMMIT``), ``o_prev_drop`` is
-pulsed, and a chain of five entries starts the base apply.
+pulsed, and a chain of five entries starts the base apply. In builds with
+``CONSOLIDATOR_EN`` = 1 the chain holds up to six entries, and the commit is
+followed by the consolidation steps of section 1.5 instead.
 
 The cluster is split into the modules below.
 
@@ -36,12 +38,17 @@ The cluster is split into the modules below.
    * - Module
      - Function
    * - ``fj_commit``
-     - Sub-unit wiring, DRAM read ID, slot and sequence status
+     - Sub-unit wiring, DRAM read ID, slot and sequence status. Abort cause
+       priority, status word, hold and idle outputs, decoded from the
+       controller registers
    * - ``fj_commit_ctl``
-     - Controller state machine, abort causes, sub-unit requests, status
-       word
+     - Controller state machine and sub-unit requests
    * - ``fj_commit_chain``
-     - Chain state, slot records, limit and arena choice, superblock image
+     - Chain state, slot records, limit and arena choice, consolidation step,
+       superblock image, sequence and exhaustion status
+   * - ``fj_commit_cons``
+     - Step dispatch, consolidator (``fj_consol``, own datasheet) and the
+       merges of its returns and lost lines
    * - ``fj_commit_pkg``
      - Superblock purpose and chain state types
    * - ``fj_commit_node``
@@ -49,15 +56,15 @@ The cluster is split into the modules below.
    * - ``fj_commit_sb``
      - Superblock scan at start and superblock writes with the error rule
    * - ``fj_commit_mux``
-     - Merge of the three MRAM sub-clients, W in AW order, responses by
+     - Merge of the four MRAM sub-clients, W in AW order, responses by
        IID[5:4]
    * - ``fj_commit_ev``
      - One event queue per source and the output register
    * - ``fj_freelist``
      - Free-list ring, allocator and return packer (own datasheet)
 
-The MRAM client carries three sub-clients, told apart by IID[5:4] as listed
-below. The DRAM read client is the node mover alone and uses IID[5:4] = 11.
+The MRAM client carries four sub-clients, told apart by IID[5:4] as listed
+below. The consolidator is idle in builds without it. The DRAM read client is the node mover alone and uses IID[5:4] = 11.
 
 .. list-table:: MRAM sub-clients
    :header-rows: 1
@@ -74,6 +81,10 @@ below. The DRAM read client is the node mover alone and uses IID[5:4] = 11.
    * - 2
      - Free list
      - Ring line reads and writes
+   * - 3
+     - Consolidator
+     - Node and header reads of both inputs, pool line and tag reads, result
+       node and header writes (IID[3:0] set by ``fj_consol``)
 
 1.1 Node mover
 --------------
@@ -165,12 +176,77 @@ exhaustion loop, runs the sequence below:
    removed, the other area in use, the base valid and the base generation
    set to entry 0's last generation. Event ``BASE_APPLIED`` follows.
 
+1.5 Consolidation
+-----------------
+
+In builds with ``CONSOLIDATOR_EN`` = 1 every commit superblock sets a
+pending flag. While it is set and no apply or fold waits, the controller
+takes the step that ``fj_commit_chain`` selects from the engine chain and
+the counts in superblock beat 4, as listed below, and writes one superblock
+per step. The flag falls when no step applies. It holds the next boundary
+through ``o_hold_job``, so the next commit waits for the last step.
+
+.. list-table:: Consolidation steps
+   :header-rows: 1
+
+   * - Step
+     - Condition
+     - Action
+   * - Second merge
+     - Two seconds, seconds count not zero
+     - Merge of the current minute (A) and the previous second (B), seconds
+       count plus one
+   * - Second move
+     - Two seconds, seconds count zero
+     - The previous second becomes the current minute, seconds count one
+   * - Minute merge
+     - Seconds count at ``MINUTE_RATIO``, two minutes, minutes count not zero
+     - Merge of the current hour (A) and the previous minute (B), minutes
+       count plus one, seconds count zero
+   * - Minute move
+     - As above with minutes count zero
+     - The previous minute becomes the current hour, minutes count one,
+       seconds count zero
+   * - Minute roll
+     - Seconds count at ``MINUTE_RATIO``, one minute
+     - Seconds count zero
+   * - Hour apply
+     - Minutes count at ``HOUR_RATIO``, two hours
+     - Base apply of entry 0 (section 1.4), minutes count zero in the final
+       superblock
+   * - Hour roll
+     - Minutes count at ``HOUR_RATIO``, one hour
+     - Minutes count zero
+
+A count at or above its ratio counts as reached, so a ratio lowered while
+running cannot stall the steps. A merge is started with the lowest free
+arena and the level of its place (1 for a minute, 2 for an hour). It waits
+in the idle state while no arena is free or ``fj_consol`` is still sweeping
+its RAMs. Its superblock replaces entry A by ``o_result`` and removes entry
+B. The tail is flushed before it, like every superblock, so it publishes
+every line that the merge returned.
+
+The consolidator shares the free-list return port with the copier and the
+apply engine inside the unit. The controller runs one job at a time, so the
+returns never meet, and the outside returns keep priority regardless. Lost
+lines are passed to ``o_fold_*`` and logged as ``POINT_LOST`` (detail 1) on
+the queue of the apply engine's lost lines. A merge with ``o_mram_err`` halts
+the controller as an apply error does, and no superblock is written for
+it. A merge with ``o_node_bad`` is written as usual, logs ``POINT_LOST``
+(detail 3, address 0) and sets the capture pending.
+
+When an exhaustion apply removes the last entry of a level, the count of
+that level returns to zero in the final superblock. When it removes the
+older hour while the minutes count has reached ``HOUR_RATIO``, the minutes
+count returns to zero as well, which is the hour roll that would follow.
+
 2 Ports
 =======
 
 The unit has the ports listed below, besides ``i_clk`` and ``i_rst_n``. The
 memory clients follow the engine memory client port of the architecture
-document.
+document. Parameter ``CONSOLIDATOR_EN`` (default 0) builds the consolidator
+and the steps of section 1.5.
 
 .. list-table:: fj_commit ports
    :header-rows: 1
@@ -180,7 +256,8 @@ document.
      - Meaning
    * - ``i_cfg``
      - in
-     - Regions, metadata area and MRAM layout
+     - Regions, metadata area, MRAM layout, ``minute_ratio`` and
+       ``hour_ratio``
    * - ``i_enable``
      - in
      - Low holds the controller off and clears its state
@@ -192,7 +269,10 @@ document.
    * - ``i_clear``
      - in
      - One-cycle pulse at the end of a stop. Clears the controller, the
-       chain and the node mover, superblock and free-list sub-units
+       chain and the node mover, superblock and free-list sub-units. The
+       busy bits and holds fall at once and a start is taken. The node
+       mover sweeps its RAMs again, so ``o_idle`` stays low for up to 256
+       cycles
    * - ``i_start``, ``o_start_done``, ``o_start_fail``
      - in, out
      - Start job of interface section 10.4
@@ -229,6 +309,10 @@ document.
    * - ``i_ret_valid``, ``o_ret_ready``, ``i_ret_ptr``
      - in, out, in
      - Returns from the copier and the apply engine
+   * - ``o_fold_valid``, ``i_fold_ready``, ``o_fold``
+     - out, in, out
+     - Folds of lines lost in a merge, one line each. Low in builds without
+       the consolidator
    * - ``i_fwd_idle``, ``i_fwd_err``, ``i_fwd_exhausted``
      - in
      - Forward writes of the undo-log writer
@@ -333,7 +417,8 @@ The modules carry the concurrent assertions below under ``FJ_ASSERT``.
      - Property
    * - ``a_*_hold`` (all modules)
      - Valid and payload stay stable until ready on AW, W, AR, the job port
-       and the event port
+       and the event port. A clear may withdraw a job offer, because it
+       resets the copier in the same cycle
    * - ``a_r_expected``, ``a_r_last``, ``a_b_expected``
      - Responses match an outstanding request and its length
    * - ``a_store_room`` (``fj_commit_node``)
@@ -342,12 +427,20 @@ The modules carry the concurrent assertions below under ``FJ_ASSERT``.
      - A copy read is issued only for a held node, and no leaf read passes a
        held copy
    * - ``a_chain_len``, ``a_drop_nonempty``
-     - The chain holds at most five entries, and a drop has one to remove
-   * - ``a_arena_free``
-     - A node copy never targets an arena that a slot or the chain names
+     - The chain holds at most five entries (six with the consolidator), and
+       a drop has one to remove
+   * - ``a_arena_free``, ``a_merge_arena_free``
+     - A node copy or a merge never targets an arena that a slot or the chain
+       names
+   * - ``a_b_routed``, ``a_r_routed`` (``fj_commit_mux``)
+     - Every response goes to exactly one sub-client
+   * - ``a_start_idle``, ``a_one_return``, ``a_one_lost`` (``fj_commit_cons``)
+     - A merge starts only on an idle consolidator, and its returns and lost
+       lines never meet those of the copier or the apply engine
    * - ``a_base_rule``
      - A chain with the base not valid has a full entry 0
-   * - ``a_job_done_expected``, ``a_apply_done_expected``
+   * - ``a_job_done_expected``, ``a_apply_done_expected``,
+       ``a_merge_done_expected``
      - Done pulses only while the job runs
 
 5 Verification
@@ -360,9 +453,11 @@ reset. The testbench builds each trie T(g) in its DRAM build slot with its
 own generator (random lines, shuffled node numbers, sector CRCs computed
 bytewise). A copier stand-in takes pointers from the allocator port, writes
 them into the slot and answers jobs after random delays with a chosen
-status. An apply stand-in returns the pointers of entry 0. Every superblock
-written is decoded by the testbench and checked for CRC, magic, sequence,
-slot rule, regions, chain against the testbench model, head, tail and limit.
+status. Like the halted copier, the stand-in refuses jobs and takes no pool
+line while ``i_stop`` is high, and it drops its job at ``i_clear``. An apply
+stand-in returns the pointers of entry 0. Every superblock written is
+decoded by the testbench and checked for CRC, magic, sequence, slot rule,
+regions, chain against the testbench model, head, tail and limit.
 Every arena node and header written by a commit is checked against the
 source slot.
 
@@ -371,6 +466,19 @@ arena B response. For every commit the testbench checks that both bursts of
 each node (node and header) complete after both bursts of every one of its
 children, and that the root completes after every other node. A superblock
 AW with an arena write still open is an error.
+
+The testbench is built twice, with ``CONSOLIDATOR_EN`` = 0 for the cases
+that predate the consolidator and with ``CONSOLIDATOR_EN`` = 1 for the
+``consol`` cases. In the second build the copier stand-in also writes each
+pool line and its tag to the MRAM model, and ``MINUTE_RATIO`` and
+``HOUR_RATIO`` are 2. The superblock checker keeps its own model of the
+steps of interface section 10.13 and of the merge line table of 10.13.1. It
+checks every step superblock against it: levels, generations, full flags,
+node counts of each merged trie (leaves one past its pages, interior nodes
+one past its level-1 and level-2 prefixes), the tail after the returns, both
+counts of beat 4, and a result arena that no slot or chain entry names. A
+commit superblock that arrives while a step still applies is an error.
+Every superblock of the first build must have both counts zero.
 
 Two layouts are used. The default one protects five pages, and its tries
 have at most five leaves under six interior nodes. The dense layout protects
@@ -441,10 +549,22 @@ The cases run, each with three seeds, are listed below.
      - Four commits of dense tries with random latency and backpressure
    * - ``dense_perf``
      - Node copy rate of dense tries, as ``perf``
+   * - ``consol``
+     - Sixteen commits with the consolidator: every step of 10.13 runs, at
+       least one hour is applied, no abort and no lost line
+   * - ``consol_lost``
+     - Tags of three lines of the newest second fail: each line the model
+       loses has one ``POINT_LOST`` (detail 1) event and one fold, in line
+       order, with the right address and mask
+   * - ``consol_err``
+     - Error response on the first arena write of a merge: ``REDO_ABORT``
+       (detail 1), no superblock after it, boundary holds released
    * - ``stop_copy``, ``stop_commit``
      - ``i_stop`` during the copy and during the node moves: the status word
        is held for 2000 cycles, no superblock write and no event, busy bits
-       low after ``i_clear``, then a new start and a commit
+       and holds low after ``i_clear``, then a new start and a commit.
+       ``stop_copy`` starts at once, and ``stop_commit`` first waits for
+       ``o_idle``, which must rise within 256 cycles
 
 The node copy rate is measured from the first build slot read to the last
 arena beat of each commit, over four commits. Arena beats include the

@@ -247,7 +247,8 @@ The models are listed below.
      - Behaviour and checks
    * - DRAM
      - Random latency and gaps, beats of different IDs interleaved, an
-       error response on a chosen line read. Checks that a line read has a
+       error response on a chosen line read. In the late-grant run, reads of
+       different IDs also complete out of order. Checks that a line read has a
        granted claim with an allocation and that no burst crosses 4 KB
    * - Interceptor
      - Random ready and grant delay. Checks that a tag is not claimed twice,
@@ -315,3 +316,54 @@ The figures for seed 1 are given below.
 
 A sparse trie is bound by the leaf reads, because every leaf costs 32 beats
 of the DRAM read channel however few lines it holds.
+
+Every claim is held from its acceptance until its line data is buffered, and
+eight claims are open at a time, so a dense copy takes about one eighth of
+the mean claim hold per line. The hold is the grant delay, the walker
+latency, the DRAM latency and the four data beats. At a DRAM latency of 40
+the rate of 8 cycles per line is therefore met only while the grant delay
+and the walker latency together stay within about 11 cycles. The figures
+below are for seed 1 at 85 % of lines valid, with the other knobs as above.
+
+.. list-table:: Copy rate against claim latency
+   :header-rows: 1
+
+   * - Grant delay
+     - Walker latency
+     - Cycles per line
+   * - 2
+     - 3
+     - 7.28
+   * - 2
+     - 20
+     - 9.33
+   * - 2
+     - 50
+     - 12.87
+   * - 20
+     - 3
+     - 9.44
+   * - 20
+     - 50
+     - 15.13
+
+A second ``COPY`` job follows the rate run with late grants and line reads
+out of order. Grants come 0 to 40 cycles after the claim, the walker answers
+in 1 to 12 cycles, and every DRAM read has its own latency of 20 to 120
+cycles, so line reads of different tags overtake each other (plusargs
+``LATE_GRANT_MAX`` and ``LATE_DRAM_MAX``). The run fails when fewer than 7.5
+claims are open on average in the cycles in which a line waits for a tag,
+or when the rate exceeds 1.25 times one eighth of the mean claim hold plus
+one cycle. The results are given below.
+
+.. list-table:: Copy with late grants and out-of-order reads
+   :header-rows: 1
+
+   * - Seeds
+     - Claims open while lines wait
+     - Mean claim hold (cycles)
+     - Cycles per line
+   * - 1 to 5
+     - 7.92 to 7.93
+     - 106.2 to 107.2
+     - 13.63 to 13.77

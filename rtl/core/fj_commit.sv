@@ -6,7 +6,9 @@ module fj_commit
   import fj_cpr_pkg::*;
   import fj_copier_pkg::*;
   import fj_commit_pkg::*;
-(
+#(
+    parameter bit CONSOLIDATOR_EN = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -69,6 +71,11 @@ module fj_commit
     output logic  o_ret_ready,
     input  mptr_t i_ret_ptr,
 
+    // Lost lines of a merge
+    output logic      o_fold_valid,
+    input  logic      i_fold_ready,
+    output fold_req_t o_fold,
+
     // Forwards
     input logic i_fwd_idle,
     input logic i_fwd_err,
@@ -121,6 +128,7 @@ module fj_commit
 
 
   localparam logic [1:0] DRAM_IID_COMMIT = 2'b11;
+  localparam int unsigned SUBS = 4;
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -144,8 +152,7 @@ module fj_commit
   node_t                     ck_leaves;
   logic                      halted;
   logic                      sub_rst_n;
-  logic                      sb_slot_r;
-  logic         [      63:0] sb_seq_r;
+  logic                      sb_slot;
 
   // Sub-unit handshakes
   logic                      sb_scan;
@@ -180,20 +187,49 @@ module fj_commit
   ma_t                       fl_ring_bad_addr;
   logic                      fl_mram_err;
 
+  // Controller view and status decode
+  ctl_view_t                 ctl_view;
+  logic                      abort_trig;
+  rabort_e                   abort_cause;
+  logic                      exh_more;
+  logic                      job_running;
+  logic                      sb_step;
+
   // Events raised by the controller
   logic                      ev_commit;
   logic                      ev_abort;
   rabort_e                   ev_abort_cause;
   logic                      ev_applied;
   logic                      ev_forced_apply;
+  logic                      ev_node_lost;
+
+  // Consolidator
+  step_e                     step;
+  chain_ent_t                step_a;
+  chain_ent_t                step_b;
+  logic         [       1:0] step_level;
+  logic                      step_end;
+  sb_use_e                   step_use;
+  ctl_e                      step_next;
+  logic                      merge_start;
+  logic                      merge_done;
+  logic                      merge_mram_err;
+  logic                      merge_node_bad;
+  chain_ent_t                merge_result;
+  logic                      lost;
+  line_t                     lost_line;
+  logic                      fl_ret_valid;
+  logic                      fl_ret_ready;
+  mptr_t                     fl_ret_ptr;
 
   // ---------------------------------------------------------------------------
   // Controller
   // ---------------------------------------------------------------------------
-  fj_commit_ctl u_ctl (
+  fj_commit_ctl #(
+      .CONSOLIDATOR_EN(CONSOLIDATOR_EN)
+  ) u_ctl (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_cfg            (i_cfg),
       .i_enable         (i_enable),
       .i_stop           (i_stop),
       .i_clear          (i_clear),
@@ -203,9 +239,6 @@ module fj_commit
       .i_redo_boundary  (i_redo_boundary),
       .i_gen            (i_gen),
       .i_mid            (i_mid),
-      .o_hold_commit    (o_hold_commit),
-      .o_hold_job       (o_hold_job),
-      .i_overrun        (i_overrun),
       .o_force_redo     (o_force_redo),
       .i_prev_valid     (i_prev_valid),
       .i_prev_slot      (i_prev_slot),
@@ -226,16 +259,23 @@ module fj_commit
       .o_apply_start    (o_apply_start),
       .i_apply_done     (i_apply_done),
       .i_apply_mram_err (i_apply_mram_err),
+      .i_step_end       (step_end),
+      .i_step_use       (step_use),
+      .i_step_next      (step_next),
+      .o_merge_start    (merge_start),
+      .i_merge_done     (merge_done),
+      .i_merge_mram_err (merge_mram_err),
+      .i_merge_node_bad (merge_node_bad),
       .i_fwd_idle       (i_fwd_idle),
-      .i_fwd_err        (i_fwd_err),
-      .i_fwd_exhausted  (i_fwd_exhausted),
+      .i_abort_trig     (abort_trig),
+      .i_abort_cause    (abort_cause),
+      .i_exh_more       (exh_more),
       .i_rb_cross       (i_rb_cross),
       .o_rb_cross_done  (o_rb_cross_done),
       .i_rb_done        (i_rb_done),
       .i_eng            (eng),
       .i_img_len        (img_len),
       .i_committed_head (committed_head),
-      .i_arena_found    (arena_found),
       .i_arena_free     (arena_free),
       .o_sb_use         (sb_use),
       .o_entry          (new_entry),
@@ -255,7 +295,6 @@ module fj_commit
       .i_sb_write_ok    (sb_write_ok),
       .i_sb_good        (sb_good),
       .i_sb_ready       (sb_ready),
-      .i_sb_slot        (sb_slot_r),
       .o_node_start     (node_start),
       .i_node_done      (node_done),
       .i_node_check_fail(node_check_fail),
@@ -265,24 +304,25 @@ module fj_commit
       .i_fl_format_done (fl_format_done),
       .o_fl_head_reset  (fl_head_reset),
       .o_fl_head_value  (fl_head_value),
-      .i_fl_free_places (fl_free_places),
       .o_fl_flush       (fl_flush),
       .i_fl_ret_idle    (fl_ret_idle),
       .i_fl_mram_err    (fl_mram_err),
-      .o_redo_status    (o_redo_status),
+      .o_view           (ctl_view),
       .o_halted         (halted),
       .o_ev_commit      (ev_commit),
       .o_ev_abort       (ev_abort),
       .o_ev_abort_cause (ev_abort_cause),
       .o_ev_applied     (ev_applied),
       .o_ev_forced_apply(ev_forced_apply),
-      .o_idle           (o_idle)
+      .o_ev_node_lost   (ev_node_lost)
   );
 
   // ---------------------------------------------------------------------------
   // Chain and image
   // ---------------------------------------------------------------------------
-  fj_commit_chain u_chain (
+  fj_commit_chain #(
+      .CONSOLIDATOR_EN(CONSOLIDATOR_EN)
+  ) u_chain (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cfg           (i_cfg),
@@ -294,6 +334,7 @@ module fj_commit
       .i_sb_taken      (sb_taken),
       .i_mark_ok       (mark_ok),
       .i_write_ok      (sb_write_ok),
+      .i_result        (merge_result),
       .i_sb_good       (sb_good),
       .i_sb_bad        (sb_bad),
       .i_sb_slot       (sb_out_slot),
@@ -303,34 +344,92 @@ module fj_commit
       .o_eng           (eng),
       .o_img_len       (img_len),
       .o_top_gen       (top_gen),
+      .o_redo_gen      (o_redo_gen),
+      .o_sb_seq        (o_sb_seq),
+      .o_sb_slot       (sb_slot),
+      .i_exh_loop      (ctl_view.exh_loop),
+      .i_free_places   (fl_free_places),
+      .o_exh_more      (exh_more),
       .o_committed_head(committed_head),
       .o_limit         (limit),
       .o_arena_found   (arena_found),
       .o_arena_free    (arena_free),
       .o_arenas_used   (arenas_used),
-      .o_sb_image      (sb_image)
+      .o_sb_image      (sb_image),
+      .o_step          (step),
+      .o_step_a        (step_a),
+      .o_step_b        (step_b),
+      .o_step_level    (step_level)
   );
 
   assign o_apply_entry = eng.chain[0];
   assign o_apply_base_valid = eng.base_valid;
   assign o_apply_base_area = eng.base_area;
 
+  assign o_free_places = fl_free_places;
+
   // ---------------------------------------------------------------------------
-  // Status
+  // Abort causes, first one wins
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sb_slot_r <= 1'b0;
-      sb_seq_r  <= '0;
+  always_comb begin
+    abort_trig  = 1'b1;
+    abort_cause = RABORT_NONE;
+    if (i_trie_lost) abort_cause = RABORT_LOST;
+    else if (i_fwd_err) abort_cause = RABORT_MRAM;
+    else if (i_fwd_exhausted) abort_cause = RABORT_EXHAUST;
+    else if (i_overrun) abort_cause = RABORT_OVERRUN;
+    else if (i_rb_cross) abort_cause = RABORT_ROLLBACK;
+    else if ((ctl_view.state == C_JOB) && (ctl_view.job_mode == JOB_COPY) && i_cjob_done) begin
+      case (i_cjob_status)
+        COPY_EXHAUSTED: abort_cause = RABORT_EXHAUST;
+        COPY_MRAM_ERR: abort_cause = RABORT_MRAM;
+        COPY_NODE_BAD: abort_cause = RABORT_CHECK;
+        default: abort_trig = 1'b0;
+      endcase
+    end else if ((ctl_view.state == C_NODES) && node_done &&
+                 (node_check_fail || node_mram_err)) begin
+      abort_cause = rabort_e'(node_mram_err ? RABORT_MRAM : RABORT_CHECK);
+    end else if ((ctl_view.state == C_SYNC) && !arena_found) begin
+      abort_cause = RABORT_EXHAUST;
     end else begin
-      if (sb_good || sb_bad) sb_slot_r <= sb_out_slot;
-      if (sb_good) sb_seq_r <= sb_out_seq;
+      abort_trig = 1'b0;
     end
   end
 
-  assign o_sb_seq = sb_seq_r;
-  assign o_redo_gen = {eng.base_gen, (eng.len == '0) ? 16'd0 : top_gen};
-  assign o_free_places = fl_free_places;
+  // ---------------------------------------------------------------------------
+  // Holds and status word
+  // ---------------------------------------------------------------------------
+  assign job_running = (ctl_view.state == C_JOB_ISSUE) || (ctl_view.state == C_JOB);
+  assign sb_step = (ctl_view.state == C_SB_WAIT) || (ctl_view.state == C_FLUSH_WAIT);
+
+  assign o_hold_commit = ctl_view.ck_active;
+
+  // A halted controller serves nothing, so it must not hold the boundary either
+  assign o_hold_job = !ctl_view.halted && (ctl_view.cap_pend || ctl_view.fold_pend || ctl_view.rb_pend ||
+      ctl_view.cons_pend ||
+      (!ctl_view.sb_stop && (ctl_view.apply_pend || exh_more)) ||
+      (job_running && (ctl_view.job_mode != JOB_COPY)) || (ctl_view.state == C_APPLY) ||
+      ((ctl_view.state != C_IDLE) && (ctl_view.state != C_OFF) && !ctl_view.ck_active));
+
+  always_comb begin
+    o_redo_status = '0;
+    o_redo_status[RST_CHAIN_LSB+:3] = eng.len;
+    o_redo_status[RST_BASE_VALID] = eng.base_valid;
+    o_redo_status[RST_BASE_AREA] = eng.base_area;
+    o_redo_status[RST_APPLY_MARK] = eng.mark;
+    o_redo_status[RST_WINDOW] = ctl_view.ck_active && !ctl_view.fwd_done;
+    o_redo_status[RST_COPYING] = job_running && (ctl_view.job_mode == JOB_COPY);
+    o_redo_status[RST_COMMITTING] = ctl_view.ck_active && ((ctl_view.state == C_NODES) || ctl_view.ck_sb);
+    o_redo_status[RST_APPLYING] = (ctl_view.state == C_APPLY) ||
+        (((ctl_view.sb_use == SB_MARK) || (ctl_view.sb_use == SB_FINAL)) && sb_step);
+    o_redo_status[RST_FOLDING] = job_running &&
+        ((ctl_view.job_mode == JOB_FOLD) || (ctl_view.job_mode == JOB_FOLD_FREE));
+    o_redo_status[RST_CAPTURE] = job_running && (ctl_view.job_mode == JOB_CAPTURE);
+    o_redo_status[RST_SB_SLOT] = sb_slot;
+  end
+
+  assign o_idle = ((ctl_view.state == C_IDLE) || (ctl_view.state == C_OFF) || (ctl_view.state == C_HALT)) &&
+      !o_hold_job && !ctl_view.ck_active && fl_ret_idle && node_ready && sb_ready;
 
   // ---------------------------------------------------------------------------
   // Events
@@ -340,18 +439,19 @@ module fj_commit
       .i_rst_n         (i_rst_n),
       .i_commit        (ev_commit),
       .i_commit_gen    (top_gen),
-      .i_commit_seq    (sb_seq_r[PA_W-1:0]),
+      .i_commit_seq    (o_sb_seq[PA_W-1:0]),
       .i_abort         (ev_abort),
       .i_abort_cause   (ev_abort_cause),
       .i_abort_counted (!halted),
       .i_applied       (ev_applied),
       .i_base_gen      (eng.base_gen),
       .i_forced_apply  (ev_forced_apply),
+      .i_node_lost     (ev_node_lost),
       .i_sb_bad        (sb_bad),
       .i_ring_bad      (fl_ring_bad),
       .i_ring_bad_addr (fl_ring_bad_addr),
-      .i_lost          (i_apply_lost),
-      .i_lost_line     (i_apply_lost_line),
+      .i_lost          (lost),
+      .i_lost_line     (lost_line),
       .o_valid         (o_ev_valid),
       .i_ready         (i_ev_ready),
       .o_ev            (o_ev),
@@ -366,18 +466,18 @@ module fj_commit
   // ---------------------------------------------------------------------------
   // Sub-units
   // ---------------------------------------------------------------------------
-  logic   [2:0] m_aw_valid;
-  logic   [2:0] m_aw_ready;
-  mem_a_t [2:0] m_aw;
-  logic   [2:0] m_w_valid;
-  logic   [2:0] m_w_ready;
-  mem_w_t [2:0] m_w;
-  logic   [2:0] m_b_valid;
-  logic   [2:0] m_ar_valid;
-  logic   [2:0] m_ar_ready;
-  mem_a_t [2:0] m_ar;
-  logic   [2:0] m_r_valid;
-  mem_a_t       node_dram_ar;
+  logic   [SUBS-1:0] m_aw_valid;
+  logic   [SUBS-1:0] m_aw_ready;
+  mem_a_t [SUBS-1:0] m_aw;
+  logic   [SUBS-1:0] m_w_valid;
+  logic   [SUBS-1:0] m_w_ready;
+  mem_w_t [SUBS-1:0] m_w;
+  logic   [SUBS-1:0] m_b_valid;
+  logic   [SUBS-1:0] m_ar_valid;
+  logic   [SUBS-1:0] m_ar_ready;
+  mem_a_t [SUBS-1:0] m_ar;
+  logic   [SUBS-1:0] m_r_valid;
+  mem_a_t            node_dram_ar;
 
   // Sub-units are cleared with the controller at the end of a stop
   assign sub_rst_n = i_rst_n && !i_clear;
@@ -466,9 +566,9 @@ module fj_commit
       .i_head_value     (fl_head_value),
       .i_limit          (limit),
       .o_free_places    (fl_free_places),
-      .i_ret_valid      (i_ret_valid),
-      .o_ret_ready      (o_ret_ready),
-      .i_ret_ptr        (i_ret_ptr),
+      .i_ret_valid      (fl_ret_valid),
+      .o_ret_ready      (fl_ret_ready),
+      .i_ret_ptr        (fl_ret_ptr),
       .i_ret_flush      (fl_flush),
       .o_tail           (fl_tail),
       .o_ret_idle       (fl_ret_idle),
@@ -490,9 +590,60 @@ module fj_commit
       .i_mram_r         (i_mram_r)
   );
 
+  // ---------------------------------------------------------------------------
+  // Consolidator
+  // ---------------------------------------------------------------------------
+  fj_commit_cons #(
+      .CONSOLIDATOR_EN(CONSOLIDATOR_EN)
+  ) u_cons (
+      .i_clk            (i_clk),
+      .i_rst_n          (sub_rst_n),
+      .i_cfg            (i_cfg),
+      .i_step           (step),
+      .i_arena_found    (arena_found),
+      .o_step_end       (step_end),
+      .o_step_use       (step_use),
+      .o_step_next      (step_next),
+      .i_start          (merge_start),
+      .i_entry_a        (step_a),
+      .i_entry_b        (step_b),
+      .i_arena          (arena_free),
+      .i_level          (step_level),
+      .o_done           (merge_done),
+      .o_result         (merge_result),
+      .o_mram_err       (merge_mram_err),
+      .o_node_bad       (merge_node_bad),
+      .o_fold_valid     (o_fold_valid),
+      .i_fold_ready     (i_fold_ready),
+      .o_fold           (o_fold),
+      .i_apply_lost     (i_apply_lost),
+      .i_apply_lost_line(i_apply_lost_line),
+      .o_lost           (lost),
+      .o_lost_line      (lost_line),
+      .i_ret_valid      (i_ret_valid),
+      .o_ret_ready      (o_ret_ready),
+      .i_ret_ptr        (i_ret_ptr),
+      .o_fl_ret_valid   (fl_ret_valid),
+      .i_fl_ret_ready   (fl_ret_ready),
+      .o_fl_ret_ptr     (fl_ret_ptr),
+      .o_mram_aw_valid  (m_aw_valid[3]),
+      .i_mram_aw_ready  (m_aw_ready[3]),
+      .o_mram_aw        (m_aw[3]),
+      .o_mram_w_valid   (m_w_valid[3]),
+      .i_mram_w_ready   (m_w_ready[3]),
+      .o_mram_w         (m_w[3]),
+      .i_mram_b_valid   (m_b_valid[3]),
+      .i_mram_b         (i_mram_b),
+      .o_mram_ar_valid  (m_ar_valid[3]),
+      .i_mram_ar_ready  (m_ar_ready[3]),
+      .o_mram_ar        (m_ar[3]),
+      .i_mram_r_valid   (m_r_valid[3]),
+      .i_mram_r         (i_mram_r)
+  );
+
   /* verilator lint_off PINCONNECTEMPTY */
   fj_commit_mux #(
-      .N(3)
+      .N(SUBS)
   ) u_mux (
       .i_clk     (i_clk),
       .i_rst_n   (sub_rst_n),
@@ -536,6 +687,10 @@ module fj_commit
   a_arena_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) node_start |-> !arenas_used[arena_free])
   else $error("fj_commit: arena still referenced");
+
+  a_merge_arena_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_start |-> !arenas_used[arena_free])
+  else $error("fj_commit: merge into an arena still referenced");
 `endif
 
 endmodule

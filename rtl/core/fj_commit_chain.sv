@@ -5,7 +5,9 @@
 module fj_commit_chain
   import fj_cpr_pkg::*;
   import fj_commit_pkg::*;
-(
+#(
+    parameter bit CONSOLIDATOR_EN = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -20,6 +22,7 @@ module fj_commit_chain
     input logic       i_sb_taken,
     input logic       i_mark_ok,
     input logic       i_write_ok,
+    input chain_ent_t i_result,
 
     // Superblock results
     input logic        i_sb_good,
@@ -34,12 +37,24 @@ module fj_commit_chain
     output chain_state_t              o_eng,
     output logic         [       2:0] o_img_len,
     output gen_t                      o_top_gen,
+    output logic         [      31:0] o_redo_gen,
+    output logic         [      63:0] o_sb_seq,
+    output logic                      o_sb_slot,
+    input  logic                      i_exh_loop,
+    input  logic         [      31:0] i_free_places,
+    output logic                      o_exh_more,
     output fpos_t                     o_committed_head,
     output fpos_t                     o_limit,
     output logic                      o_arena_found,
     output arena_t                    o_arena_free,
     output logic         [ARENAS-1:0] o_arenas_used,
-    output sb_t                       o_sb_image
+    output sb_t                       o_sb_image,
+
+    // Consolidation step and its inputs
+    output step_e            o_step,
+    output chain_ent_t       o_step_a,
+    output chain_ent_t       o_step_b,
+    output logic       [1:0] o_step_level
 );
 
   // ---------------------------------------------------------------------------
@@ -70,6 +85,36 @@ module fj_commit_chain
     else if (rec_seq_r[0] < rec_seq_r[1]) limit = rec_tail_r[0];
     else limit = rec_tail_r[1];
   end
+
+  // ---------------------------------------------------------------------------
+  // Status and exhaustion loop
+  // ---------------------------------------------------------------------------
+  logic        sb_slot_r;
+  logic [63:0] sb_seq_r;
+  logic [31:0] prot_lines_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sb_slot_r <= 1'b0;
+      sb_seq_r  <= '0;
+    end else begin
+      if (i_sb_good || i_sb_bad) sb_slot_r <= i_sb_slot;
+      if (i_sb_good) sb_seq_r <= i_sb_seq;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prot_lines_r <= {
+      (26'(i_cfg.region[0].pages) + 26'(i_cfg.region[1].pages) +
+                      26'(i_cfg.region[2].pages) + 26'(i_cfg.region[3].pages)),
+      6'd0
+    };
+  end
+
+  assign o_sb_slot  = sb_slot_r;
+  assign o_sb_seq   = sb_seq_r;
+  assign o_redo_gen = {eng_r.base_gen, (eng_r.len == '0) ? 16'd0 : o_top_gen};
+  assign o_exh_more = i_exh_loop && (eng_r.len != '0) && (i_free_places < prot_lines_r);
 
   // ---------------------------------------------------------------------------
   // Arena allocation
@@ -112,6 +157,137 @@ module fj_commit_chain
   assign chain_top = eng_r.len - 1'b1;
   assign o_top_gen = eng_chain[chain_top].last_gen;
 
+  // ---------------------------------------------------------------------------
+  // Consolidation step
+  // ---------------------------------------------------------------------------
+  logic  [2:0] hour_count;
+  logic  [2:0] minute_count;
+  logic  [2:0] second_count;
+  logic  [2:0] first_minute;
+  logic  [2:0] first_second;
+  logic        minute_open;
+  logic        hour_open;
+  step_e       step;
+  logic  [2:0] step_keep;
+  logic  [2:0] step_drop;
+
+  always_comb begin
+    hour_count   = '0;
+    minute_count = '0;
+    second_count = '0;
+    for (int i = 0; i < CHAIN_MAX; i++) begin
+      if (3'(i) < eng_r.len) begin
+        case (eng_chain[i].level)
+          CKLVL_HOUR:   hour_count = hour_count + 1'b1;
+          CKLVL_MINUTE: minute_count = minute_count + 1'b1;
+          default:      second_count = second_count + 1'b1;
+        endcase
+      end
+    end
+    first_minute = hour_count;
+    first_second = hour_count + minute_count;
+  end
+
+  assign minute_open = (eng_r.seconds != '0);
+  assign hour_open   = (eng_r.minutes != '0);
+
+  // The keep index takes the result, the drop index is removed behind it
+  always_comb begin
+    step         = STEP_NONE;
+    step_keep    = '0;
+    step_drop    = '0;
+    o_step_level = CKLVL_MINUTE;
+    if (second_count >= 3'd2) begin
+      step         = minute_open ? STEP_SECOND_MERGE : STEP_SECOND_MOVE;
+      step_keep    = minute_open ? first_second - 1'b1 : first_second;
+      step_drop    = first_second;
+      o_step_level = CKLVL_MINUTE;
+    end else if (minute_open && (eng_r.seconds >= i_cfg.minute_ratio)) begin
+      if (minute_count >= 3'd2) begin
+        step         = hour_open ? STEP_MINUTE_MERGE : STEP_MINUTE_MOVE;
+        step_keep    = hour_open ? first_minute - 1'b1 : first_minute;
+        step_drop    = first_minute;
+        o_step_level = CKLVL_HOUR;
+      end else begin
+        step = STEP_MINUTE_ROLL;
+      end
+    end else if (hour_open && (eng_r.minutes >= i_cfg.hour_ratio)) begin
+      step = (hour_count >= 3'd2) ? STEP_HOUR_APPLY : STEP_HOUR_ROLL;
+    end
+    if (!CONSOLIDATOR_EN) step = STEP_NONE;
+  end
+
+  assign o_step   = step;
+  assign o_step_a = eng_chain[step_keep];
+  assign o_step_b = eng_chain[step_drop];
+
+  // ---------------------------------------------------------------------------
+  // Chain after a step
+  // ---------------------------------------------------------------------------
+  chain_ent_t [CHAIN_MAX-1:0] step_chain;
+  logic       [          2:0] step_len;
+  logic       [          7:0] step_seconds;
+  logic       [          7:0] step_minutes;
+
+  always_comb begin
+    step_chain   = eng_chain;
+    step_len     = eng_r.len;
+    step_seconds = eng_r.seconds;
+    step_minutes = eng_r.minutes;
+    case (step)
+      STEP_SECOND_MERGE, STEP_MINUTE_MERGE: begin
+        for (int i = 0; i < CHAIN_MAX; i++) begin
+          if (3'(i) == step_keep) step_chain[i] = i_result;
+          else if ((3'(i) >= step_drop) && (i < CHAIN_MAX - 1)) step_chain[i] = eng_chain[i+1];
+          else if (3'(i) >= step_drop) step_chain[i] = '0;
+        end
+        step_len = eng_r.len - 1'b1;
+      end
+      STEP_SECOND_MOVE, STEP_MINUTE_MOVE: begin
+        for (int i = 0; i < CHAIN_MAX; i++) begin
+          if (3'(i) == step_drop) step_chain[i].level = o_step_level;
+        end
+      end
+      default: ;
+    endcase
+    case (step)
+      STEP_SECOND_MERGE, STEP_SECOND_MOVE: step_seconds = eng_r.seconds + 1'b1;
+      STEP_MINUTE_MERGE, STEP_MINUTE_MOVE: begin
+        step_seconds = '0;
+        step_minutes = eng_r.minutes + 1'b1;
+      end
+      STEP_MINUTE_ROLL: step_seconds = '0;
+      STEP_HOUR_ROLL: step_minutes = '0;
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Count of a level that loses its last entry to an apply
+  // ---------------------------------------------------------------------------
+  // A full current hour whose older hour is applied becomes the previous hour,
+  // which also covers an exhaustion apply of that older hour.
+  logic [7:0] final_seconds;
+  logic [7:0] final_minutes;
+
+  always_comb begin
+    final_seconds = eng_r.seconds;
+    final_minutes = eng_r.minutes;
+    if ((eng_chain[0].level == CKLVL_MINUTE) &&
+        ((eng_r.len < 3'd2) || (eng_chain[1].level != CKLVL_MINUTE))) begin
+      final_seconds = '0;
+    end
+    if ((eng_chain[0].level == CKLVL_HOUR) &&
+        ((eng_r.len < 3'd2) || (eng_chain[1].level != CKLVL_HOUR) ||
+         (eng_r.minutes >= i_cfg.hour_ratio))) begin
+      final_minutes = '0;
+    end
+    if (!CONSOLIDATOR_EN) begin
+      final_seconds = '0;
+      final_minutes = '0;
+    end
+  end
+
   always_comb begin
     img_nxt      = eng_r;
     img_nxt.mark = 1'b0;
@@ -134,6 +310,14 @@ module fj_commit_chain
         img_nxt.base_valid = 1'b1;
         img_nxt.base_area  = !eng_r.base_area;
         img_nxt.base_gen   = eng_r.chain[0].last_gen;
+        img_nxt.seconds    = final_seconds;
+        img_nxt.minutes    = final_minutes;
+      end
+      SB_STEP: begin
+        chain_nxt       = step_chain;
+        img_nxt.len     = step_len;
+        img_nxt.seconds = step_seconds;
+        img_nxt.minutes = step_minutes;
       end
       SB_DROP: begin
         chain_nxt[chain_top] = '0;
@@ -145,23 +329,25 @@ module fj_commit_chain
   end
 
   always_comb begin
-    o_sb_image                  = '0;
-    o_sb_image.head.magic       = SB_MAGIC;
-    o_sb_image.head.version     = SB_VERSION;
-    o_sb_image.free.head        = img_head_r;
-    o_sb_image.free.tail        = img_tail_r;
-    o_sb_image.free.limit       = (i_sb_use == SB_START) ? img_tail_r : limit;
-    o_sb_image.region_lo[0]     = i_cfg.region[0];
-    o_sb_image.region_lo[1]     = i_cfg.region[1];
-    o_sb_image.region_hi[0]     = i_cfg.region[2];
-    o_sb_image.region_hi[1]     = i_cfg.region[3];
-    o_sb_image.state.base_valid = img_r.base_valid;
-    o_sb_image.state.base_area  = img_r.base_area;
-    o_sb_image.state.apply_mark = img_r.mark;
-    o_sb_image.state.apply_idx  = '0;
-    o_sb_image.state.chain_len  = img_r.len;
-    o_sb_image.state.base_gen   = img_r.base_gen;
-    o_sb_image.chain            = img_r.chain;
+    o_sb_image                   = '0;
+    o_sb_image.head.magic        = SB_MAGIC;
+    o_sb_image.head.version      = SB_VERSION;
+    o_sb_image.free.head         = img_head_r;
+    o_sb_image.free.tail         = img_tail_r;
+    o_sb_image.free.limit        = (i_sb_use == SB_START) ? img_tail_r : limit;
+    o_sb_image.region_lo[0]      = i_cfg.region[0];
+    o_sb_image.region_lo[1]      = i_cfg.region[1];
+    o_sb_image.region_hi[0]      = i_cfg.region[2];
+    o_sb_image.region_hi[1]      = i_cfg.region[3];
+    o_sb_image.state.base_valid  = img_r.base_valid;
+    o_sb_image.state.base_area   = img_r.base_area;
+    o_sb_image.state.apply_mark  = img_r.mark;
+    o_sb_image.state.apply_idx   = '0;
+    o_sb_image.state.chain_len   = img_r.len;
+    o_sb_image.state.base_gen    = img_r.base_gen;
+    o_sb_image.state.rsvd1[7:0]  = img_r.seconds;
+    o_sb_image.state.rsvd1[15:8] = img_r.minutes;
+    o_sb_image.chain             = img_r.chain;
   end
 
   // ---------------------------------------------------------------------------
@@ -221,8 +407,9 @@ module fj_commit_chain
   // ---------------------------------------------------------------------------
 `ifdef FJ_ASSERT
   a_chain_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) eng_r.len <= 3'(CHAIN_APPLY))
-  else $error("fj_commit: chain longer than five entries");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eng_r.len <= (CONSOLIDATOR_EN ? 3'(CHAIN_MAX) : 3'(CHAIN_APPLY)))
+  else $error("fj_commit: chain too long");
 
   a_base_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,11 +6,12 @@ module fj_commit_ctl
   import fj_cpr_pkg::*;
   import fj_copier_pkg::*;
   import fj_commit_pkg::*;
-(
+#(
+    parameter bit CONSOLIDATOR_EN = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input  cfg_t i_cfg,
     input  logic i_enable,
     input  logic i_stop,
     input  logic i_clear,
@@ -22,9 +23,6 @@ module fj_commit_ctl
     input  logic i_redo_boundary,
     input  gen_t i_gen,
     input  logic i_mid,
-    output logic o_hold_commit,
-    output logic o_hold_job,
-    input  logic i_overrun,
     output logic o_force_redo,
 
     // Walker
@@ -52,10 +50,20 @@ module fj_commit_ctl
     input  logic i_apply_done,
     input  logic i_apply_mram_err,
 
-    // Forwards
-    input logic i_fwd_idle,
-    input logic i_fwd_err,
-    input logic i_fwd_exhausted,
+    // Consolidation steps
+    input  logic    i_step_end,
+    input  sb_use_e i_step_use,
+    input  ctl_e    i_step_next,
+    output logic    o_merge_start,
+    input  logic    i_merge_done,
+    input  logic    i_merge_mram_err,
+    input  logic    i_merge_node_bad,
+
+    // Forwards and the status decode
+    input logic    i_fwd_idle,
+    input logic    i_abort_trig,
+    input rabort_e i_abort_cause,
+    input logic    i_exh_more,
 
     // Rollback across a redo boundary
     input  logic i_rb_cross,
@@ -66,7 +74,6 @@ module fj_commit_ctl
     input  chain_state_t       i_eng,
     input  logic         [2:0] i_img_len,
     input  fpos_t              i_committed_head,
-    input  logic               i_arena_found,
     input  arena_t             i_arena_free,
     output sb_use_e            o_sb_use,
     output chain_ent_t         o_entry,
@@ -90,7 +97,6 @@ module fj_commit_ctl
     input  logic i_sb_write_ok,
     input  logic i_sb_good,
     input  logic i_sb_ready,
-    input  logic i_sb_slot,
 
     // Node committer
     output logic o_node_start,
@@ -100,105 +106,71 @@ module fj_commit_ctl
     input  logic i_node_ready,
 
     // Free list
-    output logic         o_fl_format,
-    input  logic         i_fl_format_done,
-    output logic         o_fl_head_reset,
-    output fpos_t        o_fl_head_value,
-    input  logic  [31:0] i_fl_free_places,
-    output logic         o_fl_flush,
-    input  logic         i_fl_ret_idle,
-    input  logic         i_fl_mram_err,
+    output logic  o_fl_format,
+    input  logic  i_fl_format_done,
+    output logic  o_fl_head_reset,
+    output fpos_t o_fl_head_value,
+    output logic  o_fl_flush,
+    input  logic  i_fl_ret_idle,
+    input  logic  i_fl_mram_err,
 
     // Status and events
-    output logic    [15:0] o_redo_status,
-    output logic           o_halted,
-    output logic           o_ev_commit,
-    output logic           o_ev_abort,
-    output rabort_e        o_ev_abort_cause,
-    output logic           o_ev_applied,
-    output logic           o_ev_forced_apply,
-
-    output logic o_idle
+    output ctl_view_t o_view,
+    output logic      o_halted,
+    output logic      o_ev_commit,
+    output logic      o_ev_abort,
+    output rabort_e   o_ev_abort_cause,
+    output logic      o_ev_applied,
+    output logic      o_ev_forced_apply,
+    output logic      o_ev_node_lost
 );
 
   localparam logic [3:0] SETTLE_CYCLES = 4'd8;
 
-  typedef enum logic [4:0] {
-    C_OFF,
-    C_SCAN,
-    C_FORMAT,
-    C_IDLE,
-    C_JOB_ISSUE,
-    C_JOB,
-    C_SETTLE,
-    C_SYNC,
-    C_NODES,
-    C_FLUSH,
-    C_FLUSH_WAIT,
-    C_SB,
-    C_SB_WAIT,
-    C_APPLY,
-    C_ABORT_SETTLE,
-    C_ABORT,
-    C_HALT
-  } ctl_e;
-
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  ctl_e              ctl_r;
-  sb_use_e           sb_use_r;
-  logic              started_r;
-  logic              halted_r;
-  logic              sb_stop_r;
-  logic              sb_skip_r;
-  logic       [ 3:0] settle_r;
-  logic       [31:0] prot_lines_r;
+  ctl_e             ctl_r;
+  sb_use_e          sb_use_r;
+  logic             started_r;
+  logic             halted_r;
+  logic             sb_stop_r;
+  logic             sb_skip_r;
+  logic       [3:0] settle_r;
 
   // Checkpoint of the previous trie
-  logic              ck_active_r;
-  logic              ck_mid_r;
-  logic              ck_copied_r;
-  logic              ck_sb_r;
-  logic              ck_full_r;
-  gen_t              ck_gen_r;
-  slot_t             ck_slot_r;
-  node_t             ck_ints_r;
-  node_t             ck_leaves_r;
-  logic              ck_latched_r;
-  arena_t            ck_arena_r;
-  logic              committed_r;
-  logic              cur_full_r;
-  logic              lost_r;
+  logic             ck_active_r;
+  logic             ck_mid_r;
+  logic             ck_copied_r;
+  logic             ck_sb_r;
+  logic             ck_full_r;
+  gen_t             ck_gen_r;
+  slot_t            ck_slot_r;
+  node_t            ck_ints_r;
+  node_t            ck_leaves_r;
+  logic             ck_latched_r;
+  arena_t           ck_arena_r;
+  logic             committed_r;
+  logic             cur_full_r;
+  logic             lost_r;
 
   // Pending work
-  logic              abort_pend_r;
-  rabort_e           abort_cause_r;
-  logic              cap_pend_r;
-  logic              fold_pend_r;
-  logic              fold_free_r;
-  logic              fold_wait_rb_r;
-  logic              fold_latched_r;
-  logic              fold_ran_r;
-  logic              rb_pend_r;
-  logic              apply_pend_r;
-  logic              exh_loop_r;
-  logic              exh_apply_r;
-  logic              prev_drop_pend_r;
-  copy_mode_e        job_mode_r;
-  logic              cabort_sent_r;
-  logic              job_running;
-
-  // ---------------------------------------------------------------------------
-  // Protected lines
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    prot_lines_r <= {
-      (26'(i_cfg.region[0].pages) + 26'(i_cfg.region[1].pages) +
-                      26'(i_cfg.region[2].pages) + 26'(i_cfg.region[3].pages)),
-      6'd0
-    };
-  end
+  logic             abort_pend_r;
+  rabort_e          abort_cause_r;
+  logic             cap_pend_r;
+  logic             fold_pend_r;
+  logic             fold_free_r;
+  logic             fold_wait_rb_r;
+  logic             fold_latched_r;
+  logic             fold_ran_r;
+  logic             rb_pend_r;
+  logic             apply_pend_r;
+  logic             exh_loop_r;
+  logic             exh_apply_r;
+  logic             cons_pend_r;
+  logic             prev_drop_pend_r;
+  copy_mode_e       job_mode_r;
+  logic             cabort_sent_r;
 
   // ---------------------------------------------------------------------------
   // Entry of the checkpoint
@@ -219,126 +191,81 @@ module fj_commit_ctl
   // Controller
   // ---------------------------------------------------------------------------
   logic ck_abortable;
-  logic abort_trig;
-  rabort_e abort_trig_cause;
   logic prev_ready;
   logic fold_ready;
   logic rb_now;
   logic ring_fail;
   logic mark_ok;
-  logic exh_more;
   logic job_take;
 
   assign ck_abortable = ck_active_r && !ck_sb_r;
   assign prev_ready = i_prev_valid && i_prev_flushed && (i_prev_gen == ck_gen_r);
   assign fold_ready = fold_latched_r || prev_ready;
-  assign exh_more = exh_loop_r && (i_eng.len != '0) && (i_fl_free_places < prot_lines_r);
   assign job_take = o_cjob_valid && i_cjob_ready;
-  assign job_running = (ctl_r == C_JOB_ISSUE) || (ctl_r == C_JOB);
   assign rb_now = i_rb_cross && started_r;
   assign ring_fail = i_fl_mram_err && started_r;
   assign mark_ok = i_sb_write_done && i_sb_good && !sb_skip_r;
 
-  // Abort causes, first one wins
-  always_comb begin
-    abort_trig = 1'b1;
-    abort_trig_cause = RABORT_NONE;
-    if (i_trie_lost) abort_trig_cause = RABORT_LOST;
-    else if (i_fwd_err) abort_trig_cause = RABORT_MRAM;
-    else if (i_fwd_exhausted) abort_trig_cause = RABORT_EXHAUST;
-    else if (i_overrun) abort_trig_cause = RABORT_OVERRUN;
-    else if (i_rb_cross) abort_trig_cause = RABORT_ROLLBACK;
-    else if ((ctl_r == C_JOB) && (job_mode_r == JOB_COPY) && i_cjob_done) begin
-      case (i_cjob_status)
-        COPY_EXHAUSTED: abort_trig_cause = RABORT_EXHAUST;
-        COPY_MRAM_ERR: abort_trig_cause = RABORT_MRAM;
-        COPY_NODE_BAD: abort_trig_cause = RABORT_CHECK;
-        default: abort_trig = 1'b0;
-      endcase
-    end else if ((ctl_r == C_NODES) && i_node_done && (i_node_check_fail || i_node_mram_err)) begin
-      abort_trig_cause = rabort_e'(i_node_mram_err ? RABORT_MRAM : RABORT_CHECK);
-    end else if ((ctl_r == C_SYNC) && !i_arena_found) begin
-      abort_trig_cause = RABORT_EXHAUST;
-    end else begin
-      abort_trig = 1'b0;
-    end
-  end
   always_ff @(posedge i_clk) begin
+    // Pulses
+    o_start_done <= 1'b0;
+    o_start_fail <= 1'b0;
+    o_force_redo <= 1'b0;
+    o_prev_drop <= 1'b0;
+    o_cabort <= 1'b0;
+    o_apply_start <= 1'b0;
+    o_merge_start <= 1'b0;
+    o_rb_cross_done <= 1'b0;
+    o_ev_commit <= 1'b0;
+    o_ev_abort <= 1'b0;
+    o_ev_applied <= 1'b0;
+    o_ev_forced_apply <= 1'b0;
+    o_ev_node_lost <= 1'b0;
+
     if (!i_rst_n || !i_enable || i_clear) begin
-      ctl_r             <= C_OFF;
-      sb_use_r          <= SB_START;
-      started_r         <= 1'b0;
-      halted_r          <= 1'b0;
-      sb_stop_r         <= 1'b0;
-      sb_skip_r         <= 1'b0;
-      settle_r          <= '0;
-      ck_active_r       <= 1'b0;
-      ck_mid_r          <= 1'b0;
-      ck_copied_r       <= 1'b0;
-      ck_sb_r           <= 1'b0;
-      ck_full_r         <= 1'b0;
-      ck_gen_r          <= '0;
-      ck_slot_r         <= '0;
-      ck_ints_r         <= '0;
-      ck_leaves_r       <= '0;
-      ck_latched_r      <= 1'b0;
-      ck_arena_r        <= '0;
-      committed_r       <= 1'b0;
-      cur_full_r        <= 1'b0;
-      lost_r            <= 1'b0;
-      abort_pend_r      <= 1'b0;
-      abort_cause_r     <= RABORT_NONE;
-      cap_pend_r        <= 1'b0;
-      fold_pend_r       <= 1'b0;
-      fold_free_r       <= 1'b0;
-      fold_wait_rb_r    <= 1'b0;
-      fold_latched_r    <= 1'b0;
-      fold_ran_r        <= 1'b0;
-      rb_pend_r         <= 1'b0;
-      apply_pend_r      <= 1'b0;
-      exh_loop_r        <= 1'b0;
-      exh_apply_r       <= 1'b0;
-      prev_drop_pend_r  <= 1'b0;
-      job_mode_r        <= JOB_COPY;
-      cabort_sent_r     <= 1'b0;
-      o_fwd_done        <= 1'b0;
-      o_start_done      <= 1'b0;
-      o_start_fail      <= 1'b0;
-      o_force_redo      <= 1'b0;
-      o_prev_drop       <= 1'b0;
-      o_cabort          <= 1'b0;
-      o_apply_start     <= 1'b0;
-      o_rb_cross_done   <= 1'b0;
-      o_ev_commit       <= 1'b0;
-      o_ev_abort        <= 1'b0;
-      o_ev_abort_cause  <= RABORT_NONE;
-      o_ev_applied      <= 1'b0;
-      o_ev_forced_apply <= 1'b0;
-    end else if (i_stop) begin
-      // A stop freezes every state until the cluster clears it
-      o_start_done      <= 1'b0;
-      o_start_fail      <= 1'b0;
-      o_force_redo      <= 1'b0;
-      o_prev_drop       <= 1'b0;
-      o_cabort          <= 1'b0;
-      o_apply_start     <= 1'b0;
-      o_rb_cross_done   <= 1'b0;
-      o_ev_commit       <= 1'b0;
-      o_ev_abort        <= 1'b0;
-      o_ev_applied      <= 1'b0;
-      o_ev_forced_apply <= 1'b0;
-    end else begin
-      o_start_done      <= 1'b0;
-      o_start_fail      <= 1'b0;
-      o_force_redo      <= 1'b0;
-      o_prev_drop       <= 1'b0;
-      o_cabort          <= 1'b0;
-      o_apply_start     <= 1'b0;
-      o_rb_cross_done   <= 1'b0;
-      o_ev_commit       <= 1'b0;
-      o_ev_abort        <= 1'b0;
-      o_ev_applied      <= 1'b0;
-      o_ev_forced_apply <= 1'b0;
+      ctl_r            <= C_OFF;
+      sb_use_r         <= SB_START;
+      started_r        <= 1'b0;
+      halted_r         <= 1'b0;
+      sb_stop_r        <= 1'b0;
+      sb_skip_r        <= 1'b0;
+      settle_r         <= '0;
+      ck_active_r      <= 1'b0;
+      ck_mid_r         <= 1'b0;
+      ck_copied_r      <= 1'b0;
+      ck_sb_r          <= 1'b0;
+      ck_full_r        <= 1'b0;
+      ck_gen_r         <= '0;
+      ck_slot_r        <= '0;
+      ck_ints_r        <= '0;
+      ck_leaves_r      <= '0;
+      ck_latched_r     <= 1'b0;
+      ck_arena_r       <= '0;
+      committed_r      <= 1'b0;
+      cur_full_r       <= 1'b0;
+      lost_r           <= 1'b0;
+      abort_pend_r     <= 1'b0;
+      abort_cause_r    <= RABORT_NONE;
+      cap_pend_r       <= 1'b0;
+      fold_pend_r      <= 1'b0;
+      fold_free_r      <= 1'b0;
+      fold_wait_rb_r   <= 1'b0;
+      fold_latched_r   <= 1'b0;
+      fold_ran_r       <= 1'b0;
+      rb_pend_r        <= 1'b0;
+      apply_pend_r     <= 1'b0;
+      exh_loop_r       <= 1'b0;
+      exh_apply_r      <= 1'b0;
+      cons_pend_r      <= 1'b0;
+      prev_drop_pend_r <= 1'b0;
+      job_mode_r       <= JOB_COPY;
+      cabort_sent_r    <= 1'b0;
+      o_fwd_done       <= 1'b0;
+      o_ev_abort_cause <= RABORT_NONE;
+    end
+
+    // A stop freezes every state until the cluster clears it
+    if (i_rst_n && i_enable && !i_clear && !i_stop) begin
 
       // Redo boundary
       if (i_redo_boundary && started_r) begin
@@ -375,9 +302,9 @@ module fj_commit_ctl
       end
 
       // Abort requests of the checkpoint in progress
-      if (abort_trig && ck_abortable && !abort_pend_r) begin
+      if (i_abort_trig && ck_abortable && !abort_pend_r) begin
         abort_pend_r  <= 1'b1;
-        abort_cause_r <= abort_trig_cause;
+        abort_cause_r <= i_abort_cause;
       end
 
       // Rollback across the boundary, answered once the abort or drop is done
@@ -436,7 +363,7 @@ module fj_commit_ctl
               fold_latched_r <= 1'b1;
             end
           end else if (!sb_stop_r &&
-                       (apply_pend_r || (exh_more && !fold_pend_r && !cap_pend_r))) begin
+                       (apply_pend_r || (i_exh_more && !fold_pend_r && !cap_pend_r))) begin
             apply_pend_r <= 1'b0;
             exh_apply_r  <= !apply_pend_r;
             sb_use_r     <= SB_MARK;
@@ -458,8 +385,14 @@ module fj_commit_ctl
           end else if (prev_drop_pend_r && !fold_pend_r) begin
             prev_drop_pend_r <= 1'b0;
             o_prev_drop      <= 1'b1;
-          end else if (ck_active_r && ck_mid_r && !ck_copied_r && prev_ready &&
-                       (i_eng.len != 3'(CHAIN_APPLY))) begin
+          end else if (cons_pend_r && !apply_pend_r && !fold_pend_r) begin
+            cons_pend_r   <= !i_step_end;
+            exh_apply_r   <= 1'b0;
+            sb_use_r      <= i_step_use;
+            ctl_r         <= i_step_next;
+            o_merge_start <= (i_step_next == C_MERGE);
+          end else if (ck_active_r && ck_mid_r && !ck_copied_r && prev_ready && !cons_pend_r &&
+                       (i_eng.len != 3'(CONSOLIDATOR_EN ? CHAIN_MAX : CHAIN_APPLY))) begin
             ck_copied_r  <= 1'b1;
             ck_latched_r <= 1'b1;
             ck_slot_r    <= i_prev_slot;
@@ -468,7 +401,7 @@ module fj_commit_ctl
             job_mode_r   <= JOB_COPY;
             ctl_r        <= C_JOB_ISSUE;
           end
-          if (!exh_more && !apply_pend_r && !fold_pend_r) exh_loop_r <= 1'b0;
+          if (!i_exh_more && !apply_pend_r && !fold_pend_r) exh_loop_r <= 1'b0;
         end
 
         C_JOB_ISSUE: begin
@@ -487,7 +420,7 @@ module fj_commit_ctl
             if ((job_mode_r != JOB_COPY) && (i_cjob_status == COPY_NODE_BAD)) cur_full_r <= 1'b1;
             if (job_mode_r == JOB_FOLD) fold_ran_r <= 1'b1;
             if ((job_mode_r == JOB_COPY) && (i_cjob_status == COPY_OK) && !abort_pend_r &&
-                !abort_trig && !halted_r) begin
+                !i_abort_trig && !halted_r) begin
               o_fwd_done <= 1'b1;
               settle_r   <= SETTLE_CYCLES;
               ctl_r      <= C_SETTLE;
@@ -507,7 +440,7 @@ module fj_commit_ctl
         end
 
         C_SYNC: begin
-          if (abort_pend_r || abort_trig || halted_r) begin
+          if (abort_pend_r || i_abort_trig || halted_r) begin
             ctl_r <= C_IDLE;
           end else if (i_fwd_idle && i_prev_synced && i_node_ready) begin
             ck_arena_r <= i_arena_free;
@@ -576,7 +509,8 @@ module fj_commit_ctl
                 ck_active_r      <= 1'b0;
                 committed_r      <= 1'b1;
                 prev_drop_pend_r <= 1'b1;
-                apply_pend_r     <= (i_img_len == 3'(CHAIN_APPLY));
+                apply_pend_r     <= !CONSOLIDATOR_EN && (i_img_len == 3'(CHAIN_APPLY));
+                cons_pend_r      <= CONSOLIDATOR_EN;
               end
               SB_MARK: begin
                 if (mark_ok) begin
@@ -585,11 +519,13 @@ module fj_commit_ctl
                   ctl_r             <= C_APPLY;
                 end else if (!exh_apply_r) begin
                   apply_pend_r <= 1'b1;
+                  cons_pend_r  <= 1'b0;
                 end
               end
               SB_FINAL: begin
                 o_ev_applied <= 1'b1;
               end
+              SB_STEP: ;
               default: begin
                 committed_r     <= 1'b0;
                 rb_pend_r       <= 1'b0;
@@ -603,17 +539,19 @@ module fj_commit_ctl
           end
         end
 
-        C_APPLY: begin
-          if (i_apply_done) begin
-            if (i_apply_mram_err || halted_r || ring_fail) begin
+        // A write error halts the controller with the current superblock kept
+        C_APPLY, C_MERGE: begin
+          if (i_apply_done || i_merge_done) begin
+            sb_use_r <= (ctl_r == C_MERGE) ? SB_STEP : SB_FINAL;
+            ctl_r    <= C_FLUSH;
+            if (i_apply_mram_err || i_merge_mram_err || halted_r || ring_fail) begin
               halted_r         <= 1'b1;
               o_ev_abort       <= !halted_r;
               o_ev_abort_cause <= RABORT_MRAM;
               sb_use_r         <= SB_NONE;
-              ctl_r            <= C_FLUSH;
-            end else begin
-              sb_use_r <= SB_FINAL;
-              ctl_r    <= C_FLUSH;
+            end else if (i_merge_node_bad) begin
+              o_ev_node_lost <= 1'b1;
+              cap_pend_r     <= 1'b1;
             end
           end
         end
@@ -682,7 +620,7 @@ module fj_commit_ctl
   assign o_sb_write = (ctl_r == C_SB) && !i_stop;
   assign o_sb_both = (sb_use_r == SB_START) || (sb_use_r == SB_DROP);
   assign o_sb_retry = (sb_use_r != SB_START);
-  assign o_node_start  = (ctl_r == C_SYNC) && !i_stop && !abort_pend_r && !abort_trig && i_fwd_idle &&
+  assign o_node_start  = (ctl_r == C_SYNC) && !i_stop && !abort_pend_r && !i_abort_trig && i_fwd_idle &&
       i_prev_synced && i_node_ready;
 
   assign o_cjob_valid = (ctl_r == C_JOB_ISSUE);
@@ -706,45 +644,38 @@ module fj_commit_ctl
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
-  assign o_hold_commit = ck_active_r;
-
-  // A halted controller serves nothing, so it must not hold the boundary either
-  assign o_hold_job = !halted_r && (cap_pend_r || fold_pend_r || rb_pend_r ||
-      (!sb_stop_r && (apply_pend_r || exh_more)) || (job_running && (job_mode_r != JOB_COPY)) || (ctl_r == C_APPLY) ||
-      ((ctl_r != C_IDLE) && (ctl_r != C_OFF) && !ck_active_r));
-
   always_comb begin
-    o_redo_status = '0;
-    o_redo_status[RST_CHAIN_LSB+:3] = i_eng.len;
-    o_redo_status[RST_BASE_VALID] = i_eng.base_valid;
-    o_redo_status[RST_BASE_AREA] = i_eng.base_area;
-    o_redo_status[RST_APPLY_MARK] = i_eng.mark;
-    o_redo_status[RST_WINDOW] = ck_active_r && !o_fwd_done;
-    o_redo_status[RST_COPYING] = job_running && (job_mode_r == JOB_COPY);
-    o_redo_status[RST_COMMITTING] = ck_active_r && ((ctl_r == C_NODES) || ck_sb_r);
-    o_redo_status[RST_APPLYING]           = (ctl_r == C_APPLY) ||
-        ((sb_use_r == SB_MARK || sb_use_r == SB_FINAL) && (ctl_r == C_SB_WAIT || ctl_r == C_FLUSH_WAIT));
-    o_redo_status[RST_FOLDING]            = job_running &&
-        ((job_mode_r == JOB_FOLD) || (job_mode_r == JOB_FOLD_FREE));
-    o_redo_status[RST_CAPTURE] = job_running && (job_mode_r == JOB_CAPTURE);
-    o_redo_status[RST_SB_SLOT] = i_sb_slot;
+    o_view            = '0;
+    o_view.state      = ctl_r;
+    o_view.sb_use     = sb_use_r;
+    o_view.job_mode   = job_mode_r;
+    o_view.halted     = halted_r;
+    o_view.sb_stop    = sb_stop_r;
+    o_view.ck_active  = ck_active_r;
+    o_view.ck_sb      = ck_sb_r;
+    o_view.fwd_done   = o_fwd_done;
+    o_view.cap_pend   = cap_pend_r;
+    o_view.fold_pend  = fold_pend_r;
+    o_view.rb_pend    = rb_pend_r;
+    o_view.apply_pend = apply_pend_r;
+    o_view.exh_loop   = exh_loop_r;
+    o_view.cons_pend  = cons_pend_r;
   end
 
   assign o_halted = halted_r;
-  assign o_idle = ((ctl_r == C_IDLE) || (ctl_r == C_OFF) || (ctl_r == C_HALT)) && !o_hold_job &&
-      !ck_active_r && i_fl_ret_idle && i_node_ready && i_sb_ready;
 
   // Fields that this unit does not need
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_cfg, i_eng};
+  assign unused_inputs = ^{i_eng};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifdef FJ_ASSERT
+  // A clear resets the copier in the same cycle, so an offered job may go
   a_job_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || !i_enable)
       (o_cjob_valid && !i_cjob_ready) |=> (o_cjob_valid && $stable(
       o_cjob
   )))
@@ -753,6 +684,10 @@ module fj_commit_ctl
   a_job_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cjob_done |-> (ctl_r == C_JOB))
   else $error("fj_commit: copier done with no job running");
+
+  a_merge_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge_done |-> (ctl_r == C_MERGE))
+  else $error("fj_commit: merge done with no merge running");
 
   a_apply_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply_done |-> (ctl_r == C_APPLY))

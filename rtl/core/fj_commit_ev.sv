@@ -20,6 +20,7 @@ module fj_commit_ev
     input logic    i_applied,
     input gen_t    i_base_gen,
     input logic    i_forced_apply,
+    input logic    i_node_lost,
     input logic    i_sb_bad,
     input logic    i_ring_bad,
     input ma_t     i_ring_bad_addr,
@@ -56,8 +57,13 @@ module fj_commit_ev
   // ---------------------------------------------------------------------------
   // Controller events never coincide, the other sources each have a queue
   always_comb begin
-    in_ev    = '0;
-    in_valid = {i_lost, i_ring_bad, i_sb_bad, i_commit || i_abort || i_applied || i_forced_apply};
+    in_ev = '0;
+    in_valid = {
+      i_lost,
+      i_ring_bad,
+      i_sb_bad,
+      i_commit || i_abort || i_applied || i_forced_apply || i_node_lost
+    };
 
     if (i_commit) begin
       in_ev[0].code   = EV_REDO_COMMIT;
@@ -69,6 +75,9 @@ module fj_commit_ev
     end else if (i_applied) begin
       in_ev[0].code   = EV_BASE_APPLIED;
       in_ev[0].detail = i_base_gen;
+    end else if (i_node_lost) begin
+      in_ev[0].code   = EV_POINT_LOST;
+      in_ev[0].detail = 16'd3;
     end else begin
       in_ev[0].code   = EV_POINT_LOST;
       in_ev[0].detail = 16'd2;
@@ -149,7 +158,7 @@ module fj_commit_ev
     end else begin
       o_irq_commit     <= i_commit;
       o_irq_abort      <= i_abort || i_sb_bad;
-      o_irq_point_lost <= i_forced_apply || i_lost;
+      o_irq_point_lost <= i_forced_apply || i_node_lost || i_lost;
       o_cnt_commit     <= i_commit;
       o_cnt_abort      <= i_abort && i_abort_counted;
       o_cnt_ring_bad   <= i_ring_bad;
@@ -169,7 +178,7 @@ module fj_commit_ev
 
   a_ctl_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_commit, i_abort, i_applied, i_forced_apply}
+      {i_commit, i_abort, i_applied, i_forced_apply, i_node_lost}
   ))
   else $error("fj_commit_ev: two controller events in one cycle");
 `endif

@@ -197,11 +197,11 @@ module fj_commit_mux
   else $error("fj_commit_mux: AR changed while stalled");
 
   a_b_routed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> (i_b.id[5:4] < IDX_W'(N)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> $onehot(o_b_valid))
   else $error("fj_commit_mux: B for no client");
 
   a_r_routed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> (i_r.id[5:4] < IDX_W'(N)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> $onehot(o_r_valid))
   else $error("fj_commit_mux: R for no client");
 `endif
 

@@ -10,6 +10,7 @@ src=(
   "$root/rtl/common/fj_cpr_pkg.sv"
   "$root/rtl/core/fj_copier_pkg.sv"
   "$root/rtl/core/fj_commit_pkg.sv"
+  "$root/rtl/core/fj_consol_pkg.sv"
   "$root/rtl/common/fj_secded_enc.sv"
   "$root/rtl/common/fj_secded_dec.sv"
   "$root/rtl/common/fj_ram_1r1w.sv"
@@ -20,28 +21,43 @@ src=(
   "$root/rtl/core/fj_commit_sb.sv"
   "$root/rtl/core/fj_commit_node.sv"
   "$root/rtl/core/fj_commit_chain.sv"
+  "$root/rtl/core/fj_commit_cons.sv"
   "$root/rtl/core/fj_commit_ctl.sv"
+  "$root/rtl/core/fj_consol_rd.sv"
+  "$root/rtl/core/fj_consol_chk.sv"
+  "$root/rtl/core/fj_consol_wr.sv"
+  "$root/rtl/core/fj_consol.sv"
   "$root/rtl/core/fj_commit.sv"
   "$here/tb_commit.sv"
 )
 
 tests=(normal node_err sb_err bad_sector exhaust overrun rb_progress rb_abort rb_same rb_halted rb_fold rb_committed lost reset apply_err copy_status fwd_dirty fwd_exh_idle ring_err sb_stop perf dense dense_perf stop_copy stop_commit)
+consol_tests=(consol consol_lost consol_err)
 seeds=(1 2 3)
 
-verilator --binary --timing -j 0 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
-  --top-module tb_commit -Mdir "$build/verilator" -o tb_commit "${src[@]}" > "$build/verilator_build.log" 2>&1 \
-  || { echo "FAIL: Verilator build (see $build/verilator_build.log)"; exit 1; }
+# One build without and one with the consolidator
+for variant in 0 1; do
+  verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
+    --top-module tb_commit -GCONSOL=$variant -Mdir "$build/verilator$variant" -o tb_commit "${src[@]}" \
+    > "$build/verilator_build$variant.log" 2>&1 \
+    || { echo "FAIL: Verilator build CONSOL=$variant (see $build/verilator_build$variant.log)"; exit 1; }
+done
 
 status=0
+run() {
+  local variant=$1 t=$2 s=$3 log="$build/$2.$3.log"
+  if "$build/verilator$variant/tb_commit" +TEST="$t" +SEED="$s" > "$log" 2>&1 && grep -q "^PASS" "$log"; then
+    echo "verilator $t seed $s: $(grep -E '^PASS|^rate:' "$log" | tr '\n' ' ')"
+  else
+    echo "FAIL: Verilator $t seed $s (see $log)"; status=1; [ -z "${FJ_STOP_AT_FAIL:-}" ] || exit 1
+  fi
+}
+
 for t in "${tests[@]}"; do
-  for s in "${seeds[@]}"; do
-    log="$build/$t.$s.log"
-    if "$build/verilator/tb_commit" +TEST="$t" +SEED="$s" > "$log" 2>&1 && grep -q "^PASS" "$log"; then
-      echo "verilator $t seed $s: $(grep -E '^PASS|^rate:' "$log" | tr '\n' ' ')"
-    else
-      echo "FAIL: Verilator $t seed $s (see $log)"; status=1
-    fi
-  done
+  for s in "${seeds[@]}"; do run 0 "$t" "$s"; done
+done
+for t in "${consol_tests[@]}"; do
+  for s in "${seeds[@]}"; do run 1 "$t" "$s"; done
 done
 
 exit $status

@@ -4,7 +4,9 @@
 
 `timescale 1ns / 1ps
 
-module tb_commit;
+module tb_commit #(
+    parameter bit CONSOL = 1'b0
+);
   import fj_cpr_pkg::*;
   import fj_copier_pkg::*;
 
@@ -226,8 +228,13 @@ module tb_commit;
   logic              dr_valid;
   mem_r_t            dr;
   logic              idle;
+  logic              fold_valid;
+  logic              fold_ready;
+  fold_req_t         fold;
 
-  fj_commit dut (
+  fj_commit #(
+      .CONSOLIDATOR_EN(CONSOL)
+  ) dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_cfg             (cfg),
@@ -276,6 +283,9 @@ module tb_commit;
       .i_ret_valid       (ret_valid),
       .o_ret_ready       (ret_ready),
       .i_ret_ptr         (ret_ptr),
+      .o_fold_valid      (fold_valid),
+      .i_fold_ready      (fold_ready),
+      .o_fold            (fold),
       .i_fwd_idle        (1'b1),
       .i_fwd_err         (1'b0),
       .i_fwd_exhausted   (fwd_exhausted),
@@ -464,11 +474,28 @@ module tb_commit;
     end
   endtask
 
+  // With the consolidator the pool line and its tag are placed in MRAM too,
+  // because a merge checks every line that it keeps
   task automatic set_pointer(int g, int j, int p);
-    logic [23:0] pg;
+    logic [ 23:0] pg;
+    logic [127:0] tag;
+    logic [ 31:0] c;
     tr_ptr[g][j] = p;
     pg = line_page(j);
     write_leaf_sector(g, tr_leaf_of[g][int'(pg)], pg, (j % 64) / 2);
+    if (CONSOL) begin
+      c = 32'hFFFF_FFFF;
+      for (int k = 0; k < 4; k++) begin
+        logic [127:0] beat;
+        beat = {32'(g), 32'(j), 32'(p), 32'(k)};
+        mram[(longint'(pool_base)+64*longint'(p)+16*k)>>4] = beat;
+        c = crc_beat(c, beat);
+      end
+      tag = {32'd0, 40'd0, 24'(p), 2'b00, pg, 6'(j % 64)};
+      c = crc_beat(c, tag) ^ 32'hFFFF_FFFF;
+      tag[127:96] = c;
+      mram[(longint'(tag_base)+16*longint'(p))>>4] = tag;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -671,11 +698,14 @@ module tb_commit;
   // Superblock checker
   // ---------------------------------------------------------------------------
   typedef struct {
-    int   gen;
-    logic full;
-    int   ints;
-    int   leaves;
-    int   arena;
+    int         gen;
+    int         first;
+    logic [1:0] level;
+    logic       full;
+    int         ints;
+    int         leaves;
+    int         arena;
+    int         id;
   } ent_rec_t;
 
   ent_rec_t        exp_chain        [$];
@@ -712,8 +742,10 @@ module tb_commit;
 
   function automatic ent_rec_t decode_ent(logic [127:0] b);
     ent_rec_t e;
+    e.level  = b[2:1];
     e.full   = b[3];
     e.arena  = int'(b[6:4]);
+    e.first  = int'(b[31:16]);
     e.gen    = int'(b[47:32]);
     e.ints   = int'(b[71:48]);
     e.leaves = int'(b[95:72]);
@@ -829,11 +861,157 @@ module tb_commit;
       e = decode_ent(img[5+i]);
       if (e.gen != exp_chain[i].gen || e.full != exp_chain[i].full || e.ints != exp_chain[i].ints ||
           e.leaves != exp_chain[i].leaves || e.arena != exp_chain[i].arena ||
-          img[5+i][0] != 1'b1)
+          e.first != exp_chain[i].first || e.level != exp_chain[i].level || img[5+i][0] != 1'b1)
         return 1'b0;
     end
     return 1'b1;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Consolidation model
+  // ---------------------------------------------------------------------------
+  int     exp_secs;
+  int     exp_mins;
+  int     min_ratio;
+  int     hour_ratio;
+  logic   cons_pend;
+  int     next_id;
+  int     bad_ptr       [int];
+  int     n_step        [8];
+  longint exp_lost_addr [$];
+
+  // Step of the chain model: 1 second merge, 2 second moves, 3 minute merge,
+  // 4 minute moves, 5 minute rolls, 6 hour apply, 7 hour rolls, 0 none
+  function automatic int model_kind(output int keep, output int drop);
+    int nh;
+    int nm;
+    int ns;
+    nh = 0;
+    nm = 0;
+    ns = 0;
+    keep = 0;
+    drop = 0;
+    foreach (exp_chain[i]) begin
+      if (exp_chain[i].level == 2'd2) nh++;
+      else if (exp_chain[i].level == 2'd1) nm++;
+      else ns++;
+    end
+    if (ns >= 2) begin
+      drop = nh + nm;
+      keep = drop - 1;
+      return (exp_secs != 0) ? 1 : 2;
+    end
+    if (exp_secs != 0 && exp_secs == min_ratio) begin
+      if (nm < 2) return 5;
+      drop = nh;
+      keep = drop - 1;
+      return (exp_mins != 0) ? 3 : 4;
+    end
+    if (exp_mins != 0 && exp_mins == hour_ratio) return (nh >= 2) ? 6 : 7;
+    return 0;
+  endfunction
+
+  // Merge of entry ida (older) and idb (newer) into idn by the line table
+  function automatic void model_merge(int ida, int idb, int idn, output int rets,
+                                      output int ints, output int leaves);
+    int lines [int];
+    int pages [int];
+    int lvl2  [int];
+    int lvl1  [int];
+    rets = 0;
+    tr_lines[idn] = {};
+    foreach (tr_ptr[ida][j]) lines[j] = 1;
+    foreach (tr_ptr[idb][j]) lines[j] = 1;
+    foreach (lines[j]) begin
+      int          pa;
+      int          pb;
+      int          r;
+      logic        lost;
+      logic [23:0] pg;
+      pa   = tr_ptr[ida].exists(j) ? tr_ptr[ida][j] : 0;
+      pb   = tr_ptr[idb].exists(j) ? tr_ptr[idb][j] : 0;
+      lost = 1'b0;
+      if (tr_ptr[idb].exists(j)) begin
+        r = pb;
+        if (pb != 0 && bad_ptr.exists(pb)) begin
+          r = 0;
+          lost = 1'b1;
+          rets++;
+        end
+        if (pa != 0) rets++;
+      end else begin
+        r = pa;
+        if (pa != 0 && bad_ptr.exists(pa)) begin
+          r = 0;
+          lost = 1'b1;
+          rets++;
+        end
+      end
+      pg = line_page(j);
+      if (lost) exp_lost_addr.push_back({pg, 6'(j % 64), 6'd0});
+      tr_lines[idn].push_back(j);
+      tr_ptr[idn][j] = r;
+      pages[int'(pg)] = 1;
+      lvl2[int'(pg>>8)] = 1;
+      lvl1[int'(pg>>16)] = 1;
+    end
+    leaves = pages.num() + 1;
+    ints   = 1 + lvl2.num() + lvl1.num();
+  endfunction
+
+  // Step superblock: apply the model step with the arena that the image names
+  task automatic model_step(logic [127:0] img[16]);
+    int       k;
+    int       keep;
+    int       drop;
+    ent_rec_t e;
+    ent_rec_t a;
+    ent_rec_t b;
+    int       rets;
+    k = model_kind(keep, drop);
+    n_step[k]++;
+    if (verbose) $display("@%0d step %0d keep %0d drop %0d", cyc, k, keep, drop);
+    case (k)
+      1, 3: begin
+        e = decode_ent(img[5+keep]);
+        for (int s = 0; s < 2; s++) begin
+          foreach (good_arenas[s][i])
+          if (good_arenas[s][i] == e.arena) fail("merge into an arena still referenced");
+        end
+        foreach (exp_chain[i]) if (exp_chain[i].arena == e.arena) fail("merge into a chain arena");
+        a = exp_chain[keep];
+        b = exp_chain[drop];
+        e.level = (k == 1) ? 2'd1 : 2'd2;
+        e.first = a.first;
+        e.gen = b.gen;
+        e.full = a.full || b.full;
+        e.id = next_id;
+        model_merge(a.id, b.id, next_id, rets, e.ints, e.leaves);
+        next_id++;
+        exp_chain[keep] = e;
+        exp_chain.delete(drop);
+        tail_pos += rets;
+        if (k == 1) exp_secs++;
+        else begin
+          exp_mins++;
+          exp_secs = 0;
+        end
+      end
+      2, 4: begin
+        e = exp_chain[drop];
+        e.level = (k == 2) ? 2'd1 : 2'd2;
+        exp_chain[drop] = e;
+        if (k == 2) exp_secs++;
+        else begin
+          exp_mins++;
+          exp_secs = 0;
+        end
+      end
+      5: exp_secs = 0;
+      7: exp_mins = 0;
+      default: fail($sformatf("superblock for step %0d", k));
+    endcase
+  endtask
 
   task automatic check_sb(longint addr, logic [1:0] resp);
     logic   [127:0] img        [16];
@@ -848,6 +1026,9 @@ module tb_commit;
     logic   [ 31:0] limit;
     logic           older;
     string          kind;
+    logic           is_step;
+    int             keep;
+    int             drop;
 
     for (int k = 0; k < 16; k++) img[k] = mram_rd(addr + 16 * k);
     c = 32'hFFFF_FFFF;
@@ -888,6 +1069,17 @@ module tb_commit;
         img[3][95:0] != '0)
       fail("superblock regions wrong");
 
+    // Consolidation steps run after every commit until none applies
+    is_step = 1'b0;
+    if (CONSOL) begin
+      while (cons_pend && model_kind(keep, drop) == 0) cons_pend = 1'b0;
+      if (cons_pend && model_kind(keep, drop) != 6 && !exp_mark) begin
+        is_step = 1'b1;
+        model_step(img);
+        arena_b_cyc.delete();
+      end
+    end
+
     // Free list
     older = (good_seq[0] < good_seq[1]) ? 1'b0 : 1'b1;
     limit = (good_valid[0] && good_valid[1]) ? good_tail[older] : place_fpos(tail_pos);
@@ -897,8 +1089,14 @@ module tb_commit;
       fail($sformatf("superblock limit %h, expected %h", img[1][95:64], limit));
 
     // Chain against the model
-    if (len == exp_chain.size() + 1 && !mark) begin
+    if (is_step) begin
+      kind = "step";
+      if (img[1][31:0] != place_fpos(committed_pos))
+        fail("step superblock head is not the committed head");
+    end else if (len == exp_chain.size() + 1 && !mark) begin
       ent_rec_t e;
+      if (cons_pend) fail("commit before the consolidation steps finished");
+      cons_pend = CONSOL;
       kind = "commit";
       e = decode_ent(img[5+len-1]);
       if (!exp_commit_valid) fail("commit superblock with no commit expected");
@@ -948,6 +1146,7 @@ module tb_commit;
         void'(exp_chain.pop_front());
         exp_mark = 1'b0;
         sb_applies++;
+        if (CONSOL) exp_mins = 0;
       end else if (len == exp_chain.size() - 1) begin
         kind = "drop";
         void'(exp_chain.pop_back());
@@ -958,6 +1157,10 @@ module tb_commit;
     end
     if (!chain_equal(img, len)) fail($sformatf("%s superblock chain differs from the model", kind));
     if (mark != exp_mark) fail("apply mark wrong");
+    if (int'(img[4][39:32]) != exp_secs || int'(img[4][47:40]) != exp_mins)
+      fail($sformatf("%s superblock counts %0d/%0d, expected %0d/%0d", kind, img[4][39:32],
+                     img[4][47:40], exp_secs, exp_mins));
+    if (img[4][127:48] != '0 || img[4][15:9] != '0) fail("superblock beat 4 reserved bits set");
     if (base_valid != exp_base_valid || base_area != exp_base_area || (base_valid && base_gen != exp_base_gen))
       fail("superblock base fields differ from the model");
     for (int k = 11; k < 15; k++) if (img[k] != '0) fail("superblock reserved beat not zero");
@@ -1048,6 +1251,72 @@ module tb_commit;
     ev_ready = (urand(0, 2) != 0);
   end
 
+  // Folds of lost lines, checked against the lines of the POINT_LOST events
+  fold_req_t fold_q     [$];
+  logic      err_on_merge;
+  int        err_sb_mark;
+
+  always @(posedge clk) begin
+    if (rst_n && fold_valid && fold_ready) begin
+      fold_q.push_back(fold);
+      if (!CONSOL) fail("fold from a build without the consolidator");
+    end
+    if (rst_n && err_on_merge && dut.merge_start) begin
+      err_arena_writes = 1;
+      err_on_merge = 1'b0;
+      err_sb_mark = sb_writes;
+    end
+  end
+
+  always @(posedge clk) begin
+    #1;
+    fold_ready = (urand(0, 3) != 0);
+  end
+
+  // Every lost line of the model has one event and one fold, in line order
+  task automatic check_lost();
+    int n;
+    n = 0;
+    foreach (ev_q[i]) begin
+      if (ev_q[i].code == EV_POINT_LOST && ev_q[i].detail == 16'd1) begin
+        if (n >= exp_lost_addr.size()) fail("POINT_LOST for a line that the model keeps");
+        else if (longint'(ev_q[i].addr) != exp_lost_addr[n])
+          fail($sformatf("POINT_LOST address %h, expected %h", ev_q[i].addr, exp_lost_addr[n]));
+        n++;
+      end
+    end
+    if (n != exp_lost_addr.size())
+      fail($sformatf("%0d lost-line events, expected %0d", n, exp_lost_addr.size()));
+    if (fold_q.size() != exp_lost_addr.size())
+      fail($sformatf("%0d folds, expected %0d", fold_q.size(), exp_lost_addr.size()));
+    foreach (fold_q[i]) begin
+      if (i < exp_lost_addr.size()) begin
+        logic [35:0] pa;
+        pa = 36'(exp_lost_addr[i]);
+        if (fold_q[i].page != pa[35:12] || fold_q[i].sector != pa[11:7] ||
+            fold_q[i].mask != (pa[6] ? 2'b10 : 2'b01))
+          fail($sformatf("fold %0d does not name lost line %h", i, exp_lost_addr[i]));
+      end
+    end
+  endtask
+
+  // Tags of the given lines of the newest chain entry fail from now on
+  task automatic corrupt_tags(int count);
+    int id;
+    int n;
+    id = exp_chain[exp_chain.size()-1].id;
+    n  = 0;
+    foreach (tr_ptr[id][j]) begin
+      if (n < count) begin
+        longint a;
+        a = (longint'(tag_base) + 16 * longint'(tr_ptr[id][j])) >> 4;
+        mram[a] = mram[a] ^ {96'd0, 32'h1};
+        bad_ptr[tr_ptr[id][j]] = 1;
+        n++;
+      end
+    end
+  endtask
+
   function automatic int count_ev(event_e code, int detail);
     int n;
     n = 0;
@@ -1094,9 +1363,12 @@ module tb_commit;
 
   int   n_apply_start;
   logic fold_busy;
+  logic job_cleared;
 
+  // The cluster resets the copier with the controller at the end of a stop
   always @(posedge clk) begin
     if (cabort) abort_seen = 1'b1;
+    if (clear) job_cleared = 1'b1;
     if (apply_start) n_apply_start++;
   end
 
@@ -1114,9 +1386,16 @@ module tb_commit;
     return -1;
   endfunction
 
+  // A halted copier refuses jobs
+  logic job_offer;
+  logic job_taken;
+
+  assign cjob_ready = job_offer && !stop;
+
   initial begin
-    cjob_ready = 1'b0;
+    job_offer = 1'b0;
     cjob_done = 1'b0;
+    job_cleared = 1'b0;
     cjob_status = COPY_OK;
     alloc_take = 1'b0;
     ret_valid = 1'b0;
@@ -1129,11 +1408,14 @@ module tb_commit;
       #1;
       if (!(rst_n && cjob_valid)) continue;
       job = cjob;
-      cjob_ready = 1'b1;
+      job_offer = 1'b1;
       @(posedge clk);
+      job_taken = cjob_valid && cjob_ready;
       #1;
-      cjob_ready = 1'b0;
+      job_offer = 1'b0;
+      if (!job_taken) continue;
       abort_seen = 1'b0;
+      job_cleared = 1'b0;
       jobs[int'(job.mode)]++;
       fold_busy = (job.mode == JOB_FOLD) || (job.mode == JOB_FOLD_FREE);
       st = COPY_OK;
@@ -1156,17 +1438,19 @@ module tb_commit;
           foreach (tr_lines[g][i]) begin
             int j;
             j = tr_lines[g][i];
-            if (st != COPY_OK) break;
+            if (st != COPY_OK || job_cleared) break;
             if (abort_seen) st = COPY_ABORTED;
-            while (st == COPY_OK && !alloc_valid) begin
-              if (alloc_exhausted) st = COPY_EXHAUSTED;
+
+            // A halted copier takes no pool line
+            while (st == COPY_OK && !job_cleared && (stop || !alloc_valid)) begin
+              if (!stop && alloc_exhausted) st = COPY_EXHAUSTED;
               else begin
                 @(posedge clk);
                 #1;
                 if (abort_seen) st = COPY_ABORTED;
               end
             end
-            if (st == COPY_OK) begin
+            if (st == COPY_OK && !job_cleared) begin
               int p;
               p = int'(alloc_ptr);
               if (p < 1 || p >= pool_lines)
@@ -1192,6 +1476,9 @@ module tb_commit;
           if (st == COPY_OK) begin
             exp_commit_valid = 1'b1;
             exp_commit.gen = g;
+            exp_commit.first = g;
+            exp_commit.level = 2'd0;
+            exp_commit.id = g;
             exp_commit.full = full_set.exists(g);
             exp_commit.ints = tr_ints[g];
             exp_commit.leaves = tr_leaves[g];
@@ -1217,11 +1504,13 @@ module tb_commit;
         );
       repeat (urand(1, 30)) @(posedge clk);
       #1;
-      cjob_done   = 1'b1;
-      cjob_status = st;
-      @(posedge clk);
-      #1;
-      cjob_done = 1'b0;
+      if (!job_cleared) begin
+        cjob_done   = 1'b1;
+        cjob_status = st;
+        @(posedge clk);
+        #1;
+        cjob_done = 1'b0;
+      end
       fold_busy = 1'b0;
     end
   end
@@ -1247,8 +1536,10 @@ module tb_commit;
         fail("apply started without a marked entry 0");
       if (apply_base_valid != exp_base_valid || apply_base_area != exp_base_area)
         fail("apply base fields differ from the model");
+      g = exp_chain[0].id;
       foreach (tr_lines[g][i])
-      if (tr_ptr[g].exists(tr_lines[g][i])) give_back(tr_ptr[g][tr_lines[g][i]]);
+      if (tr_ptr[g].exists(tr_lines[g][i]) && tr_ptr[g][tr_lines[g][i]] != 0)
+        give_back(tr_ptr[g][tr_lines[g][i]]);
       repeat (urand(1, 20)) @(posedge clk);
       #1;
       apply_done = 1'b1;
@@ -1323,6 +1614,9 @@ module tb_commit;
     sb_first_seq = current_seq(len) + 1;
     sb_expect_first = 1'b1;
     exp_chain.delete();
+    exp_secs = 0;
+    exp_mins = 0;
+    cons_pend = 1'b0;
     exp_base_valid = 1'b0;
     exp_base_area = 1'b0;
     exp_base_gen = 0;
@@ -1452,6 +1746,14 @@ module tb_commit;
     cfg.meta_slot_pages = 24'(slot_pages);
     cfg.meta_int_nodes = 24'(INT_NODES);
     cfg.redo_ratio = 7'd4;
+    min_ratio = 2;
+    hour_ratio = 2;
+    cfg.minute_ratio = 8'(min_ratio);
+    cfg.hour_ratio = 8'(hour_ratio);
+    next_id = 100000;
+    foreach (n_step[k]) n_step[k] = 0;
+    err_on_merge = 1'b0;
+    err_sb_mark = -1;
     cfg.mram_base_image = base_image;
     cfg.mram_arena_base = arena_base;
     cfg.mram_arena_pages = 18'(arena_pages);
@@ -1825,8 +2127,22 @@ module tb_commit;
         clear = 1'b0;
         step();
         if (redo_status[11:6] != '0) fail($sformatf("busy bits %b after the stop", redo_status[11:6]));
-        repeat (50) step();
-        if (!idle || hold_job || hold_commit) fail("controller not idle after the stop");
+        if (hold_job || hold_commit) fail("boundary held after the stop");
+
+        // The node mover sweeps its RAMs again after the clear, which takes
+        // up to 256 cycles. A start need not wait for it, so stop_copy
+        // starts at once.
+        if (test == "stop_commit") begin
+          int n;
+          n = 0;
+          while (!idle && n < 256) begin
+            step();
+            n++;
+          end
+          if (!idle || hold_job || hold_commit)
+            fail($sformatf("controller not idle 256 cycles after the stop: idle %b hold %b%b",
+                           idle, hold_job, hold_commit));
+        end
         if (ev_q.size() != events) fail("event logged at the end of the stop");
         cur_gen++;
         build_trie(cur_gen, 10);
@@ -1887,6 +2203,42 @@ module tb_commit;
         run_normal(4, 128);
         $display("rate: dense node copy %0d arena beats in %0d cycles, %0.2f beats per cycle",
                  perf_beats, perf_cycles, real'(perf_beats) / real'(perf_cycles));
+      end
+
+      // Consolidation: every step of the chain model runs
+      "consol": begin
+        run_normal(16, 24);
+        if (sb_commits != 16) fail($sformatf("%0d commits, expected 16", sb_commits));
+        for (int k = 1; k < 8; k++)
+        if (n_step[k] == 0 && k != 6) fail($sformatf("step %0d never ran", k));
+        if (sb_applies == 0) fail("no hour applied");
+        if (count_ev(EV_REDO_ABORT, -1) != 0) fail("abort in a clean run");
+        check_lost();
+        if (exp_lost_addr.size() != 0) fail("lost lines in a clean run");
+      end
+
+      // Consolidation with failing line tags: lost marks, events and folds
+      "consol_lost": begin
+        run_normal(3, 24);
+        corrupt_tags(3);
+        run_normal(10, 24);
+        wait_settled();
+        check_lost();
+        if (exp_lost_addr.size() == 0) fail("no line lost after tag corruption");
+        if (count_ev(EV_REDO_ABORT, -1) != 0) fail("abort after a lost line");
+      end
+
+      // Write error during a merge: halt with the commit superblock current
+      "consol_err": begin
+        run_normal(2, 24);
+        err_on_merge = 1'b1;
+        run_normal(3, 24);
+        wait_settled();
+        if (err_sb_mark < 0) fail("no merge started");
+        expect_ev(EV_REDO_ABORT, 1, 1);
+        if (sb_writes != err_sb_mark)
+          fail($sformatf("%0d superblocks after the merge error", sb_writes - err_sb_mark));
+        if (hold_job || hold_commit) fail("halted controller holds the boundary");
       end
 
       default: fail($sformatf("unknown test %s", test));

@@ -29,7 +29,7 @@ seeds=(1 2 3 4 5)
 
 status=0
 
-verilator --binary --timing -j 0 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
+verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
   --top-module tb_copier -Mdir "$build/verilator" -o tb_copier "${src[@]}" > "$build/verilator_build.log" 2>&1 \
   || { echo "FAIL: Verilator build (see $build/verilator_build.log)"; exit 1; }
 for seed in "${seeds[@]}"; do
@@ -37,7 +37,7 @@ for seed in "${seeds[@]}"; do
   if "$build/verilator/tb_copier" +seed=$seed > "$log" 2>&1 && grep -q "^PASS" "$log"; then
     echo "verilator: $(grep -E '^PASS|^rate:' "$log" | tr '\n' ' ')"
   else
-    echo "FAIL: Verilator seed $seed (see $log)"; status=1
+    echo "FAIL: Verilator seed $seed (see $log)"; status=1; [ -z "${FJ_STOP_AT_FAIL:-}" ] || exit 1
   fi
 done
 

@@ -432,6 +432,7 @@ module tb_copier;
   int fail_after;
   int mram_err_at;
   int line_err_at;
+  bit dram_ooo;
 
   task automatic knobs_random();
     dram_lat_min = 8;
@@ -446,6 +447,7 @@ module tb_copier;
     fail_after = -1;
     mram_err_at = -1;
     line_err_at = -1;
+    dram_ooo = 0;
   endtask
 
   task automatic knobs_budget();
@@ -463,6 +465,22 @@ module tb_copier;
     fail_after  = -1;
     mram_err_at = -1;
     line_err_at = -1;
+    dram_ooo    = 0;
+  endtask
+
+  // Late grants as behind a write in flight, and line reads that return out
+  // of order with random latency, as on a shared DRAM port
+  task automatic knobs_late();
+    knobs_budget();
+    dram_lat_min = 20;
+    dram_lat_max = 120;
+    grant_min    = 0;
+    grant_max    = 40;
+    walker_min   = 1;
+    walker_max   = 12;
+    void'($value$plusargs("LATE_GRANT_MAX=%d", grant_max));
+    void'($value$plusargs("LATE_DRAM_MAX=%d", dram_lat_max));
+    dram_ooo = 1;
   endtask
 
   function automatic bit coin();
@@ -615,7 +633,7 @@ module tb_copier;
         dread_t d;
         int due;
         due = cyc + rnd_range(dram_lat_min, dram_lat_max) - 1;
-        if (dr_q.size() > 0 && dr_q[$].due > due) due = dr_q[$].due;
+        if (!dram_ooo && dr_q.size() > 0 && dr_q[$].due > due) due = dr_q[$].due;
         d.due  = due;
         d.beat = 0;
         d.a    = dram_ar;
@@ -640,9 +658,9 @@ module tb_copier;
       // Bursts of one ID keep their order.
       dram_r_valid  <= 1'b0;
       pick = -1;
-      if (ready_pct >= 100) begin
+      if (ready_pct >= 100 && !dram_ooo) begin
         if (dr_q.size() > 0 && dr_q[0].due <= cyc) pick = 0;
-      end else if (rnd_range(0, 9) != 0) begin
+      end else if (dram_ooo || rnd_range(0, 9) != 0) begin
         int eligible[$];
         eligible.delete();
         for (int i = 0; i < dr_q.size(); i++) begin
@@ -790,6 +808,35 @@ module tb_copier;
   end
 
   // ---------------------------------------------------------------------------
+  // Claims in flight
+  // ---------------------------------------------------------------------------
+  // Open claims are summed over the cycles in which a line to copy waits at
+  // the claim stage, and each claim's time from acceptance to drop is kept.
+  bit     job_on;
+  longint wait_cycles;
+  longint wait_open_sum;
+  longint hold_sum;
+  int     holds;
+  int     claimed_at    [CLAIM_ENTRIES];
+
+  always @(posedge clk) begin
+    if (rst_n && job_on) begin
+      int open_now;
+      open_now = 0;
+      for (int t = 0; t < CLAIM_ENTRIES; t++) open_now += int'(cl_open[t]);
+      if (dut.cand_valid) begin
+        wait_cycles++;
+        wait_open_sum += longint'(open_now);
+      end
+      if (claim_valid && claim_ready) claimed_at[claim_tag] = cyc;
+      if (drop_valid) begin
+        hold_sum += longint'(cyc - claimed_at[drop_tag]);
+        holds++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Job driver and checks
   // ---------------------------------------------------------------------------
   int job_cycles;
@@ -813,6 +860,10 @@ module tb_copier;
     first_b_cyc = -1;
     last_b_cyc = -1;
     next_ptr = 24'h00_0101;
+    wait_cycles = 0;
+    wait_open_sum = 0;
+    hold_sum = 0;
+    holds = 0;
   endtask
 
   task automatic run_job(input copy_mode_e mode, input int slot, input int abort_at,
@@ -830,6 +881,7 @@ module tb_copier;
     @(posedge clk);
     while (!job_ready) @(posedge clk);
     start_cyc = cyc;
+    job_on = 1;
     $display("job %s slot %0d at cycle %0d", mode.name(), slot, cyc);
     @(negedge clk);
     job_valid = 1'b0;
@@ -844,6 +896,7 @@ module tb_copier;
       @(negedge clk);
     end
     abort = 1'b0;
+    job_on = 0;
     status = job_status;
     job_cycles = cyc - start_cyc;
     repeat (3) @(negedge clk);
@@ -1108,6 +1161,34 @@ module tb_copier;
              allocs, job_cycles, leaf_num.num(), grant_min, walker_min);
     if (line_pct >= 50 && rate > 8.0)
       fail($sformatf("copy rate %0.2f cycles per line above 8", rate));
+
+    // Late grants and out-of-order line reads: all eight claims must stay
+    // open while lines wait, so the rate follows the claim hold time
+    knobs_late();
+    build_trie(1, 20, line_pct, 0, 0);
+    run_job(JOB_COPY, 1, -1, st);
+    expect_status(st, COPY_OK, "late-grant copy");
+    check_copy_full();
+    begin
+      real open_avg;
+      real hold_avg;
+      open_avg = real'(wait_open_sum) / real'(wait_cycles);
+      hold_avg = real'(hold_sum) / real'(holds);
+      rate = real'(job_cycles) / real'(allocs);
+      $display(
+          "rate: late grants %0.2f cycles per line, %0.2f claims open while lines wait, %0.1f cycles claim hold, %0.2f hold per 8",
+          rate, open_avg, hold_avg, hold_avg / 8.0);
+      $display(
+          "late run: %0d lines, %0d cycles, grant delay 0 to %0d, DRAM latency %0d to %0d out of order",
+          allocs, job_cycles, grant_max, dram_lat_min, dram_lat_max);
+      if (open_avg < 7.5)
+        fail($sformatf("%0.2f claims open on average while lines wait, want 8", open_avg));
+      if (rate > 1.25 * hold_avg / 8.0 + 1.0)
+        fail(
+            $sformatf(
+            "rate %0.2f cycles per line well above the claim hold bound %0.2f", rate, hold_avg / 8.0
+            ));
+    end
 
     if (errors == 0) $display("PASS seed %0d", seed);
     else $display("FAIL: %0d errors, seed %0d", errors, seed);

@@ -52,6 +52,9 @@
 #define FJ_CPR_REG_SB_SEQ_HI        0x148u
 #define FJ_CPR_REG_REDO_GEN         0x14Cu
 #define FJ_CPR_REG_FREE_PLACES      0x150u
+#define FJ_CPR_REG_RESTORE_STATUS   0x160u
+#define FJ_CPR_REG_RESTORE_SEQ_LO   0x164u
+#define FJ_CPR_REG_RESTORE_SEQ_HI   0x168u
 
 #define FJ_CPR_REGION_STRIDE        16u
 #define FJ_CPR_NUM_COUNTERS         16u
@@ -216,6 +219,32 @@
 #define FJ_CPR_RST_FOLDING_POS      10u
 #define FJ_CPR_RST_CAPTURE_POS      11u
 #define FJ_CPR_RST_SB_SLOT_POS      12u
+
+/* -----------------------------------------------------------------------------
+ * RESTORE_STATUS
+ * -----------------------------------------------------------------------------
+ */
+#define FJ_CPR_RS_STATE_POS         0u
+#define FJ_CPR_RS_STATE_MSK         (0x3u << FJ_CPR_RS_STATE_POS)
+#define FJ_CPR_RS_SLOT_POS          2u
+#define FJ_CPR_RS_PREFIX_POS        3u
+#define FJ_CPR_RS_PREFIX_MSK        (0x7u << FJ_CPR_RS_PREFIX_POS)
+#define FJ_CPR_RS_CHAIN_POS         6u
+#define FJ_CPR_RS_CHAIN_MSK         (0x7u << FJ_CPR_RS_CHAIN_POS)
+#define FJ_CPR_RS_VALID_POS         9u
+#define FJ_CPR_RS_VALID_MSK         (0x7u << FJ_CPR_RS_VALID_POS)
+#define FJ_CPR_RS_OTHER_POS         12u
+#define FJ_CPR_RS_OTHER_LEN_POS     13u
+#define FJ_CPR_RS_OTHER_LEN_MSK     (0x7u << FJ_CPR_RS_OTHER_LEN_POS)
+#define FJ_CPR_RS_DETAIL_POS        16u
+#define FJ_CPR_RS_DETAIL_MSK        (0x7u << FJ_CPR_RS_DETAIL_POS)
+#define FJ_CPR_RS_POSITION_POS      20u
+#define FJ_CPR_RS_POSITION_MSK      (0xFu << FJ_CPR_RS_POSITION_POS)
+
+#define FJ_CPR_RSTATE_NONE          0u
+#define FJ_CPR_RSTATE_RUNNING       1u
+#define FJ_CPR_RSTATE_DONE          2u
+#define FJ_CPR_RSTATE_FAILED        3u
 
 /* -----------------------------------------------------------------------------
  * Programming error codes (PROG_ERR)

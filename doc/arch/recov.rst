@@ -10,17 +10,22 @@ fj_recov Recovery Sequencer
 ========
 
 ``fj_recov`` takes events from the sixteen error lines, applies the policy
-of each event's class and runs undo rollbacks. It is built from three
-modules:
+of each event's class, runs undo rollbacks and, in redo builds, controls
+restores from MRAM. It is built from the modules below:
 
 * ``fj_recov_intake`` latches events and picks the next one to serve,
-* ``fj_recov`` holds the policy server, the rollback sequencer, the freeze
-  state and the event output,
-* ``fj_recov_replay`` reads, checks and writes back undo records.
+* ``fj_recov_server`` serves software requests and intake events by their
+  policy, holds one waiting request and the freeze state,
+* ``fj_recov_avail`` finds the rollback depths that are available,
+* ``fj_recov`` holds the rollback sequencer and the event output,
+* ``fj_recov_replay`` reads, checks and writes back undo records,
+* ``fj_recov_restore`` starts, restarts and ends a run of the restore
+  engine, and merges its DRAM writes with those of the replay.
 
-Types and ring helpers shared by these modules are in ``fj_recov_pkg``.
-The build parameter ``REDO_EN`` selects the behaviour on a failing record
-(section 5).
+The restore engine ``fj_restore`` sits beside ``fj_recov`` at the top
+level. Types and ring helpers shared by these modules are in
+``fj_recov_pkg``. The build parameter ``REDO_EN`` selects the behaviour on
+a failing record (section 5) and enables restores (section 6).
 
 2 Ports
 =======
@@ -51,6 +56,14 @@ Every port is listed below. Pulses are one cycle wide. Types are from
      - in
      - 1, 4
      - Software rollback pulse and depth
+   * - ``i_sw_restore``, ``i_sw_position``
+     - in
+     - 1, 4
+     - Software restore pulse and position
+   * - ``i_enable``
+     - in
+     - 1
+     - Engine enabled; a REDO policy is refused while low
    * - ``o_rb_req``, ``i_rb_quiesced``, ``o_rb_done``
      - out, in, out
      - 1
@@ -101,8 +114,35 @@ Every port is listed below. Pulses are one cycle wide. Types are from
      - Counter pulses
    * - ``o_irq_event``
      - out
-     - 17
+     - 18
      - Interrupt pulses, bits ``IRQ_*``
+   * - ``o_restore``
+     - out
+     - 1
+     - A restore is pending or running (``STATUS.RESTORE``)
+   * - ``i_mram_idle``
+     - in
+     - 1
+     - Every MRAM write of the redo path has completed
+   * - ``o_rs_start``, ``o_rs_position``, ``o_rs_abandon``
+     - out
+     - 1, 4, 1
+     - Restore engine control (``i_start``, ``i_position``, ``i_abandon``)
+   * - ``i_rs_busy``, ``i_rs_done``, ``i_rs_ok``
+     - in
+     - 1
+     - Restore engine ``o_busy``, ``o_done`` and ``o_result.ok``
+   * - ``o_rs_clear``, ``i_rs_clear_done``
+     - out, in
+     - 1
+     - After a restore that succeeded, the build slots are formatted, the
+       ring is cleared and a new redo generation starts from the written
+       superblock. The done pulse follows when all of it has finished
+   * - ``i_rs_dram_*``, ``o_rs_dram_*``
+     - 
+     - memory client
+     - Restore engine DRAM writes (AW, W, B valid), merged onto this unit's
+       client. The B payload is ``i_dram_b``
 
 3 Error intake and policy
 =========================
@@ -132,8 +172,9 @@ follows the table below.
    * - ``UNDO``
      - Interrupt ``ERR_EVENT`` and a rollback of ``DEPTH`` (section 4)
    * - ``REDO``
-     - ``EV_ROLLBACK_REFUSED`` with detail 4 and interrupt ``ROLLBACK_FAILED``,
-       because redo recovery is not built in this release
+     - A restore with ``DEPTH`` as position (section 6). It is refused with
+       ``EV_ROLLBACK_REFUSED`` and interrupt ``ROLLBACK_FAILED``, with
+       detail 4 when ``REDO_EN`` = 0 and detail 1 while ``i_enable`` is low
    * - ``FREEZE``
      - ``o_freeze`` is set, ``EV_FREEZE`` is logged and interrupt ``FROZEN``
        is raised. The freeze holds until ``i_unfreeze``
@@ -141,8 +182,10 @@ follows the table below.
      - Treated as ``LOG``
 
 A software rollback (``i_sw_rollback``) takes the same path as an ``UNDO``
-action but logs no ``EV_ERR_INTAKE`` and raises no ``ERR_EVENT``. It is
-served before any pending line event.
+action, and a software restore (``i_sw_restore``) the same path as a
+``REDO`` action, but neither logs ``EV_ERR_INTAKE`` or raises
+``ERR_EVENT``. They are served before any pending line event, and a
+waiting request (section 6.2) is served before both.
 
 Events that the sequencer logs for itself carry ``SOURCE`` and ``CLASS``
 zero. ``GIN`` is always ``i_epoch.gin`` at the time the event leaves.
@@ -292,8 +335,9 @@ The outcome of a failing record depends on the build, as shown below.
      - The replay stops at the failing record. Records before it in replay
        order are restored, so DRAM is partly rolled back. ``EV_RECORD_BAD``
        (address = record address) and ``EV_ROLLBACK_ESCALATE`` (detail d)
-       are logged and ``ROLLBACK_FAILED`` is raised. The rollback ends with
-       ``o_filter_clear`` and ``o_rb_done`` but without truncation.
+       are logged, and a restore with position 0 follows under the same
+       quiesce (section 6). The rollback ends with ``o_filter_clear``,
+       ``ROLLBACK_FAILED`` and ``o_rb_done`` but without truncation.
    * - ``REDO_EN = 0``
      - The check pass of 5.4 runs before any write. On a failure ``EV_RECORD_BAD`` and ``EV_ROLLBACK_REFUSED`` (detail 2)
        are logged, ``ROLLBACK_FAILED`` is raised and the quiesce is
@@ -305,7 +349,79 @@ build. It is logged as ``EV_RECORD_BAD`` with detail ``RBAD_AXI`` and the
 line address, followed by ``EV_ROLLBACK_ESCALATE``, and ends as a failing
 record of the full build.
 
-6 Performance
+6 Restore
+=========
+
+6.1 Sequence
+------------
+
+A restore request in Idle raises the quiesce as for a rollback and waits for
+the drain. The sequencer then hands the position to ``fj_recov_restore``,
+which waits for ``i_mram_idle`` and an idle engine and pulses
+``o_rs_start``. When the engine reports ``i_rs_done`` with ``i_rs_ok``,
+``o_rs_clear`` pulses and the release waits for ``i_rs_clear_done``. A
+failed restore ends without the clear. The release cycle carries the
+signals below.
+
+.. list-table:: End of a restore
+   :header-rows: 1
+
+   * - Signal
+     - Value in the release cycle
+   * - ``o_filter_clear``
+     - 1 after a restore that succeeded, or after an escalation
+   * - ``o_truncate_valid``, ``o_cnt_rollback``
+     - 0
+   * - ``o_rb_done``
+     - 1
+   * - ``o_irq_event``
+     - ``RESTORE_DONE`` or ``RESTORE_FAILED``, and ``ROLLBACK_FAILED`` after
+       an escalation
+
+The engine logs ``RESTORE_OTHER``, ``RESTORE_DONE`` and ``RESTORE_FAILED``
+on its own event port, so ``fj_recov`` logs no event for a restore. Every
+write of the engine answered OKAY pulses ``o_cnt_restored``. The DRAM
+client belongs to the engine from the start of the restore control to its
+end and to the replay otherwise. Neither has a burst or a response open at
+the change.
+
+6.2 Requests during a rollback or a restore
+-------------------------------------------
+
+The table below gives the outcome of a request that is served while the
+sequencer is busy.
+
+.. list-table:: Arbitration
+   :header-rows: 1
+
+   * - Running
+     - Request
+     - Outcome
+   * - Undo rollback
+     - ``REDO``
+     - The replay is abandoned (``EV_ROLLBACK_ABANDON``) and the restore
+       runs under the same quiesce, without a rollback interrupt
+   * - Undo rollback
+     - ``UNDO``
+     - Section 4.3
+   * - Restore, before the engine has ended
+     - ``REDO`` with a larger position
+     - ``o_rs_abandon``, the engine drains, and it starts again with the
+       new position
+   * - Restore
+     - Any other ``UNDO`` or ``REDO``
+     - Waits. One request waits at a time. A ``REDO`` replaces an ``UNDO``,
+       and a larger value replaces a smaller one of the same action. It is
+       served when the sequencer is idle again
+   * - Either
+     - ``FREEZE``
+     - Applied after the release
+
+A restore that is pending but not yet handed to the engine takes a larger
+position directly. An ``UNDO`` that waited through a restore is normally
+refused with detail 1, because the restore has emptied the ring.
+
+7 Performance
 =============
 
 Each restored line costs five read beats and four write beats. The table
@@ -331,7 +447,7 @@ close to the five read beats of a record. The build reads every record
 twice, so its overall rate cannot meet one line every 10 cycles, while its
 write pass does.
 
-7 Assertions
+8 Assertions
 ============
 
 The assertions below are compiled with ``FJ_ASSERT``.
@@ -364,8 +480,14 @@ The assertions below are compiled with ``FJ_ASSERT``.
      - ``o_rb_done`` and a low ``o_block`` follow the release state
    * - ``fj_recov_intake``
      - A served line was pending
+   * - ``fj_recov_server``
+     - One request served at a time, no waiting request in the undo-only
+       build
+   * - ``fj_recov_restore``
+     - Restore writes only during a restore, replay writes never during
+       one, no start while the engine is busy
 
-8 Verification
+9 Verification
 ==============
 
 ``dv/unit/recov/run.sh`` runs ``tb_recov`` for both builds on Verilator
@@ -373,8 +495,10 @@ and Icarus. A DRAM model returns reads of different IDs in random order and
 reads of one ID in order, after a fixed latency, with optional
 backpressure, and applies write-backs. It accepts record reads of one record
 or of several whole records within a page, and an injected read error hits
-the beats of one record. The
-testbench fills the ring with records whose CRC comes from its own
+the beats of one record. A model of the restore engine runs for a set
+number of cycles, writes a set number of lines through the restore DRAM
+port and reports a set result, and a model of the clear empties the
+segment table. The testbench fills the ring with records whose CRC comes from its own
 table-driven CRC-32C, keeps a shadow memory and snapshots it at each
 interval start. The cases are listed below.
 
@@ -408,4 +532,20 @@ interval start. The cases are listed below.
    * - Write-back error response
      - ``EV_RECORD_BAD`` with ``RBAD_AXI`` and the line, no truncation
    * - 600 records at latency 40
-     - Rates of section 6, undo-only check pass read in page bursts
+     - Rates of section 7, undo-only check pass read in page bursts
+   * - Software restore with five engine writes, a failing restore
+     - One start at the position, clear, filter clear, five lines counted
+       and in DRAM, ``RESTORE_DONE`` only, or ``RESTORE_FAILED`` and no
+       clear. Undo-only build: ``EV_ROLLBACK_REFUSED`` detail 4
+   * - ``REDO`` policy, and ``REDO`` while disabled
+     - A start at the policy depth, or ``EV_ROLLBACK_REFUSED`` detail 1
+   * - Failing record in the full build (every corruption case)
+     - A restore with position 0 after ``EV_ROLLBACK_ESCALATE``
+   * - ``REDO`` with a larger position, then an ``UNDO`` and a smaller
+       ``REDO`` during a restore
+     - One abandon, starts at 1, 3 and then the waiting 2, every event
+       logged
+   * - ``UNDO`` during a restore
+     - Refused with detail 1 after the release
+   * - ``REDO`` during an undo rollback
+     - ``EV_ROLLBACK_ABANDON``, a restore, ``RESTORE_DONE`` only

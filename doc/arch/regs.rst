@@ -12,12 +12,14 @@ fj_regs Register Block
 ``fj_regs`` is the APB4 slave of the engine. It holds the register map of
 the interface specification, runs the programming checks when the engine
 is enabled, raises interrupts, keeps the counters and writes the error log.
-It is built from three modules:
+It is built from five modules:
 
-* ``fj_regs`` decodes APB, holds the registers and the enable state, and
-  drives the interrupt, counter and scrub logic,
+* ``fj_regs`` holds the registers, the enable state and the commands,
+* ``fj_regs_dec`` decodes the APB address,
 * ``fj_regs_check`` runs the start-time checks in sequence,
-* ``fj_regs_log`` queues events and writes them into the log RAM.
+* ``fj_regs_log`` queues events and writes them into the log RAM,
+* ``fj_regs_irq`` holds the interrupt status, the counters and the scrub
+  tick.
 
 Parameters are ``REDO_EN`` and ``CONSOLIDATOR_EN`` (both shown in
 ``BUILD``) and ``N_EV``, the number of event sources wired to the block.
@@ -83,6 +85,24 @@ Types are from ``fj_cpr_pkg``.
      - out
      - 1
      - ``CMD.UNFREEZE``
+   * - ``o_sw_restore``, ``o_sw_position``
+     - out
+     - 1, 4
+     - ``CMD.RESTORE`` accepted, with its position
+   * - ``o_start_restore``
+     - out
+     - 1
+     - The start in progress was asked for by ``CMD.RESTORE`` and must leave
+       MRAM as it is (no steps of 10.4)
+   * - ``i_restore``
+     - in
+     - 1
+     - ``STATUS.RESTORE`` (``o_restore`` of ``fj_recov``)
+   * - ``i_rs_result``
+     - in
+     - ``rs_result_t``
+     - Result of the last restore, for ``RESTORE_STATUS`` and
+       ``RESTORE_SEQ_LO/HI``
    * - ``o_policy``
      - out
      - ``policy_t`` [4]
@@ -125,11 +145,11 @@ Types are from ``fj_cpr_pkg``.
      - Event pulses, one source per index
    * - ``i_cnt``
      - in
-     - 11
+     - 16
      - Counter pulses, bit n for ``CNTn``, any number of cycles in a row
    * - ``i_irq_set``
      - in
-     - 17
+     - 18
      - Interrupt pulses, bits ``IRQ_*``
 
 3 Registers
@@ -225,8 +245,23 @@ the first rule that applies decides.
      - Otherwise
      - ``o_sw_rollback`` with ``o_sw_depth``
    * - ``RESTORE``
-     - Always
+     - ``REDO_EN`` = 0
      - ``PERR_NOT_BUILT``
+   * - ``RESTORE``
+     - Checking or Starting
+     - ``PERR_BUSY``
+   * - ``RESTORE``
+     - Off and ``i_redo_busy`` high
+     - ``PERR_BUSY``
+   * - ``RESTORE``
+     - Off
+     - Checks start, as for ``CTRL.ENABLE``
+   * - ``RESTORE``
+     - ``i_rollback`` high
+     - ``PERR_BUSY``
+   * - ``RESTORE``
+     - Otherwise
+     - ``o_sw_restore`` with ``o_sw_position``
    * - ``UNFREEZE``
      - Always
      - ``o_unfreeze``
@@ -234,6 +269,17 @@ the first rule that applies decides.
 Every rejection sets ``PROG_ERR``, raises interrupt ``PROG_ERR`` and logs
 ``EV_PROG_ERR`` with the code as ``DETAIL``. A rejection in the same cycle
 as a write to ``PROG_ERR`` wins over the clear.
+
+A ``RESTORE`` written in Off runs the checks and the start like a write of
+``CTRL.ENABLE``, with ``o_start_restore`` high from the command until the
+start has ended. When ``i_start_done`` arrives, ``o_sw_restore`` pulses
+with the position of the command. A failed check or start leaves the state
+Off and no restore follows.
+
+``RESTORE_STATUS`` is built from ``i_restore`` and ``i_rs_result`` by the
+package function ``rs_status_word``. Its state reads running while
+``i_restore`` is high, and otherwise done or failed once the engine has
+reported a result.
 
 3.4 Policies
 ------------
@@ -333,7 +379,7 @@ testbench. The cases are listed below.
 
    * - Case
      - Expected result
-   * - Reset value of all 58 registers
+   * - Reset value of all 71 registers
      - Table values, no wait state
    * - Full and single-lane writes to every register
      - RW bits follow the lanes, RO and reserved bits unchanged
@@ -348,6 +394,13 @@ testbench. The cases are listed below.
      - Value kept, ``PERR_CHANGE_ENABLED``
    * - Commands in each state
      - Pulses or the codes of 3.3
+   * - ``RESTORE`` in Off with a failing check, with passing checks, then
+       a plain start
+     - Code 11 and no start, or a start with ``o_start_restore`` and the
+       restore pulse after ``i_start_done``, then no restore mark
+   * - ``RESTORE_STATUS`` and ``RESTORE_SEQ`` for running, failed, done and
+       no result
+     - Field values of 6.2
    * - Three sources in one cycle, each source eight cycles back to back,
        all sources five cycles back to back
      - Entry fields and serial numbers in arrival order, then source order,
@@ -368,6 +421,6 @@ testbench. The cases are listed below.
 
 ``dv/unit/regmap/run.sh`` builds ``tb_regmap`` with Verilator. A C file
 includes ``sw/fj_cpr_regs.h`` and returns its values over DPI-C by package
-name. The testbench compares all 136 ``REG_*`` offsets, field positions,
+name. The testbench compares all 186 ``REG_*`` offsets, field positions,
 interrupt bits, counter indices and codes of ``fj_cpr_pkg`` with the C side
 and checks that the C table holds no other name.

@@ -24,17 +24,22 @@ The engine is split into the modules below.
    * - Module
      - Function
    * - ``fj_restore``
-     - Sequencer, result cache, choice, new superblock image, events, AR merge
+     - Sequencer of the validate and apply passes, run launch and stop
+   * - ``fj_restore_choice``
+     - Entry result cache, choice, new superblock image, results, events
+   * - ``fj_restore_ar``
+     - MRAM read merge and read data steering by IID
    * - ``fj_restore_sb``
      - Reads and checks both slots, writes one superblock with its CRC
    * - ``fj_restore_walk``
      - Interior node walk of one arena trie, node checks
    * - ``fj_restore_leaf``
-     - Leaf reads and checks, line jobs from leaves or from a base area
+     - Leaf reads and checks, line jobs from leaves or from a base area, base
+       area addresses
    * - ``fj_restore_line``
      - Line and tag reads, tag checks, DRAM writes of restored lines
    * - ``fj_restore_pkg``
-     - Sizes, IIDs, failure details, job and leaf types
+     - Sizes, IIDs, failure details, job and leaf types, arena addresses
 
 A run checks one source: the base area of a superblock or one chain entry.
 The walk, leaf and line units form one pipeline, and the sequencer waits
@@ -88,15 +93,13 @@ The engine has the ports below, besides ``i_clk`` and ``i_rst_n``.
    * - ``o_busy``
      - out
      - A restore is running or an event is still queued
-   * - ``o_done``, ``o_ok``, ``o_fail_detail``
+   * - ``o_done``
      - out
-     - Pulse at the end, with the result and the failure detail (table 4)
-   * - ``o_chosen_slot``, ``o_prefix_len``, ``o_chosen_seq``
+     - Pulse at the end of a restore that was not abandoned
+   * - ``o_result``
      - out
-     - The chosen recovery point, held until the next start
-   * - ``o_other_valid``, ``o_other_prefix_len``, ``o_other_seq``
-     - out
-     - The recovery point of the other superblock, if it gives one
+     - ``rs_result_t``, held from the end to the next start. The fields
+       are listed below
    * - ``o_new_sb``, ``o_new_slot``
      - out
      - The second superblock as written, with its CRC, and its slot
@@ -115,7 +118,29 @@ The engine has the ports below, besides ``i_clk`` and ``i_rst_n``.
      - DRAM client: AW, W and B of restored lines, IID the write tag
 
 W beats of a DRAM line leave only after its AW has been accepted. The unit
-keeps no state between restores other than its results.
+keeps no state between restores other than its results, which are listed
+below.
+
+.. list-table:: Result fields
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``ended``, ``ok``, ``detail``
+     - The restore has ended, without failure, and the failure detail
+       (table 4). Set at the end, cleared at the start
+   * - ``slot``, ``prefix``, ``seq``
+     - Chosen slot, prefix length and sequence number
+   * - ``chain_len``, ``valid_len``
+     - Chain length of the chosen superblock and its valid prefix
+   * - ``other``, ``other_len``, ``other_seq``
+     - The other superblock gives a recovery point, its prefix length and
+       sequence number
+   * - ``position``
+     - The position p of the restore
+
+The recovery sequencer starts the engine, abandons it for a larger
+position and clears the undo state after it (``doc/arch/recov.rst``).
 
 3 Validate pass
 ===============
@@ -181,9 +206,12 @@ line), and no beat had an error response. Slots are checked and freed in
 order.
 
 The first failure stops the run. The walk and leaf units stop issuing, every
-outstanding response is drained, and the entry or base area fails. The
-valid prefix of a superblock ends before its first failing entry, and a base
-area that fails leaves the superblock without a recovery point.
+outstanding response is drained, and the entry or base area fails. Leaf
+buffers that are still held at the stop are closed with the run and freed by
+the next start, so they never emit a line job after the stop has been
+released. A restore leaves its idle state only when the three units are
+idle. The valid prefix of a superblock ends before its first failing entry,
+and a base area that fails leaves the superblock without a recovery point.
 
 4 Choice and results
 ====================
@@ -243,6 +271,8 @@ The modules carry the concurrent assertions below under ``FJ_ASSERT``.
      - Valid and payload stay stable until ready
    * - ``a_start_idle``, ``a_request_idle``
      - A start or request only while idle
+   * - ``a_choose_once``
+     - The choice and the end of a restore never fall in one cycle
    * - ``a_r_expected``, ``a_r_last``, ``a_r_slot_open``, ``a_r_known``,
        ``a_b_expected``
      - Responses match an outstanding request and its length
@@ -298,17 +328,15 @@ no backpressure.
 
    * - Run
      - Result
-   * - Verilator 5.052, seed 1, directed cases (``+quick``)
+   * - Verilator 5.052, seeds 1 to 3, directed and six random cases each
      - Pass
-   * - Verilator 5.052, seed 1, random cases
-     - Fails: in the second random case no recovery point is found where
-       the reference expects prefix 2 of slot 0
-   * - Verilator 5.052, throughput (``+rate``)
-     - 6.55 cycles per line with base and half the lines, 6.63 with a full
-       trie and no base
+   * - Verilator 5.052, throughput (``+rate``, seed 1)
+     - 6.55 cycles per line (0.153 lines per cycle) with base and half the
+       lines, 6.63 (0.151) with a full trie and no base
    * - Verilator 5.052, sampled sweep
      - Every injected error detected: 31 of 31 superblock bursts, 70 of 70
        leaf bits and 31 of 31 leaf bursts, 137 of 137 root bits and 31 of
        31 root bursts
-   * - Icarus Verilog 13, seed 1
-     - Fails: the first restore does not leave the superblock read
+   * - Icarus Verilog 13, seed 1, directed cases (``+quick``)
+     - The first two cases pass; the run did not finish within the time
+       available on a loaded machine

@@ -389,6 +389,8 @@ package fj_cpr_pkg;
     logic [23:0]               meta_int_nodes;
     logic [31:0]               undo_period;
     logic [6:0]                redo_ratio;
+    logic [7:0]                minute_ratio;
+    logic [7:0]                hour_ratio;
     logic [31:0]               quiesce_timeout;
     logic [31:0]               scrub_period;
     ma_t                       mram_base_image;
@@ -474,6 +476,9 @@ package fj_cpr_pkg;
   localparam logic [11:0] REG_SB_SEQ_HI       = 12'h148;
   localparam logic [11:0] REG_REDO_GEN        = 12'h14C;
   localparam logic [11:0] REG_FREE_PLACES     = 12'h150;
+  localparam logic [11:0] REG_RESTORE_STATUS  = 12'h160;
+  localparam logic [11:0] REG_RESTORE_SEQ_LO  = 12'h164;
+  localparam logic [11:0] REG_RESTORE_SEQ_HI  = 12'h168;
 
   // Region block: BASE_LO, BASE_HI, PAGES at 16-byte steps
   localparam int unsigned REGION_STRIDE = 16;
@@ -556,6 +561,61 @@ package fj_cpr_pkg;
   localparam int unsigned RST_FOLDING    = 10;
   localparam int unsigned RST_CAPTURE    = 11;
   localparam int unsigned RST_SB_SLOT    = 12;
+
+  // RESTORE_STATUS
+  localparam int unsigned RS_STATE_LSB     = 0;
+  localparam int unsigned RS_SLOT          = 2;
+  localparam int unsigned RS_PREFIX_LSB    = 3;
+  localparam int unsigned RS_CHAIN_LSB     = 6;
+  localparam int unsigned RS_VALID_LSB     = 9;
+  localparam int unsigned RS_OTHER         = 12;
+  localparam int unsigned RS_OTHER_LEN_LSB = 13;
+  localparam int unsigned RS_DETAIL_LSB    = 16;
+  localparam int unsigned RS_POSITION_LSB  = 20;
+
+  typedef enum logic [1:0] {
+    RSTATE_NONE    = 2'd0,
+    RSTATE_RUNNING = 2'd1,
+    RSTATE_DONE    = 2'd2,
+    RSTATE_FAILED  = 2'd3
+  } rs_state_e;
+
+  // Result of the last restore, held until the next one starts
+  typedef struct packed {
+    logic [63:0] other_seq;
+    logic [63:0] seq;
+    logic [3:0]  position;
+    logic [2:0]  detail;
+    logic [2:0]  other_len;
+    logic        other;
+    logic [2:0]  valid_len;
+    logic [2:0]  chain_len;
+    logic [2:0]  prefix;
+    logic        slot;
+    logic        ok;
+    logic        ended;
+  } rs_result_t;
+
+  // RESTORE_STATUS as read by software
+  function automatic logic [31:0] rs_status_word(logic running, rs_result_t res);
+    logic [31:0] word;
+    rs_state_e   state;
+    state = RSTATE_NONE;
+    if (running) state = RSTATE_RUNNING;
+    else if (res.ended && res.ok) state = RSTATE_DONE;
+    else if (res.ended) state = RSTATE_FAILED;
+    word                      = '0;
+    word[RS_STATE_LSB+:2]     = state;
+    word[RS_SLOT]             = res.slot;
+    word[RS_PREFIX_LSB+:3]    = res.prefix;
+    word[RS_CHAIN_LSB+:3]     = res.chain_len;
+    word[RS_VALID_LSB+:3]     = res.valid_len;
+    word[RS_OTHER]            = res.other;
+    word[RS_OTHER_LEN_LSB+:3] = res.other_len;
+    word[RS_DETAIL_LSB+:3]    = res.detail;
+    word[RS_POSITION_LSB+:4]  = res.position;
+    return word;
+  endfunction
 
   // Programming error codes (PROG_ERR)
   typedef enum logic [7:0] {

@@ -21,6 +21,9 @@ module fj_recov
     input  policy_t   [ERR_CLASSES-1:0] i_policy,
     input  logic                        i_sw_rollback,
     input  logic      [    DEPTH_W-1:0] i_sw_depth,
+    input  logic                        i_sw_restore,
+    input  logic      [    DEPTH_W-1:0] i_sw_position,
+    input  logic                        i_enable,
     output logic                        o_rb_req,
     input  logic                        i_rb_quiesced,
     output logic                        o_rb_done,
@@ -65,10 +68,26 @@ module fj_recov
     output logic                        o_cnt_rollback,
     output logic                        o_cnt_restored,
     output logic                        o_cnt_err_event,
-    output logic      [      IRQ_W-1:0] o_irq_event
+    output logic      [      IRQ_W-1:0] o_irq_event,
+    output logic                        o_restore,
+    input  logic                        i_mram_idle,
+    output logic                        o_rs_start,
+    output logic      [    DEPTH_W-1:0] o_rs_position,
+    output logic                        o_rs_abandon,
+    input  logic                        i_rs_busy,
+    input  logic                        i_rs_done,
+    input  logic                        i_rs_ok,
+    output logic                        o_rs_clear,
+    input  logic                        i_rs_clear_done,
+    input  logic                        i_rs_dram_aw_valid,
+    output logic                        o_rs_dram_aw_ready,
+    input  mem_a_t                      i_rs_dram_aw,
+    input  logic                        i_rs_dram_w_valid,
+    output logic                        o_rs_dram_w_ready,
+    input  mem_w_t                      i_rs_dram_w,
+    output logic                        o_rs_dram_b_valid
 );
 
-  localparam int unsigned LINE_IDX_W = $clog2(ERR_LINES);
   localparam int unsigned RBAD_W = RBAD_AXI + 1;
 
   typedef enum logic [3:0] {
@@ -82,152 +101,67 @@ module fj_recov
     SQ_STOP,
     SQ_EV1,
     SQ_EV2,
+    SQ_RESTORE,
     SQ_RELEASE
   } sq_state_e;
-
-  typedef enum logic [1:0] {
-    SV_IDLE,
-    SV_LOG,
-    SV_ACT,
-    SV_EMIT
-  } sv_state_e;
-
-  // Event without the interval number, which is added when it leaves
-  typedef struct packed {
-    event_e      code;
-    logic [3:0]  source;
-    logic [1:0]  err_class;
-    logic [15:0] detail;
-    pa_t         addr;
-  } ev_t;
-
-  function automatic ev_t make_ev(event_e code, logic [15:0] detail);
-    ev_t ev;
-    ev        = '0;
-    ev.code   = code;
-    ev.detail = detail;
-    return ev;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Available rollback depths
   // ---------------------------------------------------------------------------
-  logic [ RETAINED-1:0] depth_ok;
-  logic [ RETAINED-1:0] depth_ok_r;
-  logic [SEG_CNT_W-1:0] retained_r;
+  logic [RETAINED-1:0] depth_ok_r;
 
-  logic [ RETAINED-1:0] seg_aborted;
-  logic                 mark_due;
-  logic [ RETAINED-1:0] depth_aborted;
-  logic [  SEG_CNT_W:0] depth_count;
-
-  for (genvar k = 0; k < RETAINED; k++) begin : g_aborted
-    assign seg_aborted[k] = i_seg[k].aborted;
-  end
-
-  // The new interval counts as depth 1 from the advance, but the writer opens
-  // its segment only when the mark arrives. Until then the table is read one
-  // place deeper, so the retained count does not lag the advance.
-  assign mark_due = (i_seg_count != '0) && (i_epoch.gin != i_seg[0].gin);
-
-  always_comb begin
-    if (mark_due) begin
-      depth_aborted = {seg_aborted[RETAINED-2:0], 1'b0};
-      depth_count   = {1'b0, i_seg_count} + 1'b1;
-    end else begin
-      depth_aborted = seg_aborted;
-      depth_count   = {1'b0, i_seg_count};
-    end
-  end
-
-  always_comb begin
-    logic clean;
-    clean = 1'b1;
-    for (int d = 1; d <= RETAINED; d++) begin
-      clean = clean && !depth_aborted[d-1];
-      depth_ok[d-1] = clean && ((SEG_CNT_W + 1)'(d) <= depth_count) && (7'(d) <= i_cfg.redo_ratio);
-    end
-  end
-
-  function automatic logic depth_valid(logic [DEPTH_W-1:0] depth, logic [RETAINED-1:0] ok);
-    return (depth != '0) && (depth <= DEPTH_W'(RETAINED)) && ok[SEG_IDX_W'(depth-1'b1)];
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      depth_ok_r <= '0;
-      retained_r <= '0;
-    end else begin
-      depth_ok_r <= depth_ok;
-      retained_r <= '0;
-      for (int d = 0; d < RETAINED; d++) begin
-        if (depth_ok[d]) retained_r <= SEG_CNT_W'(d + 1);
-      end
-    end
-  end
-
-  assign o_retained = retained_r;
-
-  // ---------------------------------------------------------------------------
-  // Error intake
-  // ---------------------------------------------------------------------------
-  logic                        in_valid;
-  logic                        in_take;
-  logic       [LINE_IDX_W-1:0] in_line;
-  err_class_e                  in_class;
-
-  fj_recov_intake u_intake (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_err_valid(i_err_valid),
-      .i_err_class(i_err_class),
-      .i_err_mask (i_err_mask),
-      .o_valid    (in_valid),
-      .i_take     (in_take),
-      .o_line     (in_line),
-      .o_class    (in_class)
+  fj_recov_avail u_avail (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_redo_ratio(i_cfg.redo_ratio),
+      .i_seg       (i_seg),
+      .i_seg_count (i_seg_count),
+      .i_gin       (i_epoch.gin),
+      .o_depth_ok  (depth_ok_r),
+      .o_retained  (o_retained)
   );
 
   // ---------------------------------------------------------------------------
   // Shared declarations
   // ---------------------------------------------------------------------------
-  sq_state_e                   sq_state_r;
-  logic       [   DEPTH_W-1:0] run_depth_r;
-  logic                        deeper_pend_r;
-  logic       [   DEPTH_W-1:0] deeper_depth_r;
-  logic                        sq_accepting;
-  logic                        sq_start;
-  logic                        sq_deeper;
-  logic       [   DEPTH_W-1:0] req_depth;
+  sq_state_e               sq_state_r;
+  logic      [DEPTH_W-1:0] run_depth_r;
+  logic                    deeper_pend_r;
+  logic      [DEPTH_W-1:0] deeper_depth_r;
+  logic                    sq_accepting;
+  logic                    sq_start;
+  logic                    sq_deeper;
+  logic      [DEPTH_W-1:0] req_depth;
+  logic                    rs_pend_r;
+  logic      [DEPTH_W-1:0] rs_pos_r;
+  logic                    rs_mode;
+  logic                    rs_go;
+  logic                    rs_accepting;
+  logic      [DEPTH_W-1:0] rs_pos;
+  logic                    rs_deeper;
+  logic                    rs_switch;
+  logic                    rs_raise;
+  logic                    sq_start_rs;
+  logic                    rs_end;
+  logic                    rs_ok;
 
-  sv_state_e                   sv_state_r;
-  logic       [LINE_IDX_W-1:0] sv_line_r;
-  err_class_e                  sv_class_r;
-  policy_t                     sv_policy_r;
-  ev_t                         sv_ev_r;
-  logic                        sw_pend_r;
-  logic       [   DEPTH_W-1:0] sw_depth_r;
+  logic                    seq_ev_req;
+  ev_t                     seq_ev;
+  logic                    srv_ev_req;
+  ev_t                     srv_ev;
+  logic                    frz_ev_req;
+  logic                    seq_grant;
+  logic                    srv_grant;
+  logic                    frz_grant;
 
-  logic                        freeze_r;
-  logic                        freeze_pend_r;
-
-  logic                        seq_ev_req;
-  ev_t                         seq_ev;
-  logic                        srv_ev_req;
-  ev_t                         srv_ev;
-  logic                        frz_ev_req;
-  logic                        seq_grant;
-  logic                        srv_grant;
-  logic                        frz_grant;
-
-  logic       [     IRQ_W-1:0] irq_nxt;
+  logic      [  IRQ_W-1:0] irq_nxt;
 
   // ---------------------------------------------------------------------------
   // Event output, one entry a cycle
   // ---------------------------------------------------------------------------
-  logic                        ev_valid_r;
-  log_ent_t                    ev_r;
-  ev_t                         ev_pick;
+  logic                    ev_valid_r;
+  log_ent_t                ev_r;
+  ev_t                     ev_pick;
 
   assign seq_grant = seq_ev_req;
   assign srv_grant = srv_ev_req && !seq_ev_req;
@@ -260,128 +194,56 @@ module fj_recov
   assign o_ev       = ev_r;
 
   // ---------------------------------------------------------------------------
-  // Policy server
+  // Intake and policy server
   // ---------------------------------------------------------------------------
-  logic [DEPTH_W-1:0] deepest;
-  logic               req_valid;
+  logic srv_irq_err_event;
+  logic srv_irq_refused;
+  logic srv_cnt_err_event;
 
-  assign deepest   = deeper_pend_r ? deeper_depth_r : run_depth_r;
-  assign req_depth = sv_policy_r.depth;
-  assign req_valid = depth_valid(req_depth, depth_ok_r);
-  assign in_take   = (sv_state_r == SV_IDLE) && !sw_pend_r && in_valid;
+  fj_recov_server #(
+      .REDO_EN(REDO_EN)
+  ) u_server (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_err_valid    (i_err_valid),
+      .i_err_class    (i_err_class),
+      .i_err_mask     (i_err_mask),
+      .i_policy       (i_policy),
+      .i_sw_rollback  (i_sw_rollback),
+      .i_sw_depth     (i_sw_depth),
+      .i_sw_restore   (i_sw_restore),
+      .i_sw_position  (i_sw_position),
+      .i_enable       (i_enable),
+      .i_depth_ok     (depth_ok_r),
+      .i_sq_idle      (sq_state_r == SQ_IDLE),
+      .i_sq_accepting (sq_accepting),
+      .i_deepest      (deeper_pend_r ? deeper_depth_r : run_depth_r),
+      .i_rs_mode      (rs_mode),
+      .i_rs_pend      (rs_pend_r),
+      .i_rs_pend_pos  (rs_pos_r),
+      .i_rs_accepting (rs_accepting),
+      .i_rs_pos       (rs_pos),
+      .o_start        (sq_start),
+      .o_deeper       (sq_deeper),
+      .o_start_rs     (sq_start_rs),
+      .o_rs_deeper    (rs_deeper),
+      .o_rs_raise     (rs_raise),
+      .o_rs_switch    (rs_switch),
+      .o_req_depth    (req_depth),
+      .i_unfreeze     (i_unfreeze),
+      .o_freeze       (o_freeze),
+      .o_frz_req      (frz_ev_req),
+      .i_frz_grant    (frz_grant),
+      .o_ev_req       (srv_ev_req),
+      .o_ev           (srv_ev),
+      .i_ev_grant     (srv_grant),
+      .o_irq_err_event(srv_irq_err_event),
+      .o_irq_refused  (srv_irq_refused),
+      .o_cnt_err_event(srv_cnt_err_event)
+  );
 
-  always_comb begin
-    sq_start   = 1'b0;
-    sq_deeper  = 1'b0;
-    srv_ev_req = 1'b0;
-    srv_ev     = sv_ev_r;
-    if (sv_state_r == SV_LOG) begin
-      srv_ev_req = 1'b1;
-      srv_ev = make_ev(EV_ERR_INTAKE, {4'b0, sv_policy_r.depth, 5'b0, sv_policy_r.action});
-      srv_ev.source = 4'(sv_line_r);
-      srv_ev.err_class = sv_class_r;
-    end
-    if (sv_state_r == SV_EMIT) srv_ev_req = 1'b1;
-    if ((sv_state_r == SV_ACT) && (sv_policy_r.action == ACT_UNDO) && req_valid) begin
-      sq_start  = (sq_state_r == SQ_IDLE);
-      sq_deeper = sq_accepting && (req_depth > deepest);
-    end
-  end
+  assign rs_mode = rs_pend_r || (sq_state_r == SQ_RESTORE);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sv_state_r  <= SV_IDLE;
-      sv_line_r   <= '0;
-      sv_class_r  <= CLASS_LOCKSTEP;
-      sv_policy_r <= '0;
-      sv_ev_r     <= '0;
-      sw_pend_r   <= 1'b0;
-      sw_depth_r  <= '0;
-    end else begin
-      if (i_sw_rollback) begin
-        sw_pend_r  <= 1'b1;
-        sw_depth_r <= i_sw_depth;
-      end
-
-      unique case (sv_state_r)
-        SV_IDLE: begin
-          if (sw_pend_r) begin
-            if (!i_sw_rollback) sw_pend_r <= 1'b0;
-            sv_policy_r.action <= ACT_UNDO;
-            sv_policy_r.depth  <= sw_depth_r;
-            sv_state_r         <= SV_ACT;
-          end else if (in_valid) begin
-            sv_line_r   <= in_line;
-            sv_class_r  <= in_class;
-            sv_policy_r <= i_policy[in_class];
-            sv_state_r  <= SV_LOG;
-          end
-        end
-
-        SV_LOG: begin
-          if (srv_grant) sv_state_r <= SV_ACT;
-        end
-
-        SV_ACT: begin
-          sv_state_r <= SV_IDLE;
-          unique case (sv_policy_r.action)
-            ACT_UNDO: begin
-              if (!req_valid) begin
-                if ((sq_state_r == SQ_IDLE) || sq_accepting) begin
-                  sv_ev_r    <= make_ev(EV_ROLLBACK_REFUSED, REFUSE_DEPTH);
-                  sv_state_r <= SV_EMIT;
-                end else begin
-                  sv_state_r <= SV_ACT;
-                end
-              end else if (!((sq_state_r == SQ_IDLE) || sq_accepting)) begin
-                // The sequencer is ending a rollback; judge again when it is idle
-                sv_state_r <= SV_ACT;
-              end
-            end
-            ACT_REDO: begin
-              sv_ev_r    <= make_ev(EV_ROLLBACK_REFUSED, REFUSE_NOT_BUILT);
-              sv_state_r <= SV_EMIT;
-            end
-            default: ;
-          endcase
-        end
-
-        SV_EMIT: begin
-          if (srv_grant) sv_state_r <= SV_IDLE;
-        end
-
-        default: sv_state_r <= SV_IDLE;
-      endcase
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Freeze
-  // ---------------------------------------------------------------------------
-  logic freeze_set;
-
-  assign freeze_set = (sv_state_r == SV_ACT) && (sv_policy_r.action == ACT_FREEZE);
-  assign frz_ev_req = freeze_pend_r && !freeze_r && (sq_state_r == SQ_IDLE) && !i_unfreeze;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      freeze_r      <= 1'b0;
-      freeze_pend_r <= 1'b0;
-    end else begin
-      if (i_unfreeze) begin
-        freeze_r      <= 1'b0;
-        freeze_pend_r <= 1'b0;
-      end else if (frz_grant) begin
-        freeze_r      <= 1'b1;
-        freeze_pend_r <= 1'b0;
-      end else if (freeze_pend_r && freeze_r) begin
-        freeze_pend_r <= 1'b0;
-      end
-      if (freeze_set) freeze_pend_r <= 1'b1;
-    end
-  end
-
-  assign o_freeze = freeze_r;
 
   // ---------------------------------------------------------------------------
   // Replay engine
@@ -399,6 +261,14 @@ module fj_recov
   replay_res_e                rp_result;
   logic        [  RBAD_W-1:0] rp_bad_flags;
   pa_t                        rp_bad_addr;
+  logic                       rp_line;
+  logic                       rp_aw_valid;
+  logic                       rp_aw_ready;
+  mem_a_t                     rp_aw;
+  logic                       rp_w_valid;
+  logic                       rp_w_ready;
+  mem_w_t                     rp_w;
+  logic                       rp_b_valid;
 
   fj_recov_replay u_replay (
       .i_clk          (i_clk),
@@ -419,14 +289,14 @@ module fj_recov
       .o_result       (rp_result),
       .o_bad_flags    (rp_bad_flags),
       .o_bad_addr     (rp_bad_addr),
-      .o_cnt_restored (o_cnt_restored),
-      .o_dram_aw_valid(o_dram_aw_valid),
-      .i_dram_aw_ready(i_dram_aw_ready),
-      .o_dram_aw      (o_dram_aw),
-      .o_dram_w_valid (o_dram_w_valid),
-      .i_dram_w_ready (i_dram_w_ready),
-      .o_dram_w       (o_dram_w),
-      .i_dram_b_valid (i_dram_b_valid),
+      .o_cnt_restored (rp_line),
+      .o_dram_aw_valid(rp_aw_valid),
+      .i_dram_aw_ready(rp_aw_ready),
+      .o_dram_aw      (rp_aw),
+      .o_dram_w_valid (rp_w_valid),
+      .i_dram_w_ready (rp_w_ready),
+      .o_dram_w       (rp_w),
+      .i_dram_b_valid (rp_b_valid),
       .i_dram_b       (i_dram_b),
       .o_dram_ar_valid(o_dram_ar_valid),
       .i_dram_ar_ready(i_dram_ar_ready),
@@ -434,6 +304,58 @@ module fj_recov
       .i_dram_r_valid (i_dram_r_valid),
       .i_dram_r       (i_dram_r)
   );
+
+  // ---------------------------------------------------------------------------
+  // Restore control
+  // ---------------------------------------------------------------------------
+  logic rs_line;
+
+  fj_recov_restore u_restore (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_go             (rs_go),
+      .i_position       (rs_pos_r),
+      .i_deeper         (rs_deeper),
+      .i_deeper_position(req_depth),
+      .o_accepting      (rs_accepting),
+      .o_position       (rs_pos),
+      .o_end            (rs_end),
+      .o_ok             (rs_ok),
+      .i_mram_idle      (i_mram_idle),
+      .o_rs_start       (o_rs_start),
+      .o_rs_position    (o_rs_position),
+      .o_rs_abandon     (o_rs_abandon),
+      .i_rs_busy        (i_rs_busy),
+      .i_rs_done        (i_rs_done),
+      .i_rs_ok          (i_rs_ok),
+      .o_rs_clear       (o_rs_clear),
+      .i_rs_clear_done  (i_rs_clear_done),
+      .i_rp_aw_valid    (rp_aw_valid),
+      .o_rp_aw_ready    (rp_aw_ready),
+      .i_rp_aw          (rp_aw),
+      .i_rp_w_valid     (rp_w_valid),
+      .o_rp_w_ready     (rp_w_ready),
+      .i_rp_w           (rp_w),
+      .o_rp_b_valid     (rp_b_valid),
+      .i_rs_aw_valid    (i_rs_dram_aw_valid),
+      .o_rs_aw_ready    (o_rs_dram_aw_ready),
+      .i_rs_aw          (i_rs_dram_aw),
+      .i_rs_w_valid     (i_rs_dram_w_valid),
+      .o_rs_w_ready     (o_rs_dram_w_ready),
+      .i_rs_w           (i_rs_dram_w),
+      .o_rs_b_valid     (o_rs_dram_b_valid),
+      .o_rs_line        (rs_line),
+      .o_dram_aw_valid  (o_dram_aw_valid),
+      .i_dram_aw_ready  (i_dram_aw_ready),
+      .o_dram_aw        (o_dram_aw),
+      .o_dram_w_valid   (o_dram_w_valid),
+      .i_dram_w_ready   (i_dram_w_ready),
+      .o_dram_w         (o_dram_w),
+      .i_dram_b_valid   (i_dram_b_valid),
+      .i_dram_b_resp    (i_dram_b.resp)
+  );
+
+  assign o_cnt_restored = rp_line || rs_line;
 
   // ---------------------------------------------------------------------------
   // Rollback sequencer
@@ -445,6 +367,10 @@ module fj_recov
   logic                 rel_truncate_r;
   logic                 rel_clear_r;
   logic                 rel_done_ok_r;
+  logic                 rel_rb_irq_r;
+  logic                 rel_rs_r;
+  logic                 rel_rs_ok_r;
+  logic                 esc_r;
   logic                 run_valid;
   logic [SEG_IDX_W-1:0] target;
 
@@ -460,7 +386,8 @@ module fj_recov
   assign sq_accepting = (sq_state_r == SQ_QUIESCE) || (sq_state_r == SQ_DRAIN) ||
       (sq_state_r == SQ_SETUP) || (sq_state_r == SQ_CROSS) || (sq_state_r == SQ_LAUNCH) || (sq_state_r == SQ_RUN) ||
       (sq_state_r == SQ_STOP);
-  assign run_valid = depth_valid(run_depth_r, depth_ok_r);
+  assign run_valid = (run_depth_r != '0) && (run_depth_r <= DEPTH_W'(RETAINED)) &&
+      depth_ok_r[SEG_IDX_W'(run_depth_r-1'b1)];
   assign target = SEG_IDX_W'(run_depth_r - 1'b1);
 
   seq_t [RETAINED-1:0] seg_seq;
@@ -471,7 +398,8 @@ module fj_recov
     assign seg_gin[k] = i_seg[k].gin;
   end
   assign rp_start = (sq_state_r == SQ_LAUNCH);
-  assign rp_stop = (sq_state_r == SQ_RUN) && deeper_pend_r && !rp_done;
+  assign rp_stop = (sq_state_r == SQ_RUN) && (deeper_pend_r || rs_pend_r) && !rp_done;
+  assign rs_go = (sq_state_r == SQ_SETUP) && rs_pend_r;
   assign seq_ev_req = (sq_state_r == SQ_EV1) || (sq_state_r == SQ_EV2);
   assign seq_ev = (sq_state_r == SQ_EV2) ? ev2_r : ev1_r;
 
@@ -494,16 +422,30 @@ module fj_recov
       rel_truncate_r <= 1'b0;
       rel_clear_r    <= 1'b0;
       rel_done_ok_r  <= 1'b0;
+      rel_rb_irq_r   <= 1'b0;
+      rel_rs_r       <= 1'b0;
+      rel_rs_ok_r    <= 1'b0;
+      esc_r          <= 1'b0;
+      rs_pend_r      <= 1'b0;
+      rs_pos_r       <= '0;
       crossed_r      <= 1'b0;
     end else begin
       unique case (sq_state_r)
         SQ_IDLE: begin
           crossed_r <= 1'b0;
-          if (sq_start) begin
-            run_depth_r   <= req_depth;
-            deeper_pend_r <= 1'b0;
-            rp_write_r    <= REDO_EN;
-            sq_state_r    <= SQ_QUIESCE;
+          esc_r     <= 1'b0;
+          rel_rs_r  <= 1'b0;
+          if (sq_start || sq_start_rs) begin
+            run_depth_r    <= req_depth;
+            deeper_pend_r  <= 1'b0;
+            rp_write_r     <= REDO_EN;
+            rel_truncate_r <= 1'b0;
+            rel_clear_r    <= 1'b0;
+            rel_done_ok_r  <= 1'b0;
+            rel_rb_irq_r   <= sq_start;
+            rs_pend_r      <= sq_start_rs;
+            rs_pos_r       <= req_depth;
+            sq_state_r     <= SQ_QUIESCE;
           end
         end
 
@@ -525,7 +467,11 @@ module fj_recov
           end
           // A target before the current redo boundary first settles the
           // previous trie's checkpoint, whose lines the replay changes
-          if (run_valid && REDO_EN && !crossed_r && (seg_gin[target] < i_gen_gin)) begin
+          if (rs_pend_r) begin
+            rs_pend_r    <= 1'b0;
+            rel_rb_irq_r <= esc_r;
+            sq_state_r   <= SQ_RESTORE;
+          end else if (run_valid && REDO_EN && !crossed_r && (seg_gin[target] < i_gen_gin)) begin
             sq_state_r <= SQ_CROSS;
           end else if (run_valid) begin
             sq_state_r <= SQ_LAUNCH;
@@ -552,7 +498,7 @@ module fj_recov
         SQ_LAUNCH: sq_state_r <= SQ_RUN;
 
         SQ_RUN: begin
-          if (deeper_pend_r) begin
+          if (deeper_pend_r || rs_pend_r) begin
             sq_state_r <= SQ_STOP;
           end else if (rp_done) begin
             after_setup_r <= 1'b0;
@@ -572,9 +518,13 @@ module fj_recov
               ev2_valid_r    <= 1'b1;
               rel_truncate_r <= 1'b0;
               rel_done_ok_r  <= 1'b0;
+              // The full build escalates to a restore of the newest recovery point
               if (rp_write_r) begin
                 ev2_r       <= make_ev(EV_ROLLBACK_ESCALATE, 16'(run_depth_r));
                 rel_clear_r <= 1'b1;
+                rs_pend_r   <= 1'b1;
+                rs_pos_r    <= '0;
+                esc_r       <= 1'b1;
               end else begin
                 ev2_r       <= make_ev(EV_ROLLBACK_REFUSED, REFUSE_BAD_REC);
                 rel_clear_r <= 1'b0;
@@ -604,7 +554,17 @@ module fj_recov
         end
 
         SQ_EV2: begin
-          if (seq_grant) sq_state_r <= SQ_RELEASE;
+          if (seq_grant && rs_pend_r) sq_state_r <= SQ_SETUP;
+          else if (seq_grant) sq_state_r <= SQ_RELEASE;
+        end
+
+        SQ_RESTORE: begin
+          if (rs_end) begin
+            rel_rs_r    <= 1'b1;
+            rel_rs_ok_r <= rs_ok;
+            if (rs_ok) rel_clear_r <= 1'b1;
+            sq_state_r <= SQ_RELEASE;
+          end
         end
 
         SQ_RELEASE: sq_state_r <= SQ_IDLE;
@@ -626,6 +586,10 @@ module fj_recov
         deeper_pend_r  <= 1'b1;
         deeper_depth_r <= req_depth;
       end
+      if (rs_switch || rs_raise) begin
+        rs_pend_r <= 1'b1;
+        rs_pos_r  <= req_depth;
+      end
     end
   end
 
@@ -633,16 +597,17 @@ module fj_recov
   // Pulses and interrupts
   // ---------------------------------------------------------------------------
   always_comb begin
-    irq_nxt = '0;
-    if (srv_grant && (sv_state_r == SV_LOG) &&
-        ((sv_policy_r.action == ACT_IRQ) || (sv_policy_r.action == ACT_UNDO))) begin
-      irq_nxt[IRQ_ERR_EVENT] = 1'b1;
-    end
-    if (srv_grant && (sv_state_r == SV_EMIT)) irq_nxt[IRQ_ROLLBACK_FAILED] = 1'b1;
+    irq_nxt                      = '0;
+    irq_nxt[IRQ_ERR_EVENT]       = srv_irq_err_event;
+    irq_nxt[IRQ_ROLLBACK_FAILED] = srv_irq_refused;
     if (frz_grant) irq_nxt[IRQ_FROZEN] = 1'b1;
-    if (sq_state_r == SQ_RELEASE) begin
+    if ((sq_state_r == SQ_RELEASE) && rel_rb_irq_r) begin
       if (rel_done_ok_r) irq_nxt[IRQ_ROLLBACK_DONE] = 1'b1;
       else irq_nxt[IRQ_ROLLBACK_FAILED] = 1'b1;
+    end
+    if ((sq_state_r == SQ_RELEASE) && rel_rs_r) begin
+      if (rel_rs_ok_r) irq_nxt[IRQ_RESTORE_DONE] = 1'b1;
+      else irq_nxt[IRQ_RESTORE_FAILED] = 1'b1;
     end
   end
 
@@ -658,19 +623,20 @@ module fj_recov
       o_cnt_err_event <= 1'b0;
     end else begin
       rb_done_r <= (sq_state_r == SQ_RELEASE);
-      cross_r         <= (sq_state_r == SQ_SETUP) && run_valid && REDO_EN && !crossed_r &&
-          (seg_gin[target] < i_gen_gin);
+      cross_r         <= (sq_state_r == SQ_SETUP) && !rs_pend_r && run_valid && REDO_EN &&
+          !crossed_r && (seg_gin[target] < i_gen_gin);
       folded_r <= (sq_state_r == SQ_RELEASE) && crossed_r;
       truncate_r <= (sq_state_r == SQ_RELEASE) && rel_truncate_r;
       filter_clear_r <= (sq_state_r == SQ_RELEASE) && rel_clear_r;
       cnt_rollback_r <= (sq_state_r == SQ_RELEASE) && rel_done_ok_r;
       irq_r <= irq_nxt;
-      o_cnt_err_event <= srv_grant && (sv_state_r == SV_LOG);
+      o_cnt_err_event <= srv_cnt_err_event;
     end
   end
 
   assign o_rb_req         = (sq_state_r != SQ_IDLE) || rb_done_r;
   assign o_active         = (sq_state_r != SQ_IDLE);
+  assign o_restore        = rs_mode;
   assign o_block          = (sq_state_r != SQ_IDLE) && (sq_state_r != SQ_QUIESCE);
   assign o_rb_done        = rb_done_r;
   assign o_rb_cross       = cross_r;
@@ -696,7 +662,7 @@ module fj_recov
 
   a_writes_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(o_dram_aw_valid || o_dram_w_valid) || (o_block && rp_write_r))
+      !(o_dram_aw_valid || o_dram_w_valid) || (o_block && (rp_write_r || (sq_state_r == SQ_RESTORE))))
   else $error("fj_recov: DRAM write outside a replay");
 
   a_depth_in_range :
@@ -708,10 +674,6 @@ module fj_recov
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !rp_done || (sq_state_r == SQ_RUN) || (sq_state_r == SQ_STOP))
   else $error("fj_recov: replay finished with no replay waited for");
-
-  a_server_one_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(in_take && sw_pend_r))
-  else $error("fj_recov: two requests served at once");
 
   a_rb_done_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,6 +24,23 @@ package fj_recov_pkg;
   localparam int unsigned SEG_IDX_W = $clog2(RETAINED);
   localparam int unsigned LAST_SLOT = RECORDS_PER_PAGE - 1;
 
+  // Event without the interval number, which is added when it leaves
+  typedef struct packed {
+    event_e      code;
+    logic [3:0]  source;
+    logic [1:0]  err_class;
+    logic [15:0] detail;
+    pa_t         addr;
+  } ev_t;
+
+  function automatic ev_t make_ev(event_e code, logic [15:0] detail);
+    ev_t ev;
+    ev        = '0;
+    ev.code   = code;
+    ev.detail = detail;
+    return ev;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Ring helpers
   // ---------------------------------------------------------------------------

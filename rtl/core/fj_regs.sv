@@ -10,52 +10,57 @@ module fj_regs
     parameter  int unsigned N_EV            = 8,
     localparam int unsigned SEG_CNT_W       = $clog2(RETAINED + 1)
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_apb_psel,
-    input  logic                        i_apb_penable,
-    input  logic                        i_apb_pwrite,
-    input  logic     [            11:0] i_apb_paddr,
-    input  logic     [            31:0] i_apb_pwdata,
-    input  logic     [             3:0] i_apb_pstrb,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_apb_psel,
+    input  logic                          i_apb_penable,
+    input  logic                          i_apb_pwrite,
+    input  logic       [            11:0] i_apb_paddr,
+    input  logic       [            31:0] i_apb_pwdata,
+    input  logic       [             3:0] i_apb_pstrb,
     // verilator lint_off UNUSEDSIGNAL
     // Protection attributes are accepted and ignored.
-    input  logic     [             2:0] i_apb_pprot,
+    input  logic       [             2:0] i_apb_pprot,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                        o_apb_pready,
-    output logic     [            31:0] o_apb_prdata,
-    output logic                        o_apb_pslverr,
-    output logic                        o_irq,
-    output cfg_t                        o_cfg,
-    output logic                        o_enable,
-    output logic                        o_start,
-    input  logic                        i_start_done,
-    input  logic                        i_start_fail,
-    output logic                        o_sw_ckpt,
-    output logic                        o_sw_rollback,
-    output logic     [             3:0] o_sw_depth,
-    output logic                        o_unfreeze,
-    output policy_t  [ ERR_CLASSES-1:0] o_policy,
-    output logic     [   ERR_LINES-1:0] o_err_mask,
-    output logic                        o_scrub_tick,
-    input  logic                        i_quiescing,
-    input  logic                        i_quiesce_req,
-    input  logic                        i_quiesce_ack,
-    input  logic                        i_rollback,
-    input  logic                        i_frozen,
-    input  logic                        i_tracking_lost,
-    input  logic                        i_aborted,
-    input  logic     [   SEG_CNT_W-1:0] i_retained,
-    input  epoch_t                      i_epoch,
-    input  logic     [        N_EV-1:0] i_ev_valid,
-    input  log_ent_t [        N_EV-1:0] i_ev,
-    input  logic     [NUM_COUNTERS-1:0] i_cnt,
-    input  logic     [       IRQ_W-1:0] i_irq_set,
-    input  logic     [            15:0] i_redo_status,
-    input  logic     [            63:0] i_sb_seq,
-    input  logic     [            31:0] i_redo_gen,
-    input  logic     [            31:0] i_free_places,
-    input  logic                        i_redo_busy
+    output logic                          o_apb_pready,
+    output logic       [            31:0] o_apb_prdata,
+    output logic                          o_apb_pslverr,
+    output logic                          o_irq,
+    output cfg_t                          o_cfg,
+    output logic                          o_enable,
+    output logic                          o_start,
+    input  logic                          i_start_done,
+    input  logic                          i_start_fail,
+    output logic                          o_sw_ckpt,
+    output logic                          o_sw_rollback,
+    output logic       [             3:0] o_sw_depth,
+    output logic                          o_sw_restore,
+    output logic       [             3:0] o_sw_position,
+    output logic                          o_start_restore,
+    output logic                          o_unfreeze,
+    output policy_t    [ ERR_CLASSES-1:0] o_policy,
+    output logic       [   ERR_LINES-1:0] o_err_mask,
+    output logic                          o_scrub_tick,
+    input  logic                          i_quiescing,
+    input  logic                          i_quiesce_req,
+    input  logic                          i_quiesce_ack,
+    input  logic                          i_rollback,
+    input  logic                          i_frozen,
+    input  logic                          i_tracking_lost,
+    input  logic                          i_aborted,
+    input  logic       [   SEG_CNT_W-1:0] i_retained,
+    input  epoch_t                        i_epoch,
+    input  logic       [        N_EV-1:0] i_ev_valid,
+    input  log_ent_t   [        N_EV-1:0] i_ev,
+    input  logic       [NUM_COUNTERS-1:0] i_cnt,
+    input  logic       [       IRQ_W-1:0] i_irq_set,
+    input  logic       [            15:0] i_redo_status,
+    input  logic       [            63:0] i_sb_seq,
+    input  logic       [            31:0] i_redo_gen,
+    input  logic       [            31:0] i_free_places,
+    input  logic                          i_redo_busy,
+    input  logic                          i_restore,
+    input  rs_result_t                    i_rs_result
 );
 
   localparam int unsigned N_SRC = N_EV + 2;
@@ -89,7 +94,6 @@ module fj_regs
   // Address decode
   // ===========================================================================
   logic       setup;
-  logic       aligned;
   logic       access;
   logic       write;
   logic [3:0] strb;
@@ -108,56 +112,32 @@ module fj_regs
   assign index = i_apb_paddr[5:4];
   assign counter = 4'(i_apb_paddr[5:2]);
 
-  assign aligned = (i_apb_paddr[1:0] == 2'b0);
-  assign is_region = aligned && (i_apb_paddr[11:6] == REG_REGION0[11:6]) &&
-      (i_apb_paddr[3:2] != 2'd3);
-  assign is_policy = aligned && (i_apb_paddr[11:4] == REG_POLICY0[11:4]);
-  assign is_counter = aligned && (i_apb_paddr[11:6] == REG_CNT0[11:6]) &&
-      (5'(counter) < 5'(NUM_COUNTERS));
-  assign is_log_data = aligned &&
-      (i_apb_paddr[11:2] >= REG_ERRLOG_DATA0[11:2]) &&
-      (i_apb_paddr[11:2] <= REG_ERRLOG_DATA0[11:2] + 10'd3);
-
-  always_comb begin
-    is_rw_star = is_region;
-    unique case (i_apb_paddr)
-      REG_UNDO_PERIOD, REG_REDO_RATIO, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_PAGES,
-      REG_META_BASE_LO, REG_META_BASE_HI, REG_META_SLOT_PAGES, REG_META_INT_NODES,
-      REG_MRAM_BASE_IMAGE, REG_MRAM_ARENA_BASE, REG_MRAM_ARENA_PAGES, REG_MRAM_RING_BASE,
-      REG_MRAM_RING_PAGES, REG_MRAM_POOL_BASE, REG_MRAM_POOL_LINES, REG_MRAM_TAG_BASE:
-      is_rw_star = 1'b1;
-      default: ;
-    endcase
-  end
-
-  always_comb begin
-    mapped = is_rw_star || is_policy || is_counter || is_log_data;
-    unique case (i_apb_paddr)
-      REG_ID, REG_BUILD, REG_CTRL, REG_CMD, REG_STATUS, REG_PROG_ERR, REG_GIN, REG_GEN,
-      REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_QUIESCE_TIMEOUT, REG_SCRUB_PERIOD, REG_ERR_MASK,
-      REG_ERRLOG_STATUS, REG_ERRLOG_INDEX, REG_ERRLOG_CLEAR, REG_REDO_STATUS, REG_SB_SEQ_LO,
-      REG_SB_SEQ_HI, REG_REDO_GEN, REG_FREE_PLACES:
-      mapped = 1'b1;
-      default: ;
-    endcase
-  end
+  fj_regs_dec u_dec (
+      .i_paddr     (i_apb_paddr),
+      .o_is_region (is_region),
+      .o_is_policy (is_policy),
+      .o_is_counter(is_counter),
+      .o_is_log    (is_log_data),
+      .o_is_rw_star(is_rw_star),
+      .o_mapped    (mapped)
+  );
 
   // ===========================================================================
   // Register storage
   // ===========================================================================
   en_state_e                 en_state_r;
-  logic      [    IRQ_W-1:0] irq_status_r;
+  logic      [    IRQ_W-1:0] irq_status;
   logic      [    IRQ_W-1:0] irq_enable_r;
   logic      [         31:0] undo_period_r;
   logic      [          6:0] redo_ratio_r;
   logic      [         31:0] quiesce_timeout_r;
   logic      [         31:0] scrub_period_r;
-  policy_t                   policy_r           [ ERR_CLASSES];
+  policy_t                   policy_r           [ERR_CLASSES];
   logic      [         15:0] err_mask_r;
   logic      [LOG_IDX_W-1:0] log_index_r;
-  logic      [         31:0] region_lo_r        [ NUM_REGIONS];
-  logic      [          3:0] region_hi_r        [ NUM_REGIONS];
-  logic      [         23:0] region_pages_r     [ NUM_REGIONS];
+  logic      [         31:0] region_lo_r        [NUM_REGIONS];
+  logic      [          3:0] region_hi_r        [NUM_REGIONS];
+  logic      [         23:0] region_pages_r     [NUM_REGIONS];
   logic      [         31:0] ring_lo_r;
   logic      [          3:0] ring_hi_r;
   logic      [         23:0] ring_pages_r;
@@ -174,7 +154,6 @@ module fj_regs
   logic      [         23:0] mram_pool_lines_r;
   ma_t                       mram_tag_base_r;
   logic      [          7:0] prog_err_r;
-  logic      [         31:0] cnt_r              [NUM_COUNTERS];
 
   logic                      locked;
 
@@ -261,23 +240,29 @@ module fj_regs
   logic        do_ckpt;
   logic        do_rollback;
   logic        do_unfreeze;
+  logic        do_restore;
+  logic        restore_check;
   logic        check_fail;
   logic        check_pass;
+  logic        starting;
 
   assign ctrl_on    = write && (i_apb_paddr == REG_CTRL) && strb[0] && i_apb_pwdata[CTRL_ENABLE];
   assign ctrl_off   = write && (i_apb_paddr == REG_CTRL) && strb[0] && !i_apb_pwdata[CTRL_ENABLE];
   assign cmd_write  = write && (i_apb_paddr == REG_CMD);
   assign cmd_bits   = i_apb_pwdata[3:0];
   assign cmd_depth  = i_apb_pwdata[CMD_DEPTH_LSB+:4];
-  assign check_start = ctrl_on && (en_state_r == EN_OFF) && !i_redo_busy;
+  assign starting   = (en_state_r == EN_CHECK) || (en_state_r == EN_STARTING);
+  assign check_start = (ctrl_on || restore_check) && (en_state_r == EN_OFF) && !i_redo_busy;
   assign check_pass = check_done && (en_state_r == EN_CHECK) && (check_code == PERR_NONE);
   assign check_fail = check_done && (en_state_r == EN_CHECK) && (check_code != PERR_NONE);
 
   always_comb begin
-    apb_perr    = PERR_NONE;
-    do_ckpt     = 1'b0;
-    do_rollback = 1'b0;
-    do_unfreeze = 1'b0;
+    apb_perr      = PERR_NONE;
+    do_ckpt       = 1'b0;
+    do_rollback   = 1'b0;
+    do_unfreeze   = 1'b0;
+    do_restore    = 1'b0;
+    restore_check = 1'b0;
     if (write && is_rw_star && locked) begin
       apb_perr = PERR_CHANGE_ENABLED;
     end else if (ctrl_off && locked && i_rollback) begin
@@ -286,21 +271,24 @@ module fj_regs
       apb_perr = PERR_BUSY;
     end else if (cmd_write && ($countones(cmd_bits) > 1)) begin
       apb_perr = PERR_BUSY;
-    end else if (cmd_write && cmd_bits[CMD_CHECKPOINT]) begin
-      if ((en_state_r == EN_CHECK) || (en_state_r == EN_STARTING)) apb_perr = PERR_BUSY;
+    end else if (cmd_write && (cmd_bits[CMD_CHECKPOINT] || cmd_bits[CMD_ROLLBACK])) begin
+      if (starting) apb_perr = PERR_BUSY;
       else if (en_state_r == EN_OFF) apb_perr = PERR_NOT_ENABLED;
       else if (i_rollback) apb_perr = PERR_BUSY;
-      else do_ckpt = 1'b1;
-    end else if (cmd_write && cmd_bits[CMD_ROLLBACK]) begin
-      if ((en_state_r == EN_CHECK) || (en_state_r == EN_STARTING)) apb_perr = PERR_BUSY;
-      else if (en_state_r == EN_OFF) apb_perr = PERR_NOT_ENABLED;
-      else if (i_rollback) apb_perr = PERR_BUSY;
+      else if (cmd_bits[CMD_CHECKPOINT]) do_ckpt = 1'b1;
       else if ((cmd_depth == '0) || (cmd_depth > 4'(RETAINED)) ||
                ({3'b0, cmd_depth} > redo_ratio_r))
         apb_perr = PERR_DEPTH_RANGE;
       else do_rollback = 1'b1;
     end else if (cmd_write && cmd_bits[CMD_RESTORE]) begin
-      apb_perr = PERR_NOT_BUILT;
+      // Written while disabled, the checks and a start without the MRAM
+      // format run first
+      if (!REDO_EN) apb_perr = PERR_NOT_BUILT;
+      else if (starting) apb_perr = PERR_BUSY;
+      else if ((en_state_r == EN_OFF) && i_redo_busy) apb_perr = PERR_BUSY;
+      else if (en_state_r == EN_OFF) restore_check = 1'b1;
+      else if (i_rollback) apb_perr = PERR_BUSY;
+      else do_restore = 1'b1;
     end else if (cmd_write && cmd_bits[CMD_UNFREEZE]) begin
       do_unfreeze = 1'b1;
     end
@@ -315,21 +303,32 @@ module fj_regs
   logic rollback_r;
   logic [3:0] depth_r;
   logic unfreeze_r;
+  logic restore_r;
+  logic [3:0] position_r;
+  logic restore_start_r;
 
+  // A restore written while disabled follows the start it has asked for
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      en_state_r <= EN_OFF;
-      start_r    <= 1'b0;
-      ckpt_r     <= 1'b0;
-      rollback_r <= 1'b0;
-      depth_r    <= '0;
-      unfreeze_r <= 1'b0;
+      en_state_r      <= EN_OFF;
+      start_r         <= 1'b0;
+      ckpt_r          <= 1'b0;
+      rollback_r      <= 1'b0;
+      depth_r         <= '0;
+      unfreeze_r      <= 1'b0;
+      restore_r       <= 1'b0;
+      position_r      <= '0;
+      restore_start_r <= 1'b0;
     end else begin
       start_r    <= check_pass;
       ckpt_r     <= do_ckpt;
       rollback_r <= do_rollback;
       unfreeze_r <= do_unfreeze;
+      restore_r  <= do_restore || ((en_state_r == EN_STARTING) && restore_start_r && i_start_done);
       if (do_rollback) depth_r <= cmd_depth;
+      if (do_restore || restore_check) position_r <= i_apb_pwdata[CMD_POS_LSB+:4];
+      if (restore_check) restore_start_r <= 1'b1;
+      else if ((en_state_r == EN_OFF) || (en_state_r == EN_ON)) restore_start_r <= 1'b0;
 
       unique case (en_state_r)
         EN_OFF:  if (check_start) en_state_r <= EN_CHECK;
@@ -349,12 +348,15 @@ module fj_regs
     end
   end
 
-  assign o_enable      = (en_state_r == EN_ON);
-  assign o_start       = start_r;
-  assign o_sw_ckpt     = ckpt_r;
-  assign o_sw_rollback = rollback_r;
-  assign o_sw_depth    = depth_r;
-  assign o_unfreeze    = unfreeze_r;
+  assign o_enable        = (en_state_r == EN_ON);
+  assign o_start         = start_r;
+  assign o_sw_ckpt       = ckpt_r;
+  assign o_sw_rollback   = rollback_r;
+  assign o_sw_depth      = depth_r;
+  assign o_unfreeze      = unfreeze_r;
+  assign o_sw_restore    = restore_r;
+  assign o_sw_position   = position_r;
+  assign o_start_restore = restore_start_r;
 
   // ===========================================================================
   // Error log
@@ -374,16 +376,15 @@ module fj_regs
   logic                       log_ecc_corr;
   logic                       log_ecc_uncorr;
   logic                       scrub_tick_r;
+  logic     [           31:0] cnt_value;
 
   always_comb begin
     check_ev        = '0;
     check_ev.code   = EV_PROG_ERR;
     check_ev.detail = 16'(check_code);
     check_ev.gin    = i_epoch.gin;
-    apb_ev          = '0;
-    apb_ev.code     = EV_PROG_ERR;
+    apb_ev          = check_ev;
     apb_ev.detail   = 16'(apb_perr);
-    apb_ev.gin      = i_epoch.gin;
   end
 
   assign log_ev       = {apb_ev, check_ev, i_ev};
@@ -440,12 +441,13 @@ module fj_regs
   always_comb begin
     status_value = '0;
     status_value[ST_ENABLED] = (en_state_r == EN_ON);
-    status_value[ST_STARTING] = (en_state_r == EN_CHECK) || (en_state_r == EN_STARTING);
+    status_value[ST_STARTING] = starting;
     status_value[ST_QUIESCING] = i_quiescing;
     status_value[ST_ROLLBACK] = i_rollback;
     status_value[ST_FROZEN] = i_frozen;
     status_value[ST_TRACKING_LOST] = i_tracking_lost;
     status_value[ST_ABORTED] = i_aborted;
+    status_value[ST_RESTORE] = i_restore;
     status_value[ST_RETAINED_LSB+:4] = 4'(i_retained);
     status_value[ST_STAMP_LSB+:$bits(stamp_t)] = i_epoch.stamp;
   end
@@ -461,7 +463,7 @@ module fj_regs
     end else if (is_policy) begin
       read_value = {20'b0, policy_sel.depth, 5'b0, policy_sel.action};
     end else if (is_counter) begin
-      read_value = cnt_r[counter];
+      read_value = cnt_value;
     end else begin
       unique case (i_apb_paddr)
         REG_ID:               read_value = ID_VALUE;
@@ -471,7 +473,7 @@ module fj_regs
         REG_PROG_ERR:         read_value = 32'(prog_err_r);
         REG_GIN:              read_value = i_epoch.gin;
         REG_GEN:              read_value = 32'(i_epoch.gen);
-        REG_IRQ_STATUS:       read_value = 32'(irq_status_r);
+        REG_IRQ_STATUS:       read_value = 32'(irq_status);
         REG_IRQ_ENABLE:       read_value = 32'(irq_enable_r);
         REG_UNDO_PERIOD:      read_value = undo_period_r;
         REG_REDO_RATIO:       read_value = 32'(redo_ratio_r);
@@ -500,6 +502,9 @@ module fj_regs
         REG_SB_SEQ_HI:        read_value = i_sb_seq[63:32];
         REG_REDO_GEN:         read_value = i_redo_gen;
         REG_FREE_PLACES:      read_value = i_free_places;
+        REG_RESTORE_STATUS:   read_value = rs_status_word(i_restore, i_rs_result);
+        REG_RESTORE_SEQ_LO:   read_value = i_rs_result.seq[31:0];
+        REG_RESTORE_SEQ_HI:   read_value = i_rs_result.seq[63:32];
         default:              read_value = '0;
       endcase
     end
@@ -621,7 +626,6 @@ module fj_regs
   // ===========================================================================
   logic [IRQ_W-1:0] irq_set;
   logic [IRQ_W-1:0] irq_clear;
-  logic             irq_r;
 
   always_comb begin
     irq_set = i_irq_set;
@@ -636,13 +640,8 @@ module fj_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      irq_status_r <= '0;
-      prog_err_r   <= '0;
-      irq_r        <= 1'b0;
+      prog_err_r <= '0;
     end else begin
-      irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
-      irq_r        <= ((irq_status_r & irq_enable_r) != '0);
-
       // A new rejection wins over the clearing write
       if (check_fail) prog_err_r <= check_code;
       else if (apb_perr_valid) prog_err_r <= apb_perr;
@@ -650,40 +649,26 @@ module fj_regs
     end
   end
 
-  assign o_irq = irq_r;
-
   // ===========================================================================
-  // Counters and scrub tick
+  // Interrupt status, counters and scrub tick
   // ===========================================================================
-  logic [31:0] scrub_count_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int n = 0; n < NUM_COUNTERS; n++) cnt_r[n] <= '0;
-      scrub_count_r <= '0;
-      scrub_tick_r  <= 1'b0;
-    end else begin
-      for (int n = 0; n < NUM_COUNTERS; n++) begin
-        logic [1:0] inc;
-        inc = {1'b0, i_cnt[n]};
-        if (n == CNT_ECC_CORR) inc = inc + {1'b0, log_ecc_corr};
-        if (n == CNT_ECC_UNCORR) inc = inc + {1'b0, log_ecc_uncorr};
-        if (start_r) cnt_r[n] <= '0;
-        else if ({1'b0, cnt_r[n]} + 33'(inc) > 33'hFFFF_FFFF) cnt_r[n] <= '1;
-        else cnt_r[n] <= cnt_r[n] + 32'(inc);
-      end
-
-      scrub_tick_r <= 1'b0;
-      if (scrub_period_r == '0) begin
-        scrub_count_r <= '0;
-      end else if (scrub_count_r >= scrub_period_r - 32'd1) begin
-        scrub_count_r <= '0;
-        scrub_tick_r  <= 1'b1;
-      end else begin
-        scrub_count_r <= scrub_count_r + 32'd1;
-      end
-    end
-  end
+  fj_regs_irq u_irq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_irq_set     (irq_set),
+      .i_irq_clear   (irq_clear),
+      .i_irq_enable  (irq_enable_r),
+      .o_irq_status  (irq_status),
+      .o_irq         (o_irq),
+      .i_cnt         (i_cnt),
+      .i_ecc_corr    (log_ecc_corr),
+      .i_ecc_uncorr  (log_ecc_uncorr),
+      .i_cnt_clear   (start_r),
+      .i_cnt_index   (counter),
+      .o_cnt_value   (cnt_value),
+      .i_scrub_period(scrub_period_r),
+      .o_scrub_tick  (scrub_tick_r)
+  );
 
   assign o_scrub_tick = scrub_tick_r;
 
@@ -710,7 +695,7 @@ module fj_regs
 
   a_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {do_ckpt, do_rollback, do_unfreeze, apb_perr_valid}
+      {do_ckpt, do_rollback, do_unfreeze, do_restore, restore_check, apb_perr_valid}
   ))
   else $error("fj_regs: more than one command outcome");
 `endif

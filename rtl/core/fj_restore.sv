@@ -18,19 +18,12 @@ module fj_restore
     output logic       o_busy,
 
     // Results, held from o_done to the next start
-    output logic        o_done,
-    output logic        o_ok,
-    output logic [ 2:0] o_fail_detail,
-    output logic        o_chosen_slot,
-    output logic [ 2:0] o_prefix_len,
-    output logic [63:0] o_chosen_seq,
-    output logic        o_other_valid,
-    output logic [ 2:0] o_other_prefix_len,
-    output logic [63:0] o_other_seq,
-    output sb_t         o_new_sb,
-    output logic        o_new_slot,
-    output logic [31:0] o_lines_restored,
-    output logic [31:0] o_apply_cycles,
+    output logic              o_done,
+    output rs_result_t        o_result,
+    output sb_t               o_new_sb,
+    output logic              o_new_slot,
+    output logic       [31:0] o_lines_restored,
+    output logic       [31:0] o_apply_cycles,
 
     // Events
     output logic     o_ev_valid,
@@ -88,30 +81,6 @@ module fj_restore
   } top_state_e;
 
   // ---------------------------------------------------------------------------
-  // Areas
-  // ---------------------------------------------------------------------------
-  logic    [     PAGE_W+1:0] protected_pages;
-  ma_t                       area_bytes;
-  ma_t                       area_tags;
-  ma_t                       tag_area0;
-
-  region_t [NUM_REGIONS-1:0] regions;
-
-  assign regions = i_cfg.region;
-
-  always_comb begin
-    protected_pages = '0;
-    for (int unsigned k = 0; k < NUM_REGIONS; k++) begin
-      protected_pages = protected_pages + (PAGE_W + 2)'(regions[k].pages);
-    end
-  end
-
-  // One area is P lines of 64 bytes and P tags of 16 bytes
-  assign area_bytes = ma_t'({protected_pages, 12'd0});
-  assign area_tags  = ma_t'({protected_pages, 10'd0});
-  assign tag_area0  = i_cfg.mram_tag_base + ma_t'({i_cfg.mram_pool_lines, 4'd0});
-
-  // ---------------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------------
   top_state_e state_r;
@@ -121,13 +90,18 @@ module fj_restore
   logic       run_ok_r;
   chain_ent_t run_entry_r;
   arena_map_t map_r;
-  ma_t        base_data_r;
-  ma_t        base_tag_r;
+  logic       base_area_r;
   logic       launch;
   logic       stop;
 
   assign launch = (state_r == T_LAUNCH);
   assign stop   = (state_r == T_STOP) || (state_r == T_ABANDON);
+
+  // Read data by stream
+  logic         r_sb;
+  logic         r_int;
+  logic         r_leaf;
+  logic         r_line;
 
   // Superblocks
   logic         sb_read;
@@ -164,7 +138,7 @@ module fj_restore
       .o_ar_valid  (sb_ar_valid),
       .i_ar_ready  (sb_ar_ready),
       .o_ar        (sb_ar),
-      .i_r_valid   (i_mram_r_valid && (i_mram_r.id == IID_SB)),
+      .i_r_valid   (r_sb),
       .i_r         (i_mram_r),
       .o_aw_valid  (o_mram_aw_valid),
       .i_aw_ready  (i_mram_aw_ready),
@@ -201,7 +175,7 @@ module fj_restore
       .o_ar_valid  (walk_ar_valid),
       .i_ar_ready  (walk_ar_ready),
       .o_ar        (walk_ar),
-      .i_r_valid   (i_mram_r_valid && (i_mram_r.id == IID_INT)),
+      .i_r_valid   (r_int),
       .i_r         (i_mram_r),
       .o_bad       (walk_bad),
       .o_busy      (walk_busy),
@@ -228,15 +202,14 @@ module fj_restore
       .i_stop      (stop),
       .i_entry     (run_entry_r),
       .i_map       (map_r),
-      .i_base_data (base_data_r),
-      .i_base_tag  (base_tag_r),
+      .i_base_area (base_area_r),
       .i_leaf_valid(walk_leaf_valid),
       .o_leaf_ready(walk_leaf_ready),
       .i_leaf      (walk_leaf),
       .o_ar_valid  (leaf_ar_valid),
       .i_ar_ready  (leaf_ar_ready),
       .o_ar        (leaf_ar),
-      .i_r_valid   (i_mram_r_valid && (i_mram_r.id == IID_LEAF)),
+      .i_r_valid   (r_leaf),
       .i_r         (i_mram_r),
       .o_job_valid (job_valid),
       .i_job_ready (job_ready),
@@ -270,7 +243,7 @@ module fj_restore
       .o_ar_valid     (line_ar_valid),
       .i_ar_ready     (line_ar_ready),
       .o_ar           (line_ar),
-      .i_r_valid      (i_mram_r_valid && !i_mram_r.id[IID_STREAM]),
+      .i_r_valid      (r_line),
       .i_r            (i_mram_r),
       .o_aw_valid     (o_dram_aw_valid),
       .i_aw_ready     (i_dram_aw_ready),
@@ -296,40 +269,24 @@ module fj_restore
   assign units_idle = !walk_busy && !leaf_busy && !line_busy;
 
   // ---------------------------------------------------------------------------
-  // AR merge, a stalled request keeps its source
+  // MRAM reads
   // ---------------------------------------------------------------------------
-  logic [3:0] ar_req;
-  logic [3:0] ar_pick;
-  logic [3:0] ar_sel;
-  logic [3:0] ar_lock_sel_r;
-  logic       ar_lock_r;
-
-  assign ar_req  = {line_ar_valid, leaf_ar_valid, walk_ar_valid, sb_ar_valid};
-  assign ar_pick = ar_req & ~(ar_req - 4'd1);
-  assign ar_sel  = ar_lock_r ? ar_lock_sel_r : ar_pick;
-
-  always_comb begin
-    o_mram_ar = line_ar;
-    if (ar_sel[0]) o_mram_ar = sb_ar;
-    else if (ar_sel[1]) o_mram_ar = walk_ar;
-    else if (ar_sel[2]) o_mram_ar = leaf_ar;
-  end
-
-  assign o_mram_ar_valid = |(ar_req & ar_sel);
-  assign sb_ar_ready     = ar_sel[0] && i_mram_ar_ready;
-  assign walk_ar_ready   = ar_sel[1] && i_mram_ar_ready;
-  assign leaf_ar_ready   = ar_sel[2] && i_mram_ar_ready;
-  assign line_ar_ready   = ar_sel[3] && i_mram_ar_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_lock_r     <= 1'b0;
-      ar_lock_sel_r <= '0;
-    end else begin
-      ar_lock_r     <= o_mram_ar_valid && !i_mram_ar_ready;
-      ar_lock_sel_r <= ar_sel;
-    end
-  end
+  fj_restore_ar u_ar (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_req     ({line_ar_valid, leaf_ar_valid, walk_ar_valid, sb_ar_valid}),
+      .o_grant   ({line_ar_ready, leaf_ar_ready, walk_ar_ready, sb_ar_ready}),
+      .i_ar      ({line_ar, leaf_ar, walk_ar, sb_ar}),
+      .o_ar_valid(o_mram_ar_valid),
+      .i_ar_ready(i_mram_ar_ready),
+      .o_ar      (o_mram_ar),
+      .i_r_valid (i_mram_r_valid),
+      .i_r       (i_mram_r),
+      .o_r_sb    (r_sb),
+      .o_r_int   (r_int),
+      .o_r_leaf  (r_leaf),
+      .o_r_line  (r_line)
+  );
 
   // ---------------------------------------------------------------------------
   // Validate results
@@ -341,9 +298,8 @@ module fj_restore
   logic       [          1:0] taken_r;
   logic       [          1:0] base_ok_r;
   logic       [          2:0] vlen_r     [2];
-  logic       [CHAIN_MAX-1:0] chk0_r;
-  logic       [CHAIN_MAX-1:0] pass0_r;
   sb_t                        vsb;
+  sb_t                        psb;
   chain_ent_t [CHAIN_MAX-1:0] vchain;
   chain_ent_t                 vent;
   logic                       ent_hit;
@@ -359,160 +315,76 @@ module fj_restore
     assign chain_of[s] = sb_img[s].chain;
   end
 
-  sb_t sb0;
-  sb_t sb1;
-  sb_t other;
-
-  assign sb0    = sb_of[0];
-  assign sb1    = sb_of[1];
   assign vsb    = sb_of[vs_r];
   assign vchain = chain_of[vs_r];
   assign vent   = vchain[vk_r];
 
-  // The second slot reuses the result of an equal entry, or of the same
-  // base area, already checked in the first slot
-  chain_ent_t [CHAIN_MAX-1:0] chain0;
-
-  assign chain0 = chain_of[0];
-
-  always_comb begin
-    ent_hit    = 1'b0;
-    ent_hit_ok = 1'b0;
-    for (int unsigned k = 0; k < CHAIN_MAX; k++) begin
-      if (vs_r && chk0_r[k] && (chain0[k] == vent)) begin
-        ent_hit    = 1'b1;
-        ent_hit_ok = pass0_r[k];
-      end
-    end
-  end
-
-  assign base_hit = vs_r && taken_r[0] && sb0.state.base_valid &&
-      (sb0.state.base_area == vsb.state.base_area);
-
-  // Arena addresses of an entry
-  function automatic arena_map_t arena_map(ma_t arena_base, logic [17:0] arena_pages,
-                                           logic [23:0] int_nodes, logic [23:0] slot_pages,
-                                           arena_t arena);
-    arena_map_t map;
-    ma_t        base;
-    base = arena_base;
-    for (int unsigned k = 0; k < 3; k++) begin
-      if (arena[k]) base = base + ma_t'({arena_pages, 12'd0} << k);
-    end
-    map.int_base      = base;
-    map.leaf_base     = base + ma_t'({int_nodes, 10'd0});
-    map.int_hdr_base  = base + ma_t'({slot_pages, 12'd0});
-    map.leaf_hdr_base = base + ma_t'({slot_pages, 12'd0}) + ma_t'({int_nodes, 4'd0});
-    return map;
-  endfunction
-
   // ---------------------------------------------------------------------------
-  // Choice
+  // Choice, results and events
   // ---------------------------------------------------------------------------
-  logic        has_rp   [2];
-  logic [ 2:0] sel_len  [2];
-  gen_t        end_gen  [2];
-  logic        pick;
-  logic [63:0] next_seq;
+  logic       any_rp;
+  logic       pick;
+  logic [2:0] pick_len;
+  sb_t        nsb;
+  sb_t        nsb_r;
+  logic       ch_slot_r;
+  logic [2:0] ch_len_r;
+  logic [2:0] ak_r;
+  logic       choose;
+  logic       finish;
+  logic       fail_r;
+  logic [2:0] detail_r;
+  pa_t        fail_addr_r;
+  logic       apply_r;
 
-  // Per slot: the prefix that the position selects, and where it ends
-  for (genvar s = 0; s < 2; s++) begin : g_choice
-    sb_t                        image;
-    sb_state_t                  state;
-    chain_ent_t [CHAIN_MAX-1:0] chain;
-    logic                       full_seen;
-    logic       [          3:0] min_len;
-    logic       [          3:0] len;
-    chain_ent_t                 last_ent;
+  assign psb    = sb_of[pick];
+  assign choose = (state_r == T_CHOOSE);
+  assign finish = (state_r == T_FINISH);
 
-    assign image = sb_of[s];
-    assign state = image.state;
-    assign chain = chain_of[s];
-
-    always_comb begin
-      full_seen = 1'b0;
-      min_len   = state.base_valid ? 4'd0 : 4'd15;
-      for (int unsigned k = 0; k < CHAIN_MAX; k++) begin
-        if (!full_seen && (3'(k) < vlen_r[s]) && chain[k].full) begin
-          full_seen = 1'b1;
-          if (!state.base_valid) min_len = 4'(k + 1);
-        end
-      end
-    end
-
-    assign len = {1'b0, vlen_r[s]} - pos_r;
-    assign sel_len[s] = len[2:0];
-    assign has_rp[s]  = taken_r[s] && (!state.base_valid || base_ok_r[s]) &&
-        ({1'b0, vlen_r[s]} >= pos_r) && (len >= min_len);
-    assign last_ent = chain[len[2:0]-1'b1];
-    assign end_gen[s] = (len[2:0] == '0) ? state.base_gen : last_ent.last_gen;
-
-    logic unused_fields;
-
-    assign unused_fields = ^{image, state, last_ent};
-  end
-
-  // Later redo boundary first, then the higher sequence number
-  assign pick = has_rp[1] && (!has_rp[0] || (end_gen[1] > end_gen[0]) ||
-      ((end_gen[1] == end_gen[0]) && (sb1.head.seq > sb0.head.seq)));
-
-  // The written superblocks follow the highest valid sequence number
-  always_comb begin
-    next_seq = '0;
-    if (sb_valid[0]) next_seq = sb0.head.seq;
-    if (sb_valid[1] && (sb1.head.seq > next_seq)) next_seq = sb1.head.seq;
-  end
-
-  logic                       ch_slot_r;
-  logic       [          2:0] ch_len_r;
-  sb_t                        nsb;
-  sb_t                        nsb_r;
-  logic       [          2:0] ak_r;
-
-  sb_t                        chosen;
-  chain_ent_t [CHAIN_MAX-1:0] chosen_chain;
-  chain_ent_t [CHAIN_MAX-1:0] new_chain;
-
-  assign chosen       = sb_of[pick];
-  assign other        = sb_of[!pick];
-  assign chosen_chain = chain_of[pick];
-
-  always_comb begin
-    new_chain = '0;
-    for (int unsigned k = 0; k < CHAIN_MAX; k++) begin
-      if (3'(k) < sel_len[pick]) new_chain[k] = chosen_chain[k];
-    end
-  end
-
-  always_comb begin
-    nsb                  = '0;
-    nsb.head.magic       = SB_MAGIC;
-    nsb.head.version     = SB_VERSION;
-    nsb.head.seq         = next_seq + 64'd1;
-    nsb.free             = chosen.free;
-    nsb.region_lo        = chosen.region_lo;
-    nsb.region_hi        = chosen.region_hi;
-    nsb.state.base_valid = chosen.state.base_valid;
-    nsb.state.base_area  = chosen.state.base_area;
-    nsb.state.base_gen   = chosen.state.base_gen;
-    nsb.state.chain_len  = sel_len[pick];
-    nsb.chain            = new_chain;
-    // A mark on an entry that stays keeps the unfinished apply visible
-    if (chosen.state.apply_mark && (chosen.state.apply_idx < sel_len[pick])) begin
-      nsb.state.apply_mark = 1'b1;
-      nsb.state.apply_idx  = chosen.state.apply_idx;
-    end
-  end
+  fj_restore_choice u_choice (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sb            (sb_img),
+      .i_sb_valid      (sb_valid),
+      .i_taken         (taken_r),
+      .i_base_ok       (base_ok_r),
+      .i_vlen          ({vlen_r[1], vlen_r[0]}),
+      .i_position      (pos_r),
+      .i_vslot         (vs_r),
+      .i_vent          (vent),
+      .i_vent_done     (state_r == T_VENT_DONE),
+      .i_vent_ok       (run_ok_r),
+      .i_vent_index    (vk_r),
+      .o_ent_hit       (ent_hit),
+      .o_ent_hit_ok    (ent_hit_ok),
+      .o_base_hit      (base_hit),
+      .o_any           (any_rp),
+      .o_pick          (pick),
+      .o_len           (pick_len),
+      .o_new_sb        (nsb),
+      .i_start         ((state_r == T_IDLE) && i_start),
+      .i_choose        (choose),
+      .i_finish        (finish),
+      .i_fail          (fail_r),
+      .i_detail        (detail_r),
+      .i_fail_addr     (fail_addr_r),
+      .i_written       ((state_r == T_SBW2_WAIT) && sb_write_done),
+      .i_written_sb    (sb_written),
+      .i_apply         (apply_r),
+      .i_line_done     (line_done),
+      .o_result        (o_result),
+      .o_new_written   (o_new_sb),
+      .o_new_slot      (o_new_slot),
+      .o_lines_restored(o_lines_restored),
+      .o_apply_cycles  (o_apply_cycles),
+      .o_ev_valid      (o_ev_valid),
+      .i_ev_ready      (i_ev_ready),
+      .o_ev            (o_ev)
+  );
 
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  logic                       ev_push;
-  log_ent_t                   ev_in;
-  logic                       fail_r;
-  logic       [          2:0] detail_r;
-  pa_t                        fail_addr_r;
-  logic                       apply_r;
   chain_ent_t [CHAIN_MAX-1:0] cur_chain;
   logic                       units_init;
 
@@ -544,9 +416,9 @@ module fj_restore
         go_ret   = T_VENT_DONE;
       end
       T_CHOOSE: begin
-        go_base  = (has_rp[0] || has_rp[1]) && chosen.state.base_valid;
+        go_base  = any_rp && psb.state.base_valid;
         go_write = 1'b1;
-        go_area  = chosen.state.base_area;
+        go_area  = psb.state.base_area;
         go_ret   = T_ABASE_DONE;
       end
       T_AENT: begin
@@ -560,10 +432,7 @@ module fj_restore
   end
 
   always_ff @(posedge i_clk) begin
-    if (go_base) begin
-      base_data_r <= i_cfg.mram_base_image + (go_area ? area_bytes : '0);
-      base_tag_r  <= tag_area0 + (go_area ? area_tags : '0);
-    end
+    if (go_base) base_area_r <= go_area;
     if (go_entry) begin
       run_entry_r <= go_ent;
       map_r <= arena_map(
@@ -589,13 +458,10 @@ module fj_restore
       ak_r        <= '0;
       taken_r     <= '0;
       base_ok_r   <= '0;
-      chk0_r      <= '0;
-      pass0_r     <= '0;
       fail_r      <= 1'b0;
       detail_r    <= RFAIL_NONE;
       apply_r     <= 1'b0;
       o_done      <= 1'b0;
-      o_ok        <= 1'b0;
       for (int unsigned s = 0; s < 2; s++) vlen_r[s] <= '0;
     end else begin
       o_done <= 1'b0;
@@ -610,8 +476,6 @@ module fj_restore
               pos_r     <= i_position;
               taken_r   <= '0;
               base_ok_r <= '0;
-              chk0_r    <= '0;
-              pass0_r   <= '0;
               fail_r    <= 1'b0;
               detail_r  <= RFAIL_NONE;
               apply_r   <= 1'b0;
@@ -620,7 +484,7 @@ module fj_restore
             end
           end
 
-          T_INIT: if (units_init) state_r <= T_SB_READ;
+          T_INIT: if (units_init && units_idle) state_r <= T_SB_READ;
 
           T_SB_READ: state_r <= T_SB_WAIT;
 
@@ -674,10 +538,6 @@ module fj_restore
           end
 
           T_VENT_DONE: begin
-            if (!vs_r) begin
-              chk0_r[vk_r]  <= 1'b1;
-              pass0_r[vk_r] <= run_ok_r;
-            end
             if (run_ok_r) begin
               vk_r    <= vk_r + 1'b1;
               state_r <= T_VENT;
@@ -691,10 +551,10 @@ module fj_restore
 
           T_CHOOSE: begin
             ch_slot_r <= pick;
-            ch_len_r  <= sel_len[pick];
+            ch_len_r  <= pick_len;
             nsb_r     <= nsb;
             ak_r      <= '0;
-            if (!has_rp[0] && !has_rp[1]) begin
+            if (!any_rp) begin
               fail_r      <= 1'b1;
               detail_r    <= RFAIL_POINT;
               fail_addr_r <= '0;
@@ -757,7 +617,6 @@ module fj_restore
 
           T_FINISH: begin
             o_done  <= 1'b1;
-            o_ok    <= !fail_r;
             state_r <= T_IDLE;
           end
 
@@ -802,96 +661,12 @@ module fj_restore
   assign sb_write_slot = (state_r == T_SBW1) ? ch_slot_r : !ch_slot_r;
   assign sb_write_img  = nsb_r;
 
-  // ---------------------------------------------------------------------------
-  // Results
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_fail_detail      <= '0;
-      o_chosen_slot      <= 1'b0;
-      o_prefix_len       <= '0;
-      o_chosen_seq       <= '0;
-      o_other_valid      <= 1'b0;
-      o_other_prefix_len <= '0;
-      o_other_seq        <= '0;
-      o_new_slot         <= 1'b0;
-      o_lines_restored   <= '0;
-      o_apply_cycles     <= '0;
-    end else begin
-      if (state_r == T_IDLE && i_start) begin
-        o_fail_detail    <= '0;
-        o_other_valid    <= 1'b0;
-        o_lines_restored <= '0;
-        o_apply_cycles   <= '0;
-      end
-      if (state_r == T_CHOOSE) begin
-        o_chosen_slot      <= pick;
-        o_prefix_len       <= sel_len[pick];
-        o_chosen_seq       <= chosen.head.seq;
-        o_other_valid      <= has_rp[!pick];
-        o_other_prefix_len <= sel_len[!pick];
-        o_other_seq        <= other.head.seq;
-      end
-      if (state_r == T_SBW2_WAIT && sb_write_done) o_new_slot <= !ch_slot_r;
-      if (state_r == T_FINISH) o_fail_detail <= detail_r;
-      if (apply_r) o_apply_cycles <= o_apply_cycles + 1'b1;
-      if (line_done) o_lines_restored <= o_lines_restored + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == T_SBW2_WAIT && sb_write_done) o_new_sb <= sb_written;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Events
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    ev_in   = '0;
-    ev_push = 1'b0;
-    if (state_r == T_CHOOSE && has_rp[0] && has_rp[1]) begin
-      ev_push      = 1'b1;
-      ev_in.code   = EV_RESTORE_OTHER;
-      ev_in.detail = 16'(sel_len[!pick]);
-      ev_in.addr   = other.head.seq[PA_W-1:0];
-    end else if (state_r == T_FINISH && fail_r) begin
-      ev_push      = 1'b1;
-      ev_in.code   = EV_RESTORE_FAILED;
-      ev_in.detail = 16'(detail_r);
-      ev_in.addr   = fail_addr_r;
-    end else if (state_r == T_FINISH) begin
-      ev_push      = 1'b1;
-      ev_in.code   = EV_RESTORE_DONE;
-      ev_in.detail = 16'(ch_len_r);
-      ev_in.addr   = o_chosen_seq[PA_W-1:0];
-    end
-  end
-
-  logic [1:0] ev_count;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  fj_fifo #(
-      .WIDTH($bits(log_ent_t)),
-      .DEPTH(2)
-  ) u_ev_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ev_push),
-      .o_ready(),
-      .i_data (ev_in),
-      .o_valid(o_ev_valid),
-      .i_ready(i_ev_ready),
-      .o_data (o_ev),
-      .o_count(ev_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign o_busy = (state_r != T_IDLE) || o_ev_valid;
+  assign o_busy        = (state_r != T_IDLE) || o_ev_valid;
 
   // Fields that this unit does not need
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_mram_b.id, ev_count, i_cfg, chosen, vsb, sb0, sb1, other};
+  assign unused_inputs = ^{i_mram_b.id, i_cfg, vsb, psb};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -901,17 +676,6 @@ module fj_restore
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy)
   else $error("fj_restore: start while busy");
 
-  a_ar_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_mram_ar_valid && !i_mram_ar_ready) |=> (o_mram_ar_valid && $stable(
-      o_mram_ar
-  )))
-  else $error("fj_restore: MRAM AR changed while stalled");
-
-  a_ev_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_push |-> (ev_count != 2'd2))
-  else $error("fj_restore: event queue overflow");
-
   a_no_dram_in_validate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dram_aw_valid |-> run_write_r)
   else $error("fj_restore: DRAM write outside the apply pass");
@@ -919,12 +683,6 @@ module fj_restore
   a_sb_write_after_apply :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mram_aw_valid |-> !apply_r)
   else $error("fj_restore: superblock write during the apply pass");
-
-  a_r_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mram_r_valid |-> (!i_mram_r.id[IID_STREAM] || (i_mram_r.id == IID_SB) ||
-      (i_mram_r.id == IID_INT) || (i_mram_r.id == IID_LEAF)))
-  else $error("fj_restore: read data with an unknown IID");
 `endif
 
 endmodule

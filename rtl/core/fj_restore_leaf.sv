@@ -15,8 +15,7 @@ module fj_restore_leaf
     input logic       i_stop,
     input chain_ent_t i_entry,
     input arena_map_t i_map,
-    input ma_t        i_base_data,
-    input ma_t        i_base_tag,
+    input logic       i_base_area,
 
     // Leaves from the interior walk
     input  logic      i_leaf_valid,
@@ -80,6 +79,7 @@ module fj_restore_leaf
   logic                   ar_fire;
   logic                   r_done;
   logic                   issue_run_r;
+  logic                   run_r;
 
   assign ar_free = !ar_valid_r || i_ar_ready;
   assign ar_fire = ar_valid_r && i_ar_ready;
@@ -94,9 +94,15 @@ module fj_restore_leaf
       body_pend_r <= 1'b0;
       out_r       <= '0;
       issue_run_r <= 1'b0;
+      run_r       <= 1'b0;
     end else begin
       if (i_start_trie) issue_run_r <= 1'b1;
       else if (i_stop || i_start_base) issue_run_r <= 1'b0;
+
+      // A stopped run stays closed, so buffers left by it never emit a job
+      // once the stop is released
+      if (i_start_trie || i_start_base) run_r <= 1'b1;
+      else if (i_stop) run_r <= 1'b0;
 
       if (ar_fire && !r_done) out_r <= out_r + 1'b1;
       else if (!ar_fire && r_done) out_r <= out_r - 1'b1;
@@ -312,7 +318,7 @@ module fj_restore_leaf
   logic                   bs_emit;
 
   assign job_free = !job_valid_r || i_job_ready;
-  assign cons_ready = (used_r != '0) && bf_ready_r[cons_ptr_r];
+  assign cons_ready = run_r && (used_r != '0) && bf_ready_r[cons_ptr_r];
   assign even_pend = ram_rdata.even_valid && !em_even_done_r;
   assign odd_pend = ram_rdata.odd_valid;
   assign pick_odd = !even_pend;
@@ -415,10 +421,27 @@ module fj_restore_leaf
     end
   end
 
+  // Base areas: P lines of 64 bytes each, and P tags of 16 bytes after the
+  // tags of the pool
+  logic [PAGE_W+1:0] protected_pages;
+  ma_t               base_data;
+  ma_t               base_tag;
+
+  always_comb begin
+    protected_pages = '0;
+    for (int unsigned k = 0; k < NUM_REGIONS; k++) begin
+      protected_pages = protected_pages + (PAGE_W + 2)'(regions[k].pages);
+    end
+  end
+
+  assign base_data = i_cfg.mram_base_image + (i_base_area ? ma_t'({protected_pages, 12'd0}) : '0);
+  assign base_tag  = i_cfg.mram_tag_base + ma_t'({i_cfg.mram_pool_lines, 4'd0}) +
+      (i_base_area ? ma_t'({protected_pages, 10'd0}) : '0);
+
   always_ff @(posedge i_clk) begin
     if (i_start_base) begin
-      bs_data_r <= i_base_data;
-      bs_tag_r  <= i_base_tag;
+      bs_data_r <= base_data;
+      bs_tag_r  <= base_tag;
     end else if (bs_emit) begin
       bs_data_r <= bs_data_r + ma_t'(LINE_BYTES);
       bs_tag_r  <= bs_tag_r + ma_t'(MTAG_BYTES);
@@ -442,7 +465,7 @@ module fj_restore_leaf
   assign o_bad = bad_r;
   // Held buffers are dropped under a stop, and the next start frees them
   assign o_busy = (out_r != '0) || ar_valid_r || chk_valid_r ||
-      (!i_stop && ((used_r != '0) || job_valid_r || (em_state_r != E_IDLE)));
+      (run_r && !i_stop && ((used_r != '0) || job_valid_r || (em_state_r != E_IDLE)));
 
   // Fields that this unit does not need
   logic unused_inputs;

@@ -59,4 +59,21 @@ package fj_restore_pkg;
     ma_t leaf_hdr_base;
   } arena_map_t;
 
+  // Arena addresses of an entry
+  function automatic arena_map_t arena_map(ma_t arena_base, logic [17:0] arena_pages,
+                                           logic [23:0] int_nodes, logic [23:0] slot_pages,
+                                           arena_t arena);
+    arena_map_t map;
+    ma_t        base;
+    base = arena_base;
+    for (int unsigned k = 0; k < 3; k++) begin
+      if (arena[k]) base = base + ma_t'({arena_pages, 12'd0} << k);
+    end
+    map.int_base      = base;
+    map.leaf_base     = base + ma_t'({int_nodes, 10'd0});
+    map.int_hdr_base  = base + ma_t'({slot_pages, 12'd0});
+    map.leaf_hdr_base = base + ma_t'({slot_pages, 12'd0}) + ma_t'({int_nodes, 4'd0});
+    return map;
+  endfunction
+
 endpackage

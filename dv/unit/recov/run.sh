@@ -16,6 +16,9 @@ rtl=(
   "rtl/common/fj_fifo.sv"
   "rtl/core/fj_recov_intake.sv"
   "rtl/core/fj_recov_replay.sv"
+  "rtl/core/fj_recov_avail.sv"
+  "rtl/core/fj_recov_server.sv"
+  "rtl/core/fj_recov_restore.sv"
   "rtl/core/fj_recov.sv"
 )
 tb="dv/unit/recov/tb_recov.sv"

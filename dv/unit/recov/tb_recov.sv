@@ -136,6 +136,26 @@ module tb_recov;
   logic                        cnt_restored;
   logic                        cnt_err_event;
   logic      [      IRQ_W-1:0] irq_event;
+  logic                        sw_restore;
+  logic      [            3:0] sw_position;
+  logic                        enable;
+  logic                        restore;
+  logic                        mram_idle;
+  logic                        rs_start;
+  logic      [            3:0] rs_position;
+  logic                        rs_abandon;
+  logic                        rs_busy;
+  logic                        rs_done;
+  logic                        rs_ok;
+  logic                        rs_clear;
+  logic                        rs_clear_done;
+  logic                        rs_aw_valid;
+  logic                        rs_aw_ready;
+  mem_a_t                      rs_aw;
+  logic                        rs_w_valid;
+  logic                        rs_w_ready;
+  mem_w_t                      rs_w;
+  logic                        rs_b_valid;
 
   for (genvar k = 0; k < RETAINED; k++) begin : g_seg
     assign seg[k] = {seg_valid_u[k], seg_aborted_u[k], seg_start_u[k], seg_seq_u[k], seg_gin_u[k]};
@@ -153,6 +173,9 @@ module tb_recov;
       .i_policy        (policy),
       .i_sw_rollback   (sw_rollback),
       .i_sw_depth      (sw_depth),
+      .i_sw_restore    (sw_restore),
+      .i_sw_position   (sw_position),
+      .i_enable        (enable),
       .o_rb_req        (rb_req),
       .i_rb_quiesced   (rb_quiesced),
       .o_rb_done       (rb_done),
@@ -194,7 +217,24 @@ module tb_recov;
       .o_cnt_rollback  (cnt_rollback),
       .o_cnt_restored  (cnt_restored),
       .o_cnt_err_event (cnt_err_event),
-      .o_irq_event     (irq_event)
+      .o_irq_event       (irq_event),
+      .o_restore         (restore),
+      .i_mram_idle       (mram_idle),
+      .o_rs_start        (rs_start),
+      .o_rs_position     (rs_position),
+      .o_rs_abandon      (rs_abandon),
+      .i_rs_busy         (rs_busy),
+      .i_rs_done         (rs_done),
+      .i_rs_ok           (rs_ok),
+      .o_rs_clear        (rs_clear),
+      .i_rs_clear_done   (rs_clear_done),
+      .i_rs_dram_aw_valid(rs_aw_valid),
+      .o_rs_dram_aw_ready(rs_aw_ready),
+      .i_rs_dram_aw      (rs_aw),
+      .i_rs_dram_w_valid (rs_w_valid),
+      .o_rs_dram_w_ready (rs_w_ready),
+      .i_rs_dram_w       (rs_w),
+      .o_rs_dram_b_valid (rs_b_valid)
   );
 
   // ===========================================================================
@@ -347,7 +387,7 @@ module tb_recov;
       if (aw_valid && aw_ready) begin
         check(aw.len == 8'd3, "write-back is not four beats");
         check(aw.addr[5:0] == 6'd0, "write-back not line aligned");
-        check(aw.id == iid_t'(REPLAY_READS), "write-back ID differs");
+        check(aw.id == iid_t'(REPLAY_READS) || restore, "write-back ID differs");
         if (!in_regions(aw.addr)) bad_writes++;
         awq_addr[awq_tail%32] = aw.addr;
         awq_tail++;
@@ -443,6 +483,121 @@ module tb_recov;
         cross_wait--;
         if (cross_wait == 0) rb_cross_done <= 1'b1;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Restore engine, MRAM idle and clear models
+  // ===========================================================================
+  // A run takes rs_len cycles and writes rs_lines lines one at a time, an
+  // abandon drains in a few cycles, and the clear empties the ring
+  int   rs_len;
+  bit   rs_result_ok;
+  int   rs_lines;
+  int   rs_clear_delay;
+  int   rs_phase;
+  int   rs_left;
+  int   rs_wstate;
+  int   rs_beat;
+  int   rs_line_n;
+  int   rs_clear_left;
+  int   n_rs_start;
+  int   n_rs_abandon;
+  int   n_rs_clear;
+  int   n_rs_done;
+  int   rs_pos_log     [8];
+  int   mram_busy_left;
+  bit   mram_idle_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rs_phase = 0;
+      rs_wstate = 0;
+      n_rs_start = 0;
+      n_rs_abandon = 0;
+      n_rs_clear = 0;
+      n_rs_done = 0;
+      rs_clear_left = 0;
+      mram_busy_left = 0;
+      mram_idle_seen = 1'b0;
+      rs_busy <= 1'b0;
+      rs_done <= 1'b0;
+      rs_ok <= 1'b0;
+      rs_aw_valid <= 1'b0;
+      rs_w_valid <= 1'b0;
+      rs_clear_done <= 1'b0;
+      mram_idle <= 1'b1;
+    end else begin
+      rs_done <= 1'b0;
+      rs_clear_done <= 1'b0;
+      if (rs_aw_valid && rs_aw_ready) begin
+        rs_wstate = 1;
+        rs_beat = 0;
+      end
+      if (rs_w_valid && rs_w_ready) begin
+        if (rs_beat == 3) rs_wstate = 2;
+        rs_beat++;
+      end
+      if (rs_b_valid) begin
+        check(rs_wstate == 2, "restore B response with no write open");
+        rs_wstate = 0;
+        rs_line_n++;
+      end
+      if (rs_start) begin
+        check(rs_phase == 0 && !rs_busy, "restore started while the engine runs");
+        check(mram_idle && block && active, "restore started before MRAM idle and the drain");
+        if (n_rs_start < 8) rs_pos_log[n_rs_start] = int'(rs_position);
+        n_rs_start++;
+        rs_phase = 1;
+        rs_left = rs_len;
+        rs_line_n = 0;
+      end else if (rs_abandon) begin
+        check(rs_phase == 1, "abandon with no restore running");
+        n_rs_abandon++;
+        rs_phase = 2;
+        rs_left = 7;
+      end else if (rs_phase == 1) begin
+        if (rs_left > 0) rs_left--;
+        if (rs_left == 0 && rs_line_n == rs_lines && rs_wstate == 0) begin
+          rs_done <= 1'b1;
+          rs_ok <= rs_result_ok;
+          n_rs_done++;
+          rs_phase = 0;
+        end
+      end else if (rs_phase == 2) begin
+        if (rs_left > 0) rs_left--;
+        if (rs_left == 0 && rs_wstate == 0) rs_phase = 0;
+      end
+      rs_busy <= (rs_phase != 0);
+      rs_aw_valid <= (rs_phase == 1) && (rs_wstate == 0) && (rs_line_n < rs_lines);
+      rs_aw.addr <= line_addr(600 + rs_line_n);
+      rs_aw.len <= 8'd3;
+      rs_aw.id <= iid_t'(3);
+      rs_w_valid <= (rs_wstate == 1);
+      rs_w.data <= {64'h0, 32'hC0DE_0000 + 32'(rs_line_n), 32'(rs_beat)};
+      rs_w.strb <= '1;
+      rs_w.last <= (rs_beat == 3);
+
+      if (rs_clear) begin
+        check(rs_phase == 0, "clear while the engine runs");
+        n_rs_clear++;
+        rs_clear_left = rs_clear_delay;
+      end else if (rs_clear_left > 0) begin
+        rs_clear_left--;
+        if (rs_clear_left == 0) begin
+          rs_clear_done <= 1'b1;
+          seg_count = '0;
+        end
+      end
+
+      // Redo MRAM writes end 30 cycles after the block rises
+      if (block && !mram_idle_seen) begin
+        mram_busy_left = 30;
+        mram_idle_seen = 1'b1;
+      end
+      if (!block) mram_idle_seen = 1'b0;
+      if (mram_busy_left > 0) mram_busy_left--;
+      mram_idle <= (mram_busy_left == 0);
     end
   end
 
@@ -741,6 +896,13 @@ module tb_recov;
     err_class          = '0;
     sw_rollback        = 1'b0;
     sw_depth           = '0;
+    sw_restore         = 1'b0;
+    sw_position        = '0;
+    enable             = 1'b1;
+    rs_len             = 300;
+    rs_result_ok       = 1'b1;
+    rs_lines           = 0;
+    rs_clear_delay     = 20;
     unfreeze           = 1'b0;
     rd_err_addr        = '1;
     wr_err_addr        = '1;
@@ -768,8 +930,9 @@ module tb_recov;
     n = 0;
     step();
     step();
-    while ((active || u_dut.sv_state_r != 0 || u_dut.in_valid ||
-            u_dut.freeze_pend_r && !freeze) && n < limit) begin
+    while ((active || u_dut.u_server.sv_state_r != 0 || u_dut.u_server.in_valid ||
+            u_dut.u_server.wait_valid_r || u_dut.u_server.sw_pend_r || u_dut.u_server.sw_rs_pend_r ||
+            u_dut.u_server.freeze_pend_r && !freeze) && n < limit) begin
       step();
       n++;
     end
@@ -965,6 +1128,10 @@ module tb_recov;
     if (REDO_EN) begin
       ie = find_ev(EV_ROLLBACK_ESCALATE, 0);
       check(ie > ib && ev_detail[ie] == 16'(depth), {what, ": no ESCALATE after RECORD_BAD"});
+      check(n_rs_start == 1 && rs_pos_log[0] == 0 && n_rs_clear == 1, {
+            what, ": escalation did not restore position 0"});
+      check(irq_seen[IRQ_RESTORE_DONE] && !irq_seen[IRQ_RESTORE_FAILED], {
+            what, ": escalation restore interrupt"});
       expect_after(r);
       check_dram({what, ": partial rollback"});
       check(n_restored == r, {what, ": restored count"});
@@ -972,6 +1139,7 @@ module tb_recov;
       ie = find_ev(EV_ROLLBACK_REFUSED, 0);
       check(ie > ib && ev_detail[ie] == 16'd2, {what, ": no REFUSED 2 after RECORD_BAD"});
       check(aw_count == 0, {what, ": undo-only build wrote DRAM"});
+      check(n_rs_start == 0, {what, ": undo-only build restored"});
       expect_after(0);
       check_dram({what, ": untouched"});
     end
@@ -1070,18 +1238,20 @@ module tb_recov;
     check(ev_n == 1 && ev_source[0] == 4'd3 && ev_class[0] == 2'd2, "IRQ policy event");
     check(irq_seen == (IRQ_W'(1) << IRQ_ERR_EVENT), "IRQ policy interrupt");
 
-    // REDO policy is not built
+    // REDO policy: not built in the undo-only build, refused while disabled
     reset_dut();
     err_mask  = '1;
     policy[1] = {ACT_REDO, 4'd1};
+    enable    = !REDO_EN;
     pulse_lines(16'h0020, 2'd1);
     wait_idle(200);
     check(
         ev_n == 2 && ev_code[0] == EV_ERR_INTAKE && ev_code[1] == EV_ROLLBACK_REFUSED &&
-          ev_detail[1] == 16'd4,
-        "REDO refused, not built");
+          ev_detail[1] == (REDO_EN ? 16'd1 : 16'd4),
+        "REDO refused, not built or not enabled");
     check(irq_seen == (IRQ_W'(1) << IRQ_ROLLBACK_FAILED), "REDO interrupt");
-    check(rb_req_cycles == 0, "REDO raised a quiesce");
+    check(rb_req_cycles == 0 && n_rs_start == 0, "refused REDO raised a quiesce");
+    enable = 1'b1;
 
     // FREEZE until unfreeze
     reset_dut();
@@ -1300,6 +1470,145 @@ module tb_recov;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Restores from MRAM
+  // ---------------------------------------------------------------------------
+  task automatic rs_sw(input int position);
+    sw_restore  = 1'b1;
+    sw_position = 4'(position);
+    step();
+    sw_restore = 1'b0;
+  endtask
+
+  function automatic logic [511:0] rs_pattern(input int n);
+    logic [511:0] v;
+    for (int b = 0; b < 4; b++) v[128*b+:128] = {64'h0, 32'hC0DE_0000 + 32'(n), 32'(b)};
+    return v;
+  endfunction
+
+  task automatic rs_history();
+    ring_pos_t sp;
+    reset_dut();
+    counts  = '{30, 40, 50, 0, 0, 0, 0, 0};
+    sp.page = 24'd4;
+    sp.slot = 6'd11;
+    build_history(3, sp, 32'd300);
+    lat = 20;
+    backpressure = 1'b0;
+    step();
+  endtask
+
+  int restore_high;
+
+  always @(posedge clk) begin
+    if (!rst_n) restore_high = 0;
+    else if (restore) restore_high++;
+  end
+
+  task automatic test_restore();
+    int ia;
+    int ir;
+
+    // Software restore: accepted in the full build, refused in the undo-only build
+    rs_history();
+    rs_lines = 5;
+    rs_sw(2);
+    wait_idle(20000);
+    if (REDO_EN) begin
+      check(n_rs_start == 1 && rs_pos_log[0] == 2, "software restore: one start at position 2");
+      check(n_rs_clear == 1 && n_clear == 1 && n_done == 1, "software restore: clear and release");
+      check(n_restored == 5, $sformatf("software restore: %0d lines counted", n_restored));
+      check(irq_seen == (IRQ_W'(1) << IRQ_RESTORE_DONE), "software restore: RESTORE_DONE only");
+      check(ev_n == 0 && n_truncate == 0 && n_rollback == 0, "software restore: rollback outcome");
+      check(restore_high > 0, "software restore: o_restore never high");
+      for (int k = 0; k < 5; k++)
+        check(read_line(line_addr(600 + k)) === rs_pattern(k), "software restore: line not written");
+      check(bad_writes == 0, "software restore: write outside the regions");
+    end else begin
+      check(n_rs_start == 0 && rb_req_cycles == 0, "undo-only build: restore started");
+      check(ev_n == 1 && ev_code[0] == EV_ROLLBACK_REFUSED && ev_detail[0] == 16'd4,
+            "undo-only build: REFUSED detail 4");
+    end
+    rs_lines = 0;
+
+    if (REDO_EN) begin
+      // A restore that fails clears nothing
+      rs_history();
+      rs_result_ok = 1'b0;
+      rs_sw(0);
+      wait_idle(20000);
+      check(n_rs_start == 1 && n_rs_clear == 0 && n_clear == 0 && n_done == 1,
+            "failed restore: clear or release");
+      check(irq_seen == (IRQ_W'(1) << IRQ_RESTORE_FAILED), "failed restore: RESTORE_FAILED only");
+      rs_result_ok = 1'b1;
+
+      // REDO policy with its depth as the position
+      rs_history();
+      policy[1] = {ACT_REDO, 4'd3};
+      pulse_lines(16'h0040, 2'd1);
+      wait_idle(20000);
+      check(n_rs_start == 1 && rs_pos_log[0] == 3, "REDO policy: start at position 3");
+      check(ev_n == 1 && ev_code[0] == EV_ERR_INTAKE && ev_source[0] == 4'd6, "REDO policy: intake");
+      check(irq_seen == (IRQ_W'(1) << IRQ_RESTORE_DONE), "REDO policy: RESTORE_DONE only");
+      check(n_done == 1 && n_rs_clear == 1, "REDO policy: release");
+
+      // A larger position restarts, a smaller one and an UNDO wait for the end
+      rs_history();
+      rs_len    = 1500;
+      policy[0] = {ACT_UNDO, 4'd1};
+      policy[1] = {ACT_REDO, 4'd3};
+      policy[2] = {ACT_REDO, 4'd2};
+      rs_sw(1);
+      while (n_rs_start == 0) step();
+      repeat (100) step();
+      pulse_lines(16'h0002, 2'd1);
+      repeat (200) step();
+      check(n_rs_abandon == 1 && n_rs_start == 2, "deeper REDO: no restart");
+      pulse_lines(16'h0001, 2'd0);
+      repeat (50) step();
+      pulse_lines(16'h0004, 2'd2);
+      repeat (50) step();
+      check(n_rs_start == 2 && n_rs_abandon == 1, "waiting requests disturbed the restore");
+      check(n_done == 0, "waiting requests ended the restore");
+      rs_len = 300;
+      wait_idle(40000);
+      check(n_rs_start == 3 && rs_pos_log[0] == 1 && rs_pos_log[1] == 3 && rs_pos_log[2] == 2,
+            "deeper REDO: positions 1, 3, then the waiting 2");
+      check(n_done == 2 && n_rs_clear == 2, "deeper REDO: two restores");
+      check(count_ev(EV_ERR_INTAKE) == 3, "deeper REDO: every request logged");
+      check(n_truncate == 0 && n_rollback == 0, "deeper REDO: waiting UNDO ran");
+
+      // An UNDO that waits is judged after the restore, when the ring is empty
+      rs_history();
+      rs_len    = 800;
+      policy[0] = {ACT_UNDO, 4'd2};
+      rs_sw(0);
+      while (n_rs_start == 0) step();
+      pulse_lines(16'h0001, 2'd0);
+      wait_idle(40000);
+      ir = find_ev(EV_ROLLBACK_REFUSED, 0);
+      check(ir >= 0 && ev_detail[ir] == 16'd1, "waiting UNDO: not refused after the restore");
+      check(n_done == 1 && n_rs_start == 1 && n_truncate == 0, "waiting UNDO: ran");
+      rs_len = 300;
+
+      // REDO during an undo rollback abandons the replay
+      rs_history();
+      policy[1] = {ACT_REDO, 4'd1};
+      sw_rb(2);
+      while (n_restored < 10) step();
+      pulse_lines(16'h0002, 2'd1);
+      wait_idle(40000);
+      ia = find_ev(EV_ROLLBACK_ABANDON, 0);
+      check(ia >= 0 && ev_detail[ia] == 16'd2, "REDO during a rollback: no ABANDON");
+      check(n_rs_start == 1 && rs_pos_log[0] == 1, "REDO during a rollback: no restore");
+      check(n_done == 1 && n_truncate == 0 && n_rollback == 0, "REDO during a rollback: release");
+      check(irq_seen == ((IRQ_W'(1) << IRQ_RESTORE_DONE)), "REDO during a rollback: interrupts");
+      policy[0] = {ACT_IRQ, 4'd0};
+      policy[1] = {ACT_IRQ, 4'd0};
+      policy[2] = {ACT_IRQ, 4'd0};
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Replay rate at DRAM latency 40
   // ---------------------------------------------------------------------------
   real rate_total;
@@ -1356,6 +1665,8 @@ module tb_recov;
     test_write_error();
     test_rate();
     test_cross();
+    default_cfg();
+    test_restore();
 
     $display("tb_recov: %0d cycles", cycle);
     if (errors == 0) $display("PASS: tb_recov REDO_EN=%0d", REDO_EN);

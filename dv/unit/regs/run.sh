@@ -19,6 +19,8 @@ rtl=(
   "rtl/common/fj_rr_arb.sv"
   "rtl/core/fj_regs_check.sv"
   "rtl/core/fj_regs_log.sv"
+  "rtl/core/fj_regs_irq.sv"
+  "rtl/core/fj_regs_dec.sv"
   "rtl/core/fj_regs.sv"
 )
 tb="dv/unit/regs/tb_regs.sv"

@@ -93,6 +93,11 @@ module tb_regs;
   logic     [            31:0] redo_gen;
   logic     [            31:0] free_places;
   logic                        redo_busy;
+  logic                        sw_restore;
+  logic     [             3:0] sw_position;
+  logic                        start_restore;
+  logic                        restore;
+  rs_result_t                  rs_result;
 
   for (genvar k = 0; k < N_EV; k++) begin : g_ev
     assign ev[k] = ev_u[k];
@@ -145,7 +150,12 @@ module tb_regs;
       .i_sb_seq       (sb_seq),
       .i_redo_gen     (redo_gen),
       .i_free_places  (free_places),
-      .i_redo_busy    (redo_busy)
+      .i_redo_busy    (redo_busy),
+      .o_sw_restore   (sw_restore),
+      .o_sw_position  (sw_position),
+      .o_start_restore(start_restore),
+      .i_restore      (restore),
+      .i_rs_result    (rs_result)
   );
 
   // ===========================================================================
@@ -157,6 +167,9 @@ module tb_regs;
   int n_unfreeze;
   int n_scrub;
   int last_depth;
+  int n_restore;
+  int last_position;
+  int restore_start_cycles;
 
   always @(posedge clk) begin
     if (start) n_start++;
@@ -166,6 +179,11 @@ module tb_regs;
       last_depth = int'(sw_depth);
     end
     if (unfreeze) n_unfreeze++;
+    if (sw_restore) begin
+      n_restore++;
+      last_position = int'(sw_position);
+    end
+    if (start_restore) restore_start_cycles++;
     if (scrub_tick) n_scrub++;
   end
 
@@ -175,6 +193,8 @@ module tb_regs;
     n_rollback = 0;
     n_unfreeze = 0;
     n_scrub    = 0;
+    n_restore  = 0;
+    restore_start_cycles = 0;
   endtask
 
   // ===========================================================================
@@ -234,7 +254,7 @@ module tb_regs;
   // ===========================================================================
   // Register table of the block, written out independently of the package
   // ===========================================================================
-  localparam int unsigned NREG = 68;
+  localparam int unsigned NREG = 71;
   logic [11:0] t_addr [NREG];
   logic [31:0] t_reset[NREG];
   logic [31:0] t_mask [NREG];  // writable bits, zero for RO/WO
@@ -293,6 +313,7 @@ module tb_regs;
     add_reg(n, 12'h0FC, 0, 32'h3FFF_FFFF, 1);
     for (int c = 0; c < COUNTERS; c++) add_reg(n, 12'h100 + 12'(4 * c), 0, 0, 0);
     for (int k = 0; k < 5; k++) add_reg(n, 12'h140 + 12'(4 * k), 0, 0, 0);
+    for (int k = 0; k < 3; k++) add_reg(n, 12'h160 + 12'(4 * k), 0, 0, 0);
     add_reg(n, 12'h008, 0, 0, 0);
     check(n == NREG, $sformatf("register table holds %0d entries", n));
   endtask
@@ -327,6 +348,8 @@ module tb_regs;
     redo_gen    = '0;
     free_places = '0;
     redo_busy = 1'b0;
+    restore     = 1'b0;
+    rs_result   = '0;
     rst_n       = 1'b0;
     repeat (3) step();
     rst_n = 1'b1;
@@ -793,9 +816,19 @@ module tb_regs;
     expect_rd(12'h014, 32'd7, "rollback depth 9");
     wr32(12'h00C, 32'h0000_0502);
     expect_rd(12'h014, 32'd7, "rollback depth past ratio");
-    wr32(12'h00C, 32'h0000_0004);
-    expect_rd(12'h014, 32'd14, "restore not built");
+    wr32(12'h014, 32'h0);
+    wr32(12'h00C, 32'h0000_9004);
+    repeat (2) step();
+    if (REDO_EN) begin
+      expect_rd(12'h014, 32'd0, "restore accepted");
+      check(n_restore == 1 && last_position == 9, "restore pulse with position 9");
+    end else begin
+      expect_rd(12'h014, 32'd14, "restore not built");
+      check(n_restore == 0, "restore pulse in the undo-only build");
+    end
     rollback = 1'b1;
+    wr32(12'h00C, 32'h0000_2004);
+    expect_rd(12'h014, REDO_EN ? 32'd12 : 32'd14, "restore while a rollback runs");
     wr32(12'h00C, 32'h0000_0102);
     expect_rd(12'h014, 32'd12, "rollback while one runs");
     wr32(12'h00C, 32'h1);
@@ -816,6 +849,7 @@ module tb_regs;
     expect_rd(12'h014, 32'd13, "checkpoint while disabled");
     wr32(12'h00C, 32'h0000_0102);
     expect_rd(12'h014, 32'd13, "rollback while disabled");
+    check(n_restore == (REDO_EN ? 1 : 0), "refused restore pulsed");
 
     // Rollback while starting is busy
     wr32(12'h008, 32'h1);
@@ -824,6 +858,8 @@ module tb_regs;
     expect_rd(12'h014, 32'd12, "rollback while starting");
     wr32(12'h00C, 32'h1);
     expect_rd(12'h014, 32'd12, "checkpoint while starting");
+    wr32(12'h00C, 32'h0000_1004);
+    expect_rd(12'h014, REDO_EN ? 32'd12 : 32'd14, "restore while starting");
     check(n_ckpt == 1, "no checkpoint pulse while starting");
     stop_engine();
   endtask
@@ -916,6 +952,85 @@ module tb_regs;
     expect_rd(12'h14C, redo_gen, "REDO_GEN after a write");
     expect_rd(12'h150, free_places, "FREE_PLACES after a write");
     expect_rd(12'h014, 32'h0, "PROG_ERR after read-only writes");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Restore from a disabled engine, restore status
+  // ---------------------------------------------------------------------------
+  task automatic test_restore();
+    logic [7:0] code;
+    rs_result_t r;
+    reset_dut();
+
+    // A failing check: no start and no restore
+    wr32(12'h00C, 32'h0000_3004);
+    repeat (40) step();
+    rd32(12'h014);
+    code = rd[7:0];
+    if (REDO_EN) check(code == 8'd11, $sformatf("restore from disabled, no region: code %0d", code));
+    else check(code == 8'd14, "restore from disabled: not built");
+    check(n_start == 0 && n_restore == 0 && !enable, "failed checks started a restore");
+
+    // Checks pass: a start that keeps MRAM, then the restore once started
+    good_layout();
+    wr32(12'h014, 32'h0);
+    wr32(12'h00C, 32'h0000_3004);
+    repeat (40) step();
+    if (REDO_EN) begin
+      check(n_start == 1 && restore_start_cycles > 0 && start_restore, "restore start not kept");
+      check(n_restore == 0, "restore before the start finished");
+      expect_rd(12'h010, 32'h2, "STATUS.STARTING during the restore start");
+      start_done = 1'b1;
+      step();
+      start_done = 1'b0;
+      repeat (3) step();
+      check(n_restore == 1 && last_position == 3, "restore after the start, position 3");
+      check(enable && !start_restore, "enabled after the restore start");
+      // A later plain start formats MRAM again
+      stop_engine();
+      clear_pulses();
+      wr32(12'h008, 32'h1);
+      repeat (40) step();
+      check(n_start == 1 && restore_start_cycles == 0, "plain start marked as a restore start");
+      start_done = 1'b1;
+      step();
+      start_done = 1'b0;
+      step();
+      check(n_restore == 0, "plain start pulsed a restore");
+    end else begin
+      check(n_start == 0 && n_restore == 0, "undo-only build started a restore");
+    end
+    stop_engine();
+
+    // Restore status and sequence number
+    r           = '0;
+    r.seq       = 64'h0123_4567_89AB_CDEF;
+    r.other_seq = 64'h5555_AAAA_5555_AAAA;
+    r.position  = 4'd5;
+    r.detail    = 3'd2;
+    r.other_len = 3'd4;
+    r.other     = 1'b1;
+    r.valid_len = 3'd5;
+    r.chain_len = 3'd6;
+    r.prefix    = 3'd3;
+    r.slot      = 1'b1;
+    rs_result   = r;
+    restore     = 1'b1;
+    step();
+    expect_rd(12'h160, 32'h0052_9B9D, "RESTORE_STATUS running");
+    expect_rd(12'h010, 32'h80, "STATUS.RESTORE");
+    restore = 1'b0;
+    rs_result.ended = 1'b1;
+    step();
+    expect_rd(12'h160, 32'h0052_9B9F, "RESTORE_STATUS failed");
+    rs_result.ok = 1'b1;
+    step();
+    expect_rd(12'h160, 32'h0052_9B9E, "RESTORE_STATUS done");
+    expect_rd(12'h164, 32'h89AB_CDEF, "RESTORE_SEQ_LO");
+    expect_rd(12'h168, 32'h0123_4567, "RESTORE_SEQ_HI");
+    rs_result = '0;
+    step();
+    expect_rd(12'h160, 32'h0, "RESTORE_STATUS none");
   endtask
 
   // Events expected in the log after the queue-full run
@@ -1127,12 +1242,12 @@ module tb_regs;
     end
 
     // Saturation
-    u_dut.cnt_r[4] = 32'hFFFF_FFFD;
+    u_dut.u_irq.cnt_r[4] = 32'hFFFF_FFFD;
     cnt[4] = 1'b1;
     repeat (5) step();
     cnt[4] = 1'b0;
     expect_rd(12'h110, 32'hFFFF_FFFF, "saturated counter");
-    u_dut.cnt_r[15] = 32'hFFFF_FFFE;
+    u_dut.u_irq.cnt_r[15] = 32'hFFFF_FFFE;
     cnt[15] = 1'b1;
     repeat (3) step();
     cnt[15] = 1'b0;
@@ -1225,6 +1340,7 @@ module tb_regs;
     test_enabled();
     test_start_fail();
     test_redo_regs();
+    test_restore();
     test_log();
     test_counters();
     test_irq();

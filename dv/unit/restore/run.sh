@@ -17,6 +17,8 @@ src=(
   "$root/rtl/core/fj_restore_walk.sv"
   "$root/rtl/core/fj_restore_leaf.sv"
   "$root/rtl/core/fj_restore_line.sv"
+  "$root/rtl/core/fj_restore_ar.sv"
+  "$root/rtl/core/fj_restore_choice.sv"
   "$root/rtl/core/fj_restore.sv"
   "$root/dv/unit/freelist/tb_mram.sv"
   "$here/tb_restore_dram.sv"
@@ -35,7 +37,7 @@ for seed in "${seeds[@]}"; do
     echo "verilator seed $seed: $(grep -E '^PASS' "$log")"
     grep -E '^rate:' "$log" || true
   else
-    echo "FAIL: Verilator run, seed $seed (see $log)"; status=1
+    echo "FAIL: Verilator run, seed $seed (see $log)"; status=1; [ -z "${FJ_STOP_AT_FAIL:-}" ] || exit 1
   fi
 done
 
@@ -45,7 +47,7 @@ log="$build/verilator_sweep.log"
 if "$build/verilator/tb_restore" +seed=1 +sweep=$sweep > "$log" 2>&1 && grep -q "^PASS" "$log"; then
   grep -E '^sweep:' "$log"
 else
-  echo "FAIL: Verilator detection sweep (see $log)"; grep -E '^sweep:' "$log" || true; status=1
+  echo "FAIL: Verilator detection sweep (see $log)"; grep -E '^sweep:' "$log" || true; status=1; [ -z "${FJ_STOP_AT_FAIL:-}" ] || exit 1
 fi
 
 # Icarus runs the directed cases; the random, throughput and sweep runs are left to Verilator
@@ -55,7 +57,7 @@ log="$build/icarus_seed1.log"
 if vvp -n "$build/tb_restore.vvp" +seed=1 +quick > "$log" 2>&1 && grep -q "^PASS" "$log"; then
   echo "icarus seed 1: $(grep -E '^PASS' "$log")"
 else
-  echo "FAIL: Icarus run, seed 1 (see $log)"; status=1
+  echo "FAIL: Icarus run, seed 1 (see $log)"; status=1; [ -z "${FJ_STOP_AT_FAIL:-}" ] || exit 1
 fi
 
 exit $status

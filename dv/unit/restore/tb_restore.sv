@@ -41,18 +41,6 @@ module tb_restore;
 
   always @(posedge clk) cyc <= cyc + 1;
 
-  // State trace of the sequencer, for debugging
-  int prev_state;
-
-  always @(posedge clk) begin
-    if (trace && int'(u_dut.state_r) != prev_state) $display("@%0d state %0d", cyc, u_dut.state_r);
-    prev_state <= int'(u_dut.state_r);
-    if (trace && cyc < 3000 && m_ar_valid && m_ar_ready)
-      $display("@%0d AR 0x%0h len %0d id 0x%0h", cyc, m_ar.addr, m_ar.len, m_ar.id);
-    if (trace && cyc < 3000 && m_r_valid)
-      $display("@%0d R id 0x%0h last %0d sb %0d beat %0d", cyc, m_r.id, m_r.last, u_dut.u_sb.state_r, u_dut.u_sb.beat_r);
-  end
-
   function automatic logic [31:0] rnd();
     logic [31:0] x;
     x = rng_state;
@@ -97,6 +85,16 @@ module tb_restore;
   logic        new_slot;
   logic [31:0] lines_restored;
   logic [31:0] apply_cycles;
+  rs_result_t  result;
+
+  assign ok               = result.ok;
+  assign fail_detail      = result.detail;
+  assign chosen_slot      = result.slot;
+  assign prefix_len       = result.prefix;
+  assign chosen_seq       = result.seq;
+  assign other_valid      = result.other;
+  assign other_prefix_len = result.other_len;
+  assign other_seq        = result.other_seq;
   logic        ev_valid;
   logic        ev_ready;
   log_ent_t    ev;
@@ -135,14 +133,7 @@ module tb_restore;
       .i_abandon         (abandon),
       .o_busy            (busy),
       .o_done            (done),
-      .o_ok              (ok),
-      .o_fail_detail     (fail_detail),
-      .o_chosen_slot     (chosen_slot),
-      .o_prefix_len      (prefix_len),
-      .o_chosen_seq      (chosen_seq),
-      .o_other_valid     (other_valid),
-      .o_other_prefix_len(other_prefix_len),
-      .o_other_seq       (other_seq),
+      .o_result          (result),
       .o_new_sb          (new_sb),
       .o_new_slot        (new_slot),
       .o_lines_restored  (lines_restored),
@@ -208,6 +199,38 @@ module tb_restore;
       .land_line (land_line),
       .land_data (land_data)
   );
+
+  // State trace of the sequencer, for debugging
+  int prev_state;
+
+  always @(posedge clk) begin
+    if (trace && int'(u_dut.state_r) != prev_state) $display("@%0d state %0d", cyc, u_dut.state_r);
+    prev_state <= int'(u_dut.state_r);
+    if (trace && cyc < 3000 && m_ar_valid && m_ar_ready)
+      $display("@%0d AR 0x%0h len %0d id 0x%0h", cyc, m_ar.addr, m_ar.len, m_ar.id);
+    if (trace && cyc < 3000 && m_r_valid)
+      $display("@%0d R id 0x%0h last %0d sb %0d beat %0d rv %0d", cyc, m_r.id, m_r.last, u_dut.u_sb.state_r, u_dut.u_sb.beat_r, u_dut.u_sb.i_r_valid);
+  end
+
+  // Debug: unit failures during a marked case
+  bit dbg;
+
+  always @(posedge clk) begin
+    if (dbg && u_dut.state_r != prev_state)
+      $display("@%0d dbg state %0d vs %0d vk %0d ok %0d", cyc, u_dut.state_r, u_dut.vs_r, u_dut.vk_r,
+               u_dut.run_ok_r);
+    if (dbg && u_dut.u_walk.state_r == 5 && u_dut.u_walk.ex_bad)
+      $display("@%0d dbg walk ex_bad lv %0d entry %0d limit %0d dbl %0d", cyc, u_dut.u_walk.lv_r,
+               u_dut.u_walk.entry, u_dut.u_walk.child_limit, u_dut.u_walk.ram_double);
+    if (dbg && u_dut.u_walk.ld_complete && !u_dut.u_walk.ld_ok)
+      $display("@%0d dbg walk ld bad err %0d crc %0d lvl %0d pfx %0d node %0d gen %0d", cyc,
+               u_dut.u_walk.ld_err_r, u_dut.u_walk.ld_crc_final == u_dut.u_walk.ld_hdr_r.crc,
+               u_dut.u_walk.ld_hdr_r.level == u_dut.u_walk.ld_level_code,
+               u_dut.u_walk.ld_hdr_r.prefix == u_dut.u_walk.ld_pfx_r,
+               u_dut.u_walk.ld_hdr_r.node == u_dut.u_walk.ld_node_r, u_dut.u_walk.ld_hdr_r.gen);
+    if (dbg && u_dut.leaf_bad) $display("@%0d dbg leaf bad", cyc);
+    if (dbg && u_dut.line_bad) $display("@%0d dbg line bad 0x%0h", cyc, u_dut.line_bad_line);
+  end
 
   // ---------------------------------------------------------------------------
   // Reference formats, from the interface specification
@@ -598,6 +621,7 @@ module tb_restore;
   bit          x_has    [2];
   int          x_sel    [2];
   int          x_egen   [2];
+  int          x_vlen   [2];
 
   task automatic ref_choose(input int p);
     int v;
@@ -609,6 +633,7 @@ module tb_restore;
       if (sb_on[s] && sb_good[s] && sb_regions[s] && (!sb_base[s] || base_good[sb_area[s]])) begin
         v = 0;
         while (v < sb_len[s] && t_good[sb_tr[s][v]]) v = v + 1;
+        x_vlen[s] = v;
         min_len = sb_base[s] ? 0 : 99;
         for (int k = v - 1; k >= 0; k--) if (!sb_base[s] && t_full[sb_tr[s][k]]) min_len = k + 1;
         if (v - p >= min_len && v >= p) begin
@@ -742,6 +767,10 @@ module tb_restore;
 
     if (u_mram.bad_access != 0 || u_dram.bad_access != 0) fail($sformatf("%s: memory model protocol error", name));
     if (ok != x_ok) fail($sformatf("%s: ok %0d, expected %0d", name, ok, x_ok));
+    if (!result.ended || result.position != 4'(p)) fail($sformatf("%s: result not ended or position", name));
+    if (x_ok && (result.chain_len != 3'(sb_len[x_slot]) || result.valid_len != 3'(x_vlen[x_slot])))
+      fail($sformatf("%s: chain %0d valid %0d, expected %0d and %0d", name, result.chain_len,
+                     result.valid_len, sb_len[x_slot], x_vlen[x_slot]));
     if (!x_ok && fail_detail != 3'(x_detail))
       fail($sformatf("%s: detail %0d, expected %0d", name, fail_detail, x_detail));
     if (x_ok) begin
@@ -1242,6 +1271,11 @@ module tb_restore;
           write_sb(1);
           if (rnd() % 2) corrupt(urange(0, 3), urange(0, n_tries - 1));
           position = 4'(urange(0, 2));
+          dbg = $test$plusargs("dbg");
+          if (dbg)
+            $display("dbg random %0d base %0d area %0d tries %0d len %0d %0d pos %0d good %0d%0d%0d%0d full %0d%0d%0d%0d",
+                     r, sb_base[0], sb_area[0], n_tries, sb_len[0], sb_len[1], position, t_good[0],
+                     t_good[1], t_good[2], t_good[3], t_full[0], t_full[1], t_full[2], t_full[3]);
           run_restore(int'(position));
           check_result($sformatf("random %0d", r), int'(position));
         end

@@ -20,11 +20,14 @@ rtl/core/fj_icpt_rd.sv
 rtl/core/fj_icpt.sv
 rtl/core/fj_filter.sv
 rtl/core/fj_trie_pool.sv
+rtl/core/fj_trie_fill.sv
 rtl/core/fj_trie_cache.sv
 rtl/core/fj_trie_wb.sv
 rtl/core/fj_trie_fmt.sv
 rtl/core/fj_trie_walk_step.sv
 rtl/core/fj_trie_walk_slots.sv
+rtl/core/fj_trie_walk_ctx.sv
+rtl/core/fj_trie_walk_pipe.sv
 rtl/core/fj_trie_walk.sv
 rtl/core/fj_trie.sv
 rtl/core/fj_undo_seg.sv
@@ -33,9 +36,14 @@ rtl/core/fj_undo_wr.sv
 rtl/core/fj_sched.sv
 rtl/core/fj_recov_intake.sv
 rtl/core/fj_recov_replay.sv
+rtl/core/fj_recov_avail.sv
+rtl/core/fj_recov_server.sv
+rtl/core/fj_recov_restore.sv
 rtl/core/fj_recov.sv
 rtl/core/fj_regs_check.sv
 rtl/core/fj_regs_log.sv
+rtl/core/fj_regs_dec.sv
+rtl/core/fj_regs_irq.sv
 rtl/core/fj_regs.sv
 rtl/core/fj_copier_walk.sv
 rtl/core/fj_copier_line.sv
@@ -48,15 +56,23 @@ rtl/core/fj_commit_sb.sv
 rtl/core/fj_commit_node.sv
 rtl/core/fj_commit_chain.sv
 rtl/core/fj_commit_ctl.sv
+rtl/core/fj_commit_cons.sv
 rtl/core/fj_commit.sv
 rtl/core/fj_apply_pkg.sv
 rtl/core/fj_apply_walk.sv
 rtl/core/fj_apply_copy.sv
 rtl/core/fj_apply.sv
+rtl/core/fj_consol_pkg.sv
+rtl/core/fj_consol_rd.sv
+rtl/core/fj_consol_chk.sv
+rtl/core/fj_consol_wr.sv
+rtl/core/fj_consol.sv
 rtl/core/fj_restore_pkg.sv
 rtl/core/fj_restore_sb.sv
 rtl/core/fj_restore_walk.sv
 rtl/core/fj_restore_leaf.sv
 rtl/core/fj_restore_line.sv
+rtl/core/fj_restore_ar.sv
+rtl/core/fj_restore_choice.sv
 rtl/core/fj_restore.sv
 rtl/top/fj_cpr_top.sv

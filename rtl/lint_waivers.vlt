@@ -15,7 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/fj_cpr_pkg.sv" -match "*function variable*"
 // the copier out, so its constants are not used everywhere.
 lint_off -rule UNUSEDPARAM -file "*/fj_copier_pkg.sv"
 
-// The same holds for the packages of the committer and the restore engine,
-// which the top level does not instantiate in every build.
+// The same holds for the packages of the committer, the restore engine and
+// the consolidator, which the top level does not instantiate in every build.
 lint_off -rule UNUSEDPARAM -file "*/fj_commit_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/fj_restore_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/fj_consol_pkg.sv"

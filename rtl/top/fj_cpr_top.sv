@@ -8,357 +8,384 @@ module fj_cpr_top
     parameter  bit          REDO_EN         = 1'b1,
     parameter  bit          CONSOLIDATOR_EN = 1'b1,
     parameter  int unsigned S_ID_W          = 6,
-    localparam int unsigned N_EV            = 9
+    localparam int unsigned N_EV            = 10
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // L2 slave
-    input  logic                i_s_axi_awvalid,
-    output logic                o_s_axi_awready,
-    input  logic [  S_ID_W-1:0] i_s_axi_awid,
-    input  logic [    PA_W-1:0] i_s_axi_awaddr,
-    input  logic [         7:0] i_s_axi_awlen,
-    input  logic [         2:0] i_s_axi_awsize,
-    input  logic [         1:0] i_s_axi_awburst,
-    input  logic                i_s_axi_wvalid,
-    output logic                o_s_axi_wready,
-    input  logic [  DATA_W-1:0] i_s_axi_wdata,
-    input  logic [  STRB_W-1:0] i_s_axi_wstrb,
-    input  logic                i_s_axi_wlast,
-    output logic                o_s_axi_bvalid,
-    input  logic                i_s_axi_bready,
-    output logic [  S_ID_W-1:0] o_s_axi_bid,
-    output logic [         1:0] o_s_axi_bresp,
-    input  logic                i_s_axi_arvalid,
-    output logic                o_s_axi_arready,
-    input  logic [  S_ID_W-1:0] i_s_axi_arid,
-    input  logic [    PA_W-1:0] i_s_axi_araddr,
-    input  logic [         7:0] i_s_axi_arlen,
-    input  logic [         2:0] i_s_axi_arsize,
-    input  logic [         1:0] i_s_axi_arburst,
-    output logic                o_s_axi_rvalid,
-    input  logic                i_s_axi_rready,
-    output logic [  S_ID_W-1:0] o_s_axi_rid,
-    output logic [  DATA_W-1:0] o_s_axi_rdata,
-    output logic [         1:0] o_s_axi_rresp,
-    output logic                o_s_axi_rlast,
+    input  logic              i_s_axi_awvalid,
+    output logic              o_s_axi_awready,
+    input  logic [S_ID_W-1:0] i_s_axi_awid,
+    input  logic [  PA_W-1:0] i_s_axi_awaddr,
+    input  logic [       7:0] i_s_axi_awlen,
+    input  logic [       2:0] i_s_axi_awsize,
+    input  logic [       1:0] i_s_axi_awburst,
+    input  logic              i_s_axi_wvalid,
+    output logic              o_s_axi_wready,
+    input  logic [DATA_W-1:0] i_s_axi_wdata,
+    input  logic [STRB_W-1:0] i_s_axi_wstrb,
+    input  logic              i_s_axi_wlast,
+    output logic              o_s_axi_bvalid,
+    input  logic              i_s_axi_bready,
+    output logic [S_ID_W-1:0] o_s_axi_bid,
+    output logic [       1:0] o_s_axi_bresp,
+    input  logic              i_s_axi_arvalid,
+    output logic              o_s_axi_arready,
+    input  logic [S_ID_W-1:0] i_s_axi_arid,
+    input  logic [  PA_W-1:0] i_s_axi_araddr,
+    input  logic [       7:0] i_s_axi_arlen,
+    input  logic [       2:0] i_s_axi_arsize,
+    input  logic [       1:0] i_s_axi_arburst,
+    output logic              o_s_axi_rvalid,
+    input  logic              i_s_axi_rready,
+    output logic [S_ID_W-1:0] o_s_axi_rid,
+    output logic [DATA_W-1:0] o_s_axi_rdata,
+    output logic [       1:0] o_s_axi_rresp,
+    output logic              o_s_axi_rlast,
 
     // DRAM master
-    output logic                o_m_dram_axi_awvalid,
-    input  logic                i_m_dram_axi_awready,
-    output logic [  M_ID_W-1:0] o_m_dram_axi_awid,
-    output logic [    PA_W-1:0] o_m_dram_axi_awaddr,
-    output logic [         7:0] o_m_dram_axi_awlen,
-    output logic [         2:0] o_m_dram_axi_awsize,
-    output logic [         1:0] o_m_dram_axi_awburst,
-    output logic                o_m_dram_axi_wvalid,
-    input  logic                i_m_dram_axi_wready,
-    output logic [  DATA_W-1:0] o_m_dram_axi_wdata,
-    output logic [  STRB_W-1:0] o_m_dram_axi_wstrb,
-    output logic                o_m_dram_axi_wlast,
-    input  logic                i_m_dram_axi_bvalid,
-    output logic                o_m_dram_axi_bready,
-    input  logic [  M_ID_W-1:0] i_m_dram_axi_bid,
-    input  logic [         1:0] i_m_dram_axi_bresp,
-    output logic                o_m_dram_axi_arvalid,
-    input  logic                i_m_dram_axi_arready,
-    output logic [  M_ID_W-1:0] o_m_dram_axi_arid,
-    output logic [    PA_W-1:0] o_m_dram_axi_araddr,
-    output logic [         7:0] o_m_dram_axi_arlen,
-    output logic [         2:0] o_m_dram_axi_arsize,
-    output logic [         1:0] o_m_dram_axi_arburst,
-    input  logic                i_m_dram_axi_rvalid,
-    output logic                o_m_dram_axi_rready,
-    input  logic [  M_ID_W-1:0] i_m_dram_axi_rid,
-    input  logic [  DATA_W-1:0] i_m_dram_axi_rdata,
-    input  logic [         1:0] i_m_dram_axi_rresp,
-    input  logic                i_m_dram_axi_rlast,
+    output logic              o_m_dram_axi_awvalid,
+    input  logic              i_m_dram_axi_awready,
+    output logic [M_ID_W-1:0] o_m_dram_axi_awid,
+    output logic [  PA_W-1:0] o_m_dram_axi_awaddr,
+    output logic [       7:0] o_m_dram_axi_awlen,
+    output logic [       2:0] o_m_dram_axi_awsize,
+    output logic [       1:0] o_m_dram_axi_awburst,
+    output logic              o_m_dram_axi_wvalid,
+    input  logic              i_m_dram_axi_wready,
+    output logic [DATA_W-1:0] o_m_dram_axi_wdata,
+    output logic [STRB_W-1:0] o_m_dram_axi_wstrb,
+    output logic              o_m_dram_axi_wlast,
+    input  logic              i_m_dram_axi_bvalid,
+    output logic              o_m_dram_axi_bready,
+    input  logic [M_ID_W-1:0] i_m_dram_axi_bid,
+    input  logic [       1:0] i_m_dram_axi_bresp,
+    output logic              o_m_dram_axi_arvalid,
+    input  logic              i_m_dram_axi_arready,
+    output logic [M_ID_W-1:0] o_m_dram_axi_arid,
+    output logic [  PA_W-1:0] o_m_dram_axi_araddr,
+    output logic [       7:0] o_m_dram_axi_arlen,
+    output logic [       2:0] o_m_dram_axi_arsize,
+    output logic [       1:0] o_m_dram_axi_arburst,
+    input  logic              i_m_dram_axi_rvalid,
+    output logic              o_m_dram_axi_rready,
+    input  logic [M_ID_W-1:0] i_m_dram_axi_rid,
+    input  logic [DATA_W-1:0] i_m_dram_axi_rdata,
+    input  logic [       1:0] i_m_dram_axi_rresp,
+    input  logic              i_m_dram_axi_rlast,
 
     // MRAM master
-    output logic                o_m_mram_axi_awvalid,
-    input  logic                i_m_mram_axi_awready,
-    output logic [  M_ID_W-1:0] o_m_mram_axi_awid,
-    output logic [    MA_W-1:0] o_m_mram_axi_awaddr,
-    output logic [         7:0] o_m_mram_axi_awlen,
-    output logic [         2:0] o_m_mram_axi_awsize,
-    output logic [         1:0] o_m_mram_axi_awburst,
-    output logic                o_m_mram_axi_wvalid,
-    input  logic                i_m_mram_axi_wready,
-    output logic [  DATA_W-1:0] o_m_mram_axi_wdata,
-    output logic [  STRB_W-1:0] o_m_mram_axi_wstrb,
-    output logic                o_m_mram_axi_wlast,
-    input  logic                i_m_mram_axi_bvalid,
-    output logic                o_m_mram_axi_bready,
-    input  logic [  M_ID_W-1:0] i_m_mram_axi_bid,
-    input  logic [         1:0] i_m_mram_axi_bresp,
-    output logic                o_m_mram_axi_arvalid,
-    input  logic                i_m_mram_axi_arready,
-    output logic [  M_ID_W-1:0] o_m_mram_axi_arid,
-    output logic [    MA_W-1:0] o_m_mram_axi_araddr,
-    output logic [         7:0] o_m_mram_axi_arlen,
-    output logic [         2:0] o_m_mram_axi_arsize,
-    output logic [         1:0] o_m_mram_axi_arburst,
-    input  logic                i_m_mram_axi_rvalid,
-    output logic                o_m_mram_axi_rready,
-    input  logic [  M_ID_W-1:0] i_m_mram_axi_rid,
-    input  logic [  DATA_W-1:0] i_m_mram_axi_rdata,
-    input  logic [         1:0] i_m_mram_axi_rresp,
-    input  logic                i_m_mram_axi_rlast,
+    output logic              o_m_mram_axi_awvalid,
+    input  logic              i_m_mram_axi_awready,
+    output logic [M_ID_W-1:0] o_m_mram_axi_awid,
+    output logic [  MA_W-1:0] o_m_mram_axi_awaddr,
+    output logic [       7:0] o_m_mram_axi_awlen,
+    output logic [       2:0] o_m_mram_axi_awsize,
+    output logic [       1:0] o_m_mram_axi_awburst,
+    output logic              o_m_mram_axi_wvalid,
+    input  logic              i_m_mram_axi_wready,
+    output logic [DATA_W-1:0] o_m_mram_axi_wdata,
+    output logic [STRB_W-1:0] o_m_mram_axi_wstrb,
+    output logic              o_m_mram_axi_wlast,
+    input  logic              i_m_mram_axi_bvalid,
+    output logic              o_m_mram_axi_bready,
+    input  logic [M_ID_W-1:0] i_m_mram_axi_bid,
+    input  logic [       1:0] i_m_mram_axi_bresp,
+    output logic              o_m_mram_axi_arvalid,
+    input  logic              i_m_mram_axi_arready,
+    output logic [M_ID_W-1:0] o_m_mram_axi_arid,
+    output logic [  MA_W-1:0] o_m_mram_axi_araddr,
+    output logic [       7:0] o_m_mram_axi_arlen,
+    output logic [       2:0] o_m_mram_axi_arsize,
+    output logic [       1:0] o_m_mram_axi_arburst,
+    input  logic              i_m_mram_axi_rvalid,
+    output logic              o_m_mram_axi_rready,
+    input  logic [M_ID_W-1:0] i_m_mram_axi_rid,
+    input  logic [DATA_W-1:0] i_m_mram_axi_rdata,
+    input  logic [       1:0] i_m_mram_axi_rresp,
+    input  logic              i_m_mram_axi_rlast,
 
     // Ownership hint
-    input  logic                i_hint_valid,
-    output logic                o_hint_ready,
-    input  logic [    PA_W-1:0] i_hint_addr,
+    input  logic            i_hint_valid,
+    output logic            o_hint_ready,
+    input  logic [PA_W-1:0] i_hint_addr,
 
     // Quiesce
-    output logic                o_quiesce_req,
-    output logic                o_quiesce_mode,
-    input  logic                i_quiesce_ack,
+    output logic o_quiesce_req,
+    output logic o_quiesce_mode,
+    input  logic i_quiesce_ack,
 
     // Error intake
-    input  logic [ ERR_LINES-1:0] i_err_valid,
-    input  logic [2*ERR_LINES-1:0] i_err_class,
+    input logic [  ERR_LINES-1:0] i_err_valid,
+    input logic [2*ERR_LINES-1:0] i_err_class,
 
     // APB4
-    input  logic                i_apb_psel,
-    input  logic                i_apb_penable,
-    input  logic                i_apb_pwrite,
-    input  logic [        11:0] i_apb_paddr,
-    input  logic [        31:0] i_apb_pwdata,
-    input  logic [         3:0] i_apb_pstrb,
-    input  logic [         2:0] i_apb_pprot,
-    output logic                o_apb_pready,
-    output logic [        31:0] o_apb_prdata,
-    output logic                o_apb_pslverr,
+    input  logic        i_apb_psel,
+    input  logic        i_apb_penable,
+    input  logic        i_apb_pwrite,
+    input  logic [11:0] i_apb_paddr,
+    input  logic [31:0] i_apb_pwdata,
+    input  logic [ 3:0] i_apb_pstrb,
+    input  logic [ 2:0] i_apb_pprot,
+    output logic        o_apb_pready,
+    output logic [31:0] o_apb_prdata,
+    output logic        o_apb_pslverr,
 
-    output logic                o_irq
+    output logic o_irq
 );
 
   // ===========================================================================
   // Unit connections
   // ===========================================================================
   localparam int unsigned SEG_CNT_W = $clog2(RETAINED + 1);
-  localparam int unsigned N_DCLI    = 4;
+  localparam int unsigned N_DCLI = 4;
 
   // Configuration and control
-  cfg_t                         cfg;
-  logic                         enable;
-  logic                         start;
-  logic                         start_done;
-  logic                         sw_ckpt;
-  logic                         sw_rollback;
-  logic       [            3:0] sw_depth;
-  logic                         unfreeze;
-  policy_t    [ERR_CLASSES-1:0] policy;
-  logic       [  ERR_LINES-1:0] err_mask;
-  logic                         scrub_tick;
+  cfg_t cfg;
+  logic enable;
+  logic start;
+  logic start_done;
+  logic start_done_sw;
+  logic unit_start;
+  logic sw_ckpt;
+  logic sw_rollback;
+  logic [3:0] sw_depth;
+  logic unfreeze;
+  policy_t [ERR_CLASSES-1:0] policy;
+  logic [ERR_LINES-1:0] err_mask;
+  logic scrub_tick;
 
   // Scheduler
-  epoch_t                       epoch;
-  logic                         advance;
-  logic                         quiesce_req;
-  qmode_e                       quiesce_mode;
-  logic                         rb_quiesced;
-  logic                         sched_timeout;
-  logic                         quiescing;
-  logic                         redo_boundary;
+  epoch_t epoch;
+  logic advance;
+  logic quiesce_req;
+  qmode_e quiesce_mode;
+  logic rb_quiesced;
+  logic sched_timeout;
+  logic quiescing;
+  logic redo_boundary;
 
   // Decision pipeline
-  logic                         dec_valid;
-  logic                         dec_ready;
-  dec_req_t                     dec;
-  logic                         rel_flt_valid;
-  ent_t                         rel_flt_ent;
-  logic                         miss_valid;
-  logic                         miss_ready;
-  dec_req_t                     miss;
-  logic                         fill_valid;
-  flt_fill_t                    fill;
-  logic                         filter_busy;
-  logic                         rel_trie_valid;
-  ent_t                         rel_trie_ent;
-  logic                         log_valid;
-  logic                         log_ready;
-  log_req_t                     log_req;
-  logic                         rel_undo_valid;
-  ent_t                         rel_undo_ent;
+  logic dec_valid;
+  logic dec_ready;
+  dec_req_t dec;
+  logic rel_flt_valid;
+  ent_t rel_flt_ent;
+  logic miss_valid;
+  logic miss_ready;
+  dec_req_t miss;
+  logic fill_valid;
+  flt_fill_t fill;
+  logic filter_busy;
+  logic rel_trie_valid;
+  ent_t rel_trie_ent;
+  logic log_valid;
+  logic log_ready;
+  log_req_t log_req;
+  logic rel_undo_valid;
+  ent_t rel_undo_ent;
 
   // Trie
-  logic                         trie_start_done;
-  slot_t                        cur_slot;
-  logic                         slot_ready;
-  logic                         pclaim_valid;
-  logic                         pclaim_ready;
-  line_t                        pclaim_line;
-  claim_tag_t                   pclaim_tag;
-  logic                         pclaim_rsp_valid;
-  claim_rsp_t                   pclaim_rsp;
-  logic                         fwd_dec_valid;
-  ent_t                         fwd_dec_ent;
-  logic                         fwd_dec;
-  mptr_t                        fwd_dec_ptr;
-  logic                         fwd_done;
-  logic                         fold_valid;
-  logic                         fold_ready;
-  fold_req_t                    fold;
-  logic                         alloc_valid;
-  mptr_t                        alloc_ptr;
-  logic                         alloc_exhausted;
-  logic                         alloc_take;
-  slot_t                        prev_slot;
-  logic                         prev_valid;
-  gen_t                         prev_gen;
-  node_t                        prev_int_count;
-  node_t                        prev_leaf_count;
-  logic                         prev_synced;
-  logic                         prev_flushed;
-  logic                         mark_pend;
-  logic                         prev_drop;
-  logic                         fwd_exhausted_walk;
-  logic                         trie_lost;
-  pa_t                          lost_addr;
-  logic                         trie_idle;
+  logic trie_start_done;
+  slot_t cur_slot;
+  logic slot_ready;
+  logic pclaim_valid;
+  logic pclaim_ready;
+  line_t pclaim_line;
+  claim_tag_t pclaim_tag;
+  logic pclaim_rsp_valid;
+  claim_rsp_t pclaim_rsp;
+  logic fwd_dec_valid;
+  ent_t fwd_dec_ent;
+  logic fwd_dec;
+  mptr_t fwd_dec_ptr;
+  logic fwd_done;
+  logic fold_valid;
+  logic fold_ready;
+  fold_req_t fold;
+  logic alloc_valid;
+  mptr_t alloc_ptr;
+  logic alloc_exhausted;
+  logic alloc_take;
+  slot_t prev_slot;
+  logic prev_valid;
+  gen_t prev_gen;
+  node_t prev_int_count;
+  node_t prev_leaf_count;
+  logic prev_synced;
+  logic prev_flushed;
+  logic mark_pend;
+  logic prev_drop;
+  logic fwd_exhausted_walk;
+  logic trie_lost;
+  pa_t lost_addr;
+  logic trie_idle;
 
   // Interceptor
-  logic                         claim_valid;
-  claim_tag_t                   claim_tag;
-  line_t                        claim_line;
-  logic                         claim_drop_valid;
-  claim_tag_t                   claim_drop_tag;
-  logic                         claim_ready;
-  logic       [CLAIM_ENTRIES-1:0] claim_granted;
-  logic                         icpt_idle;
+  logic claim_valid;
+  claim_tag_t claim_tag;
+  line_t claim_line;
+  logic claim_drop_valid;
+  claim_tag_t claim_drop_tag;
+  logic claim_ready;
+  logic [CLAIM_ENTRIES-1:0] claim_granted;
+  logic icpt_idle;
   logic [WR_ENTRIES+HINT_ENTRIES-1:0] line_free;
-  logic                         log_free;
-  logic                         log_valid_free;
+  logic log_free;
+  logic log_valid_free;
 
   // Undo-log writer
-  seg_t                         seg_list  [RETAINED];
-  seg_t       [   RETAINED-1:0] seg_table;
-  logic       [  SEG_CNT_W-1:0] seg_count;
-  ring_pos_t                    wr_pos;
-  seq_t                         next_seq;
-  logic                         undo_abort;
-  fj_undo_wr_pkg::undo_abort_e  undo_abort_cause;
-  pa_t                          undo_abort_addr;
-  logic                         undo_aborted;
-  logic                         undo_dropped;
-  logic                         undo_fwd_error;
-  logic                         undo_fwd_idle;
-  logic                         cnt_fwd;
-  logic                         undo_idle;
-  epoch_t                       start_epoch;
+  seg_t seg_list[RETAINED];
+  seg_t [RETAINED-1:0] seg_table;
+  logic [SEG_CNT_W-1:0] seg_count;
+  ring_pos_t wr_pos;
+  seq_t next_seq;
+  logic undo_abort;
+  fj_undo_wr_pkg::undo_abort_e undo_abort_cause;
+  pa_t undo_abort_addr;
+  logic undo_aborted;
+  logic undo_dropped;
+  logic undo_fwd_error;
+  logic undo_fwd_idle;
+  logic cnt_fwd;
+  logic undo_idle;
+  epoch_t start_epoch;
 
   // Recovery
-  logic                         rb_req;
-  logic                         rb_done;
-  logic                         truncate_valid;
-  logic       [            3:0] truncate_depth;
-  logic                         filter_clear;
-  logic                         block;
-  logic                         freeze;
-  logic                         recov_active;
-  logic       [  SEG_CNT_W-1:0] retained;
-  logic                         recov_ev_valid;
-  log_ent_t                     recov_ev;
-  logic                         cnt_rollback;
-  logic                         cnt_restored;
-  logic                         cnt_err_event;
-  logic       [      IRQ_W-1:0] recov_irq;
+  logic rb_req;
+  logic rb_done;
+  logic truncate_valid;
+  logic [3:0] truncate_depth;
+  logic filter_clear;
+  logic block;
+  logic freeze;
+  logic recov_active;
+  logic [SEG_CNT_W-1:0] retained;
+  logic recov_ev_valid;
+  log_ent_t recov_ev;
+  logic cnt_rollback;
+  logic cnt_restored;
+  logic cnt_err_event;
+  logic [IRQ_W-1:0] recov_irq;
+
+  // Restore from MRAM
+  logic sw_restore;
+  logic [3:0] sw_position;
+  logic start_restore;
+  logic restore_active;
+  rs_result_t rs_result;
+  logic rs_start;
+  logic [3:0] rs_position;
+  logic rs_abandon;
+  logic rs_busy;
+  logic rs_done;
+  logic rs_clear;
+  logic rs_clear_done;
+  logic rs_aw_valid;
+  logic rs_aw_ready;
+  mem_a_t rs_aw;
+  logic rs_w_valid;
+  logic rs_w_ready;
+  mem_w_t rs_w;
+  logic rs_b_valid;
+  logic rs_ev_valid;
+  log_ent_t rs_ev;
+  sb_t rs_new_sb;
+  logic rs_new_slot;
 
   // Events, counters and interrupts
-  logic       [       N_EV-1:0] ev_valid;
-  log_ent_t   [       N_EV-1:0] ev;
-  logic       [NUM_COUNTERS-1:0] cnt;
-  logic                         start_fail;
-  logic                         redo_start_done;
-  logic                         redo_hold_commit;
-  logic                         redo_hold_job;
-  logic                         redo_force;
-  logic                         sched_mid;
-  logic                         sched_overrun;
-  logic                         redo_ev_valid;
-  log_ent_t                     redo_ev;
-  logic                         redo_irq_commit;
-  logic                         redo_irq_abort;
-  logic                         redo_irq_point_lost;
-  logic                         cnt_commit;
-  logic                         cnt_redo_abort;
-  logic                         cnt_ring_bad;
-  logic                         cnt_copied;
-  logic                         redo_idle;
-  logic       [            15:0] redo_status;
-  logic       [            63:0] sb_seq;
-  logic       [            31:0] redo_gen;
-  logic       [            31:0] free_places;
+  logic [N_EV-1:0] ev_valid;
+  log_ent_t [N_EV-1:0] ev;
+  logic [NUM_COUNTERS-1:0] cnt;
+  logic start_fail;
+  logic redo_start_done;
+  logic redo_hold_commit;
+  logic redo_hold_job;
+  logic redo_force;
+  logic sched_mid;
+  logic sched_overrun;
+  logic redo_ev_valid;
+  log_ent_t redo_ev;
+  logic redo_irq_commit;
+  logic redo_irq_abort;
+  logic redo_irq_point_lost;
+  logic cnt_commit;
+  logic cnt_redo_abort;
+  logic cnt_ring_bad;
+  logic cnt_copied;
+  logic redo_idle;
+  logic [15:0] redo_status;
+  logic [63:0] sb_seq;
+  logic [31:0] redo_gen;
+  logic [31:0] free_places;
 
-  logic       [      IRQ_W-1:0] irq_set;
-  logic                         tracking_lost_r;
-  gin_t                         gen_gin_r;
-  logic                         rb_cross;
-  logic                         rb_cross_done;
-  logic                         rb_folded;
-  logic                         recov_ar_valid;
-  logic                         recov_ar_ready;
-  mem_a_t                       recov_ar;
-  logic                         redo_ar_valid;
-  logic                         redo_ar_ready;
-  mem_a_t                       redo_ar;
+  logic [IRQ_W-1:0] irq_set;
+  logic tracking_lost_r;
+  gin_t gen_gin_r;
+  logic rb_cross;
+  logic rb_cross_done;
+  logic rb_folded;
+  logic recov_ar_valid;
+  logic recov_ar_ready;
+  mem_a_t recov_ar;
+  logic redo_ar_valid;
+  logic redo_ar_ready;
+  mem_a_t redo_ar;
 
   // ECC events
-  logic                         icpt_ecc_corr;
-  logic                         icpt_ecc_uncorr;
-  logic                         flt_ecc_corr;
-  logic                         flt_ecc_uncorr;
-  logic                         trie_ecc_corr;
-  logic                         trie_ecc_uncorr;
-  logic                         ecc_uncorr;
+  logic icpt_ecc_corr;
+  logic icpt_ecc_uncorr;
+  logic flt_ecc_corr;
+  logic flt_ecc_uncorr;
+  logic trie_ecc_corr;
+  logic trie_ecc_uncorr;
+  logic ecc_uncorr;
 
   // Counter pulses
-  logic                         cnt_write;
-  logic                         cnt_hint;
-  logic                         cnt_hit;
-  logic                         cnt_trie_hit;
-  logic                         cnt_record;
+  logic cnt_write;
+  logic cnt_hint;
+  logic cnt_hit;
+  logic cnt_trie_hit;
+  logic cnt_record;
 
   // DRAM clients: 0 L2, 1 undo writer, 2 trie walker, 3 recovery
-  logic       [     N_DCLI-1:0] d_aw_valid;
-  logic       [     N_DCLI-1:0] d_aw_ready;
-  mem_a_t     [     N_DCLI-1:0] d_aw;
-  logic       [     N_DCLI-1:0] d_w_valid;
-  logic       [     N_DCLI-1:0] d_w_ready;
-  mem_w_t     [     N_DCLI-1:0] d_w;
-  logic       [     N_DCLI-1:0] d_b_valid;
-  mem_b_t                       d_b;
-  logic       [     N_DCLI-1:0] d_ar_valid;
-  logic       [     N_DCLI-1:0] d_ar_ready;
-  mem_a_t     [     N_DCLI-1:0] d_ar;
-  logic       [     N_DCLI-1:0] d_r_valid;
-  mem_r_t                       d_r;
-  logic       [     N_DCLI-1:0] d_guard_en;
-  region_t    [     N_DCLI-1:0][NUM_REGIONS-1:0] d_guard_win;
-  logic                         d_guard_hit;
-  logic       [      SRC_W-1:0] d_guard_client;
-  pa_t                          d_guard_addr;
+  logic [N_DCLI-1:0] d_aw_valid;
+  logic [N_DCLI-1:0] d_aw_ready;
+  mem_a_t [N_DCLI-1:0] d_aw;
+  logic [N_DCLI-1:0] d_w_valid;
+  logic [N_DCLI-1:0] d_w_ready;
+  mem_w_t [N_DCLI-1:0] d_w;
+  logic [N_DCLI-1:0] d_b_valid;
+  mem_b_t d_b;
+  logic [N_DCLI-1:0] d_ar_valid;
+  logic [N_DCLI-1:0] d_ar_ready;
+  mem_a_t [N_DCLI-1:0] d_ar;
+  logic [N_DCLI-1:0] d_r_valid;
+  mem_r_t d_r;
+  logic [N_DCLI-1:0] d_guard_en;
+  region_t [N_DCLI-1:0][NUM_REGIONS-1:0] d_guard_win;
+  logic d_guard_hit;
+  logic [SRC_W-1:0] d_guard_client;
+  pa_t d_guard_addr;
 
   // MRAM clients: 0 forwarded old lines, 1..3 redo path (not built)
-  logic       [     N_DCLI-1:0] m_aw_valid;
-  logic       [     N_DCLI-1:0] m_aw_ready;
-  mem_a_t     [     N_DCLI-1:0] m_aw;
-  logic       [     N_DCLI-1:0] m_w_valid;
-  logic       [     N_DCLI-1:0] m_w_ready;
-  mem_w_t     [     N_DCLI-1:0] m_w;
-  logic       [     N_DCLI-1:0] m_b_valid;
-  mem_b_t                       m_b;
-  logic       [     N_DCLI-1:0] m_ar_valid;
-  logic       [     N_DCLI-1:0] m_ar_ready;
-  mem_a_t     [     N_DCLI-1:0] m_ar;
-  logic       [     N_DCLI-1:0] m_r_valid;
-  mem_r_t                       m_r;
-  logic                         m_guard_hit;
-  logic       [      SRC_W-1:0] m_guard_client;
-  pa_t                          m_guard_addr;
+  logic [N_DCLI-1:0] m_aw_valid;
+  logic [N_DCLI-1:0] m_aw_ready;
+  mem_a_t [N_DCLI-1:0] m_aw;
+  logic [N_DCLI-1:0] m_w_valid;
+  logic [N_DCLI-1:0] m_w_ready;
+  mem_w_t [N_DCLI-1:0] m_w;
+  logic [N_DCLI-1:0] m_b_valid;
+  mem_b_t m_b;
+  logic [N_DCLI-1:0] m_ar_valid;
+  logic [N_DCLI-1:0] m_ar_ready;
+  mem_a_t [N_DCLI-1:0] m_ar;
+  logic [N_DCLI-1:0] m_r_valid;
+  mem_r_t m_r;
+  logic m_guard_hit;
+  logic [SRC_W-1:0] m_guard_client;
+  pa_t m_guard_addr;
 
   // ===========================================================================
   // Registers
@@ -384,7 +411,7 @@ module fj_cpr_top
       .o_cfg          (cfg),
       .o_enable       (enable),
       .o_start        (start),
-      .i_start_done   (start_done),
+      .i_start_done   (start_done_sw),
       .i_start_fail   (start_fail),
       .o_sw_ckpt      (sw_ckpt),
       .o_sw_rollback  (sw_rollback),
@@ -410,7 +437,12 @@ module fj_cpr_top
       .i_sb_seq       (sb_seq),
       .i_redo_gen     (redo_gen),
       .i_free_places  (free_places),
-      .i_redo_busy    (1'b0)
+      .i_redo_busy    (1'b0),
+      .o_sw_restore   (sw_restore),
+      .o_sw_position  (sw_position),
+      .o_start_restore(start_restore),
+      .i_restore      (restore_active),
+      .i_rs_result    (rs_result)
   );
 
   // ===========================================================================
@@ -422,7 +454,7 @@ module fj_cpr_top
       .i_cfg          (cfg),
       .i_enable       (enable),
       .i_start        (start),
-      .i_start_done   (start_done),
+      .i_start_done   (start_done_sw),
       .o_epoch        (epoch),
       .o_advance      (advance),
       .o_quiesce_req  (quiesce_req),
@@ -459,7 +491,7 @@ module fj_cpr_top
 
   assign icpt_epoch = advance ? epoch_q : epoch;
 
-  assign o_quiesce_req  = quiesce_req;
+  assign o_quiesce_req = quiesce_req;
   assign o_quiesce_mode = quiesce_mode;
 
   // ===========================================================================
@@ -550,24 +582,24 @@ module fj_cpr_top
   // First-write filter
   // ===========================================================================
   fj_filter u_filter (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_dec_valid   (dec_valid),
-      .o_dec_ready   (dec_ready),
-      .i_dec         (dec),
-      .o_rel_valid   (rel_flt_valid),
-      .o_rel_ent     (rel_flt_ent),
-      .o_miss_valid  (miss_valid),
-      .i_miss_ready  (miss_ready),
-      .o_miss        (miss),
-      .i_fill_valid  (fill_valid),
-      .i_fill        (fill),
-      .i_clear       (start || (redo_boundary && tracking_lost_r)),
-      .o_busy        (filter_busy),
-      .o_cnt_hit     (cnt_hit),
-      .i_scrub_tick  (scrub_tick),
-      .o_ecc_corr    (flt_ecc_corr),
-      .o_ecc_uncorr  (flt_ecc_uncorr)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dec_valid (dec_valid),
+      .o_dec_ready (dec_ready),
+      .i_dec       (dec),
+      .o_rel_valid (rel_flt_valid),
+      .o_rel_ent   (rel_flt_ent),
+      .o_miss_valid(miss_valid),
+      .i_miss_ready(miss_ready),
+      .o_miss      (miss),
+      .i_fill_valid(fill_valid),
+      .i_fill      (fill),
+      .i_clear     (unit_start || (redo_boundary && tracking_lost_r)),
+      .o_busy      (filter_busy),
+      .o_cnt_hit   (cnt_hit),
+      .i_scrub_tick(scrub_tick),
+      .o_ecc_corr  (flt_ecc_corr),
+      .o_ecc_uncorr(flt_ecc_uncorr)
   );
 
   // ===========================================================================
@@ -580,7 +612,7 @@ module fj_cpr_top
       .i_rst_n           (i_rst_n),
       .i_cfg             (cfg),
       .i_enable          (enable),
-      .i_start           (start),
+      .i_start           (unit_start),
       .o_start_done      (trie_start_done),
       .o_slot_ready      (slot_ready),
       .i_op_valid        (miss_valid),
@@ -667,7 +699,7 @@ module fj_cpr_top
       .i_rst_n         (i_rst_n),
       .i_cfg           (cfg),
       .i_enable        (enable),
-      .i_start         (start),
+      .i_start         (unit_start),
       .i_start_epoch   (start_epoch),
       .i_log_valid     (log_valid_free),
       .o_log_ready     (log_ready),
@@ -735,57 +767,77 @@ module fj_cpr_top
   fj_recov #(
       .REDO_EN(REDO_EN)
   ) u_recov (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg           (cfg),
-      .i_err_valid     (i_err_valid),
-      .i_err_class     (i_err_class),
-      .i_err_mask      (err_mask),
-      .i_policy        (policy),
-      .i_sw_rollback   (sw_rollback),
-      .i_sw_depth      (sw_depth),
-      .o_rb_req        (rb_req),
-      .i_rb_quiesced   (rb_quiesced),
-      .o_rb_done       (rb_done),
-      .i_gen_gin       (gen_gin_r),
-      .o_rb_cross      (rb_cross),
-      .i_rb_cross_done (rb_cross_done),
-      .o_rb_folded     (rb_folded),
-      .i_icpt_idle     (icpt_idle),
-      .i_undo_idle     (undo_idle),
-      .i_trie_idle     (trie_idle),
-      .i_seg           (seg_table),
-      .i_seg_count     ((tracking_lost_r || !enable) ? '0 : seg_count),
-      .i_wr_pos        (wr_pos),
-      .i_next_seq      (next_seq),
-      .i_epoch         (epoch),
-      .o_truncate_valid(truncate_valid),
-      .o_truncate_depth(truncate_depth),
-      .o_filter_clear  (filter_clear),
-      .o_block         (block),
-      .o_dram_aw_valid (d_aw_valid[DSRC_RECOV]),
-      .i_dram_aw_ready (d_aw_ready[DSRC_RECOV]),
-      .o_dram_aw       (d_aw[DSRC_RECOV]),
-      .o_dram_w_valid  (d_w_valid[DSRC_RECOV]),
-      .i_dram_w_ready  (d_w_ready[DSRC_RECOV]),
-      .o_dram_w        (d_w[DSRC_RECOV]),
-      .i_dram_b_valid  (d_b_valid[DSRC_RECOV]),
-      .i_dram_b        (d_b),
-      .o_dram_ar_valid (recov_ar_valid),
-      .i_dram_ar_ready (recov_ar_ready),
-      .o_dram_ar       (recov_ar),
-      .i_dram_r_valid  (d_r_valid[DSRC_RECOV] && !d_r.id[IID_W-1]),
-      .i_dram_r        (d_r),
-      .o_freeze        (freeze),
-      .i_unfreeze      (unfreeze),
-      .o_active        (recov_active),
-      .o_retained      (retained),
-      .o_ev_valid      (recov_ev_valid),
-      .o_ev            (recov_ev),
-      .o_cnt_rollback  (cnt_rollback),
-      .o_cnt_restored  (cnt_restored),
-      .o_cnt_err_event (cnt_err_event),
-      .o_irq_event     (recov_irq)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_err_valid       (i_err_valid),
+      .i_err_class       (i_err_class),
+      .i_err_mask        (err_mask),
+      .i_policy          (policy),
+      .i_sw_rollback     (sw_rollback),
+      .i_sw_depth        (sw_depth),
+      .i_sw_restore      (sw_restore),
+      .i_sw_position     (sw_position),
+      .i_enable          (enable),
+      .o_rb_req          (rb_req),
+      .i_rb_quiesced     (rb_quiesced),
+      .o_rb_done         (rb_done),
+      .i_gen_gin         (gen_gin_r),
+      .o_rb_cross        (rb_cross),
+      .i_rb_cross_done   (rb_cross_done),
+      .o_rb_folded       (rb_folded),
+      .i_icpt_idle       (icpt_idle),
+      .i_undo_idle       (undo_idle),
+      .i_trie_idle       (trie_idle),
+      .i_seg             (seg_table),
+      .i_seg_count       ((tracking_lost_r || !enable) ? '0 : seg_count),
+      .i_wr_pos          (wr_pos),
+      .i_next_seq        (next_seq),
+      .i_epoch           (epoch),
+      .o_truncate_valid  (truncate_valid),
+      .o_truncate_depth  (truncate_depth),
+      .o_filter_clear    (filter_clear),
+      .o_block           (block),
+      .o_dram_aw_valid   (d_aw_valid[DSRC_RECOV]),
+      .i_dram_aw_ready   (d_aw_ready[DSRC_RECOV]),
+      .o_dram_aw         (d_aw[DSRC_RECOV]),
+      .o_dram_w_valid    (d_w_valid[DSRC_RECOV]),
+      .i_dram_w_ready    (d_w_ready[DSRC_RECOV]),
+      .o_dram_w          (d_w[DSRC_RECOV]),
+      .i_dram_b_valid    (d_b_valid[DSRC_RECOV]),
+      .i_dram_b          (d_b),
+      .o_dram_ar_valid   (recov_ar_valid),
+      .i_dram_ar_ready   (recov_ar_ready),
+      .o_dram_ar         (recov_ar),
+      .i_dram_r_valid    (d_r_valid[DSRC_RECOV] && !d_r.id[IID_W-1]),
+      .i_dram_r          (d_r),
+      .o_freeze          (freeze),
+      .i_unfreeze        (unfreeze),
+      .o_active          (recov_active),
+      .o_retained        (retained),
+      .o_ev_valid        (recov_ev_valid),
+      .o_ev              (recov_ev),
+      .o_cnt_rollback    (cnt_rollback),
+      .o_cnt_restored    (cnt_restored),
+      .o_cnt_err_event   (cnt_err_event),
+      .o_irq_event       (recov_irq),
+      .o_restore         (restore_active),
+      .i_mram_idle       (redo_idle),
+      .o_rs_start        (rs_start),
+      .o_rs_position     (rs_position),
+      .o_rs_abandon      (rs_abandon),
+      .i_rs_busy         (rs_busy),
+      .i_rs_done         (rs_done),
+      .i_rs_ok           (rs_result.ok),
+      .o_rs_clear        (rs_clear),
+      .i_rs_clear_done   (rs_clear_done),
+      .i_rs_dram_aw_valid(rs_aw_valid),
+      .o_rs_dram_aw_ready(rs_aw_ready),
+      .i_rs_dram_aw      (rs_aw),
+      .i_rs_dram_w_valid (rs_w_valid),
+      .o_rs_dram_w_ready (rs_w_ready),
+      .i_rs_dram_w       (rs_w),
+      .o_rs_dram_b_valid (rs_b_valid)
   );
 
   // ===========================================================================
@@ -794,16 +846,16 @@ module fj_cpr_top
   // Guard windows: the ring for the writer, the three build slots for the
   // trie walker and the protected regions for recovery.
   always_comb begin
-    d_guard_en                   = '0;
-    d_guard_win                  = '0;
-    d_guard_en[DSRC_UNDO]        = 1'b1;
+    d_guard_en                      = '0;
+    d_guard_win                     = '0;
+    d_guard_en[DSRC_UNDO]           = 1'b1;
     d_guard_win[DSRC_UNDO][0].base  = cfg.ring_base;
     d_guard_win[DSRC_UNDO][0].pages = cfg.ring_pages;
-    d_guard_en[DSRC_TRIE]        = 1'b1;
+    d_guard_en[DSRC_TRIE]           = 1'b1;
     d_guard_win[DSRC_TRIE][0].base  = cfg.meta_base;
     d_guard_win[DSRC_TRIE][0].pages = cfg.meta_slot_pages + (cfg.meta_slot_pages << 1);
-    d_guard_en[DSRC_RECOV]       = 1'b1;
-    d_guard_win[DSRC_RECOV]      = cfg.region;
+    d_guard_en[DSRC_RECOV]          = 1'b1;
+    d_guard_win[DSRC_RECOV]         = cfg.region;
   end
 
   fj_mem_port #(
@@ -867,9 +919,9 @@ module fj_cpr_top
   // The recovery source on the DRAM port is shared: recovery reads and writes
   // with IID[5] clear, and the copier and committer only read, with IID[5]
   // set.
-  logic   grant_redo_r;
-  logic   grant_redo;
-  logic   ar_wait_r;
+  logic grant_redo_r;
+  logic grant_redo;
+  logic ar_wait_r;
 
   always_comb begin
     if (ar_wait_r) grant_redo = grant_redo_r;
@@ -896,6 +948,31 @@ module fj_cpr_top
   // cleared and, in redo builds, the superblocks and the free-list ring are
   // written, so that the first decisions after it are not held by the
   // filter's clear.
+  // Restore clear
+  // After a restore has written DRAM, the build slots are formatted and the
+  // filter and the undo ring are cleared by the start sequence of those units,
+  // which software does not see as a start.
+  logic rs_clear_q_r;
+  logic rs_clear_pend_r;
+  logic rs_clear_go;
+
+  assign rs_clear_go = rs_clear && !rs_clear_q_r && !rs_clear_pend_r;
+  assign unit_start  = start || rs_clear_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rs_clear_q_r    <= 1'b0;
+      rs_clear_pend_r <= 1'b0;
+    end else begin
+      rs_clear_q_r <= rs_clear;
+      if (rs_clear_go) rs_clear_pend_r <= 1'b1;
+      else if (start_done) rs_clear_pend_r <= 1'b0;
+    end
+  end
+
+  assign start_done_sw = start_done && !rs_clear_pend_r;
+  assign rs_clear_done = start_done && rs_clear_pend_r;
+
   logic trie_start_pend_r;
   logic redo_start_pend_r;
   logic flt_start_pend_r;
@@ -911,8 +988,8 @@ module fj_cpr_top
       flt_start_pend_r  <= 1'b0;
       start_q           <= 1'b0;
     end else begin
-      start_q <= start;
-      if (start) begin
+      start_q <= unit_start;
+      if (unit_start) begin
         trie_start_pend_r <= 1'b1;
         redo_start_pend_r <= REDO_EN;
         flt_start_pend_r  <= 1'b1;
@@ -936,8 +1013,7 @@ module fj_cpr_top
   // long as the engine stays enabled.
   logic redo_on;
 
-  assign redo_on = enable || start || trie_start_pend_r || redo_start_pend_r ||
-      flt_start_pend_r;
+  assign redo_on = enable || start || trie_start_pend_r || redo_start_pend_r || flt_start_pend_r;
 
   // A forward that found the allocator exhausted leaves its line to a copy
   // that would see the new data, so the checkpoint must be aborted.
@@ -946,67 +1022,130 @@ module fj_cpr_top
   assign fwd_exhausted = fwd_dec_valid && !fwd_dec && alloc_exhausted;
 
   if (REDO_EN) begin : g_redo
+    logic   rs_m_ar_valid;
+    mem_a_t rs_m_ar;
+    logic   rs_m_aw_valid;
+    mem_a_t rs_m_aw;
+    logic   rs_m_w_valid;
+    mem_w_t rs_m_w;
+
     // Redo cluster not connected: its walker, interceptor, scheduler and
     // recovery signals are left without a load
-    logic unused_redo;
+    logic   unused_redo;
     assign unused_redo = ^{pclaim_ready, pclaim_rsp_valid, pclaim_rsp, fold_ready, alloc_take,
                            prev_slot, prev_valid, prev_gen, prev_int_count, prev_leaf_count,
                            prev_synced, prev_flushed, fwd_exhausted_walk, claim_ready, claim_granted, undo_fwd_idle,
                            undo_fwd_error, fwd_exhausted, rb_folded, sched_mid, sched_overrun,
-                           redo_ar_ready, redo_on};
+                           redo_ar_ready, redo_on, rs_new_sb, rs_new_slot, start_restore};
 
-    assign redo_start_done     = 1'b1;
-    assign start_fail          = 1'b0;
-    assign redo_hold_commit    = 1'b0;
-    assign redo_hold_job       = 1'b0;
-    assign redo_force          = 1'b0;
-    assign fwd_done            = 1'b1;
-    assign prev_drop           = 1'b0;
-    assign alloc_valid         = 1'b0;
-    assign alloc_ptr           = '0;
-    assign alloc_exhausted     = 1'b1;
-    assign pclaim_valid        = 1'b0;
-    assign pclaim_line         = '0;
-    assign pclaim_tag          = '0;
-    assign fold_valid          = 1'b0;
-    assign fold                = '0;
-    assign claim_valid         = 1'b0;
-    assign claim_tag           = '0;
-    assign claim_line          = '0;
-    assign claim_drop_valid    = 1'b0;
-    assign claim_drop_tag      = '0;
-    assign rb_cross_done       = rb_cross;
-    assign redo_status         = '0;
-    assign sb_seq              = '0;
-    assign redo_gen            = '0;
-    assign free_places         = '0;
-    assign redo_ev_valid       = 1'b0;
-    assign redo_ev             = '0;
-    assign redo_irq_commit     = 1'b0;
-    assign redo_irq_abort      = 1'b0;
+    assign redo_start_done = 1'b1;
+    assign start_fail = 1'b0;
+    assign redo_hold_commit = 1'b0;
+    assign redo_hold_job = 1'b0;
+    assign redo_force = 1'b0;
+    assign fwd_done = 1'b1;
+    assign prev_drop = 1'b0;
+    assign alloc_valid = 1'b0;
+    assign alloc_ptr = '0;
+    assign alloc_exhausted = 1'b1;
+    assign pclaim_valid = 1'b0;
+    assign pclaim_line = '0;
+    assign pclaim_tag = '0;
+    assign fold_valid = 1'b0;
+    assign fold = '0;
+    assign claim_valid = 1'b0;
+    assign claim_tag = '0;
+    assign claim_line = '0;
+    assign claim_drop_valid = 1'b0;
+    assign claim_drop_tag = '0;
+    assign rb_cross_done = rb_cross;
+    assign redo_status = '0;
+    assign sb_seq = '0;
+    assign redo_gen = '0;
+    assign free_places = '0;
+    assign redo_ev_valid = 1'b0;
+    assign redo_ev = '0;
+    assign redo_irq_commit = 1'b0;
+    assign redo_irq_abort = 1'b0;
     assign redo_irq_point_lost = 1'b0;
-    assign cnt_commit          = 1'b0;
-    assign cnt_redo_abort      = 1'b0;
-    assign cnt_ring_bad        = 1'b0;
-    assign cnt_copied          = 1'b0;
-    assign redo_ar_valid       = 1'b0;
-    assign redo_ar             = '0;
-    assign redo_idle           = 1'b1;
+    assign cnt_commit = 1'b0;
+    assign cnt_redo_abort = 1'b0;
+    assign cnt_ring_bad = 1'b0;
+    assign cnt_copied = 1'b0;
+    assign redo_ar_valid = 1'b0;
+    assign redo_ar = '0;
+    assign redo_idle = 1'b1;
 
-    assign m_aw_valid[N_DCLI-1:1] = '0;
-    assign m_aw[N_DCLI-1:1]       = '0;
-    assign m_w_valid[N_DCLI-1:1]  = '0;
-    assign m_w[N_DCLI-1:1]        = '0;
-    assign m_ar_valid[N_DCLI-1:1] = '0;
-    assign m_ar[N_DCLI-1:1]       = '0;
+    // Restore from MRAM. The engine uses the committer's client, whose guard
+    // window holds the superblock slots.
+    assign m_aw_valid[MSRC_COMMIT] = rs_m_aw_valid;
+    assign m_aw[MSRC_COMMIT] = rs_m_aw;
+    assign m_w_valid[MSRC_COMMIT] = rs_m_w_valid;
+    assign m_w[MSRC_COMMIT] = rs_m_w;
+    assign m_ar_valid[MSRC_COMMIT] = rs_m_ar_valid;
+    assign m_ar[MSRC_COMMIT] = rs_m_ar;
+
+    for (genvar c = 1; c < N_DCLI; c++) begin : g_mram_idle
+      if (c != int'(MSRC_COMMIT)) begin : g_tie
+        assign m_aw_valid[c] = 1'b0;
+        assign m_aw[c]       = '0;
+        assign m_w_valid[c]  = 1'b0;
+        assign m_w[c]        = '0;
+        assign m_ar_valid[c] = 1'b0;
+        assign m_ar[c]       = '0;
+      end
+    end
+
+    // Line and cycle counts are read by the unit testbench only
+    /* verilator lint_off PINCONNECTEMPTY */
+    fj_restore u_restore (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_cfg           (cfg),
+        .i_start         (rs_start),
+        .i_position      (rs_position),
+        .i_abandon       (rs_abandon),
+        .o_busy          (rs_busy),
+        .o_done          (rs_done),
+        .o_result        (rs_result),
+        .o_new_sb        (rs_new_sb),
+        .o_new_slot      (rs_new_slot),
+        .o_lines_restored(),
+        .o_apply_cycles  (),
+        .o_ev_valid      (rs_ev_valid),
+        .i_ev_ready      (1'b1),
+        .o_ev            (rs_ev),
+        .o_mram_ar_valid (rs_m_ar_valid),
+        .i_mram_ar_ready (m_ar_ready[MSRC_COMMIT]),
+        .o_mram_ar       (rs_m_ar),
+        .i_mram_r_valid  (m_r_valid[MSRC_COMMIT]),
+        .i_mram_r        (m_r),
+        .o_mram_aw_valid (rs_m_aw_valid),
+        .i_mram_aw_ready (m_aw_ready[MSRC_COMMIT]),
+        .o_mram_aw       (rs_m_aw),
+        .o_mram_w_valid  (rs_m_w_valid),
+        .i_mram_w_ready  (m_w_ready[MSRC_COMMIT]),
+        .o_mram_w        (rs_m_w),
+        .i_mram_b_valid  (m_b_valid[MSRC_COMMIT]),
+        .i_mram_b        (m_b),
+        .o_dram_aw_valid (rs_aw_valid),
+        .i_dram_aw_ready (rs_aw_ready),
+        .o_dram_aw       (rs_aw),
+        .o_dram_w_valid  (rs_w_valid),
+        .i_dram_w_ready  (rs_w_ready),
+        .o_dram_w        (rs_w),
+        .i_dram_b_valid  (rs_b_valid),
+        .i_dram_b        (d_b)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
 
 
     // Guard windows: pool and tags for forwards and copies, superblocks,
     // arenas and the ring for the committer, base images and tags for the
     // base apply.
     region_t [N_DCLI-1:0][NUM_REGIONS-1:0] m_guard_win;
-    logic    [                      23:0] prot_pages_r;
-    ma_t                                  base_tag_addr;
+    logic    [      23:0]                  prot_pages_r;
+    ma_t                                   base_tag_addr;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -1025,22 +1164,22 @@ module fj_cpr_top
     assign unused_tag_offset = ^base_tag_addr[11:0];
 
     always_comb begin
-      m_guard_win                        = '0;
-      m_guard_win[MSRC_FWD][0].base      = page_t'(cfg.mram_pool_base[MA_W-1:12]);
-      m_guard_win[MSRC_FWD][0].pages     = (cfg.mram_pool_lines + 24'd63) >> 6;
-      m_guard_win[MSRC_FWD][1].base      = page_t'(cfg.mram_tag_base[MA_W-1:12]);
-      m_guard_win[MSRC_FWD][1].pages     = (cfg.mram_pool_lines + 24'd255) >> 8;
-      m_guard_win[MSRC_COPY]             = m_guard_win[MSRC_FWD];
-      m_guard_win[MSRC_COMMIT][0].base   = '0;
-      m_guard_win[MSRC_COMMIT][0].pages  = 24'(SB_AREA_END >> 12);
-      m_guard_win[MSRC_COMMIT][1].base   = page_t'(cfg.mram_arena_base[MA_W-1:12]);
-      m_guard_win[MSRC_COMMIT][1].pages  = 24'(cfg.mram_arena_pages) << 3;
-      m_guard_win[MSRC_COMMIT][2].base   = page_t'(cfg.mram_ring_base[MA_W-1:12]);
-      m_guard_win[MSRC_COMMIT][2].pages  = 24'(cfg.mram_ring_pages);
-      m_guard_win[MSRC_BASE][0].base     = page_t'(cfg.mram_base_image[MA_W-1:12]);
-      m_guard_win[MSRC_BASE][0].pages    = prot_pages_r << 1;
-      m_guard_win[MSRC_BASE][1].base     = page_t'(base_tag_addr[MA_W-1:12]);
-      m_guard_win[MSRC_BASE][1].pages    = (prot_pages_r >> 1) + 24'd2;
+      m_guard_win                       = '0;
+      m_guard_win[MSRC_FWD][0].base     = page_t'(cfg.mram_pool_base[MA_W-1:12]);
+      m_guard_win[MSRC_FWD][0].pages    = (cfg.mram_pool_lines + 24'd63) >> 6;
+      m_guard_win[MSRC_FWD][1].base     = page_t'(cfg.mram_tag_base[MA_W-1:12]);
+      m_guard_win[MSRC_FWD][1].pages    = (cfg.mram_pool_lines + 24'd255) >> 8;
+      m_guard_win[MSRC_COPY]            = m_guard_win[MSRC_FWD];
+      m_guard_win[MSRC_COMMIT][0].base  = '0;
+      m_guard_win[MSRC_COMMIT][0].pages = 24'(SB_AREA_END >> 12);
+      m_guard_win[MSRC_COMMIT][1].base  = page_t'(cfg.mram_arena_base[MA_W-1:12]);
+      m_guard_win[MSRC_COMMIT][1].pages = 24'(cfg.mram_arena_pages) << 3;
+      m_guard_win[MSRC_COMMIT][2].base  = page_t'(cfg.mram_ring_base[MA_W-1:12]);
+      m_guard_win[MSRC_COMMIT][2].pages = 24'(cfg.mram_ring_pages);
+      m_guard_win[MSRC_BASE][0].base    = page_t'(cfg.mram_base_image[MA_W-1:12]);
+      m_guard_win[MSRC_BASE][0].pages   = prot_pages_r << 1;
+      m_guard_win[MSRC_BASE][1].base    = page_t'(base_tag_addr[MA_W-1:12]);
+      m_guard_win[MSRC_BASE][1].pages   = (prot_pages_r >> 1) + 24'd2;
     end
 
     fj_mem_port #(
@@ -1099,79 +1238,94 @@ module fj_cpr_top
     );
   end else begin : g_no_redo
     // Undo-only part: no redo cluster and no MRAM traffic
-    assign redo_start_done     = 1'b0;
-    assign start_fail          = 1'b0;
-    assign redo_hold_commit    = 1'b0;
-    assign redo_hold_job       = 1'b0;
-    assign redo_force          = 1'b0;
-    assign fwd_done            = 1'b1;
-    assign prev_drop           = 1'b0;
-    assign alloc_valid         = 1'b0;
-    assign alloc_ptr           = '0;
-    assign alloc_exhausted     = 1'b1;
-    assign pclaim_valid        = 1'b0;
-    assign pclaim_line         = '0;
-    assign pclaim_tag          = '0;
-    assign fold_valid          = 1'b0;
-    assign fold                = '0;
-    assign claim_valid         = 1'b0;
-    assign claim_tag           = '0;
-    assign claim_line          = '0;
-    assign claim_drop_valid    = 1'b0;
-    assign claim_drop_tag      = '0;
-    assign rb_cross_done       = rb_cross;
-    assign redo_status         = '0;
-    assign sb_seq              = '0;
-    assign redo_gen            = '0;
-    assign free_places         = '0;
-    assign redo_ev_valid       = 1'b0;
-    assign redo_ev             = '0;
-    assign redo_irq_commit     = 1'b0;
-    assign redo_irq_abort      = 1'b0;
+    assign rs_busy     = 1'b0;
+    assign rs_done     = 1'b0;
+    assign rs_result   = '0;
+    assign rs_new_sb   = '0;
+    assign rs_new_slot = 1'b0;
+    assign rs_ev_valid = 1'b0;
+    assign rs_ev       = '0;
+    assign rs_aw_valid = 1'b0;
+    assign rs_aw       = '0;
+    assign rs_w_valid  = 1'b0;
+    assign rs_w        = '0;
+
+    logic unused_restore_control;
+    assign unused_restore_control = ^{rs_start, rs_position, rs_abandon, rs_aw_ready, rs_w_ready,
+        rs_b_valid, start_restore, rs_new_sb, rs_new_slot};
+    assign redo_start_done = 1'b0;
+    assign start_fail = 1'b0;
+    assign redo_hold_commit = 1'b0;
+    assign redo_hold_job = 1'b0;
+    assign redo_force = 1'b0;
+    assign fwd_done = 1'b1;
+    assign prev_drop = 1'b0;
+    assign alloc_valid = 1'b0;
+    assign alloc_ptr = '0;
+    assign alloc_exhausted = 1'b1;
+    assign pclaim_valid = 1'b0;
+    assign pclaim_line = '0;
+    assign pclaim_tag = '0;
+    assign fold_valid = 1'b0;
+    assign fold = '0;
+    assign claim_valid = 1'b0;
+    assign claim_tag = '0;
+    assign claim_line = '0;
+    assign claim_drop_valid = 1'b0;
+    assign claim_drop_tag = '0;
+    assign rb_cross_done = rb_cross;
+    assign redo_status = '0;
+    assign sb_seq = '0;
+    assign redo_gen = '0;
+    assign free_places = '0;
+    assign redo_ev_valid = 1'b0;
+    assign redo_ev = '0;
+    assign redo_irq_commit = 1'b0;
+    assign redo_irq_abort = 1'b0;
     assign redo_irq_point_lost = 1'b0;
-    assign cnt_commit          = 1'b0;
-    assign cnt_redo_abort      = 1'b0;
-    assign cnt_ring_bad        = 1'b0;
-    assign cnt_copied          = 1'b0;
-    assign redo_ar_valid       = 1'b0;
-    assign redo_ar             = '0;
-    assign redo_idle           = 1'b1;
+    assign cnt_commit = 1'b0;
+    assign cnt_redo_abort = 1'b0;
+    assign cnt_ring_bad = 1'b0;
+    assign cnt_copied = 1'b0;
+    assign redo_ar_valid = 1'b0;
+    assign redo_ar = '0;
+    assign redo_idle = 1'b1;
 
     assign m_aw_valid[N_DCLI-1:1] = '0;
-    assign m_aw[N_DCLI-1:1]       = '0;
-    assign m_w_valid[N_DCLI-1:1]  = '0;
-    assign m_w[N_DCLI-1:1]        = '0;
+    assign m_aw[N_DCLI-1:1] = '0;
+    assign m_w_valid[N_DCLI-1:1] = '0;
+    assign m_w[N_DCLI-1:1] = '0;
     assign m_ar_valid[N_DCLI-1:1] = '0;
-    assign m_ar[N_DCLI-1:1]       = '0;
-    assign m_aw_ready     = '0;
-    assign m_w_ready      = '0;
-    assign m_b_valid      = '0;
-    assign m_b            = '0;
-    assign m_ar_ready     = '0;
-    assign m_r_valid      = '0;
-    assign m_r            = '0;
-    assign m_guard_hit    = 1'b0;
+    assign m_ar[N_DCLI-1:1] = '0;
+    assign m_aw_ready = '0;
+    assign m_w_ready = '0;
+    assign m_b_valid = '0;
+    assign m_b = '0;
+    assign m_ar_ready = '0;
+    assign m_r_valid = '0;
+    assign m_r = '0;
+    assign m_guard_hit = 1'b0;
     assign m_guard_client = '0;
-    assign m_guard_addr   = '0;
+    assign m_guard_addr = '0;
 
     assign o_m_mram_axi_awvalid = 1'b0;
-    assign o_m_mram_axi_awid    = '0;
-    assign o_m_mram_axi_awaddr  = '0;
-    assign o_m_mram_axi_awlen   = '0;
-    assign o_m_mram_axi_awsize  = '0;
+    assign o_m_mram_axi_awid = '0;
+    assign o_m_mram_axi_awaddr = '0;
+    assign o_m_mram_axi_awlen = '0;
+    assign o_m_mram_axi_awsize = '0;
     assign o_m_mram_axi_awburst = '0;
-    assign o_m_mram_axi_wvalid  = 1'b0;
-    assign o_m_mram_axi_wdata   = '0;
-    assign o_m_mram_axi_wstrb   = '0;
-    assign o_m_mram_axi_wlast   = 1'b0;
-    assign o_m_mram_axi_bready  = 1'b0;
+    assign o_m_mram_axi_wvalid = 1'b0;
+    assign o_m_mram_axi_wdata = '0;
+    assign o_m_mram_axi_wstrb = '0;
+    assign o_m_mram_axi_wlast = 1'b0;
+    assign o_m_mram_axi_bready = 1'b0;
     assign o_m_mram_axi_arvalid = 1'b0;
-    assign o_m_mram_axi_arid    = '0;
-    assign o_m_mram_axi_araddr  = '0;
-    assign o_m_mram_axi_arlen   = '0;
-    assign o_m_mram_axi_arsize  = '0;
+    assign o_m_mram_axi_arid = '0;
+    assign o_m_mram_axi_araddr = '0;
+    assign o_m_mram_axi_arlen = '0;
+    assign o_m_mram_axi_arsize = '0;
     assign o_m_mram_axi_arburst = '0;
-    assign o_m_mram_axi_rready  = 1'b0;
+    assign o_m_mram_axi_rready = 1'b0;
 
     logic unused_mram;
     assign unused_mram = ^{i_m_mram_axi_awready, i_m_mram_axi_wready, i_m_mram_axi_bvalid,
@@ -1222,78 +1376,81 @@ module fj_cpr_top
   assign ecc_uncorr = icpt_ecc_uncorr || flt_ecc_uncorr || trie_ecc_uncorr;
 
   always_comb begin
-    ev_valid = '0;
-    ev       = '0;
+    ev_valid    = '0;
+    ev          = '0;
 
     ev_valid[0] = recov_ev_valid;
     ev[0]       = recov_ev;
 
-    ev_valid[1]    = undo_abort;
+    ev_valid[1] = undo_abort;
     if (undo_abort_cause == fj_undo_wr_pkg::UABORT_OVERFLOW) ev[1].code = EV_RING_OVERFLOW;
     else ev[1].code = EV_UNDO_AXI_ERR;
-    ev[1].detail   = {15'd0, undo_abort_cause == fj_undo_wr_pkg::UABORT_WRITE};
-    ev[1].gin      = epoch.gin;
-    ev[1].addr     = undo_abort_addr;
+    ev[1].detail = {15'd0, undo_abort_cause == fj_undo_wr_pkg::UABORT_WRITE};
+    ev[1].gin    = epoch.gin;
+    ev[1].addr   = undo_abort_addr;
 
-    ev_valid[2]    = undo_dropped;
-    ev[2].code     = EV_CKPT_DROPPED;
-    ev[2].gin      = epoch.gin;
+    ev_valid[2]  = undo_dropped;
+    ev[2].code   = EV_CKPT_DROPPED;
+    ev[2].gin    = epoch.gin;
 
-    ev_valid[3]    = sched_timeout;
-    ev[3].code     = EV_QUIESCE_TIMEOUT;
-    ev[3].gin      = epoch.gin;
+    ev_valid[3]  = sched_timeout;
+    ev[3].code   = EV_QUIESCE_TIMEOUT;
+    ev[3].gin    = epoch.gin;
 
-    ev_valid[4]    = trie_lost;
-    ev[4].code     = EV_TRIE_LOST;
-    ev[4].gin      = epoch.gin;
-    ev[4].addr     = lost_addr;
+    ev_valid[4]  = trie_lost;
+    ev[4].code   = EV_TRIE_LOST;
+    ev[4].gin    = epoch.gin;
+    ev[4].addr   = lost_addr;
 
-    ev_valid[5]    = d_guard_hit;
-    ev[5].code     = EV_GUARD_BLOCK;
-    ev[5].source   = {2'b00, d_guard_client};
-    ev[5].gin      = epoch.gin;
-    ev[5].addr     = d_guard_addr;
+    ev_valid[5]  = d_guard_hit;
+    ev[5].code   = EV_GUARD_BLOCK;
+    ev[5].source = {2'b00, d_guard_client};
+    ev[5].gin    = epoch.gin;
+    ev[5].addr   = d_guard_addr;
 
-    ev_valid[6]    = ecc_uncorr;
-    ev[6].code     = EV_ECC_UNCORR;
-    ev[6].detail   = {13'd0, trie_ecc_uncorr, flt_ecc_uncorr, icpt_ecc_uncorr};
-    ev[6].gin      = epoch.gin;
+    ev_valid[6]  = ecc_uncorr;
+    ev[6].code   = EV_ECC_UNCORR;
+    ev[6].detail = {13'd0, trie_ecc_uncorr, flt_ecc_uncorr, icpt_ecc_uncorr};
+    ev[6].gin    = epoch.gin;
 
-    ev_valid[7]    = m_guard_hit;
-    ev[7].code     = EV_GUARD_BLOCK;
-    ev[7].source   = {2'b01, m_guard_client};
-    ev[7].gin      = epoch.gin;
-    ev[7].addr     = m_guard_addr;
+    ev_valid[7]  = m_guard_hit;
+    ev[7].code   = EV_GUARD_BLOCK;
+    ev[7].source = {2'b01, m_guard_client};
+    ev[7].gin    = epoch.gin;
+    ev[7].addr   = m_guard_addr;
 
-    ev_valid[8]    = redo_ev_valid;
-    ev[8]          = redo_ev;
-    ev[8].gin      = epoch.gin;
+    ev_valid[8]  = redo_ev_valid;
+    ev[8]        = redo_ev;
+    ev[8].gin    = epoch.gin;
+
+    ev_valid[9]  = rs_ev_valid;
+    ev[9]        = rs_ev;
+    ev[9].gin    = epoch.gin;
   end
 
   always_comb begin
-    cnt                 = '0;
-    cnt[CNT_WRITES]     = cnt_write;
-    cnt[CNT_FAST]       = cnt_hit;
-    cnt[CNT_RECORDS]    = cnt_record;
-    cnt[CNT_TRIE_HITS]  = cnt_trie_hit;
-    cnt[CNT_HINTS]      = cnt_hint;
-    cnt[CNT_ROLLBACKS]  = cnt_rollback;
-    cnt[CNT_RESTORED]   = cnt_restored;
-    cnt[CNT_ECC_CORR]   = icpt_ecc_corr || flt_ecc_corr || trie_ecc_corr;
-    cnt[CNT_ECC_UNCORR] = ecc_uncorr;
-    cnt[CNT_DROPPED]    = undo_dropped;
-    cnt[CNT_ERR_EVENTS] = cnt_err_event;
-    cnt[CNT_FORWARDED]  = cnt_fwd;
-    cnt[CNT_COPIED]     = cnt_copied;
-    cnt[CNT_COMMITS]    = cnt_commit;
+    cnt                  = '0;
+    cnt[CNT_WRITES]      = cnt_write;
+    cnt[CNT_FAST]        = cnt_hit;
+    cnt[CNT_RECORDS]     = cnt_record;
+    cnt[CNT_TRIE_HITS]   = cnt_trie_hit;
+    cnt[CNT_HINTS]       = cnt_hint;
+    cnt[CNT_ROLLBACKS]   = cnt_rollback;
+    cnt[CNT_RESTORED]    = cnt_restored;
+    cnt[CNT_ECC_CORR]    = icpt_ecc_corr || flt_ecc_corr || trie_ecc_corr;
+    cnt[CNT_ECC_UNCORR]  = ecc_uncorr;
+    cnt[CNT_DROPPED]     = undo_dropped;
+    cnt[CNT_ERR_EVENTS]  = cnt_err_event;
+    cnt[CNT_FORWARDED]   = cnt_fwd;
+    cnt[CNT_COPIED]      = cnt_copied;
+    cnt[CNT_COMMITS]     = cnt_commit;
     cnt[CNT_REDO_ABORTS] = cnt_redo_abort;
-    cnt[CNT_RING_BAD]   = cnt_ring_bad;
+    cnt[CNT_RING_BAD]    = cnt_ring_bad;
   end
 
   always_comb begin
     irq_set                       = recov_irq;
-    irq_set[IRQ_INTERVAL_ABORTED] = recov_irq[IRQ_INTERVAL_ABORTED] || undo_abort ||
-        trie_lost;
+    irq_set[IRQ_INTERVAL_ABORTED] = recov_irq[IRQ_INTERVAL_ABORTED] || undo_abort || trie_lost;
     irq_set[IRQ_CKPT_DROPPED]     = recov_irq[IRQ_CKPT_DROPPED] || undo_dropped;
     irq_set[IRQ_QUIESCE_TIMEOUT]  = recov_irq[IRQ_QUIESCE_TIMEOUT] || sched_timeout;
     irq_set[IRQ_ECC_UNCORR]       = recov_irq[IRQ_ECC_UNCORR] || ecc_uncorr;

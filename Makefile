@@ -16,7 +16,7 @@ PARAMS_undo    := REDO_EN=0
 
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-fatal --top-module $(TOP)
 
-.PHONY: all lint elab test mutants model clean
+.PHONY: all lint elab test formal mutants model clean
 
 all: lint elab test
 
@@ -38,6 +38,9 @@ elab-%:
 
 test:
 	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) --build $(BUILD)/sim
+
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
 
 mutants:
 	python3 dv/mutants/run.py -j $(JOBS) --build $(BUILD)/mutants

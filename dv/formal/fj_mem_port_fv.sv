@@ -1,0 +1,553 @@
+// =============================================================================
+// fj_mem_port_fv.sv : formal properties of fj_mem_port
+// =============================================================================
+
+module fj_mem_port_fv
+  import fj_cpr_pkg::*;
+#(
+    parameter  int unsigned N_CLIENTS = 2,
+    parameter  int unsigned ADDR_W    = 16,
+    localparam int unsigned SEQ_W     = 3,
+    localparam int unsigned BEAT_W    = 2,
+    localparam int unsigned ORD_W     = 4,
+    localparam int unsigned WIN_W     = ADDR_W - 12
+) (
+    input logic                                               i_clk,
+    input logic                                               i_rst_n,
+    input logic   [N_CLIENTS-1:0]                             i_aw_valid,
+    input logic   [N_CLIENTS-1:0][     ADDR_W-1:0]            i_aw_addr,
+    input logic   [N_CLIENTS-1:0]                             i_w_valid,
+    input logic   [N_CLIENTS-1:0]                             i_ar_valid,
+    input mem_a_t [N_CLIENTS-1:0]                             i_ar,
+    input logic                                               i_m_awready,
+    input logic                                               i_m_wready,
+    input logic                                               i_m_bvalid,
+    input logic   [   M_ID_W-1:0]                             i_m_bid,
+    input logic   [          1:0]                             i_m_bresp,
+    input logic                                               i_m_arready,
+    input logic                                               i_m_rvalid,
+    input logic   [   M_ID_W-1:0]                             i_m_rid,
+    input logic   [          3:0]                             i_m_rdata,
+    input logic   [          1:0]                             i_m_rresp,
+    input logic                                               i_m_rlast,
+    input logic   [N_CLIENTS-1:0]                             i_guard_en,
+    input logic   [N_CLIENTS-1:0][NUM_REGIONS-1:0][WIN_W-1:0] i_guard_base,
+    input logic   [N_CLIENTS-1:0][NUM_REGIONS-1:0][  WIN_W:0] i_guard_pages,
+    input logic   [    ORD_W-1:0]                             i_pick
+);
+
+  localparam int unsigned TAG_W = SRC_W + SEQ_W + 2 * BEAT_W;
+  localparam int unsigned OUTSTANDING = 6;
+  localparam int unsigned PAGE_LSB = 12;
+  localparam int unsigned BEAT_LSB = 4;
+
+  typedef struct packed {
+    logic [SRC_W-1:0]  client;
+    logic [SEQ_W-1:0]  seq;
+    logic [BEAT_W-1:0] beat;
+    logic [BEAT_W-1:0] len;
+  } tag_t;
+
+  typedef struct packed {
+    logic [SRC_W-1:0] client;
+    logic [SEQ_W-1:0] seq;
+  } burst_t;
+
+  // Burst length of every client and sequence number, 0 to 2
+  function automatic logic [BEAT_W-1:0] burst_len(input int unsigned client,
+                                                  input logic [SEQ_W-1:0] seq);
+    return BEAT_W'((int'(seq) + client) % 3);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration held from reset
+  // ---------------------------------------------------------------------------
+  // Windows are drawn from the pages that the narrowed address can reach.
+  logic    [N_CLIENTS-1:0]                  guard_en_r;
+  region_t [N_CLIENTS-1:0][NUM_REGIONS-1:0] guard_win_r;
+  logic    [    ORD_W-1:0]                  pick_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      guard_en_r <= i_guard_en;
+      for (int c = 0; c < N_CLIENTS; c++) begin
+        for (int k = 0; k < NUM_REGIONS; k++) begin
+          guard_win_r[c][k].base  <= PAGE_W'(i_guard_base[c][k]);
+          guard_win_r[c][k].pages <= 24'(i_guard_pages[c][k]);
+        end
+      end
+      pick_r <= i_pick;
+    end
+  end
+
+  // Outside every window of a client
+  function automatic logic outside(input int unsigned client, input logic [ADDR_W-1:0] addr);
+    logic [PAGE_W+1:0] page;
+    logic              in_window;
+    page = (PAGE_W + 2)'(addr[ADDR_W-1:PAGE_LSB]);
+    in_window = 1'b0;
+    for (int k = 0; k < NUM_REGIONS; k++) begin
+      if (page >= (PAGE_W + 2)'(guard_win_r[client][k].base) &&
+          page < (PAGE_W + 2)'(guard_win_r[client][k].base) + (PAGE_W + 2)'(guard_win_r[client][k].pages))
+        in_window = 1'b1;
+    end
+    return guard_en_r[client] && !in_window;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Port under test
+  // ---------------------------------------------------------------------------
+  logic   [N_CLIENTS-1:0] c_aw_valid;
+  logic   [N_CLIENTS-1:0] c_aw_ready;
+  mem_a_t [N_CLIENTS-1:0] c_aw;
+  logic   [N_CLIENTS-1:0] c_w_valid;
+  logic   [N_CLIENTS-1:0] c_w_ready;
+  mem_w_t [N_CLIENTS-1:0] c_w;
+  logic   [N_CLIENTS-1:0] c_b_valid;
+  mem_b_t                 c_b;
+  logic   [N_CLIENTS-1:0] c_ar_valid;
+  logic   [N_CLIENTS-1:0] c_ar_ready;
+  logic   [N_CLIENTS-1:0] c_r_valid;
+  mem_r_t                 c_r;
+  logic                   m_awvalid;
+  logic   [   M_ID_W-1:0] m_awid;
+  logic   [   ADDR_W-1:0] m_awaddr;
+  logic   [          7:0] m_awlen;
+  logic   [          2:0] m_awsize;
+  logic   [          1:0] m_awburst;
+  logic                   m_wvalid;
+  beat_t                  m_wdata;
+  strb_t                  m_wstrb;
+  logic                   m_wlast;
+  logic                   m_bready;
+  logic                   m_arvalid;
+  logic   [   M_ID_W-1:0] m_arid;
+  logic   [   ADDR_W-1:0] m_araddr;
+  logic   [          7:0] m_arlen;
+  logic   [          2:0] m_arsize;
+  logic   [          1:0] m_arburst;
+  logic                   m_rready;
+  logic                   guard_hit;
+  logic   [    SRC_W-1:0] guard_client;
+  pa_t                    guard_addr;
+
+  fj_mem_port #(
+      .N_CLIENTS(N_CLIENTS),
+      .ADDR_W   (ADDR_W)
+  ) u_port (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_c_aw_valid  (c_aw_valid),
+      .o_c_aw_ready  (c_aw_ready),
+      .i_c_aw        (c_aw),
+      .i_c_w_valid   (c_w_valid),
+      .o_c_w_ready   (c_w_ready),
+      .i_c_w         (c_w),
+      .o_c_b_valid   (c_b_valid),
+      .o_c_b         (c_b),
+      .i_c_ar_valid  (c_ar_valid),
+      .o_c_ar_ready  (c_ar_ready),
+      .i_c_ar        (i_ar),
+      .o_c_r_valid   (c_r_valid),
+      .o_c_r         (c_r),
+      .o_m_awvalid   (m_awvalid),
+      .i_m_awready   (i_m_awready),
+      .o_m_awid      (m_awid),
+      .o_m_awaddr    (m_awaddr),
+      .o_m_awlen     (m_awlen),
+      .o_m_awsize    (m_awsize),
+      .o_m_awburst   (m_awburst),
+      .o_m_wvalid    (m_wvalid),
+      .i_m_wready    (i_m_wready),
+      .o_m_wdata     (m_wdata),
+      .o_m_wstrb     (m_wstrb),
+      .o_m_wlast     (m_wlast),
+      .i_m_bvalid    (i_m_bvalid),
+      .o_m_bready    (m_bready),
+      .i_m_bid       (i_m_bid),
+      .i_m_bresp     (i_m_bresp),
+      .o_m_arvalid   (m_arvalid),
+      .i_m_arready   (i_m_arready),
+      .o_m_arid      (m_arid),
+      .o_m_araddr    (m_araddr),
+      .o_m_arlen     (m_arlen),
+      .o_m_arsize    (m_arsize),
+      .o_m_arburst   (m_arburst),
+      .i_m_rvalid    (i_m_rvalid),
+      .o_m_rready    (m_rready),
+      .i_m_rid       (i_m_rid),
+      .i_m_rdata     (beat_t'(i_m_rdata)),
+      .i_m_rresp     (i_m_rresp),
+      .i_m_rlast     (i_m_rlast),
+      .i_guard_en    (guard_en_r),
+      .i_guard_win   (guard_win_r),
+      .o_guard_hit   (guard_hit),
+      .o_guard_client(guard_client),
+      .o_guard_addr  (guard_addr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Client models
+  // ---------------------------------------------------------------------------
+  // Every client issues numbered bursts, holds each request until it is
+  // taken, and tags its W beats with client, burst, beat and length. A client
+  // keeps at most OUTSTANDING bursts between AW and the end of W, so that
+  // burst numbers do not wrap.
+  logic [N_CLIENTS-1:0]                 c_aw_fire;
+  logic [N_CLIENTS-1:0]                 c_w_fire;
+  logic [N_CLIENTS-1:0]                 c_w_last_fire;
+  logic [N_CLIENTS-1:0]                 c_ar_fire;
+  logic [N_CLIENTS-1:0]                 c_w_blocked;
+  logic [N_CLIENTS-1:0]                 c_w_aw_done;
+  logic [N_CLIENTS-1:0]                 c_aw_outside;
+  logic [N_CLIENTS-1:0][     SEQ_W-1:0] aw_seq_r;
+  logic [N_CLIENTS-1:0][     SEQ_W-1:0] w_seq_r;
+  logic [N_CLIENTS-1:0][    BEAT_W-1:0] w_beat_r;
+  logic [N_CLIENTS-1:0][    ADDR_W-1:0] aw_addr_r;
+  logic [N_CLIENTS-1:0][(1<<SEQ_W)-1:0] blocked_r;
+  logic [N_CLIENTS-1:0][(1<<SEQ_W)-1:0] err_due_r;
+  tag_t [N_CLIENTS-1:0]                 c_tag;
+
+  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_client
+    logic [SEQ_W-1:0] in_flight;
+    logic             room;
+
+    assign in_flight        = aw_seq_r[c] - w_seq_r[c];
+    assign room             = int'(in_flight) < OUTSTANDING;
+
+    assign c_aw_fire[c]     = c_aw_valid[c] && c_aw_ready[c];
+    assign c_w_fire[c]      = c_w_valid[c] && c_w_ready[c];
+    assign c_w_last_fire[c] = c_w_fire[c] && c_w[c].last;
+    assign c_ar_fire[c]     = c_ar_valid[c] && c_ar_ready[c];
+
+    assign c_aw[c].addr     = PA_W'(aw_addr_r[c]);
+    assign c_aw[c].len      = 8'(burst_len(c, aw_seq_r[c]));
+    assign c_aw[c].id       = IID_W'(aw_seq_r[c]);
+    assign c_aw_outside[c]  = outside(c, aw_addr_r[c]);
+
+    assign c_tag[c].client  = SRC_W'(c);
+    assign c_tag[c].seq     = w_seq_r[c];
+    assign c_tag[c].beat    = w_beat_r[c];
+    assign c_tag[c].len     = burst_len(c, w_seq_r[c]);
+    assign c_w[c].data      = DATA_W'(c_tag[c]);
+    assign c_w[c].strb      = STRB_W'(c_tag[c]);
+    assign c_w[c].last      = (w_beat_r[c] == c_tag[c].len);
+
+    // The burst being written has had its AW taken, or is the AW on offer
+    assign c_w_aw_done[c]   = (in_flight != '0);
+    assign c_w_blocked[c]   = c_w_aw_done[c] ? blocked_r[c][w_seq_r[c]] : c_aw_outside[c];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        c_aw_valid[c] <= 1'b0;
+        c_w_valid[c]  <= 1'b0;
+        c_ar_valid[c] <= 1'b0;
+        aw_seq_r[c]   <= '0;
+        w_seq_r[c]    <= '0;
+        w_beat_r[c]   <= '0;
+        blocked_r[c]  <= '0;
+        err_due_r[c]  <= '0;
+      end else begin
+        if (!c_aw_valid[c] || c_aw_fire[c]) begin
+          c_aw_valid[c] <= i_aw_valid[c] && room && !(c_aw_fire[c] && int'(in_flight) == OUTSTANDING - 1);
+          aw_addr_r[c] <= i_aw_addr[c];
+        end
+        if (c_aw_fire[c]) begin
+          aw_seq_r[c]               <= aw_seq_r[c] + 1'b1;
+          blocked_r[c][aw_seq_r[c]] <= c_aw_outside[c];
+        end
+
+        if (!c_w_valid[c] || c_w_fire[c]) c_w_valid[c] <= i_w_valid[c];
+        if (c_w_fire[c]) begin
+          if (c_w[c].last) begin
+            w_beat_r[c] <= '0;
+            w_seq_r[c]  <= w_seq_r[c] + 1'b1;
+          end else begin
+            w_beat_r[c] <= w_beat_r[c] + 1'b1;
+          end
+        end
+
+        if (!c_ar_valid[c] || c_ar_fire[c]) c_ar_valid[c] <= i_ar_valid[c];
+
+        // Guard errors still to be answered, by burst number
+        if (c_w_last_fire[c] && c_w_blocked[c]) err_due_r[c][w_seq_r[c]] <= 1'b1;
+        if (c_b_valid[c] && !i_m_bvalid) err_due_r[c][c_b.id[SEQ_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Master side
+  // ---------------------------------------------------------------------------
+  logic                    m_aw_fire;
+  logic                    m_w_fire;
+  logic                    m_ar_fire;
+  tag_t                    m_tag;
+  burst_t                  m_aw_burst;
+  burst_t                  m_w_burst;
+  logic                    burst_open_r;
+  tag_t                    burst_tag_r;
+  logic        [ORD_W-1:0] aw_count_r;
+  logic        [ORD_W-1:0] w_count_r;
+  logic signed [  ORD_W:0] lead_r;
+  logic                    pick_aw_seen_r;
+  logic                    pick_w_seen_r;
+  burst_t                  pick_aw_r;
+  burst_t                  pick_w_r;
+
+  assign m_aw_fire  = m_awvalid && i_m_awready;
+  assign m_w_fire   = m_wvalid && i_m_wready;
+  assign m_ar_fire  = m_arvalid && i_m_arready;
+  assign m_tag      = tag_t'(m_wdata[TAG_W-1:0]);
+  assign m_aw_burst = {m_awid[M_ID_W-1-:SRC_W], m_awid[SEQ_W-1:0]};
+  assign m_w_burst  = {m_tag.client, m_tag.seq};
+
+  // Open burst and ordinal numbers of master AWs and W bursts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_open_r   <= 1'b0;
+      aw_count_r     <= '0;
+      w_count_r      <= '0;
+      lead_r         <= '0;
+      pick_aw_seen_r <= 1'b0;
+      pick_w_seen_r  <= 1'b0;
+    end else begin
+      if (m_w_fire) begin
+        burst_open_r <= !m_wlast;
+        burst_tag_r  <= m_tag;
+        if (m_wlast) w_count_r <= w_count_r + 1'b1;
+      end
+      if (m_aw_fire) aw_count_r <= aw_count_r + 1'b1;
+      lead_r <= lead_r + (ORD_W + 1)'(m_aw_fire) - (ORD_W + 1)'(m_w_fire && m_wlast);
+      if (m_aw_fire && aw_count_r == pick_r && !pick_aw_seen_r) begin
+        pick_aw_seen_r <= 1'b1;
+        pick_aw_r      <= m_aw_burst;
+      end
+      if (m_w_fire && !burst_open_r && w_count_r == pick_r && !pick_w_seen_r) begin
+        pick_w_seen_r <= 1'b1;
+        pick_w_r      <= m_w_burst;
+      end
+    end
+  end
+
+  // Per-cycle correspondences
+  logic [N_CLIENTS-1:0] aw_match;
+  logic [N_CLIENTS-1:0] w_match;
+  logic [N_CLIENTS-1:0] ar_match;
+  logic [N_CLIENTS-1:0] b_expect;
+  logic [N_CLIENTS-1:0] r_expect;
+  logic [N_CLIENTS-1:0] aw_lost;
+  logic [N_CLIENTS-1:0] w_lost;
+  logic [N_CLIENTS-1:0] err_bad;
+  logic                 m_aw_outside;
+
+  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_match
+    assign aw_match[c] = c_aw_fire[c] && !c_aw_outside[c] &&
+        m_awid == {SRC_W'(c), c_aw[c].id} && m_awaddr == aw_addr_r[c] && m_awlen == c_aw[c].len;
+    assign w_match[c] = c_w_fire[c] && !c_w_blocked[c] &&
+        m_wdata == c_w[c].data && m_wstrb == c_w[c].strb && m_wlast == c_w[c].last;
+    assign ar_match[c] = c_ar_fire[c] &&
+        m_arid == {SRC_W'(c), i_ar[c].id} && m_araddr == i_ar[c].addr[ADDR_W-1:0] && m_arlen == i_ar[c].len;
+    assign b_expect[c] = i_m_bvalid && (i_m_bid[M_ID_W-1-:SRC_W] == SRC_W'(c));
+    assign r_expect[c] = i_m_rvalid && (i_m_rid[M_ID_W-1-:SRC_W] == SRC_W'(c));
+    assign aw_lost[c] = c_aw_fire[c] && (m_aw_fire == c_aw_outside[c]);
+    assign w_lost[c] = c_w_fire[c] && (m_w_fire == c_w_blocked[c]);
+    assign err_bad[c] = c_b_valid[c] && !i_m_bvalid &&
+        (c_b.resp != AXI_SLVERR || c_b.id[IID_W-1:SEQ_W] != '0 || !err_due_r[c][c_b.id[SEQ_W-1:0]]);
+  end
+
+  assign m_aw_outside = outside(int'(m_awid[M_ID_W-1-:SRC_W]), m_awaddr);
+
+  // Responses are routed from the second cycle after reset
+  logic live_r;
+
+  always_ff @(posedge i_clk) live_r <= i_rst_n;
+
+  // Master handshake history
+  logic aw_stall_r;
+  logic w_stall_r;
+  logic [M_ID_W+ADDR_W+7:0] aw_prev_r;
+  logic [TAG_W:0] w_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_stall_r <= 1'b0;
+      w_stall_r  <= 1'b0;
+    end else begin
+      aw_stall_r <= m_awvalid && !i_m_awready;
+      w_stall_r  <= m_wvalid && !i_m_wready;
+    end
+    aw_prev_r <= {m_awid, m_awaddr, m_awlen};
+    w_prev_r  <= {m_tag, m_wlast};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef FORMAL
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) init_r <= 1'b0;
+
+  always_comb begin
+    if (init_r) assume (!i_rst_n);
+  end
+
+  // Client requests stay in_window their 4 KB page
+  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_assume
+    always_comb begin
+      assume (9'(i_aw_addr[c][PAGE_LSB-1:BEAT_LSB]) + 9'd2 <= 9'd255);
+      assume (9'(i_ar[c].addr[PAGE_LSB-1:BEAT_LSB]) + 9'(i_ar[c].len) <= 9'd255);
+    end
+  end
+
+  // One handshake per client channel and cycle, each matched on the master
+  a_aw_one :
+  assert property (@(posedge i_clk) !i_rst_n || ((c_aw_fire & (c_aw_fire - 1'b1)) == '0));
+  a_aw_pass :
+  assert property (@(posedge i_clk) !i_rst_n || !m_aw_fire || (aw_match != '0));
+  a_aw_kept :
+  assert property (@(posedge i_clk) !i_rst_n || (aw_lost == '0));
+  a_w_pass :
+  assert property (@(posedge i_clk) !i_rst_n || !m_w_fire || (w_match != '0));
+  a_w_kept :
+  assert property (@(posedge i_clk) !i_rst_n || (w_lost == '0));
+  a_w_has_aw :
+  assert property (@(posedge i_clk) !i_rst_n || ((c_w_fire & ~c_w_aw_done & ~c_aw_valid) == '0));
+  a_ar_pass :
+  assert property (@(posedge i_clk) !i_rst_n || (m_ar_fire == (c_ar_fire != '0)) && (!m_ar_fire || ar_match != '0));
+
+  // Guard
+  a_guard_out :
+  assert property (@(posedge i_clk) !i_rst_n || !m_awvalid || !m_aw_outside);
+  a_guard_error :
+  assert property (@(posedge i_clk) !i_rst_n || (err_bad == '0));
+
+  // One burst at a time on W, beats in order, last on the final beat
+  a_w_burst :
+  assert property (@(posedge i_clk) !i_rst_n || !m_w_fire ||
+      (burst_open_r ? (m_w_burst == {burst_tag_r.client, burst_tag_r.seq} &&
+                       m_tag.beat == burst_tag_r.beat + 1'b1)
+                    : (m_tag.beat == '0)));
+  a_w_last :
+  assert property (@(posedge i_clk) !i_rst_n || !m_w_fire || (m_wlast == (m_tag.beat == m_tag.len)));
+
+  // W bursts follow the AW order; a W burst ahead of its AW needs that AW on offer
+  a_w_order :
+  assert property (@(posedge i_clk) !i_rst_n || !(pick_aw_seen_r && pick_w_seen_r) || (pick_aw_r == pick_w_r));
+  a_w_ahead :
+  assert property (@(posedge i_clk) !i_rst_n || !m_w_fire || burst_open_r || (lead_r > 0) ||
+      (m_awvalid && m_aw_burst == m_w_burst && lead_r == 0));
+
+  // Master handshakes held until taken
+  a_aw_held :
+  assert property (@(posedge i_clk) !i_rst_n || !aw_stall_r || (m_awvalid && aw_prev_r == {m_awid, m_awaddr, m_awlen}));
+  a_w_held :
+  assert property (@(posedge i_clk) !i_rst_n || !w_stall_r || (m_wvalid && w_prev_r == {m_tag, m_wlast}));
+
+  // Response routing
+  a_b_route :
+  assert property (@(posedge i_clk) !i_rst_n || !live_r || !i_m_bvalid ||
+      (c_b_valid == b_expect && c_b.id == i_m_bid[IID_W-1:0] && c_b.resp == i_m_bresp));
+  a_b_one :
+  assert property (@(posedge i_clk) !i_rst_n || ((c_b_valid & (c_b_valid - 1'b1)) == '0));
+  a_r_route :
+  assert property (@(posedge i_clk) !i_rst_n || !live_r || !i_m_rvalid ||
+      (c_r_valid == r_expect && c_r.id == i_m_rid[IID_W-1:0] && c_r.data == beat_t'(i_m_rdata) && c_r.last == i_m_rlast));
+
+  c_guard_error :
+  cover property (@(posedge i_clk) i_rst_n && c_b_valid[N_CLIENTS-1] && !i_m_bvalid);
+  c_w_before_aw :
+  cover property (@(posedge i_clk) i_rst_n && m_w_fire && m_wlast && lead_r == 0 && m_tag.len != '0);
+  c_order_pair :
+  cover property (@(posedge i_clk) i_rst_n && pick_aw_seen_r && pick_w_seen_r && pick_r == 4'd2);
+`else
+  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_assume
+    m_aw_page :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_aw_valid[c] |-> (9'(i_aw_addr[c][PAGE_LSB-1:BEAT_LSB]) + 9'd2 <= 9'd255));
+  end
+
+  a_aw_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_aw_fire |-> (aw_match != '0))
+  else $error("fj_mem_port_fv: master AW matches no client AW");
+
+  a_aw_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (c_aw_fire != '0) |-> (aw_lost == '0))
+  else $error("fj_mem_port_fv: client AW lost or guarded AW passed");
+
+  a_w_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_w_fire |-> (w_match != '0))
+  else $error("fj_mem_port_fv: master W matches no client W");
+
+  a_w_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (c_w_fire != '0) |-> (w_lost == '0))
+  else $error("fj_mem_port_fv: client W lost or guarded W passed");
+
+  a_guard_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_awvalid |-> !m_aw_outside)
+  else $error("fj_mem_port_fv: AW outside its windows on the master");
+
+  a_guard_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (c_b_valid != '0 && !i_m_bvalid) |-> (err_bad == '0))
+  else $error("fj_mem_port_fv: guard error without a dropped burst");
+
+  a_w_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (m_w_fire && !m_wlast) |=> (!m_w_fire || (m_w_burst == $past(
+      m_w_burst
+  ) && m_tag.beat == $past(
+      m_tag.beat
+  ) + 1'b1)))
+  else $error("fj_mem_port_fv: W bursts interleaved");
+
+  a_w_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_aw_seen_r && pick_w_seen_r) |-> (pick_aw_r == pick_w_r))
+  else $error("fj_mem_port_fv: W burst %0d out of AW order", pick_r);
+
+  a_w_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (m_w_fire && !burst_open_r && lead_r <= 0) |-> (m_awvalid && m_aw_burst == m_w_burst && lead_r == 0))
+  else $error("fj_mem_port_fv: W burst ahead of any AW");
+
+  a_aw_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (m_awvalid && !i_m_awready) |=> (m_awvalid && $stable(
+      {m_awid, m_awaddr, m_awlen}
+  )))
+  else $error("fj_mem_port_fv: AW changed before ready");
+
+  a_w_has_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (c_w_fire & ~c_w_aw_done & ~c_aw_valid) == '0)
+  else $error("fj_mem_port_fv: W taken before its AW was offered");
+
+  a_ar_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_ar_fire |-> (ar_match != '0))
+  else $error("fj_mem_port_fv: master AR matches no client AR");
+
+  a_w_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_w_fire |-> (m_wlast == (m_tag.beat == m_tag.len)))
+  else $error("fj_mem_port_fv: WLAST not on the final beat");
+
+  a_w_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (m_wvalid && !i_m_wready) |=> (m_wvalid && $stable(
+      {m_tag, m_wlast}
+  )))
+  else $error("fj_mem_port_fv: W changed before ready");
+
+  a_b_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(c_b_valid))
+  else $error("fj_mem_port_fv: B to two clients");
+
+  a_b_route :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (live_r && i_m_bvalid) |-> (c_b_valid == b_expect && c_b.id == i_m_bid[IID_W-1:0] && c_b.resp == i_m_bresp))
+  else $error("fj_mem_port_fv: B routed to the wrong client");
+
+  a_r_route :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r && i_m_rvalid) |-> (c_r_valid == r_expect))
+  else $error("fj_mem_port_fv: R routed to the wrong client");
+`endif
+
+endmodule

@@ -17,14 +17,35 @@ module fj_apb_driver (
     input  logic        pslverr
 );
 
-  int last_waits;
-  bit last_err;
-  int timeout = 64;
-  int errors;
-  bit busy;
+  typedef enum logic [1:0] {
+    IDLE,
+    SETUP,
+    ACCESS
+  } phase_e;
+
+  int             last_waits;
+  bit             last_err;
+  int             timeout = 64;
+  int             errors;
+  bit             busy;
+
+  // Request to the sequencer
+  bit             request;
+  realtime        request_time;
+  bit             request_write;
+  logic    [11:0] request_addr;
+  logic    [31:0] request_data;
+  logic    [ 3:0] request_strb;
+
+  phase_e         phase;
+  int             phase_waits;
 
   initial begin
     busy = 0;
+    request = 0;
+    request_time = 0;
+    phase = IDLE;
+    phase_waits = 0;
     psel = 0;
     penable = 0;
     pwrite = 0;
@@ -35,6 +56,54 @@ module fj_apb_driver (
     errors = 0;
   end
 
+  // ---------------------------------------------------------------------------
+  // Bus sequencer
+  // ---------------------------------------------------------------------------
+  // Only this process drives the pins with nonblocking assignments. The tasks
+  // are expanded at every call site, and each nonblocking assignment there
+  // would cost the Verilator model a flag checked on every clock.
+  always @(posedge clk) begin
+    case (phase)
+      IDLE: begin
+        // Leave a request posted at this edge for the next one, which is the
+        // edge the task waits for
+        if (request && $realtime != request_time) begin
+          request = 0;
+          psel <= 1;
+          penable <= 0;
+          pwrite <= request_write;
+          paddr <= request_addr;
+          pwdata <= request_write ? request_data : 32'd0;
+          pstrb <= request_write ? request_strb : 4'd0;
+          pprot <= 3'b010;
+          phase = SETUP;
+        end
+      end
+
+      SETUP: begin
+        penable <= 1;
+        phase_waits = 0;
+        phase = ACCESS;
+      end
+
+      default: begin
+        if (!pready) phase_waits++;
+        if (pready || phase_waits > timeout) begin
+          psel <= 0;
+          penable <= 0;
+          pwrite <= 0;
+          phase = IDLE;
+        end
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tasks
+  // ---------------------------------------------------------------------------
+  // The task samples PREADY itself at the same edges as the sequencer rather
+  // than waiting for a flag from it. The order of the two processes within an
+  // edge is not defined, and the caller must resume at the closing edge.
   task automatic access (input bit is_write, input logic [11:0] addr, input logic [31:0] data,
                          input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     int waits;
@@ -42,16 +111,18 @@ module fj_apb_driver (
     // Background monitors share the bus with the test body
     while (busy) @(posedge clk);
     busy = 1;
+
+    // Post request
+    request_write = is_write;
+    request_addr = addr;
+    request_data = data;
+    request_strb = strb;
+    request_time = $realtime;
+    request = 1;
+
+    // Setup and access phases
     @(posedge clk);
-    psel <= 1;
-    penable <= 0;
-    pwrite <= is_write;
-    paddr <= addr;
-    pwdata <= is_write ? data : 32'd0;
-    pstrb <= is_write ? strb : 4'd0;
-    pprot <= 3'b010;
     @(posedge clk);
-    penable <= 1;
     waits = 0;
     @(posedge clk);
     while (!pready) begin
@@ -63,13 +134,11 @@ module fj_apb_driver (
       end
       @(posedge clk);
     end
+
     rdata = prdata;
     err = pslverr;
     last_waits = waits;
     last_err = err;
-    psel <= 0;
-    penable <= 0;
-    pwrite <= 0;
     busy = 0;
   endtask
 

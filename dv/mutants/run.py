@@ -21,19 +21,24 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-# Processor seconds of one row's test on the unmodified tree, used only to
-# start the longest rows first
+# Processor seconds of one row's test on the unmodified tree, measured on the
+# 2-core CI machine, used only to start the longest rows first
 UNIT_COST = {
     "top": 400,
-    "undo_wr": 60,
-    "recov": 60,
-    "regs": 60,
-    "trie": 60,
-    "filter": 45,
-    "icpt": 45,
-    "common": 40,
-    "mem_port": 30,
-    "sched": 20,
+    "apply": 180,
+    "recov": 156,
+    "restore": 153,
+    "commit": 132,
+    "regs": 106,
+    "trie": 83,
+    "copier": 78,
+    "undo_wr": 70,
+    "freelist": 65,
+    "filter": 42,
+    "icpt": 38,
+    "common": 30,
+    "mem_port": 22,
+    "sched": 4,
 }
 
 
@@ -177,6 +182,8 @@ def main():
     os.environ.setdefault("OBJCACHE", f"{sys.executable} {ROOT}/dv/model_compile.py")
     os.environ.setdefault("FJ_COMPILE_OPT", "-O0")
     os.environ.setdefault("FJ_COMPILE_CACHE", os.path.join(build, "runtime"))
+    # The unit scripts stop at the first failing check, which decides the row
+    os.environ["FJ_STOP_AT_FAIL"] = "1"
     use_ccache(build)
 
     units = set(filter(None, args.units.split(",")))

@@ -369,7 +369,8 @@ module fj_dram_monitor
     cycle++;
     rst_prev <= rst_n;
     if (!rst_n) begin
-      if (aw_head != aw_tail || h_n != 0) clear();
+      // Reads still open at reset are dropped with the writes
+      if (rst_prev || aw_head != aw_tail || h_n != 0) clear();
       was_enabled = 0;
     end else begin
 

@@ -127,7 +127,7 @@ endtask
 task automatic t_reset_mid_traffic();
   logic [31:0] d;
   bit err;
-  int seq, n;
+  int seq, n, records0;
   basic_start(16, 32);
   set_dram_random(1);
   for (int i = 0; i < 150; i++) write_rand_legal(urand(64), DATA_BASE + 36'(urand(1024) * 64));
@@ -137,6 +137,7 @@ task automatic t_reset_mid_traffic();
   rst_n <= 1'b0;
   wait_cycles(8);
   check(reset_checks > 4, "reset outputs not checked");
+  records0 = u_mon.records;
 
   // APB access and an AXI write from the first cycle after reset
   u_ref.reset_state();
@@ -158,14 +159,14 @@ task automatic t_reset_mid_traffic();
   end
   check(n <= 257, $sformatf("first write accepted %0d cycles after reset", n));
   l2_idle();
-  check(u_mon.records == 0, "write after reset was logged");
+  check(u_mon.records == records0, "write after reset was logged");
   reg_expect(R_STATUS, 0, 32'hFFFF_FFFF, "STATUS after reset");
   reg_expect(R_GIN, 0, 32'hFFFF_FFFF, "GIN after reset");
   compare_dram("after reset");
   basic_start(16, 32);
   write_rand_line(2, DATA_BASE);
   l2_idle();
-  check(u_mon.records == 1, "engine does not log after restart");
+  check(u_mon.records == records0 + 1, "engine does not log after restart");
 endtask
 
 // Run from random or X initial state, then check every output is known after reset

@@ -553,3 +553,4 @@ end
 `ifdef VERILATOR
 `include "review.svh"
 `endif
+`include "restore.svh"

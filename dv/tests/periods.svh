@@ -45,6 +45,9 @@ endtask
 task automatic boundary_ready(input string what);
   if (REDO_EN == 0 || (u_ref.stamp + 1 < u_ref.cfg_ratio && !u_ref.redo_forced)) return;
   wait_redo_quiet(400000, what);
+
+  // The next build slot is formatted once the forwarding window has closed
+  wait_trie_idle(400);
 endtask
 
 task automatic t_redo_boundary();

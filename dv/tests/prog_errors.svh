@@ -131,7 +131,8 @@ task automatic t_prog_errors();
   // Commands while disabled
   expect_cmd_fail(32'h1, PE_NOT_ENABLED, "checkpoint while disabled");
   expect_cmd_fail(32'h102, PE_NOT_ENABLED, "rollback while disabled");
-  expect_cmd_fail(32'h4, PE_NOT_BUILT, "restore");
+  // A redo build takes the restore command (10.12)
+  if (REDO_EN == 0) expect_cmd_fail(32'h4, PE_NOT_BUILT, "restore");
   expect_cmd_fail(32'h3, PE_BUSY, "two command bits");
 
   // Running engine
@@ -144,7 +145,7 @@ task automatic t_prog_errors();
   expect_cmd_fail(32'h002, PE_DEPTH_RANGE, "rollback depth 0");
   expect_cmd_fail(32'h902, PE_DEPTH_RANGE, "rollback depth 9");
   expect_cmd_fail(32'h502, PE_DEPTH_RANGE, "rollback depth above the ratio");
-  expect_cmd_fail(32'h4, PE_NOT_BUILT, "restore while enabled");
+  if (REDO_EN == 0) expect_cmd_fail(32'h4, PE_NOT_BUILT, "restore while enabled");
 
   // Command during a rollback
   for (int i = 0; i < 200; i++) write_rand_line(i % 16, DATA_BASE + 36'(i * 64));

@@ -803,6 +803,13 @@ int          mq_sbw   [MQ];
 logic [511:0] mq_ring [MQ];
 int          mq_adv   [MQ];
 int mq_tail, mq_whead, mq_wbeat;
+
+// W beats not yet matched to an AW
+localparam int MQW = 64;
+logic [127:0] mq_wq_data[MQW];
+logic [15:0]  mq_wq_strb[MQW];
+logic         mq_wq_last[MQW];
+int mq_wq_head, mq_wn;
 bit mck_port_rst;
 
 initial begin
@@ -845,6 +852,8 @@ initial begin
   mq_tail = 0;
   mq_whead = 0;
   mq_wbeat = 0;
+  mq_wn = 0;
+  mq_wq_head = 0;
   for (int i = 0; i < MQ; i++) mq_open[i] = 0;
 end
 
@@ -933,11 +942,42 @@ task automatic sbw_rules(input int n);
   end
 endtask
 
+// One W beat of the oldest burst whose data is not complete
+task automatic w_beat(input logic [127:0] wdata, input logic [15:0] wstrb, input logic wlast);
+  int k;
+  logic [29:0] ba;
+  k = mq_whead % MQ;
+  ba = mq_addr[k] + 30'(mq_wbeat * 16);
+  if (wstrb != 16'hFFFF) mck_fail($sformatf("MRAM W strobes %h at %h", wstrb, ba));
+  if (mq_sbw[k] >= 0) sbw_beat[mq_sbw[k]%MCK_SBLOG][mq_wbeat%16] = wdata;
+  if (mq_wbeat < 4) mq_ring[k][128*mq_wbeat+:128] = wdata;
+  if (mr_p != 0 && int'(mq_id[k][7:6]) <= MSRC_COPY && ba >= mr_tag_base &&
+      ba < mr_tag_base + 30'(mr_pool_lines * 16))
+    pool_write_seen(wdata[29:0], int'(ba - mr_tag_base) / 16, mq_adv[k]);
+  if (wlast != (mq_wbeat == int'(mq_len[k]))) mck_fail($sformatf("MRAM WLAST wrong at %h", ba));
+  if (wlast) begin
+    if (mq_sbw[k] >= 0) begin
+      sbw_seq[mq_sbw[k]%MCK_SBLOG] = longint'(sbw_beat[mq_sbw[k]%MCK_SBLOG][0][63:0]);
+      sbw_rules(mq_sbw[k]);
+    end
+    if (mr_p != 0 && mq_addr[k] >= mr_ring_base && mq_addr[k] < mr_ring_base + 30'(ring_lines() * 64)) begin
+      if (mq_len[k] != 8'd3 || mq_addr[k][5:0] != 0) mck_fail($sformatf("ring write at %h len %0d", mq_addr[k], mq_len[k]));
+      else guard_ring(mq_addr[k], mq_ring[k]);
+    end
+    mq_wdone[k] = 1;
+    mq_whead++;
+    mq_wbeat = 0;
+  end else begin
+    mq_wbeat++;
+  end
+endtask
+
 always @(posedge clk) begin
   int k, src;
-  logic [29:0] ba;
   if (!rst_n) begin
     mq_tail = 0;
+    mq_wn = 0;
+    mq_wq_head = 0;
     mq_whead = 0;
     mq_wbeat = 0;
     for (int i = 0; i < MQ; i++) mq_open[i] = 0;
@@ -972,36 +1012,21 @@ always @(posedge clk) begin
       mq_tail++;
     end
 
-    // Write data, in AW order
+    // Write data, in AW order. AXI4 lets W beats run ahead of their AW, so
+    // they wait here until the AW is seen.
     if (m_wvalid && m_wready) begin
-      k = mq_whead % MQ;
-      if (mq_whead == mq_tail) begin
-        mck_fail("MRAM W beat before its AW");
-      end else begin
-        ba = mq_addr[k] + 30'(mq_wbeat * 16);
-        if (m_wstrb != 16'hFFFF) mck_fail($sformatf("MRAM W strobes %h at %h", m_wstrb, ba));
-        if (mq_sbw[k] >= 0) sbw_beat[mq_sbw[k]%MCK_SBLOG][mq_wbeat%16] = m_wdata;
-        if (mq_wbeat < 4) mq_ring[k][128*mq_wbeat+:128] = m_wdata;
-        if (mr_p != 0 && int'(mq_id[k][7:6]) <= MSRC_COPY && ba >= mr_tag_base &&
-            ba < mr_tag_base + 30'(mr_pool_lines * 16))
-          pool_write_seen(m_wdata[29:0], int'(ba - mr_tag_base) / 16, mq_adv[k]);
-        if (m_wlast != (mq_wbeat == int'(mq_len[k]))) mck_fail($sformatf("MRAM WLAST wrong at %h", ba));
-        if (m_wlast) begin
-          if (mq_sbw[k] >= 0) begin
-            sbw_seq[mq_sbw[k]%MCK_SBLOG] = longint'(sbw_beat[mq_sbw[k]%MCK_SBLOG][0][63:0]);
-            sbw_rules(mq_sbw[k]);
-          end
-          if (mr_p != 0 && mq_addr[k] >= mr_ring_base && mq_addr[k] < mr_ring_base + 30'(ring_lines() * 64)) begin
-            if (mq_len[k] != 8'd3 || mq_addr[k][5:0] != 0) mck_fail($sformatf("ring write at %h len %0d", mq_addr[k], mq_len[k]));
-            else guard_ring(mq_addr[k], mq_ring[k]);
-          end
-          mq_wdone[k] = 1;
-          mq_whead++;
-          mq_wbeat = 0;
-        end else begin
-          mq_wbeat++;
-        end
+      if (mq_wn == MQW) mck_fail($sformatf("MRAM W ran %0d beats ahead of its AW", MQW));
+      else begin
+        mq_wq_data[(mq_wq_head + mq_wn) % MQW] = m_wdata;
+        mq_wq_strb[(mq_wq_head + mq_wn) % MQW] = m_wstrb;
+        mq_wq_last[(mq_wq_head + mq_wn) % MQW] = m_wlast;
+        mq_wn++;
       end
+    end
+    while (mq_wn > 0 && mq_whead != mq_tail) begin
+      w_beat(mq_wq_data[mq_wq_head], mq_wq_strb[mq_wq_head], mq_wq_last[mq_wq_head]);
+      mq_wq_head = (mq_wq_head + 1) % MQW;
+      mq_wn--;
     end
 
     // Write response: the oldest open write of the ID

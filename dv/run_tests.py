@@ -43,6 +43,11 @@ VARIANTS = {
 PRIO_BUILD, PRIO_UNIT, PRIO_LONG, PRIO_TEST = 0, 1, 2, 3
 DEFAULT_WATCHDOG = 400000
 
+# C++ optimization of the files that evaluate the model every cycle, per
+# Verilator build. The full build carries the long redo and random tests, so
+# it pays for -O2. The undo-only build runs a few short tests.
+MODEL_OPT = {"full": "-O2", "undo": "-O0"}
+
 
 # -----------------------------------------------------------------------------
 # Test list
@@ -109,13 +114,13 @@ def tag_of(test, sim=None):
 # -----------------------------------------------------------------------------
 # Processes
 # -----------------------------------------------------------------------------
-def run_process(args, timeout, shell=False):
+def run_process(args, timeout, shell=False, env=None):
     """Run a command in its own process group and measure it.
 
     Returns the exit status (None on a time-out), the output and the processor
     seconds of the command and every process it waited for.
     """
-    proc = subprocess.Popen(args, shell=shell, cwd=ROOT, stdout=subprocess.PIPE,
+    proc = subprocess.Popen(args, shell=shell, cwd=ROOT, env=env, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, start_new_session=True)
     expired = threading.Event()
 
@@ -157,6 +162,28 @@ def use_ccache(build_dir):
     os.environ.setdefault("CCACHE_NOHASHDIR", "1")
 
 
+def sequences_as_cold(obj):
+    """Move every generated file that holds a coroutine to the slow class list.
+
+    Those files carry the test sequences, about three quarters of the C++ of
+    the model and little of its run time, so they are compiled with OPT_SLOW
+    and its own precompiled header.
+    """
+    path = os.path.join(obj, "Vtb_top_classes.mk")
+    with open(path) as handle:
+        text = handle.read()
+    fast = re.search(r"VM_CLASSES_FAST \+= \\\n((?:  \S+ \\\n)*)", text)
+    moved, kept = [], []
+    for name in re.findall(r"  (\S+) \\\n", fast.group(1)):
+        with open(os.path.join(obj, name + ".cpp"), errors="replace") as source:
+            coroutine = any(line.startswith("VlCoroutine ") and line.rstrip().endswith("{") for line in source)
+        (moved if coroutine else kept).append(name)
+    text = text.replace(fast.group(0), "VM_CLASSES_FAST += \\\n" + "".join(f"  {n} \\\n" for n in kept))
+    text = text.replace("VM_CLASSES_SLOW += \\\n", "VM_CLASSES_SLOW += \\\n" + "".join(f"  {n} \\\n" for n in moved), 1)
+    with open(path, "w") as handle:
+        handle.write(text)
+
+
 def build(sim, variant, build_dir, no_dut, jobs):
     out = os.path.join(build_dir, sim if variant == "full" else f"{sim}-{variant}")
     os.makedirs(out, exist_ok=True)
@@ -165,30 +192,48 @@ def build(sim, variant, build_dir, no_dut, jobs):
     # Icarus 13 rejects the design's concurrent assertions, so only Verilator runs them
     defines = (["FJ_ASSERT"] if sim == "verilator" else []) + (["FJ_TB_NO_DUT"] if no_dut else [])
     if sim == "verilator":
-        # Compile time dominates the short test runs, so the C++ is not optimized.
-        # The variable-lifetime passes are skipped because they double the build
-        # time of this model and do not change what it simulates.
-        cmd = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert",
-               "-fno-life", "-fno-life-post",
-               "-Irtl/common", "-Idv/tests", "--top-module", "tb_top", "-Mdir", os.path.join(out, "obj"),
-               "-o", "tb", "-j", str(jobs), "--output-split", "20000",
-               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+        # The variable-lifetime passes are skipped because they double the
+        # verilation time of this model and do not change what it simulates.
+        # An optimized build leaves its files ungrouped, so that the test
+        # sequences can stay at -O0 and the compiler cache serves the files a
+        # mutant leaves alone. Grouped files compile faster at -O0.
+        obj = os.path.join(out, "obj")
+        level = MODEL_OPT[variant]
+        split = level != "-O0"
+        cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--assert", "-fno-life", "-fno-life-post", "-Irtl/common", "-Idv/tests", "--top-module", "tb_top",
+               "-Mdir", obj, "-o", "tb", "-j", str(jobs), "--output-split", "20000"]
+        cmd += ["--output-groups", "0"] if split else []
         cmd += [f"-G{name}={value}" for name, value in params.items()]
         cmd += [f"+define+{d}" for d in defines] + sources
-        binary = [os.path.join(out, "obj", "tb")]
+        # The unit scripts' single level does not apply to the top-level model
+        make_env = {name: value for name, value in os.environ.items() if name != "FJ_COMPILE_OPT"}
+        make = ["make", "-C", obj, "-f", "Vtb_top.mk", "-j", str(jobs), f"OPT_FAST={level}", "OPT_SLOW=-O0",
+                f"OPT_GLOBAL={level}", "tb"]
+        steps = [(cmd, None, None), (make, make_env, obj if split else None)]
+        binary = [os.path.join(obj, "tb")]
     else:
         cmd = ["iverilog", "-g2012", "-Idv/tests", "-s", "tb_top", "-o", os.path.join(out, "tb.vvp")]
         cmd += [f"-Ptb_top.{name}={value}" for name, value in params.items()]
         cmd += [f"-D{d}" for d in defines] + sources
+        steps = [(cmd, None, None)]
         binary = ["vvp", "-n", os.path.join(out, "tb.vvp")]
     start = time.time()
-    status, output, cpu = run_process(cmd, None)
+    log_text, cpu, status = "", 0.0, 0
+    for cmd, env, cold in steps:
+        if cold:
+            sequences_as_cold(cold)
+        status, output, seconds = run_process(cmd, None, env=env)
+        log_text += " ".join(cmd) + "\n" + output
+        cpu += seconds
+        if status != 0:
+            break
     seconds = time.time() - start
     with open(os.path.join(out, "build.log"), "w") as log:
-        log.write(" ".join(cmd) + "\n" + output)
+        log.write(log_text)
     if status != 0:
         print(f"BUILD {sim}-{variant} FAILED ({seconds:.0f} s), see {out}/build.log", flush=True)
-        print("\n".join(output.splitlines()[-20:]), flush=True)
+        print("\n".join(log_text.splitlines()[-20:]), flush=True)
         return None, seconds, cpu
     print(f"BUILD {sim}-{variant} ok ({seconds:.0f} s, processor {cpu:.0f} s)", flush=True)
     return binary, seconds, cpu

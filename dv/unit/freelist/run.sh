@@ -21,7 +21,7 @@ seeds=(1 2 3 4)
 
 status=0
 
-verilator --binary --timing -j 0 --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
+verilator --binary --timing -j 2 --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
   --top-module tb_freelist -Mdir "$build/verilator" -o tb_freelist "${src[@]}" > "$build/verilator_build.log" 2>&1 \
   || { echo "FAIL: Verilator build (see $build/verilator_build.log)"; exit 1; }
 for seed in "${seeds[@]}"; do
@@ -29,7 +29,7 @@ for seed in "${seeds[@]}"; do
   if "$build/verilator/tb_freelist" +seed=$seed > "$log" 2>&1 && grep -q "^PASS" "$log"; then
     echo "verilator seed $seed: $(grep -E '^PASS|rate:' "$log" | tr '\n' ' ')"
   else
-    echo "FAIL: Verilator run, seed $seed (see $log)"; status=1
+    echo "FAIL: Verilator run, seed $seed (see $log)"; status=1; [ -z "${FJ_STOP_AT_FAIL:-}" ] || exit 1
   fi
 done
 
@@ -39,7 +39,7 @@ log="$build/icarus_seed1.log"
 if vvp -n "$build/tb_freelist.vvp" +seed=1 > "$log" 2>&1 && grep -q "^PASS" "$log"; then
   echo "icarus seed 1: $(grep -E '^PASS|rate:' "$log" | tr '\n' ' ')"
 else
-  echo "FAIL: Icarus run, seed 1 (see $log)"; status=1
+  echo "FAIL: Icarus run, seed 1 (see $log)"; status=1; [ -z "${FJ_STOP_AT_FAIL:-}" ] || exit 1
 fi
 
 exit $status

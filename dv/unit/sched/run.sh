@@ -19,7 +19,7 @@ src=(
 
 status=0
 
-verilator --binary --timing -j 0 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
+verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
   --top-module tb_sched -Mdir "$build/verilator" -o tb_sched "${src[@]}" > "$build/verilator_build.log" 2>&1 \
   || { echo "FAIL: Verilator build (see $build/verilator_build.log)"; exit 1; }
 if "$build/verilator/tb_sched" > "$build/verilator.log" 2>&1 && grep -q "^PASS" "$build/verilator.log"; then

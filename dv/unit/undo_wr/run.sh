@@ -23,7 +23,7 @@ src=(
 
 status=0
 
-verilator --binary --timing -j 0 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
+verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
   --top-module tb_undo_wr -Mdir "$build/verilator" -o tb_undo_wr "${src[@]}" > "$build/verilator_build.log" 2>&1 \
   || { echo "FAIL: Verilator build (see $build/verilator_build.log)"; exit 1; }
 if "$build/verilator/tb_undo_wr" > "$build/verilator.log" 2>&1 && grep -q "^PASS" "$build/verilator.log"; then

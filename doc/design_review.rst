@@ -380,3 +380,31 @@ level.
      - Operations go ahead of folds, with an age limit of 32 cycles so that
        folds are not starved
      - Unit test ``trie`` (first writes against a fold flood)
+   * - RT-11
+     - A restore stopped on a bad entry left line jobs in the leaf unit,
+       which the next restore took as its own
+     - Major
+     - A stopped run stays closed and the next start frees its buffers; a
+       restore starts only with its three units idle
+     - Unit test ``restore`` (random cases)
+   * - RT-12
+     - The start was reported done before the node cache had swept its
+       RAMs, so the first hint after a start waited about 430 cycles with
+       the walker closed
+     - Major
+     - The trie reports its start done only after the sweep
+     - ``hint_bound`` (both builds)
+   * - RT-13
+     - The DRAM monitor kept reads open across a reset when no write was
+       open, and reported a later L2 write to the same line as unordered
+     - Minor (testbench)
+     - The monitor drops all bus state on the first cycle of reset
+     - ``hint_reset``
+   * - RT-14
+     - Previous-trie claims of one page read their leaf sectors one at a
+       time, so the copy at the top ran at 25.94 cycles per line
+     - Major
+     - Open: letting a chained claim read its sector early gave 13.32 in a
+       version outside this release; a read-ahead of the next sectors is
+       needed
+     - ``redo_copier_rate`` (known-fail while the path is not connected)

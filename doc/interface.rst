@@ -51,7 +51,8 @@ inside the engine (DRAM: 0 L2 traffic, 1 undo writer, 2 trie walker,
 3 recovery, and the copier and committer reading build slots with ID bit 5
 set; MRAM: 0 forwards, 1 copier, 2 committer and free list, 3 base apply), so
 that a monitor can attribute every memory transaction. Every engine master
-issues a burst's W beats only after its AW has been accepted.
+sends W beats in the order of its AW addresses, one burst at a time. As AXI4
+allows, the beats of a burst can be accepted before its AW.
 
 2.2 Ports
 ---------
@@ -628,6 +629,20 @@ write while ``CTRL.ENABLE`` is 1 or the start is running is ignored and sets
      - RO
      - 0
      - Ring places from the head to the limit (10.6)
+   * - 0x160
+     - RESTORE_STATUS
+     - RO
+     - 0
+     - Last restore (10.12): [1:0] STATE (0 none, 1 running, 2 done,
+       3 failed), [2] SLOT chosen, [5:3] PREFIX length, [8:6] CHAIN length
+       of the chosen superblock, [11:9] VALID prefix of it, [12] OTHER slot
+       gave a recovery point, [15:13] its prefix length, [18:16] failure
+       DETAIL, [23:20] POSITION p
+   * - 0x164, 0x168
+     - RESTORE_SEQ_LO, RESTORE_SEQ_HI
+     - RO
+     - 0
+     - Sequence number of the chosen superblock
 
 6.3 Programming checks
 ----------------------
@@ -687,10 +702,11 @@ interrupt ``PROG_ERR``.
        than ``MRAM_POOL_LINES`` + P places
 
 Other codes: 9 ``CHANGE_ENABLED`` (6.2), 12 ``BUSY`` (a command during a
-rollback or start, or more than one command bit), 13 ``NOT_ENABLED``
-(``CHECKPOINT`` or ``ROLLBACK`` while not enabled), 7 ``DEPTH_RANGE`` (a
-rollback command with depth 0, above 8 or above ``REDO_RATIO``) and
-14 ``NOT_BUILT`` (``RESTORE``, which is not in this release).
+rollback, a restore or a start, or more than one command bit),
+13 ``NOT_ENABLED`` (``CHECKPOINT`` or ``ROLLBACK`` while not enabled),
+7 ``DEPTH_RANGE`` (a rollback command with depth 0, above 8 or above
+``REDO_RATIO``) and 14 ``NOT_BUILT`` (``RESTORE`` in builds with
+``REDO_EN`` = 0).
 
 6.4 Interrupts
 --------------
@@ -746,9 +762,12 @@ The interrupt status bits are set by the events below and cleared by writing
    * - 13
      - REDO_ABORT
      - A redo checkpoint was aborted, or a superblock write failed
-   * - 14, 15
-     - RESTORE_DONE, RESTORE_FAILED
-     - Reserved for recovery from MRAM
+   * - 14
+     - RESTORE_DONE
+     - A restore finished (10.12)
+   * - 15
+     - RESTORE_FAILED
+     - A restore found no recovery point or stopped on an error
    * - 16
      - LOG_OVERFLOW
      - The error log lost an entry
@@ -847,15 +866,17 @@ The event codes are listed below.
      - Prefix length; address = chosen sequence number [35:0]
    * - 0x13
      - RESTORE_FAILED
-     - 1 no recovery point, 2 line failed in the apply pass; address 0 or
-       line address
+     - 1 no recovery point, 2 line failed in the apply pass, 3 error
+       response on a superblock write, 4 error response on a DRAM write;
+       address 0 or line address
    * - 0x14
      - RING_LINE_BAD
      - MRAM address of the ring line
    * - 0x15
      - POINT_LOST
-     - 1 bad source line in an apply (address = line address), 2 apply
-       forced by exhaustion (address 0)
+     - 1 bad source line in an apply or a merge (address = line address),
+       2 apply forced by exhaustion (address 0), 3 merged trie lost
+       (address 0)
    * - 0x16
      - BASE_APPLIED
      - Base generation after the apply
@@ -887,7 +908,7 @@ The counters are 32 bits, saturate, and are cleared at start.
    * - 5
      - Rollbacks finished
    * - 6
-     - Lines written back by rollbacks
+     - Lines written back by rollbacks and restores
    * - 7
      - Corrected ECC errors
    * - 8
@@ -1044,14 +1065,14 @@ line that has changed since the boundary.
 
 The chain in the newest superblock is the base image followed by up to four
 committed checkpoints, oldest first. When a commit makes it five, the oldest
-is applied to the base image (10.7). In this release the redo units
+is applied to the base image (10.7). In this release the units of the
+checkpoint path (copier, free list, committer, base apply and consolidator)
 are built and tested on their own but are not yet connected at the top
-level, so the MRAM port stays idle, the forwarding window closes at once and
-no superblock is written. Consolidation into minute and hour
-levels is not performed in this release either, and builds with
-``CONSOLIDATOR_EN`` = 1 behave as builds without it. Recovery from MRAM
-(``CMD.RESTORE`` and the REDO policy) is not in this release; section 10.11
-defines the recovery points that it will use.
+level, so the forwarding window closes at once and no superblock is written.
+Builds with ``CONSOLIDATOR_EN`` = 1 therefore behave as builds without it.
+The restore engine of 10.12 is connected, so ``CMD.RESTORE``, the REDO
+policy and a failing record in an undo rollback start a restore, which
+finds a recovery point only if MRAM already holds one.
 
 10.2 MRAM map
 -------------
@@ -1203,6 +1224,10 @@ over the 256 bytes.
      - [31:16]
      - Base generation: the base image holds memory at the boundary that
        ends this generation
+   * - 4
+     - [39:32], [47:40]
+     - Seconds merged into the current minute and minutes merged into the
+       current hour (10.13), or 0 when there is no such entry
    * - 5 to 10
      - [127:0]
      - Chain entries 0 (oldest) to 5
@@ -1485,7 +1510,12 @@ for the newest recovery point of a superblock and p = k for the one k
 entries shorter. A restore runs under a ``ROLLBACK`` quiesce once every
 accepted write and every MRAM write has completed. Written while
 ``CTRL.ENABLE`` is 0, for example after a power loss, ``CMD.RESTORE`` first
-runs the programming checks of 6.3 and leaves the engine enabled.
+runs the programming checks of 6.3 and leaves the engine enabled. A start
+(3.1) without the steps of 10.4 follows the checks, so MRAM keeps its
+superblocks, and the restore begins when that start has finished. A REDO
+policy while ``CTRL.ENABLE`` is 0 is refused with ``ROLLBACK_REFUSED``
+(detail 1). In builds with ``REDO_EN`` = 0, ``CMD.RESTORE`` returns
+``NOT_BUILT`` and the REDO policy is refused with detail 4.
 
 The validate pass writes nothing. Both slots are read, and a superblock is
 taken further only when it is valid (10.3.4) and its regions equal the
@@ -1514,14 +1544,155 @@ its tag again, and a failure there ends the restore with
 superblock holding the chosen prefix and the chosen superblock's free list,
 with the next sequence number, is written to the slot of the chosen
 superblock and then, with the sequence number after it, to the other slot.
-The build slots are formatted, the undo ring and the filter are cleared, and
-a new redo generation starts with an empty current trie. ``RESTORE_DONE``
-(detail: prefix length, address: chosen sequence number) and its interrupt
-end the restore, and the quiesce is released. Lines referenced only by
+``RESTORE_DONE`` (detail: prefix length, address: chosen sequence number)
+is logged when the second write has completed. The build slots are then
+formatted, the undo ring and the filter are cleared, and a new redo
+generation starts with an empty current trie. Interrupt ``RESTORE_DONE``
+ends the restore, and the quiesce is released. Lines referenced only by
 entries beyond the chosen prefix stay out of the free list until the next
-start.
+start. Every line written counts in counter 6.
+
+A restore that fails raises ``RESTORE_FAILED`` and releases the quiesce.
+The undo ring, the build slots and the filter are then left as they were,
+and no superblock is written. An error response on a superblock write
+(detail 3) or on a DRAM write (detail 4) also ends the restore. After a
+failed restore that was started while ``CTRL.ENABLE`` was 0, redo
+checkpoints need a new start.
+
+The last result is held in ``RESTORE_STATUS`` and ``RESTORE_SEQ_LO/HI``
+until the next restore begins. Entries of the chosen superblock from
+``VALID`` to ``CHAIN`` - 1 failed a check of the validate pass, and those
+from ``PREFIX`` to ``VALID`` - 1 were dropped because of p.
+
+A REDO request during an undo rollback abandons the replay, logs
+``ROLLBACK_ABANDON`` and runs the restore under the same quiesce. A record
+that fails its check during an undo rollback in a redo build logs
+``RECORD_BAD`` and ``ROLLBACK_ESCALATE`` and raises ``ROLLBACK_FAILED`` as in
+3.6, and the restore with p = 0 follows before the quiesce is released.
 
 An error event during a restore is logged. A REDO request with a larger p
 abandons the restore and starts it again from the validate pass. Any other
-request waits for the restore to end. In this release the restore engine is
-built and tested on its own and is not yet connected.
+request waits for the restore to end. Waiting requests are merged into one,
+a REDO request before an UNDO request and then the larger value, which is
+served after the release. An UNDO request served then is refused with
+detail 1, because the restore has emptied the ring.
+
+10.13 Consolidation
+-------------------
+
+In builds with ``CONSOLIDATOR_EN`` = 1 the chain holds, oldest first, at
+most a previous and a current hour (level 2), a previous and a current
+minute (level 1), a previous second and the newest second (level 0), so it
+never has more than ``CHAIN_MAX`` = 6 entries. Of two entries of one level
+the newer is the current one. A level has a current entry exactly when its
+count in superblock beat 4 is not zero. ``MINUTE_RATIO`` and
+``HOUR_RATIO`` give the seconds in a minute and the minutes in an hour,
+each from 1 to 255. In this release they are not yet in the register map,
+because the checkpoint path that uses them is not connected (10.1).
+
+After the superblock of each commit has completed, the committer takes the
+first step below that applies, runs it and writes one superblock that
+replaces its inputs by its result. This is repeated until no step applies,
+and the next commit waits for it.
+
+1. A previous second exists. It is merged into the current minute, or it
+   becomes the current minute if there is none. The seconds count
+   increases by one.
+2. The current minute holds ``MINUTE_RATIO`` seconds. An older previous
+   minute is merged into the current hour, or becomes the current hour if
+   there is none, and the minutes count increases by one. The current
+   minute becomes the previous minute and the seconds count returns to 0.
+3. The current hour holds ``HOUR_RATIO`` minutes. An older previous hour is
+   applied to the base image (10.7), the current hour becomes the previous
+   hour and the minutes count returns to 0.
+
+The newest second is never an input, so a rollback that drops T(g) (10.8)
+always finds it as an entry of its own.
+
+10.13.1 Merge
+~~~~~~~~~~~~~
+
+A merge of an older trie A into a newer trie B walks both arenas in address
+order and writes their union to the lowest free arena in the format of
+10.3.3. Leaves are written first and the root last, each interior node after
+all of its children. The root is interior node 0, the other interior nodes
+are numbered from 1 in the order they are written, and leaves from 1 in
+address order. Every node header carries B's last generation. The result
+entry has the level of its place in the chain, A's first generation, B's
+last generation, the node counts of the result, and the full flag set when
+either input is full.
+
+Every node read is checked as in the base apply: header CRC, level, prefix,
+node number, a generation equal to the last generation of its entry, child
+numbers below the entry's node counts, and an OKAY response. A valid leaf
+entry whose pointer lies outside the pool, and every line of a leaf that
+fails, are unknown on that side. The line kept from each input is read with
+its tag and checked as in 10.7 (CRC, line address and pointer). Each line
+has one of the outcomes below. A valid leaf entry with pointer 0 is a lost
+mark (below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line in B
+     - Line in A
+     - Result
+     - Returned at the tail
+   * - Valid, tag passes
+     - Any
+     - B's pointer
+     - A's pointer, if valid
+   * - Lost mark
+     - Any
+     - Lost mark
+     - A's pointer, if valid
+   * - Unknown, or its tag fails
+     - Any
+     - Lost line
+     - A's pointer, if valid, and B's, if its tag failed
+   * - Not valid
+     - Valid, tag passes
+     - A's pointer
+     - 
+   * - Not valid
+     - Lost mark
+     - Lost mark
+     - 
+   * - Not valid
+     - Unknown, or its tag fails
+     - Lost line
+     - A's pointer, if its tag failed
+   * - Not valid
+     - Not valid
+     - Not in the result
+     - 
+
+A lost line is written as a lost mark: a valid entry with pointer 0 and the
+folded flag and stamp zero. It is folded into the current trie so that the
+next checkpoint takes it again, and event ``POINT_LOST`` (detail 1, line
+address) is logged. Every other result entry has its folded flag and stamp
+zero as well. A lost mark fails the restore's validate pass, so the recovery
+points that include the merged entry are given up until a newer trie that
+holds the line is merged over it. A base apply treats a lost mark as a bad
+source line. A lost mark taken over from an input is not reported again.
+
+An interior node that fails leaves its whole range unknown on that side.
+Unless the node is in A and B is full, the root header of the result is
+written with its CRC inverted, so the merged entry gives no recovery point
+and a base apply of it folds every line. The committer then logs
+``POINT_LOST`` (detail 3, address 0) and runs a full capture, whose
+checkpoint is full and replaces the lost range when it is merged over the
+entry. Pointers under a failed node, and pointers outside the pool, are not
+returned.
+
+10.13.2 Errors and power loss
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A merge writes only to a free arena, and its returned lines lie beyond the
+limit of both superblocks, so a power loss during a merge leaves the
+previous superblock current with its chain intact. The superblock of a step
+is written after every arena write of the merge has its B response. An
+error response on an arena write is handled as during an apply (10.7). No
+further superblock is written and the redo path stops until the next start
+(``REDO_ABORT``, detail 1), because the returned lines cannot be taken back.
+An error response on a read makes the node fail or the line lost.

@@ -584,9 +584,9 @@ not the runs, dominates the time.
 =========
 
 The whole list was run by ``.ci/run`` (``make test``) on Verilator 5.052 and
-Icarus Verilog 13, with the redo cluster tied off at the top level. Every line
-without a ``known_fail:`` marker passed. The lines with a marker are listed
-below with their reason.
+Icarus Verilog 13, with the checkpoint path tied off at the top level and the
+restore engine connected. Every line without a ``known_fail:`` marker passed.
+The lines with a marker are listed below with their reason.
 
 .. list-table::
    :header-rows: 1
@@ -594,47 +594,53 @@ below with their reason.
    * - Test
      - Departure
    * - first_write_page
-     - 12.74 cycles per line in steady state and 13.12 from the first AW over
+     - 12.63 cycles per line in steady state and 13.02 from the first AW over
        512 lines, against 12
    * - rollback_basic (undo-only build)
-     - Replay at 10.52 cycles per line against 10, because the undo-only
+     - Replay at 10.54 cycles per line against 10, because the undo-only
        build reads every record twice
-   * - hint_bound (both builds)
-     - The first hint after a start takes 544 cycles against the bound of
-       440 at DRAM latency 40; 24 hints under load take at most 71 cycles
    * - unit trie
-     - The walker needs 8.97 cycles per first write inside the forwarding
-       window against its 8-cycle budget
-   * - unit commit
-     - ``stop_commit`` on seed 3 finds the controller not idle 50 cycles
-       after the clear that ends a stop
+     - The walker needs 8.29 cycles per first write inside the forwarding
+       window on Icarus against its 8-cycle budget (8.00 on Verilator)
    * - unit restore
-     - One random case finds no recovery point where the testbench model
-       expects one, and the Icarus build of the testbench fails
-   * - The 22 redo tests (redo_intervals to redo_stop)
-     - The redo cluster is not connected at the top level, so no superblock
-       is written and each test fails at its start check
+     - Passes on Verilator; the Icarus run does not finish within the
+       runner's limit of 600 s
+   * - The 22 redo tests (redo_intervals to redo_stop) and the 12 full-build
+       restore tests
+     - The checkpoint path is not connected at the top level, so no
+       superblock is written and each test fails at its start check or at
+       its first restore
 
-redo_checker_selftest passes on both simulators, so the MRAM decoder of the
-checker is itself tested. The unit testbenches of the copier, free list and
-base apply pass, with the figures given in their datasheets.
+hint_bound now passes on both builds (118 cycles for a lone hint, 69 under
+load), because the start is reported done only once the node cache has swept
+its RAMs. redo_checker_selftest passes on both simulators, so the MRAM
+decoder of the checker is itself tested. restore_refused_undo passes on both
+simulators. The unit testbenches of the copier, free list, committer,
+consolidator and base apply pass, with the figures given in their
+datasheets.
 
 6.1 Redo path
 -------------
 
-With the redo cluster connected, the start first stalled on a mark that
-the filter could not take while the full capture flooded the walker, and a
-second advance changed the epoch under it (review finding RT-10 and RT-8).
-The DRAM monitor also lost track of reads in flight at the start, because it
-cleared its bus queues when the engine became enabled; it now clears only its
-ring and record state then. With those fixed and the start refused only while
-the cluster drains, the connected build passed redo_base_apply,
-redo_exhaustion, redo_cr_src_check and redo_cr_mark_base, while
-redo_cr_ring_room still reported record-count errors in the DRAM monitor.
-The other redo tests ran for more than four minutes each without a result
-and were stopped, so the figures of section 4 for the forwarding window and
-the copier at the top level are not measured. An earlier connected run gave
-25.94 cycles per line in redo_copier_rate against 8.
+A version with the checkpoint path connected was run outside this release.
+The MRAM checker first reported W beats ahead of their AW, which AXI4 allows
+and which the memory port does on purpose, so the checker now holds such
+beats until their AW arrives. redo_base_apply and redo_exhaustion passed.
+The copy ran at 25.94 cycles per line in redo_copier_rate against 8: the
+walker chains every claim of a page behind the previous one, so the leaf
+sectors of the previous trie were read from DRAM one at a time, one DRAM
+latency per two lines. Letting a chained claim read its sector while its
+predecessor waits for a fill gave 13.32. The copier then holds each claim
+for a fill and a copy latency, so a read-ahead of the next sectors is
+needed to reach 8. first_write_seq fell from 9.8 to 17.14 cycles per line
+while the start's full capture ran (14.08 with the change), because the
+capture evicts leaves whose write-backs, with the data and the records, keep
+the DRAM write channel 82 to 93 % busy. redo_intervals ended with five
+overrun aborts and no commit, redo_copier_page_race, redo_reset_before_sb,
+redo_ring_corrupt and redo_sb_err did not see their first commit in time,
+and redo_boundary did not take its second boundary because the next build
+slot was still being formatted when the test asked for it; the test now
+waits for the trie port to go quiet after the forwarding window closes.
 
 7 Cases for recovery from MRAM
 ==============================
@@ -692,3 +698,130 @@ forwarding window (redo_first_write_page), the copier claim against a write
 and a free ring too small (redo_cr_ring_room). The copier before the role
 swap is exercised by every test with ``REDO_RATIO`` 1, where a line missing
 from a checkpoint fails the recovery-point check.
+
+8 Formal proofs
+===============
+
+The common FIFO, the skid buffer, the round-robin arbiter and the memory port
+are also checked with SymbiYosys. Each unit is instantiated in a wrapper in
+``dv/formal`` that holds its properties. The properties are written on the
+unit's ports, with extra registers for history, and a few induction aids read
+internal registers through hierarchical names, so no RTL file is changed.
+Yosys reads the wrappers through ``read_slang`` with ``FORMAL`` defined, which
+selects one-expression assertions. Without ``FORMAL`` the same wrapper holds
+concurrent SVA forms of the properties, which Verilator runs in
+``dv/formal/tb_formal.sv``. The induction aids and a few per-cycle checks are
+kept in the formal form only.
+
+8.1 Method
+----------
+
+Ordering and loss in the FIFO and the skid buffer are proved with a tracked
+item. A free input picks an accepted item, whose data is recorded together
+with the number of items ahead of it, and picks the next one once it has left. Each pop decrements that number, and the
+pop at zero must present the recorded data. Because the item is arbitrary,
+every item leaves exactly once and in order. Occupancy is compared with a
+count of the handshakes.
+
+Arbiter fairness counts the grants taken by other requesters while a request
+is held. The count is proved to stay at or below N - 1, so a held request is
+granted at the N-th take at the latest, and within N cycles when a grant is
+taken every cycle. The induction aid bounds the count by the distance from
+the first position searched to the requester.
+
+The memory port is driven by client models that number their bursts, hold
+every request until it is taken and tag each W beat with client, burst
+number, beat and length. At the master the AW and W handshakes must each
+match exactly one client handshake of the same cycle. The W tags show whether
+two bursts interleave, and the n-th W burst is compared with the n-th master
+AW for a free ordinal n. A W burst that starts before its AW is taken must
+belong to the AW on offer.
+
+8.2 Sizes and assumptions
+-------------------------
+
+The sizes and stimulus limits are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Size and assumptions
+   * - fj_fifo
+     - WIDTH 4, DEPTH 4 and DEPTH 3
+   * - fj_skid
+     - WIDTH 4
+   * - fj_rr_arb
+     - N 4 and N 3. Take only with a request.
+   * - fj_mem_port
+     - N_CLIENTS 2, ADDR_W 16 (16 pages). Windows and enables are taken in
+       reset and held. Bursts of 1 to 3 beats stay inside their 4 KB page,
+       and a client keeps at most six bursts between AW and its last W beat.
+       Responses are routed from the second cycle after reset.
+
+8.3 Results
+-----------
+
+Every proof runs with ``smtbmc`` (yices for the library, boolector for the
+memory port). The cover tasks reach a tracked item leaving a full FIFO, an
+item leaving through the skid entry, a requester granted after the longest
+wait, a guard error, a W burst ahead of its AW and an ordinal pair of the
+memory port, all within their depths. Times depend on the load of the
+machine. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 10 8 24 16
+
+   * - Property
+     - Unit
+     - Mode
+     - Depth
+     - Result
+     - Task
+   * - Tracked item leaves once and in order, count matches handshakes, no
+       push accepted when full
+     - fj_fifo
+     - prove
+     - 8
+     - proven (DEPTH 4 and 3), 1 s to 3 s
+     - fifo d4, d3
+   * - Tracked item through the skid entry, at most two entries, output held
+       while stalled
+     - fj_skid
+     - prove
+     - 6
+     - proven, 1 s to 3 s
+     - skid prf
+   * - Grant one-hot, only to requesters, some grant when requested, index
+       matches, at most N - 1 grants to others while a request is held
+     - fj_rr_arb
+     - prove
+     - 6
+     - proven (N 4 and 3), 1 s to 2 s
+     - rr_arb n4, n3
+   * - AW and W pass exactly once, guarded AW never on the master, guard
+       error once per dropped burst with its ID, one W burst at a time, W in
+       AW order, master requests held, B and R routed by ID
+     - fj_mem_port
+     - bmc
+     - 10
+     - passed to depth 10, 20 s to 52 s
+     - mem_port bmc
+
+The memory port is not proved beyond its depth, because k-induction does not
+close on it without further aids. Progress of the port, the latency of a
+guard error and the interceptor CAM are not covered by these proofs. The
+Verilator run of the SVA forms lasts 20,000 cycles with a reset every 997
+cycles, and it fails when a tracked item, a longest wait, a guard error or an
+ordinal pair was never seen.
+
+8.4 Running
+-----------
+
+``make formal BUILD=<dir>`` runs every task and the Verilator build, prints
+one line per task with its status and time, and fails when any task is not
+``PASS``. An undecided induction counts as a failure. The work folders are
+placed in ``<dir>/formal``, where the models are removed after each task and
+the traces are kept.

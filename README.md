@@ -5,10 +5,12 @@ It sits between a shared L2 cache and the DRAM controller of a spacecraft SoC.
 Before the first write to a protected 64-byte line in each undo interval lands,
 the engine logs the old line as a CRC-checked record in a DRAM ring. A rollback
 replays the ring backwards, checking every record, and returns the protected
-regions to the start of a chosen interval. The units of the redo path to MRAM
-(copier, free-list manager, committer with its node mover and superblock
-writer, base apply) are built and tested on their own, but are not yet
-connected at the top level, so the MRAM port stays idle in this release.
+regions to the start of a chosen interval. The restore engine, which rolls
+memory back from MRAM checkpoints, is connected to the recovery sequencer.
+The units that write those checkpoints (copier, free-list manager, committer
+with its node mover and superblock writer, base apply, consolidator) are
+built and tested on their own, but are not yet connected at the top level,
+so in this release MRAM is only read, by the restore engine.
 
 ```
         L2 (AXI4 slave)   hint        APB4      err[15:0]
@@ -46,8 +48,8 @@ connected at the top level, so the MRAM port stays idle in this release.
 | Region guard on every engine write | Built |
 | Trie walker with eight pipelined previous-trie claims, forward lookup in parallel with the current-trie walk, folds and a recoverable lost trie | Built |
 | Redo copier, MRAM free-list manager, metadata committer (post-order node copy, superblocks, drain on stop), base apply engine | Built and tested as units; not connected at the top level |
-| Restore engine (validate and apply passes from MRAM, choice between the two superblocks) | Built as a unit, which fails part of its unit test; not connected |
-| Consolidator, `CMD.RESTORE` and the REDO policy | Not built |
+| Consolidator (merge of two tries into a free arena, newer pointer wins, lost lines folded back), started by the committer after each commit | Built and tested as units; not connected at the top level |
+| Restore engine (validate and apply passes from MRAM, choice between the two superblocks), `CMD.RESTORE`, REDO policy and escalation from a failing undo record | Built and connected; with the checkpoint path unconnected, a restore finds a recovery point only if MRAM already holds one |
 
 ## Layout
 
@@ -68,13 +70,14 @@ connected at the top level, so the MRAM port stays idle in this release.
 | `make elab` | Yosys (read_slang) elaboration of each build with latch, loop and driver checks |
 | `make test` | Unit and top-level tests on Verilator and Icarus; the test command of CI |
 | `make mutants` | The mutant table against each unit's test (deliberate test bugs, applied to copies) |
+| `make formal` | SymbiYosys proofs of the FIFO, skid buffer, arbiter and memory port |
 | `make model` | Murphi models with rumur, outside CI (`apt-get install rumur`) |
 | `make synth` | Synthesis and static timing on IHP SG13G2, outside CI |
 | `make pnr` | OpenROAD flow on IHP SG13G2 through global placement with repair, unit by unit, outside CI |
 
-CI (`.ci/run`) installs ccache, runs `make lint`, `make elab`, `make test` and
-`make mutants` with one compiler cache, and prints the wall and processor time
-of each phase.
+CI (`.ci/run`) installs ccache, runs `make lint`, `make elab`, `make formal`,
+`make test` and `make mutants` with one compiler cache, and prints the wall
+and processor time of each phase.
 
 ## Measured results
 
@@ -85,14 +88,22 @@ random backpressure off, except where a unit test is named.
 |---|---|---|---|
 | Added write latency, line already logged | at most 2 cycles | 2 cycles | `fast_path`, `stream_latency` |
 | Logged-write throughput | one line every 4 cycles | 4.00 cycles per line | `fast_path` |
-| First writes, sequential lines, DRAM latency 40, 512 lines | one line every 12 cycles | 9.79 in steady state, 10.18 from the first AW | `first_write_seq` |
-| First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 12.74 in steady state, 13.12 from the first AW (missed) | `first_write_page` |
-| Undo replay, full build | one line every 10 cycles | 5.32 cycles per line | `rollback_basic` |
-| Undo replay, undo-only build | one line every 10 cycles | 10.52 cycles per line (missed) | `rollback_basic` (undo-only) |
-| Redo copy, 8 claims, DRAM and MRAM latency 40 | one line every 8 cycles | 7.27 to 7.34 cycles per line | unit test `copier` |
+| First writes, sequential lines, DRAM latency 40, 512 lines | one line every 12 cycles | 9.84 in steady state, 10.24 from the first AW | `first_write_seq` |
+| First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 12.63 in steady state, 13.02 from the first AW (missed) | `first_write_page` |
+| First ownership hint after a start, and under load, DRAM latency 40 | at most 440 cycles to its record | 118 cycles alone, 69 under load | `hint_bound` |
+| Undo replay, full build | one line every 10 cycles | 5.33 cycles per line | `rollback_basic` |
+| Undo replay, undo-only build | one line every 10 cycles | 10.54 cycles per line (missed) | `rollback_basic` (undo-only) |
+| Walker inside the forwarding window | 8 cycles per first write (unit budget) | 8.00 on Verilator, 8.29 on Icarus (missed) | unit test `trie` |
+| Redo copy, 8 claims, DRAM and MRAM latency 40 | one line every 8 cycles | 7.27 to 7.34 cycles per line; 13.6 with claim grants 0 to 40 cycles late and DRAM latency 20 to 120 | unit test `copier` |
 | Restore apply pass, MRAM and DRAM latency 40 | several MRAM reads outstanding | 6.55 cycles per line (base and trie), 6.63 (trie only) | unit test `restore`, Verilator, seed 1 |
+| Consolidator merge, MRAM latency 40 | background | 6.72 to 6.75 cycles per line | unit test `consol` |
 | Base apply, MRAM latency 40 | background | 6.1 cycles per line (7.6 with the pointer returns) | unit test `apply` |
 | Trie claims, 8 in flight, resident leaf | a claim every 4 to 6 cycles | 3.05 cycles per claim | unit test `trie` |
+
+Corruption detection, sampled at the restore engine's own testbench (unit
+test `restore`, Verilator): single-bit errors in a leaf and its header 70 of
+70 and in the root and its header 137 of 137, bursts of 2 to 32 bits 31 of 31
+each on a superblock, a leaf and the root.
 
 Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 
@@ -100,17 +111,15 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 
 | Issue | Reason |
 |---|---|
-| Redo cluster not connected at the top level | The copier, free list, committer and base apply pass their unit tests. When the cluster is connected, the start completes and `redo_base_apply`, `redo_exhaustion`, `redo_cr_src_check` and `redo_cr_mark_base` pass, but the copy runs at 25.94 cycles per line against 8 (`redo_copier_rate`), `redo_cr_ring_room` reports record-count errors, and the other redo tests were not run to their end. The top level therefore ties the cluster off: the MRAM port is idle, the forwarding window closes at once and no superblock is written. The 22 redo tests in `dv/tests.list` are known-fail for this reason. |
-| Restore engine unfinished | The engine passes its 25 directed cases and every sampled error injection on Verilator, but one random case finds no recovery point where the testbench model expects one, and the Icarus build of its testbench fails (unit test `restore`, known-fail). It is not connected, so `CMD.RESTORE` returns `NOT_BUILT`, the REDO policy is refused, and a failing record in a full-build rollback stops the rollback with DRAM partly rolled back. |
-| Consolidator not built | Builds with `CONSOLIDATOR_EN` = 1 behave as builds without it. |
-| Committer stop test | `stop_commit` fails on seed 3 of the committer's unit test: the controller is not idle 50 cycles after the clear that ends a stop (unit test `commit`, known-fail). |
-| First writes on a new page miss the target | 12.74 cycles per line in steady state and 13.12 from the first AW over 512 lines against 12 (`first_write_page`, known-fail). |
-| Forwarding-window rate of the walker | Inside the forwarding window the walker alone needs 8.97 cycles per first write against its budget of 8 (unit test `trie`, known-fail). Its lookup stage is busy in about 85 % of the cycles, so a lookup of the leaf tag and the level-2 node in one cycle is needed. |
-| Undo-only replay rate missed | 10.52 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
-| Lone hint after start | The first hint after a start takes 544 cycles to its record against the specified bound of 440 at DRAM latency 40 (`hint_bound`, known-fail); hints under load take 57 to 71 cycles. |
-| Timing at 96 MHz not closed | Placed figures exist for three units only (`make pnr`). `fj_mem_port` fails by 0.358 ns; a version with registered outputs meets timing but adds a cycle of write latency, so it is not in this release. `fj_undo_wr` failed by 27.5 ns before the CRC-32C step was rewritten as XOR trees and has not been re-timed. See `doc/synthesis.rst`. |
-| Files over the size rule | `fj_trie_walk.sv` has about 830 lines of logic and `fj_commit_ctl.sv` about 650, against the house limit of about 600. |
-| Coverage and formal targets not built | `make coverage` and `make formal` are not written yet. |
-| Undecided mutant rows | M26 to M30 run the trie unit test, which fails on the unmutated design (its window-rate check), so their kills decide nothing until that test passes. M02 survives and is waived with an eqy proof. M20 is reported line-gone, because formatting changed the spacing of its line; the table keeps it until a replacement row is drawn. The other 30 rows are killed (`make mutants`). |
-| CI time over the limit on 2 cores | A clean-clone run of `.ci/run` under `taskset -c 0,1` with `JOBS` = 2 took 2,030 s (34 minutes: 1,224 s of tests, 764 s of mutants) against the limit of 30 minutes and the aim of 10. On 8 cores it took 956 s. |
+| Checkpoint path not connected at the top level | The copier, free list, committer, base apply and consolidator pass their unit tests, but the top level ties them off: the forwarding window closes at once and no superblock is written. With them connected (a version not in this release) the copy ran at 25.94 cycles per line against 8 (`redo_copier_rate`), because the walker chains the claims of one page and so reads their leaf sectors from DRAM one at a time. A change that lets a chained claim read its sector early reached 13.32. In that version `first_write_seq` fell to 17.14 cycles per line while the start's full capture ran (14.08 with the change), with the DRAM write channel 82 to 93 % busy, and `redo_intervals` ended with overrun aborts and no commit. The 22 redo tests and the 12 full-build restore tests in `dv/tests.list` are known-fail for this reason. |
+| Restore at the top level | The restore engine is connected and runs for `CMD.RESTORE`, the REDO policy and a failing undo record, but nothing in this release writes a superblock, so at the top level it finds a recovery point only if MRAM already holds one. The steps after a successful restore (build slots formatted, filter and ring cleared by the start sequence of those units) have not been run at the top level, and the new redo generation that the engine reports is not taken by anything. The engine's unit test passes on Verilator; its Icarus run does not finish within the runner's 600 s limit (unit test `restore`, known-fail). |
+| Consolidation not in use | The committer starts the consolidator and writes the step superblocks of the specification in its unit test, but the checkpoint path is not connected and the registers `MINUTE_RATIO` and `HOUR_RATIO` are not built, so builds with `CONSOLIDATOR_EN` = 1 behave as builds without it. The path of a merged node that fails its check is not tested. |
+| First writes on a new page miss the target | 12.63 cycles per line in steady state and 13.02 from the first AW over 512 lines against 12 (`first_write_page`, known-fail). The walker handles a new page per write in 4.02 cycles at unit level, so the limit lies elsewhere. |
+| Forwarding-window rate of the walker | The walker needs 8.00 cycles per first write inside the forwarding window on Verilator and 8.29 on Icarus, against its budget of 8, after a second attempt (unit test `trie`, known-fail). Leaf frames and the write-back cleaner, busy 78 % of the time, now set the limit. |
+| Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
+| Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns, `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, `fj_regs` -21.664 ns before timing repair. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply and register file use the read word in the same cycle. `fj_icpt`, `fj_copier`, `fj_commit`, `fj_restore` and `fj_trie` are not measured yet. |
+| Files over the size rule | `fj_undo_wr.sv` has 679 lines of logic after its timing changes, and `fj_cpr_top.sv` 1,273, most of them instance connections, against the house limit of about 600. |
+| Coverage target not built | `make coverage` is not written yet. `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a depth of 10 only. |
+| Surviving mutant rows | M02 survives and is waived with an eqy proof. The other rows are killed (`make mutants`). |
+| CI time over the limit on 2 cores | A clean-clone run of `.ci/run` under `taskset -c 0,1` with `JOBS` = 2 took 2,678 s on a loaded machine, against the limit of 30 minutes and the aim of 10. It was not measured again after the APB driver of the testbench was rewritten, which made a long top-level test run 3.4 times faster. |
 | Icarus and assertions | Icarus does not run the concurrent assertions, and the hint-bound test runs on Verilator only. |

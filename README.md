@@ -121,5 +121,5 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Files over the size rule | `fj_undo_wr.sv` has 679 lines of logic after its timing changes, and `fj_cpr_top.sv` 1,273, most of them instance connections, against the house limit of about 600. |
 | Coverage target not built | `make coverage` is not written yet. `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a depth of 10 only. |
 | Surviving mutant rows | M02 survives and is waived with an eqy proof. The other rows are killed (`make mutants`). |
-| CI time over the limit on 2 cores | A clean-clone run of `.ci/run` under `taskset -c 0,1` with `JOBS` = 2 took 2,678 s on a loaded machine, against the limit of 30 minutes and the aim of 10. It was not measured again after the APB driver of the testbench was rewritten, which made a long top-level test run 3.4 times faster. |
+| CI time over the limit on 2 cores | A clean-clone run of `.ci/run` under `taskset -c 0,1` with `JOBS` = 2 took 2,678 s on a loaded machine, against the limit of 30 minutes and the aim of 10. It was not measured again after the APB driver of the testbench was rewritten, which made a long top-level test run 3.4 times faster. The clean-clone run of this release took 1,003 s on 8 cores (785 s of tests, 166 s of mutants). |
 | Icarus and assertions | Icarus does not run the concurrent assertions, and the hint-bound test runs on Verilator only. |

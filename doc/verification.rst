@@ -136,7 +136,7 @@ their chains, arenas, pool lines, tags, base images and free ring from the
 MRAM store with its own CRC-32C, and watches the MRAM port. The redo tests
 run the full decode after every superblock write that completes with OKAY
 and at their end, and fail at their end when the checker compared no pool
-line or made no one-copy check. Its checks are listed below.
+line, made no one-copy check or made no pool account. Its checks are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -173,6 +173,14 @@ line or made no one-copy check. Its checks are listed below.
        by either valid slot, and none of the older slot is referenced by
        that slot. No pointer is free twice. Ring lines that fail their CRC
        or hold a pointer out of range are skipped, as the allocator does
+   * - Pool account
+     - Every pool line from 1 to the pool size less one is exactly once
+       either in a ring place from the head to the tail of the current
+       slot or in a trie of its chain, so a leak and a double use both fail.
+       A line is excused from the account only when the ring line that held
+       it fails its check (10.6), after a power loss or a restore (10.12),
+       or after a test corrupted another MRAM structure (10.13.1). A start
+       superblock (10.4) ends every excuse
    * - Writes against references
      - No MRAM write starts on a pool line, tag, arena or base area that a
        valid slot references, no pool line is written again before the B of
@@ -483,6 +491,60 @@ still part of the run.
        slot (the marked one for the apply) decodes to its boundary, start
        checks of 10.4 for the late start
 
+The tests below exercise the connected path where requests of the write
+path, the copier and the aborts meet. The DRAM model takes a read latency
+per address range for them, and a copier line read is a DRAM read by
+source 3 with ID bit 5 set to a protected line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - redo_cr4_order
+     - 256 lines of T(g) over 16 pages. After the boundary into g+1 every
+       read of the interior nodes of the three build slots takes 300 cycles
+       and every other read 10. While the copier runs, each new copier line
+       read is followed by first writes to the next three lines of T(g)
+       above it
+     - Slow interior reads seen, every written line traced to a forward or
+       a copy, copies and forwards add up to T(g), every pool line of the
+       entry of T(g) equals the snapshot at the boundary into g+1
+   * - redo_cr8_spec_err
+     - Eight lines of one filter set written, then written again in the
+       same interval with SLVERR on the first old-line read
+     - One error response given, a trie hit, no new record and no skipped
+       record position, ``STATUS.ABORTED`` low, ``RETAINED`` as modelled,
+       no ``REDO_ABORT`` or ``TRIE_LOST``, no interrupt but
+       ``REDO_COMMIT``, the generation committed. ``UNDO_AXI_ERR`` is
+       printed when logged
+   * - redo_rollback_claims
+     - Copier on a T(g) of 512 lines with copier line reads at 400 cycles,
+       L2 writes to lines whose claim reads are open, then a depth-1
+       rollback, twice
+     - Writes still held at the rollback, rollback done, DRAM equal to the
+       snapshot of the target, no ``REDO_ABORT``, T(g) committed
+   * - redo_abort_claims
+     - As above, with an error response on the fifth copier pool write
+     - ``REDO_ABORT`` (1) and interrupt, no commit, T(g) not in the chain,
+       DRAM contents, boundary forced at the next advance, the next
+       checkpoint commits
+   * - redo_first_write_copier
+     - 512 sequential first writes, then 512 to a new page each, while the
+       copier copies the full capture of 64 pages, DRAM and MRAM latency 40
+     - One line every 12 cycles in steady state and from the first AW,
+       copier running through all 512 writes, 512 records each
+   * - redo_first_write_capture
+     - The same two runs, each right after its own start while the full
+       capture runs
+     - As above, with the capture running through all 512 writes
+   * - redo_fast_path_bg
+     - The measurements of fast_path on logged lines while the copier runs,
+       then while the build slot of the committed trie is formatted
+     - At most 2 added cycles and one line every 4 cycles, copier running at
+       the end, empty sectors written during the measurement, no records
+
 Of the binding decisions of the same model, ``DEC_LINE_CRC`` is covered by
 redo_cr_src_check, ``DEC_FOLD_ALL`` by redo_lost_trie and ``DEC_LATE_FREE``
 by the free and referenced check, which runs in every redo test with the
@@ -518,6 +580,16 @@ when a target is missed. The targets and their measurement are given below.
      - redo_first_write_seq, redo_first_write_page
      - Spacing of B handshakes over 512 lines, and from the first AW
      - 12 cycles per line
+   * - First writes with the copier or the capture running
+     - redo_first_write_copier, redo_first_write_capture
+     - Spacing of B handshakes over 512 lines, sequential and a new page
+       each, and from the first AW, counted over the writes completed while
+       the job runs
+     - 12 cycles per line
+   * - Fast path with background jobs
+     - redo_fast_path_bg
+     - As fast_path, while the copier runs and while a slot is formatted
+     - 2 cycles, 4 cycles per line
    * - Copier
      - redo_copier_rate
      - First source-1 MRAM AW to the last source-1 B, divided by the pool

@@ -84,6 +84,19 @@ module fj_axi_mem
   bit                  err_keep     [RULES];
   bit                  err_kept;
 
+  // Read latency by address range, ahead of the general latency
+  bit                  slow_on      [RULES];
+  int                  slow_src     [RULES];
+  logic   [      35:0] slow_lo      [RULES];
+  logic   [      35:0] slow_hi      [RULES];
+  int                  slow_lat     [RULES];
+  int                  slow_reads;
+
+  // Stored bits flipped by a test, for checkers that must excuse their effects
+  localparam int FLIP_LOG = 16;
+  int                  flips;
+  logic   [      35:0] flip_addr    [FLIP_LOG];
+
   bit                  cor_on       [RULES];
   int                  cor_src      [RULES];
   logic   [      35:0] cor_addr     [RULES];
@@ -215,6 +228,17 @@ module fj_axi_mem
     return lat_min + int'(rnd() % (lat_max - lat_min + 1));
   endfunction
 
+  function automatic int read_latency(input logic [ID_W-1:0] id, input logic [ADDR_W-1:0] a);
+    for (int k = 0; k < RULES; k++) begin
+      if (slow_on[k] && (slow_src[k] < 0 || slow_src[k] == int'(id[ID_W-1:ID_W-2])) &&
+          36'(a) >= slow_lo[k] && 36'(a) < slow_hi[k]) begin
+        slow_reads++;
+        return slow_lat[k];
+      end
+    end
+    return latency();
+  endfunction
+
   function automatic bit coin(input int pct);
     if (pct <= 0) return 0;
     return (rnd() % 100) < pct;
@@ -321,10 +345,31 @@ module fj_axi_mem
     $display("DRAM model: no free corruption rule");
   endtask
 
+  // Reads of a source (-1 any) that start in [lo, hi) take lat cycles
+  task automatic add_slow_reads(input int src, input logic [35:0] lo, input logic [35:0] hi,
+                                input int lat);
+    for (int k = 0; k < RULES; k++) begin
+      if (!slow_on[k]) begin
+        slow_on[k]  = 1;
+        slow_src[k] = src;
+        slow_lo[k]  = lo;
+        slow_hi[k]  = hi;
+        slow_lat[k] = lat;
+        return;
+      end
+    end
+    $display("%m: no free latency rule");
+  endtask
+
+  task automatic clear_slow_reads();
+    for (int k = 0; k < RULES; k++) slow_on[k] = 0;
+  endtask
+
   task automatic clear_rules();
     for (int k = 0; k < RULES; k++) begin
       err_on[k] = 0;
       cor_on[k] = 0;
+      slow_on[k] = 0;
     end
     hold_on = 0;
   endtask
@@ -360,6 +405,8 @@ module fj_axi_mem
     longint word;
     int bitpos;
     logic [127:0] d;
+    flip_addr[flips%FLIP_LOG] = addr;
+    flips++;
     for (int i = 0; i < nbits; i++) begin
       bitpos = int'(addr[3:0]) * 8 + first + i;
       word = word_index(ADDR_W'(addr)) + longint'(bitpos / 128);
@@ -403,6 +450,8 @@ module fj_axi_mem
     for (int i = 0; i < WORDS; i++) mem[i] = init_beat(36'(i) << 4);
     err_kept = 0;
     hold_range = 0;
+    flips = 0;
+    slow_reads = 0;
     for (int i = 0; i < SP_DIR; i++) sp_dir[i] = -1;
     sp_used = 0;
     clear_rules();
@@ -480,7 +529,7 @@ module fj_axi_mem
         r_len[pick] = arlen;
         r_burst[pick] = arburst;
         r_err[pick] = take_err(0, arid, araddr);
-        r_time[pick] = cycle + latency();
+        r_time[pick] = cycle + read_latency(arid, araddr);
         r_seq[pick] = r_issue[arid];
         r_issue[arid]++;
         r_count++;

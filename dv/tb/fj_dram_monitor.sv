@@ -91,6 +91,10 @@ module fj_dram_monitor
   // Replay timing of the last rollback
   longint         cycle;
   longint         last_trie_cycle;
+
+  // Empty sectors written to the metadata area by the engine (slot formatting)
+  int             meta_zero_beats;
+  longint         meta_zero_cycle;
   int             recov_writes;
   longint         rb_first_rd;
   longint         rb_last_b;
@@ -195,6 +199,8 @@ module fj_dram_monitor
     if (!$value$plusargs("TRACE_LINE=%h", trace_line)) trace_line = '1;
     cycle = 0;
     last_trie_cycle = 0;
+    meta_zero_beats = 0;
+    meta_zero_cycle = -1;
     recov_writes = 0;
     trie_n = 0;
     seen_rb = 0;
@@ -498,6 +504,11 @@ module fj_dram_monitor
           trie_addr[trie_n] = {aw_addr[k][35:4], 4'h0} + 36'(16 * w_beat);
           trie_nz[trie_n]   = 1;
           trie_n++;
+        end
+        if (src != SRC_L2 && src != SRC_UNDO && wdata_q[95:0] == 96'd0 &&
+            tb_top.u_ref.in_meta({aw_addr[k][35:4], 4'h0} + 36'(16 * w_beat))) begin
+          meta_zero_beats++;
+          meta_zero_cycle = cycle;
         end
         if (wlast_q != (w_beat == int'(aw_len[k])))
           fail($sformatf("WLAST wrong on write to %h", aw_addr[k]));

@@ -94,6 +94,7 @@ module fj_ref_model
   logic [511:0] adv_snap       [SNAP_LINES];
   int           adv_gin;
   int           adv_count;
+  int           resyncs;
   logic [511:0] bsnap          [    BSNAPS] [SNAP_LINES];
   int           bsnap_gen      [    BSNAPS];
   int           bsnap_gin      [    BSNAPS];
@@ -386,6 +387,7 @@ module fj_ref_model
 
   // Reload the shadow from DRAM after an event the model cannot follow
   task automatic resync();
+    resyncs++;
     for (int i = 0; i < DATA_LINES; i++)
       shadow[i] = tb_top.u_dram.peek_line(DATA_BASE + 36'(i * 64));
     shadow_valid = 1;
@@ -435,6 +437,7 @@ module fj_ref_model
     if (!$value$plusargs("TRACE_LINE=%h", trace_line)) trace_line = '1;
     errors = 0;
     adv_count = 0;
+    resyncs = 0;
     adv_gin = -1;
     for (int k = 0; k < BSNAPS; k++) bsnap_gen[k] = -1;
     reads_checked = 0;

@@ -476,6 +476,7 @@ module tb_top #(
   int     mck_decodes;
   int     mck_lines;
   int     mck_guards;
+  int     fr_checks;
   bit     mck_in_start;
 
   task automatic fail(input string msg);
@@ -508,8 +509,8 @@ module tb_top #(
     $display("checks %0d, reads compared %0d, records %0d, DRAM-side write checks %0d", checks,
              u_ref.reads_checked, u_mon.records, u_mon.write_checks);
     if (REDO_EN != 0)
-      $display("MRAM checks: %0d superblock decodes, %0d lines compared, %0d write guards; AW by source %0d %0d %0d %0d, AR %0d %0d %0d %0d",
-               mck_decodes, mck_lines, mck_guards, u_mram.n_aw[0], u_mram.n_aw[1], u_mram.n_aw[2],
+      $display("MRAM checks: %0d superblock decodes, %0d lines compared, %0d write guards, %0d pool accounts; AW by source %0d %0d %0d %0d, AR %0d %0d %0d %0d",
+               mck_decodes, mck_lines, mck_guards, fr_checks, u_mram.n_aw[0], u_mram.n_aw[1], u_mram.n_aw[2],
                u_mram.n_aw[3], u_mram.n_ar[0], u_mram.n_ar[1], u_mram.n_ar[2], u_mram.n_ar[3]);
     if (reason == "") $finish;
     else $fatal(1);

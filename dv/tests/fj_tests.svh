@@ -554,3 +554,4 @@ end
 `include "review.svh"
 `endif
 `include "restore.svh"
+`include "redo_top.svh"

@@ -1043,7 +1043,7 @@ task automatic t_redo_checker_selftest();
   logic [511:0] d, saved;
   logic [127:0] tag, ent;
   logic [31:0] c, head, tail;
-  int e0, points, ptr;
+  int e0, points, ptr, k;
   prog_layout(1, 32);
   check(mr_p == 64, $sformatf("%0d protected lines for one page", mr_p));
   u_ref.take_snapshot();
@@ -1133,6 +1133,38 @@ task automatic t_redo_checker_selftest();
   e0 = mck_errors;
   mram_check("self-test, restored", 1);
   check(mck_errors == e0, "restored image not clean");
+
+  // Pool accounting: a line taken from the free places and referenced nowhere
+  free_ref_restart();
+  e0 = fr_leaks;
+  ptr = fr_doubles;
+  st_superblock(1, 3, {1'b0, 27'(65 / 15), 4'(65 % 15)}, tail, 1, ent);
+  mram_check("self-test, leak", 1);
+  check(fr_leaks - e0 == 1 && fr_doubles == ptr, $sformatf(
+        "one leaked pool line seen as %0d leaks and %0d double uses", fr_leaks - e0, fr_doubles - ptr));
+
+  // A referenced line listed again in an unused place that the tail is moved over
+  k = (mr_pool_lines - 1) / 15;
+  check((mr_pool_lines - 1) % 15 != 0, "self-test layout leaves no unused ring place");
+  saved = u_mram.peek_line(36'(mr_ring_base) + 36'(k * 64));
+  d = saved;
+  d[32*((mr_pool_lines-1)%15)+:32] = 32'd30;
+  c = 32'hFFFF_FFFF;
+  for (int b = 0; b < 4; b++) c = crc32c_beat16(c, {(b == 3 ? 32'd0 : d[128*b+96+:32]), d[128*b+:96]});
+  d[511:480] = ~c;
+  u_mram.poke_line(36'(mr_ring_base) + 36'(k * 64), d);
+  st_superblock(1, 3, head, {1'b0, 27'(k), 4'((mr_pool_lines - 1) % 15 + 1)}, 1, ent);
+  e0 = fr_doubles;
+  ptr = fr_leaks;
+  mram_check("self-test, double use", 1);
+  check(fr_doubles - e0 == 1 && fr_leaks == ptr, $sformatf(
+        "one pool line both free and referenced seen as %0d double uses and %0d leaks", fr_doubles - e0,
+        fr_leaks - ptr));
+  u_mram.poke_line(36'(mr_ring_base) + 36'(k * 64), saved);
+  st_superblock(1, 3, head, tail, 1, ent);
+  e0 = mck_errors;
+  mram_check("self-test, pool restored", 1);
+  check(mck_errors == e0 && fr_checks > 0, "pool account of the restored image not clean");
 
   // One copy per line: writes after the boundary into generation 5 against entry 0
   bnd_gen[5] = 5;

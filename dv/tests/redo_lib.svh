@@ -8,6 +8,7 @@ localparam int MCK_SBLOG = 256;
 localparam int MCK_POOL = 16384;
 localparam int MCK_NODES = 8192;
 localparam int MCK_RING = 4096;
+localparam int MCK_FLIP_LOG = 16;
 
 // -----------------------------------------------------------------------------
 // Layout as programmed
@@ -100,6 +101,17 @@ int          bnd_adv        [64];
 int          bnd_gen        [64];
 int          one_gen_done;
 int          one_checked;
+
+// Pool accounting: places from head to tail and chain references per pool line
+int          fr_free        [MCK_POOL];
+int          fr_refs        [MCK_POOL];
+bit          fr_lost        [MCK_POOL];
+int          fr_leaks;
+int          fr_doubles;
+int          fr_excused;
+int          fr_flips_seen;
+int          fr_resyncs_seen;
+bit          fr_restored;
 
 // Port traffic by source
 int          mp_aw          [4];
@@ -671,6 +683,120 @@ task automatic free_collect(input int s);
 endtask
 
 // -----------------------------------------------------------------------------
+// Every pool line free or referenced, never both and never twice
+// -----------------------------------------------------------------------------
+// Lines may drop out of the pool only where 10.6, 10.12 and 10.13.1 allow it:
+// a bad ring line, a restore or a power loss, or a corrupted MRAM structure.
+function automatic string free_ref_excuse();
+  int n;
+  logic [35:0] a;
+  if (u_ref.resyncs != fr_resyncs_seen || fr_restored) return "power loss or restore since the start";
+  n = u_mram.flips - fr_flips_seen;
+  if (n > MCK_FLIP_LOG) return "MRAM corrupted since the start";
+  for (int i = u_mram.flips - n; i < u_mram.flips; i++) begin
+    a = u_mram.flip_addr[i%MCK_FLIP_LOG];
+    if (!(a >= 36'(mr_ring_base) && a < 36'(mr_ring_base) + 36'(ring_lines() * 64)))
+      return $sformatf("MRAM corrupted at %h", a);
+  end
+  return "";
+endfunction
+
+// The start makes every pool line free again
+task automatic free_ref_restart();
+  fr_flips_seen = u_mram.flips;
+  fr_resyncs_seen = u_ref.resyncs;
+  fr_restored = 0;
+  for (int i = 0; i < MCK_POOL; i++) fr_lost[i] = 0;
+endtask
+
+// A restore writes the chosen prefix with the free list of an earlier
+// superblock under a rollback quiesce (10.12); a drop superblock returns lines
+function automatic bit sb_is_restore(input int n);
+  if (!(quiesce_req === 1'b1 && quiesce_mode === 1'b1)) return 0;
+  for (int i = n - 1; i >= 0 && i >= n - 8; i--)
+  if (sbw_beat[i%MCK_SBLOG][1][63:0] == sbw_beat[n%MCK_SBLOG][1][63:0]) return 1;
+  return 0;
+endfunction
+
+task automatic free_ref_check(input int s, input string what);
+  logic [31:0] p;
+  logic [511:0] d;
+  int k, n, w, last_k, t, leaks, doubles, excused;
+  bit line_ok;
+  string excuse;
+  fr_checks++;
+  for (int i = 0; i < mr_pool_lines; i++) begin
+    fr_free[i] = 0;
+    fr_refs[i] = 0;
+  end
+
+  // Free places from the head to the tail; a bad ring line loses what was written to it
+  p = sb_head[s];
+  n = 0;
+  last_k = -1;
+  line_ok = 0;
+  while (p != sb_tail[s] && n <= ring_lines() * 15) begin
+    k = int'(p[30:4]);
+    if (k != last_k) begin
+      d = ring_line(k);
+      line_ok = ring_line_ok(d);
+      last_k = k;
+      if (!line_ok && ring_seen_on[k])
+        for (int x = 0; x < 15; x++) begin
+          w = int'(ring_seen[k][32*x+:24]);
+          if (w > 0 && w < mr_pool_lines) fr_lost[w] = 1;
+        end
+    end
+    if (line_ok) begin
+      w = int'(d[32*int'(p[3:0])+:24]);
+      if (w != 0) fr_free[w]++;
+    end
+    p = pos_next(p);
+    n++;
+  end
+  if (n > ring_lines() * 15) begin
+    mck_fail($sformatf("%s: slot %0d tail never reached from the head", what, s));
+    return;
+  end
+
+  // References of the current chain
+  for (int e = 0; e < sb_len[s] && e < MCK_CHAIN; e++)
+  for (int j = 0; j < mr_p; j++) if (tr_ptr[s][e][j] != 0) fr_refs[tr_ptr[s][e][j]]++;
+
+  excuse = free_ref_excuse();
+  leaks = 0;
+  doubles = 0;
+  excused = 0;
+  for (int i = 1; i < mr_pool_lines; i++) begin
+    t = fr_free[i] + fr_refs[i];
+    if (t > 1) begin
+      doubles++;
+      if (doubles <= 2)
+        mck_fail($sformatf("%s: pool line %0d is free %0d times and referenced %0d times in slot %0d",
+                           what, i, fr_free[i], fr_refs[i], s));
+    end else if (t == 0) begin
+      if (fr_lost[i] || excuse != "") begin
+        excused++;
+      end else begin
+        leaks++;
+        if (leaks <= 2)
+          mck_fail($sformatf("%s: pool line %0d is neither free nor referenced in slot %0d (leak)",
+                             what, i, s));
+      end
+    end
+  end
+  if (leaks > 2) mck_fail($sformatf("%s: %0d pool lines leaked", what, leaks));
+  if (doubles > 2) mck_fail($sformatf("%s: %0d pool lines in double use", what, doubles));
+  fr_leaks += leaks;
+  fr_doubles += doubles;
+  if (excused > fr_excused) begin
+    if (excuse == "") excuse = "bad ring lines";
+    $display("[%0d] %s: %0d pool lines out of the pool (%s)", cycle, what, excused, excuse);
+    fr_excused = excused;
+  end
+endtask
+
+// -----------------------------------------------------------------------------
 // One copy per line: pool writes against the newest entry
 // -----------------------------------------------------------------------------
 task automatic pool_write_seen(input logic [29:0] line, input int ptr, input int adv);
@@ -754,6 +880,7 @@ task automatic mram_check_now(input string what, input bit need_point, input bit
     one_gen_done = ent_last(sb_ent[sb_cur][sb_len[sb_cur]-1]);
   end
   if (need_point && points == 0) mck_fail($sformatf("%s: no recovery point in slot %0d", what, sb_cur));
+  if (sok[sb_cur]) free_ref_check(sb_cur, what);
 
   // No pool line is both allocatable and referenced
   free_collect(sb_cur);
@@ -827,6 +954,14 @@ initial begin
   mck_bad_pool = -1;
   one_gen_done = -1;
   one_checked = 0;
+  fr_checks = 0;
+  fr_leaks = 0;
+  fr_doubles = 0;
+  fr_excused = 0;
+  fr_flips_seen = 0;
+  fr_resyncs_seen = 0;
+  fr_restored = 0;
+  for (int i = 0; i < MCK_POOL; i++) fr_lost[i] = 0;
   for (int j = 0; j < MCK_LINES; j++) begin
     pw_last_adv[j] = -1;
     pw_prev_adv[j] = -1;
@@ -922,6 +1057,14 @@ task automatic guard_ring(input logic [29:0] a, input logic [511:0] d);
   ring_seen_on[k] = 1;
 endtask
 
+// The superblocks of a start (10.4): empty chain, no base, the whole pool free
+function automatic bit sb_is_start(input logic [127:0] b1, input logic [127:0] b4);
+  logic [31:0] after_last;
+  after_last = {1'b0, 27'((mr_pool_lines - 1) / 15), 4'((mr_pool_lines - 1) % 15)};
+  return mr_p != 0 && b4[8:6] == 0 && !b4[0] && b1[31:0] == 0 && b1[63:32] == after_last &&
+      b1[95:64] == after_last;
+endfunction
+
 // Superblock write rules of 10.4 and 10.5
 task automatic sbw_rules(input int n);
   int cur, prev;
@@ -959,6 +1102,9 @@ task automatic w_beat(input logic [127:0] wdata, input logic [15:0] wstrb, input
     if (mq_sbw[k] >= 0) begin
       sbw_seq[mq_sbw[k]%MCK_SBLOG] = longint'(sbw_beat[mq_sbw[k]%MCK_SBLOG][0][63:0]);
       sbw_rules(mq_sbw[k]);
+      if (sb_is_start(sbw_beat[mq_sbw[k]%MCK_SBLOG][1], sbw_beat[mq_sbw[k]%MCK_SBLOG][4]))
+        free_ref_restart();
+      else if (sb_is_restore(mq_sbw[k])) fr_restored = 1;
     end
     if (mr_p != 0 && mq_addr[k] >= mr_ring_base && mq_addr[k] < mr_ring_base + 30'(ring_lines() * 64)) begin
       if (mq_len[k] != 8'd3 || mq_addr[k][5:0] != 0) mck_fail($sformatf("ring write at %h len %0d", mq_addr[k], mq_len[k]));
@@ -1379,9 +1525,9 @@ task automatic redo_end(input string what);
     n += 16;
   end
   mram_check({what, ": end"}, 1);
-  check(mck_decodes > 0 && mck_lines > 0 && one_checked > 0, $sformatf(
-        "%s: MRAM checker ran %0d decodes, %0d line compares, %0d one-copy checks", what,
-        mck_decodes, mck_lines, one_checked));
+  check(mck_decodes > 0 && mck_lines > 0 && one_checked > 0 && fr_checks > 0, $sformatf(
+        "%s: MRAM checker ran %0d decodes, %0d line compares, %0d one-copy checks, %0d pool accounts",
+        what, mck_decodes, mck_lines, one_checked, fr_checks));
   end_checks();
 endtask
 

@@ -41,6 +41,27 @@ presented one cycle after it asks. The latencies are given below.
    * - Any client behind other requests
      - Its round-robin turn, then 1
 
+Each client marks the request it presents as write path or background with
+``i_c_aw_bg[c]`` and ``i_c_ar_bg[c]``, held with the request, and
+``i_bg_aw_hold`` is high while an L2 write may be in the fast path. The class
+inputs are listed below. On the MRAM port every class input is tied low.
+
+.. list-table:: Class inputs
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_c_aw_bg``
+     - ``N_CLIENTS``
+     - The AW presented by client ``c`` is background
+   * - ``i_c_ar_bg``
+     - ``N_CLIENTS``
+     - The AR presented by client ``c`` is background
+   * - ``i_bg_aw_hold``
+     - 1
+     - No background AW may start
+
 2 Channels
 ==========
 

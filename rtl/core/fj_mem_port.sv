@@ -15,6 +15,7 @@ module fj_mem_port
     input  logic   [N_CLIENTS-1:0] i_c_aw_valid,
     output logic   [N_CLIENTS-1:0] o_c_aw_ready,
     input  mem_a_t [N_CLIENTS-1:0] i_c_aw,
+    input  logic   [N_CLIENTS-1:0] i_c_aw_bg,
     input  logic   [N_CLIENTS-1:0] i_c_w_valid,
     output logic   [N_CLIENTS-1:0] o_c_w_ready,
     input  mem_w_t [N_CLIENTS-1:0] i_c_w,
@@ -23,8 +24,12 @@ module fj_mem_port
     input  logic   [N_CLIENTS-1:0] i_c_ar_valid,
     output logic   [N_CLIENTS-1:0] o_c_ar_ready,
     input  mem_a_t [N_CLIENTS-1:0] i_c_ar,
+    input  logic   [N_CLIENTS-1:0] i_c_ar_bg,
     output logic   [N_CLIENTS-1:0] o_c_r_valid,
     output mem_r_t                 o_c_r,
+
+    // Background write hold
+    input logic i_bg_aw_hold,
 
     // AXI4 master
     output logic               o_m_awvalid,
@@ -93,6 +98,12 @@ module fj_mem_port
     if (!i_rst_n) run_r <= 1'b0;
     else run_r <= 1'b1;
   end
+
+  // Class inputs are not used by the round-robin arbiters yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic class_unused;
+  assign class_unused = ^{i_c_aw_bg, i_c_ar_bg, i_bg_aw_hold};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Responses are always taken outside reset, from the first cycle after it
   assign o_m_bready = i_rst_n;

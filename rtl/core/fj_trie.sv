@@ -66,6 +66,8 @@ module fj_trie
     output logic   o_dram_aw_valid,
     input  logic   i_dram_aw_ready,
     output mem_a_t o_dram_aw,
+    output logic   o_dram_aw_bg,
+    input  logic   i_dram_bg_hold,
     output logic   o_dram_w_valid,
     input  logic   i_dram_w_ready,
     output mem_w_t o_dram_w,
@@ -341,8 +343,10 @@ module fj_trie
       .o_ecc_uncorr   (o_ecc_uncorr)
   );
 
-  // Fills and write-backs go ahead of formatting
-  assign fmt_hold = o_dram_ar_valid || wb_aw_valid;
+  // Fills and write-backs go ahead of formatting, and so does an L2 write on
+  // its way to DRAM, because the port would hold a formatter AW behind it and
+  // a write-back raised meanwhile would wait behind that AW.
+  assign fmt_hold = o_dram_ar_valid || wb_aw_valid || i_dram_bg_hold;
 
   fj_trie_fmt u_fmt (
       .i_clk       (i_clk),
@@ -403,6 +407,7 @@ module fj_trie
   assign wb_aw_ready = (aw_sel == WR_WB) && i_dram_aw_ready;
   assign fmt_aw_ready = (aw_sel == WR_FMT) && i_dram_aw_ready;
   assign aw_take = o_dram_aw_valid && i_dram_aw_ready;
+  assign o_dram_aw_bg = (aw_sel == WR_FMT);
 
   // Only the head of the queue is used
   /* verilator lint_off PINCONNECTEMPTY */

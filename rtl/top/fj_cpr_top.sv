@@ -605,6 +605,8 @@ module fj_cpr_top
   // ===========================================================================
   // Trie walker
   // ===========================================================================
+  logic trie_aw_bg;
+
   fj_trie #(
       .REDO_EN(REDO_EN)
   ) u_trie (
@@ -657,6 +659,8 @@ module fj_cpr_top
       .o_dram_aw_valid   (d_aw_valid[DSRC_TRIE]),
       .i_dram_aw_ready   (d_aw_ready[DSRC_TRIE]),
       .o_dram_aw         (d_aw[DSRC_TRIE]),
+      .o_dram_aw_bg      (trie_aw_bg),
+      .i_dram_bg_hold    (i_s_axi_awvalid || d_aw_valid[DSRC_L2] || d_w_valid[DSRC_L2]),
       .o_dram_w_valid    (d_w_valid[DSRC_TRIE]),
       .i_dram_w_ready    (d_w_ready[DSRC_TRIE]),
       .o_dram_w          (d_w[DSRC_TRIE]),
@@ -867,6 +871,7 @@ module fj_cpr_top
       .i_c_aw_valid  (d_aw_valid),
       .o_c_aw_ready  (d_aw_ready),
       .i_c_aw        (d_aw),
+      .i_c_aw_bg     (N_DCLI'(trie_aw_bg) << DSRC_TRIE),
       .i_c_w_valid   (d_w_valid),
       .o_c_w_ready   (d_w_ready),
       .i_c_w         (d_w),
@@ -875,8 +880,10 @@ module fj_cpr_top
       .i_c_ar_valid  (d_ar_valid),
       .o_c_ar_ready  (d_ar_ready),
       .i_c_ar        (d_ar),
+      .i_c_ar_bg     (N_DCLI'(d_ar[DSRC_RECOV].id[IID_W-1]) << DSRC_RECOV),
       .o_c_r_valid   (d_r_valid),
       .o_c_r         (d_r),
+      .i_bg_aw_hold  (i_s_axi_awvalid || d_aw_valid[DSRC_L2] || d_w_valid[DSRC_L2]),
       .o_m_awvalid   (o_m_dram_axi_awvalid),
       .i_m_awready   (i_m_dram_axi_awready),
       .o_m_awid      (o_m_dram_axi_awid),
@@ -1191,6 +1198,7 @@ module fj_cpr_top
         .i_c_aw_valid  (m_aw_valid),
         .o_c_aw_ready  (m_aw_ready),
         .i_c_aw        (m_aw),
+        .i_c_aw_bg     ('0),
         .i_c_w_valid   (m_w_valid),
         .o_c_w_ready   (m_w_ready),
         .i_c_w         (m_w),
@@ -1199,8 +1207,10 @@ module fj_cpr_top
         .i_c_ar_valid  (m_ar_valid),
         .o_c_ar_ready  (m_ar_ready),
         .i_c_ar        (m_ar),
+        .i_c_ar_bg     ('0),
         .o_c_r_valid   (m_r_valid),
         .o_c_r         (m_r),
+        .i_bg_aw_hold  (1'b0),
         .o_m_awvalid   (o_m_mram_axi_awvalid),
         .i_m_awready   (i_m_mram_axi_awready),
         .o_m_awid      (o_m_mram_axi_awid),

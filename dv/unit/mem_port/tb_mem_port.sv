@@ -53,6 +53,9 @@ module tb_mem_port;
   mem_a_t  [    NC-1:0]                  c_ar;
   logic    [    NC-1:0]                  c_r_valid;
   mem_r_t                                c_r;
+  logic    [    NC-1:0]                  c_aw_bg;
+  logic    [    NC-1:0]                  c_ar_bg;
+  logic                                  bg_aw_hold;
   logic                                  m_awvalid;
   logic                                  m_awready;
   logic    [M_ID_W-1:0]                  m_awid;
@@ -97,6 +100,7 @@ module tb_mem_port;
       .i_c_aw_valid  (c_aw_valid),
       .o_c_aw_ready  (c_aw_ready),
       .i_c_aw        (c_aw),
+      .i_c_aw_bg     (c_aw_bg),
       .i_c_w_valid   (c_w_valid),
       .o_c_w_ready   (c_w_ready),
       .i_c_w         (c_w),
@@ -105,8 +109,10 @@ module tb_mem_port;
       .i_c_ar_valid  (c_ar_valid),
       .o_c_ar_ready  (c_ar_ready),
       .i_c_ar        (c_ar),
+      .i_c_ar_bg     (c_ar_bg),
       .o_c_r_valid   (c_r_valid),
       .o_c_r         (c_r),
+      .i_bg_aw_hold  (bg_aw_hold),
       .o_m_awvalid   (m_awvalid),
       .i_m_awready   (m_awready),
       .o_m_awid      (m_awid),
@@ -677,6 +683,9 @@ module tb_mem_port;
         b_err[c][i]     = 1'b0;
       end
     end
+    c_aw_bg = '0;
+    c_ar_bg = '0;
+    bg_aw_hold = 1'b0;
     guard_en = 4'b0100;
     guard_win = '0;
     guard_win[2][1].base = WIN_BASE;

@@ -179,8 +179,9 @@ line, made no one-copy check or made no pool account. Its checks are listed belo
        slot or in a trie of its chain, so a leak and a double use both fail.
        A line is excused from the account only when the ring line that held
        it fails its check (10.6), after a power loss or a restore (10.12),
-       or after a test corrupted another MRAM structure (10.13.1). A start
-       superblock (10.4) ends every excuse
+       or after a test corrupted another MRAM structure or had an MRAM read
+       answered with an error (10.13.1, 10.13.2). A start superblock (10.4)
+       ends every excuse
    * - Writes against references
      - No MRAM write starts on a pool line, tag, arena or base area that a
        valid slot references, no pool line is written again before the B of
@@ -544,6 +545,14 @@ source 3 with ID bit 5 set to a protected line.
        then while the build slot of the committed trie is formatted
      - At most 2 added cycles and one line every 4 cycles, copier running at
        the end, empty sectors written during the measurement, no records
+   * - redo_corrupt_sample
+     - Chain of three commits, then nine restores, each after one fault: a
+       single bit, then bursts of 2 to 32 bits (fixed seed), in turn in the
+       current superblock, a leaf of the newest entry and the tag of one of
+       its lines. A commit follows each restore
+     - The testbench decoder sees each fault, ``RESTORE_STATUS`` shows the
+       fall-back (other slot, or a valid prefix one shorter), the checks of
+       the restore tests pass, and detected over injected is printed
 
 Of the binding decisions of the same model, ``DEC_LINE_CRC`` is covered by
 redo_cr_src_check, ``DEC_FOLD_ALL`` by redo_lost_trie and ``DEC_LATE_FREE``

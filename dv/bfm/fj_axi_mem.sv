@@ -122,6 +122,7 @@ module fj_axi_mem
   int                  n_aw         [    4];
   int                  n_ar         [    4];
   int                  n_err_resp;
+  int                  n_err_reads;
   int                  proto_errors;
   longint              cycle;
 
@@ -440,6 +441,7 @@ module fj_axi_mem
     rng = seed_state(1, SALT);
     cycle = 0;
     n_err_resp = 0;
+    n_err_reads = 0;
     proto_errors = 0;
     holds_done = 0;
     hold_beats = 0;
@@ -529,6 +531,7 @@ module fj_axi_mem
         r_len[pick] = arlen;
         r_burst[pick] = arburst;
         r_err[pick] = take_err(0, arid, araddr);
+        if (r_err[pick]) n_err_reads++;
         r_time[pick] = cycle + read_latency(arid, araddr);
         r_seq[pick] = r_issue[arid];
         r_issue[arid]++;

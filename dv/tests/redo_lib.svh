@@ -111,6 +111,7 @@ int          fr_doubles;
 int          fr_excused;
 int          fr_flips_seen;
 int          fr_resyncs_seen;
+int          fr_rd_errs_seen;
 bit          fr_restored;
 
 // Port traffic by source
@@ -691,6 +692,7 @@ function automatic string free_ref_excuse();
   int n;
   logic [35:0] a;
   if (u_ref.resyncs != fr_resyncs_seen || fr_restored) return "power loss or restore since the start";
+  if (u_mram.n_err_reads != fr_rd_errs_seen) return "MRAM read error since the start";
   n = u_mram.flips - fr_flips_seen;
   if (n > MCK_FLIP_LOG) return "MRAM corrupted since the start";
   for (int i = u_mram.flips - n; i < u_mram.flips; i++) begin
@@ -705,6 +707,7 @@ endfunction
 task automatic free_ref_restart();
   fr_flips_seen = u_mram.flips;
   fr_resyncs_seen = u_ref.resyncs;
+  fr_rd_errs_seen = u_mram.n_err_reads;
   fr_restored = 0;
   for (int i = 0; i < MCK_POOL; i++) fr_lost[i] = 0;
 endtask
@@ -960,6 +963,7 @@ initial begin
   fr_excused = 0;
   fr_flips_seen = 0;
   fr_resyncs_seen = 0;
+  fr_rd_errs_seen = 0;
   fr_restored = 0;
   for (int i = 0; i < MCK_POOL; i++) fr_lost[i] = 0;
   for (int j = 0; j < MCK_LINES; j++) begin

@@ -557,6 +557,84 @@ task automatic t_redo_fast_path_bg();
 endtask
 
 // -----------------------------------------------------------------------------
+// redo_corrupt_sample
+// -----------------------------------------------------------------------------
+// Fixed-seed sample of single-bit flips and bursts of up to 32 bits in the
+// current superblock, a leaf of the newest entry and a tag of one of its lines.
+// CRC-32C detects every such error, so each must make the restore fall back.
+localparam int CS_SAMPLES = 9;
+localparam logic [11:0] R_RESTORE_STATUS = 12'h160;
+
+task automatic t_redo_corrupt_sample();
+  int kind, nbits, first, cur, len, a, lf, p, injected, detected, e0;
+  bit seen, fell_back;
+  logic [31:0] st;
+  logic [35:0] addr;
+  string name, what;
+  rs_chain(3, 96);
+  injected = 0;
+  detected = 0;
+  for (int k = 0; k < CS_SAMPLES; k++) begin
+    kind = k % 3;
+    nbits = k < 3 ? 1 : 2 + urand(31);
+    first = urand(128 - nbits + 1);
+    name = $sformatf("sample %0d", k);
+    rs_quiet(name);
+    rs_call(RS_DO_EVAL, 0, 0, {name, ": before the corruption"});
+    cur = rs_current();
+    len = cur >= 0 ? rs_len[cur] : 0;
+    if (cur < 0 || len < 2 || rs_prefix[cur] != len) begin
+      check(0, $sformatf("%s: chain %0d with valid prefix %0d before the corruption", name, len,
+                         cur >= 0 ? rs_prefix[cur] : 0));
+      break;
+    end
+
+    // Injection
+    if (kind == 0) begin
+      addr = 36'(cur * 4096 + (1 + urand(14)) * 16);
+      what = "superblock";
+    end else begin
+      rs_call(RS_DO_WALK, cur, len - 1, name);
+      a = int'(rs_ent[cur][len-1][6:4]);
+      if (kind == 1) begin
+        lf = rs_leaf_n[urand(rs_leaf_cnt > 0 ? rs_leaf_cnt : 1)];
+        addr = 36'(node_addr(a, 1, lf)) + 36'(urand(32) * 16);
+        what = $sformatf("leaf %0d of arena %0d", lf, a);
+      end else begin
+        p = rs_ptr_n[urand(rs_ptr_cnt > 0 ? rs_ptr_cnt : 1)];
+        addr = 36'(mr_tag_base) + 36'(p * 16);
+        what = $sformatf("tag of pool line %0d", p);
+      end
+    end
+    u_mram.flip_bits(addr, first, nbits);
+    injected++;
+    mck_check_older = 0;
+
+    // The decoder here must see it, and the restore must fall back to the same point
+    rs_prepare(0, 1, name);
+    seen = kind == 0 ? !rs_ok[cur] : rs_prefix[cur] == len - 1;
+    check(seen, $sformatf("%s: %0d bits at bit %0d of %s at %h not seen by the testbench decoder", name, nbits,
+          first, what, addr));
+    e0 = errors;
+    rs_command(0, name);
+    rs_finish(name, 1);
+    reg_read(R_RESTORE_STATUS, st);
+    fell_back = st[1:0] == 2'd2 && (int'(st[2]) != cur || (kind != 0 && int'(st[11:9]) == len - 1));
+    if (seen && fell_back && errors == e0) detected++;
+    $display("%s: %0d bits at bit %0d of %s, RESTORE_STATUS %h, %0s", name, nbits, first, what, st,
+             fell_back ? "fell back" : "not detected");
+    check(fell_back, $sformatf("%s: %0d bits in %s, restore did not fall back (RESTORE_STATUS %h)", name, nbits,
+          what, st));
+    rs_resume(name);
+  end
+  $display("FIGURE redo_corrupt_sample detected %0d of %0d injected (target all) : %s", detected, injected,
+           detected == injected && injected == CS_SAMPLES ? "PASS" : "FAIL");
+  check(injected == CS_SAMPLES && detected == injected, $sformatf("%0d of %0d corruptions detected", detected,
+        injected));
+  redo_end("redo_corrupt_sample");
+endtask
+
+// -----------------------------------------------------------------------------
 // Selection
 // -----------------------------------------------------------------------------
 initial begin
@@ -567,6 +645,7 @@ initial begin
   test_names.push_back("redo_first_write_copier");
   test_names.push_back("redo_first_write_capture");
   test_names.push_back("redo_fast_path_bg");
+  test_names.push_back("redo_corrupt_sample");
 end
 
 initial begin : run_redo_cr4_order
@@ -621,6 +700,14 @@ initial begin : run_redo_fast_path_bg
   wait (tests_go);
   if (test_name == "redo_fast_path_bg") begin
     t_redo_fast_path_bg();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_corrupt_sample
+  wait (tests_go);
+  if (test_name == "redo_corrupt_sample") begin
+    t_redo_corrupt_sample();
     finish_test();
   end
 end

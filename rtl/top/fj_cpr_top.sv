@@ -605,7 +605,18 @@ module fj_cpr_top
   // ===========================================================================
   // Trie walker
   // ===========================================================================
-  logic trie_aw_bg;
+  // Traffic classes at the DRAM port
+  logic              trie_aw_bg;
+  logic              d_bg_hold;
+  logic [N_DCLI-1:0] d_aw_bg;
+  logic [N_DCLI-1:0] d_ar_bg;
+
+  assign d_bg_hold = i_s_axi_awvalid || d_aw_valid[DSRC_L2] || d_w_valid[DSRC_L2];
+
+  always_comb begin
+    d_aw_bg            = '0;
+    d_aw_bg[DSRC_TRIE] = trie_aw_bg;
+  end
 
   fj_trie #(
       .REDO_EN(REDO_EN)
@@ -660,7 +671,7 @@ module fj_cpr_top
       .i_dram_aw_ready   (d_aw_ready[DSRC_TRIE]),
       .o_dram_aw         (d_aw[DSRC_TRIE]),
       .o_dram_aw_bg      (trie_aw_bg),
-      .i_dram_bg_hold    (i_s_axi_awvalid || d_aw_valid[DSRC_L2] || d_w_valid[DSRC_L2]),
+      .i_dram_bg_hold    (d_bg_hold),
       .o_dram_w_valid    (d_w_valid[DSRC_TRIE]),
       .i_dram_w_ready    (d_w_ready[DSRC_TRIE]),
       .o_dram_w          (d_w[DSRC_TRIE]),
@@ -871,7 +882,7 @@ module fj_cpr_top
       .i_c_aw_valid  (d_aw_valid),
       .o_c_aw_ready  (d_aw_ready),
       .i_c_aw        (d_aw),
-      .i_c_aw_bg     (N_DCLI'(trie_aw_bg) << DSRC_TRIE),
+      .i_c_aw_bg     (d_aw_bg),
       .i_c_w_valid   (d_w_valid),
       .o_c_w_ready   (d_w_ready),
       .i_c_w         (d_w),
@@ -880,10 +891,10 @@ module fj_cpr_top
       .i_c_ar_valid  (d_ar_valid),
       .o_c_ar_ready  (d_ar_ready),
       .i_c_ar        (d_ar),
-      .i_c_ar_bg     (N_DCLI'(d_ar[DSRC_RECOV].id[IID_W-1]) << DSRC_RECOV),
+      .i_c_ar_bg     (d_ar_bg),
       .o_c_r_valid   (d_r_valid),
       .o_c_r         (d_r),
-      .i_bg_aw_hold  (i_s_axi_awvalid || d_aw_valid[DSRC_L2] || d_w_valid[DSRC_L2]),
+      .i_bg_aw_hold  (d_bg_hold),
       .o_m_awvalid   (o_m_dram_axi_awvalid),
       .i_m_awready   (i_m_dram_axi_awready),
       .o_m_awid      (o_m_dram_axi_awid),
@@ -950,6 +961,12 @@ module fj_cpr_top
   assign d_ar[DSRC_RECOV]       = grant_redo ? redo_ar : recov_ar;
   assign recov_ar_ready         = d_ar_ready[DSRC_RECOV] && !grant_redo;
   assign redo_ar_ready          = d_ar_ready[DSRC_RECOV] && grant_redo;
+
+  // Redo reads are background
+  always_comb begin
+    d_ar_bg             = '0;
+    d_ar_bg[DSRC_RECOV] = grant_redo;
+  end
 
   // Start finishes when the build slots are formatted, the filter is
   // cleared and, in redo builds, the superblocks and the free-list ring are

@@ -518,8 +518,8 @@ source 3 with ID bit 5 set to a protected line.
      - One error response given, a trie hit, no new record and no skipped
        record position, ``STATUS.ABORTED`` low, ``RETAINED`` as modelled,
        no ``REDO_ABORT`` or ``TRIE_LOST``, no interrupt but
-       ``REDO_COMMIT``, the generation committed. ``UNDO_AXI_ERR`` is
-       printed when logged
+       ``REDO_COMMIT``, the generation committed, one ``UNDO_AXI_ERR``
+       with detail 2 and the address of the line read
    * - redo_rollback_claims
      - Copier on a T(g) of 512 lines with copier line reads at 400 cycles,
        L2 writes to lines whose claim reads are open, then a depth-1

@@ -83,6 +83,7 @@ module fj_axi_mem
   int                  err_skip     [RULES];
   bit                  err_keep     [RULES];
   bit                  err_kept;
+  logic   [      35:0] err_last_addr;
 
   // Read latency by address range, ahead of the general latency
   bit                  slow_on      [RULES];
@@ -257,6 +258,7 @@ module fj_axi_mem
           continue;
         end
         err_kept = err_keep[k];
+        err_last_addr = 36'(a);
         err_left[k]--;
         if (err_left[k] == 0) err_on[k] = 0;
         return 1;

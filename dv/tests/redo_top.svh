@@ -232,8 +232,11 @@ task automatic t_redo_cr8_spec_err();
   expect_no_event(EV_REDO_ABORT, "discarded read error");
   expect_no_event(EV_TRIE_LOST, "discarded read error");
   find_event(EV_UNDO_AXI_ERR, -1, 64, found, d0, addr);
-  if (found) $display("redo_cr8_spec_err: UNDO_AXI_ERR logged, detail %0d address %h", d0[31:16], addr);
-  else $display("redo_cr8_spec_err: UNDO_AXI_ERR not logged");
+  check(found, "no UNDO_AXI_ERR for the discarded read");
+  check(!found || d0[31:16] == 16'd2, $sformatf("UNDO_AXI_ERR with detail %0d, expected 2 for discarded data",
+        d0[31:16]));
+  check(!found || addr == {u_dram.err_last_addr[31:6], 6'd0}, $sformatf(
+        "UNDO_AXI_ERR at %h, the erroring read was of line %h", addr, {u_dram.err_last_addr[31:6], 6'd0}));
   cnt_read(CNT_REDO_ABORTS, aborts);
   check(aborts == 0, $sformatf("%0d redo aborts", aborts));
 

@@ -32,6 +32,9 @@ rtl/core/fj_trie_walk.sv
 rtl/core/fj_trie.sv
 rtl/core/fj_undo_seg.sv
 rtl/core/fj_undo_fwd.sv
+rtl/core/fj_undo_dec.sv
+rtl/core/fj_undo_early.sv
+rtl/core/fj_undo_trk.sv
 rtl/core/fj_undo_wr.sv
 rtl/core/fj_sched.sv
 rtl/core/fj_recov_intake.sv

@@ -16,17 +16,25 @@ registered skid stage. A record request is given the next ring position and
 sequence number when it leaves the skid stage, so the ring holds records in
 decision order even though reads and writes of different records overlap.
 
-Each record request reserves one of eight record buffers before its old-line
-read is issued, because read data and write responses are always accepted.
-The buffer issues one 4-beat AR at the line address (ID = buffer index). The
-header CRC is computed when the buffer is allocated, and every read beat
-advances the buffer's CRC-32C by one 128-bit step as it arrives. When all four
-beats are in, the buffer is written as one 5-beat INCR burst (header beat
-first, then the old line in address order). Records are written in allocation
-order. The write takes one of eight write trackers (ID = tracker index), which
-holds the entry number until the B response. Buffers are freed once their last
-W beat has been issued, so a buffer is held for about one DRAM latency and a
-tracker for another.
+The old line is read before the trie has decided. Every filter miss that the
+trie walker takes is also seen by the writer, which reads the line into a
+64-byte slot of its entry (one slot for each of the 16 write and 4 hint
+entries) once every older write on the line has its DRAM B response. The read
+therefore overlaps the trie walk and any sector fill it needs, and it still
+sees the newest data of the line. When the trie's answer arrives, a log
+request takes the line from the slot, and a release by the trie (the line is
+already logged) drops it (section 1.2).
+
+Each record request reserves one of eight record buffers when it leaves the
+skid stage. The buffer takes the line of its entry from the early slot as soon
+as the slot holds all four beats, one beat per cycle. The header CRC is
+computed when the buffer is allocated, and every beat advances the buffer's
+CRC-32C by one 128-bit step as it arrives. When all four beats are in, the
+buffer is written as one 5-beat INCR burst (header beat first, then the old
+line in address order). Records are written in allocation order. The write
+takes one of eight write trackers (ID = tracker index), which holds the entry
+number until the B response. Buffers are freed once their last W beat has
+been issued.
 
 The unit is split into the modules below.
 
@@ -36,12 +44,19 @@ The unit is split into the modules below.
    * - Module
      - Function
    * - ``fj_undo_wr``
-     - Intake, request decision, forward decisions, buffers, old-line reads,
-       record writes, trackers and release, aborts
+     - Intake, request decision, record buffers, record writes, aborts and
+       events
+   * - ``fj_undo_early``
+     - Old-line reads issued at the filter miss, early slots, drops and
+       errors on dropped data
+   * - ``fj_undo_dec``
+     - Forward decisions joined to their requests
+   * - ``fj_undo_trk``
+     - Write trackers and entry release
    * - ``fj_undo_seg``
      - Ring position, sequence number and segment table
    * - ``fj_undo_fwd``
-     - Forward of old lines and their tags to MRAM
+     - Buffer read select and forward of old lines and their tags to MRAM
 
 The ring address of a record is::
 
@@ -83,6 +98,41 @@ The CRC is the reflected CRC-32C (polynomial 0x1EDC6F41, initial value and
 final XOR 0xFFFFFFFF) over the 80 record bytes in ring order, with the CRC
 field taken as zero. Byte *k* of a beat is bits 8k+7 to 8k.
 
+1.2 Early reads
+---------------
+
+Each entry's early slot has the states below. A miss of kind ``DEC_MARK``
+is ignored.
+
+.. list-table:: Early slot states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Left on
+   * - Pending
+     - Miss seen, read not issued
+     - Read issued, or a drop (no read is then made)
+   * - Reading
+     - 4-beat AR issued (ID = entry number), beats arriving
+     - Last beat: held, or discarded if the entry was dropped meanwhile
+   * - Held
+     - Line complete in the slot
+     - Taken by a record buffer, or dropped
+
+A read is issued from a pending slot whose ``i_line_free`` bit is high, by a
+round-robin choice among the 20 entries, one AR per cycle. A slot waits while
+a dropped read of the same entry is still returning, because both reads carry
+the same ID and AXI returns them in order. The entry can thus be given a new
+miss as soon as the trie has released it. Drops come from the trie
+(``i_drop_valid``) and from the writer itself, for a request released with no
+record and no forward (logging off, the segment aborted or overflow).
+
+The slots are one 80 x 128-bit RAM behind ``fj_ram_1r1w``, written by the
+DRAM beats and read by the buffer transfer. An uncorrectable ECC error on a
+transferred beat is passed on as an error response on that beat, so no record
+is written from bad data.
+
 2 Ports
 =======
 
@@ -107,15 +157,29 @@ architecture document.
      - in
      - Clear the table, position {0, 0} and sequence 0, and open segment 0
        with ``i_start_epoch.gin``
+   * - ``i_miss_valid``, ``i_miss``
+     - in
+     - A filter miss taken by the trie walker (``dec_req_t``). Always
+       accepted
+   * - ``i_line_free[20]``
+     - in
+     - By entry: every older write on the entry's line has its DRAM B
+       response
+   * - ``i_drop_valid``, ``i_drop_ent``
+     - in
+     - The trie released the entry with no log request, so its old line is
+       dropped
    * - ``i_log_valid``, ``o_log_ready``, ``i_log``
      - in, out, in
-     - ``log_req_t`` stream. ``o_log_ready`` is registered
+     - ``log_req_t`` stream. ``o_log_ready`` is registered. A request must
+       follow the miss of its entry and must wait for its ``i_line_free``
+       bit, because buffers are taken in ring order
    * - ``o_rel_valid``, ``o_rel_ent``
      - out
      - One release per record request
    * - ``o_dram_*``, ``i_dram_*``
      - 
-     - Old-line reads and record writes
+     - Old-line reads (ID = entry) and record writes (ID = tracker)
    * - ``o_mram_*``, ``i_mram_*``
      - 
      - Forwarded old lines and their tags. AR is never used
@@ -136,6 +200,11 @@ architecture document.
    * - ``o_abort``, ``o_abort_cause``, ``o_abort_addr``
      - out
      - Pulse when the current segment becomes aborted
+   * - ``o_discard_error``
+     - out
+     - Pulse for an error response on a dropped read, with
+       ``o_abort_cause`` = ``UABORT_DISCARD`` and the line in
+       ``o_abort_addr``. Never in the cycle of ``o_abort``
    * - ``o_aborted``
      - out
      - The current segment is aborted
@@ -151,8 +220,8 @@ architecture document.
        responses
    * - ``o_idle``
      - out
-     - No request held, every buffer and tracker free, every MRAM B
-       received. Low during reset and in the first cycle after it
+     - No request held, every early slot, buffer and tracker free, every
+       MRAM B received. Low during reset and in the first cycle after it
    * - ``o_cnt_record``
      - out
      - Pulse with the release of a record whose write returned OKAY
@@ -210,6 +279,20 @@ impossible.
      - The record would make the next position equal the current segment's
        start
      - Ring address the record would have used
+   * - 3
+     - ``UABORT_DISCARD``
+     - Error response on a dropped read. Reported on ``o_discard_error``
+       only, nothing is aborted
+     - Line byte address
+
+An error response on an early read acts only where the line is used. If a
+record buffer takes the line, the error aborts the segment with
+``UABORT_READ`` as the last beat reaches the buffer, as does an error on a
+forward-only buffer through ``o_fwd_error`` (4.2). If the line is dropped,
+the error is reported once with ``UABORT_DISCARD``, at the drop or at the
+last beat, whichever comes later. The report waits in a per-entry flag while
+an abort takes the event outputs, and the entry issues no new read until it
+has been reported.
 
 A request whose read fails is released after its last read beat, and no
 record is written at its position. A request whose write fails is released
@@ -263,6 +346,9 @@ The choices below keep the unit close to one 96 MHz cycle after placement.
 * The data fields of the next free buffer, of the next free tracker and of
   the early pointer table are written in every cycle in which their slot is
   unused, so their write enables do not depend on the request decision.
+* DRAM read beats are registered before they are written to the early slot
+  RAM, and the slot RAM's decoded output is registered again in the writer
+  before the CRC step.
 * The forward read of the buffer array is selected by a one-hot register
   loaded from the next buffer and beat, and the forward path adds only the
   tag beat to a line CRC that was computed as the line was read.
@@ -290,11 +376,22 @@ The module carries the concurrent assertions below under ``FJ_ASSERT``.
    * - ``a_next_pos`` (``fj_undo_seg``)
      - The registered next position follows the write position when a
        record is written
-   * - ``a_fwd_select``
+   * - ``a_select`` (``fj_undo_fwd``)
      - The forward read select matches the forward buffer and beat
-   * - ``a_r_expected``, ``a_r_last``, ``a_b_expected``, ``a_b_expected``
-       (``fj_undo_fwd``)
+   * - ``a_r_expected``, ``a_r_last``, ``a_b_expected`` (also in
+       ``fj_undo_early``, ``fj_undo_trk`` and ``fj_undo_fwd``)
      - Responses match an outstanding request
+   * - ``a_issue_free`` (``fj_undo_early``)
+     - No read is issued for an entry whose line is not free
+   * - ``a_miss_idle``, ``a_take_known``, ``a_drop_known``, ``a_one_drop``
+       (``fj_undo_early``)
+     - A miss finds its slot free, and every take or drop finds a miss
+   * - ``a_one_buffer``, ``a_early_once`` (``fj_undo_dec``)
+     - A decision matches at most one buffer, and at most one is held per
+       entry
+   * - ``a_alloc_room``, ``a_imm_alone`` (``fj_undo_trk``)
+     - Trackers are taken only when free, and an immediate release never
+       meets a tracker release
    * - ``a_pointer_in_pool`` (``fj_undo_fwd``)
      - A forward pointer lies inside the pool
    * - ``a_truncate_idle``
@@ -305,10 +402,15 @@ The module carries the concurrent assertions below under ``FJ_ASSERT``.
 6 Verification
 ==============
 
-The unit testbench (``dv/unit/undo_wr``) drives log requests and marks into
-a DRAM model with a latency of 40 cycles, optional latency jitter of up to 23
-cycles, random ready backpressure and error responses on chosen reads and
-writes. Every record written is decoded and checked against a reference model
+The unit testbench (``dv/unit/undo_wr``) drives filter misses, log requests,
+trie releases and marks into a DRAM model with a latency of 40 cycles,
+optional latency jitter of up to 23 cycles (bursts of one ID stay in order),
+random ready backpressure and error responses on chosen reads and writes.
+Each miss's line is freed after a random hazard wait, and the read model
+checks that every old-line read carries the line of its entry's miss and is
+issued only after that wait. Trie releases are sent while the line is still
+busy (no read may then be made), while the read is returning and after it is
+held, and the entry is given a new miss at once. Every record written is decoded and checked against a reference model
 in the testbench for address, header fields, CRC (computed bytewise in the
 testbench), old data and sequence number. The model also checks the segment
 table, drops on wrap, overflow, the read and write error aborts, truncation,
@@ -316,7 +418,10 @@ forwards and their tags (CRC computed bytewise in the testbench), forward
 decisions sent at random times before and after their requests, including
 decisions not to forward, forwards while logging is off, that every release
 follows its record's B response and its forward decision, and that
-``o_idle`` is low during reset.
+``o_idle`` is low during reset. A read error on a dropped line, whether
+dropped by the trie or released with no record, must give exactly one
+``o_discard_error`` with its line and no abort, and a read error on a line
+that is logged must still abort the interval.
 
 The measured record rate with back-to-back first writes, a fixed latency of
 40 cycles and no backpressure is given below.

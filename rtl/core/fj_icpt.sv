@@ -78,6 +78,9 @@ module fj_icpt
     input  logic     i_rel_undo_valid,
     input  ent_t     i_rel_undo_ent,
 
+    // Entries whose old-line read is still returning
+    input logic [WR_ENTRIES+HINT_ENTRIES-1:0] i_read_open,
+
     // DRAM client
     output logic   o_dram_aw_valid,
     input  logic   i_dram_aw_ready,
@@ -129,6 +132,7 @@ module fj_icpt
   claim_vec_t claim_retire;
   rd_vec_t    rd_retire;
   wr_vec_t    wr_clear;
+  wr_vec_t    wr_go;
   hint_vec_t  hint_clear;
   claim_vec_t claim_clear;
   rd_vec_t    rd_clear;
@@ -207,7 +211,13 @@ module fj_icpt
     cam_hint_alloc[hint_free_idx] = hint_take;
   end
 
-  assign hint_retire = hint_valid & (hint_released_r | hint_release) & hint_clear;
+  // A released entry waits for its own old-line read, which the writer may
+  // have issued before the trie found the line logged. Its write then never
+  // meets that read at the DRAM, and the entry is never reused with the read
+  // still open.
+  assign wr_go = wr_clear & ~i_read_open[WR_ENTRIES-1:0];
+  assign hint_retire = hint_valid & (hint_released_r | hint_release) & hint_clear &
+      ~i_read_open[REL_ENTRIES-1:WR_ENTRIES];
 
   // An entry's old-line read may go once nothing older is left on its line
   assign o_line_free = {hint_clear, wr_clear};
@@ -381,7 +391,7 @@ module fj_icpt
       .i_aw_legal     (aw_legal),
       .i_aw_released  (!aw_decide),
       .i_release      (release_vec[WR_ENTRIES-1:0]),
-      .i_clear        (wr_clear),
+      .i_clear        (wr_go),
       .i_line         (wr_line),
       .i_full         (wr_full),
       .i_drain_valid  (drain_valid),

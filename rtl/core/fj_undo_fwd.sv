@@ -4,24 +4,27 @@
 
 module fj_undo_fwd
   import fj_cpr_pkg::*;
-(
+#(
+    parameter  int unsigned BUFFERS = 8,
+    localparam int unsigned BUF_W   = $clog2(BUFFERS),
+    localparam int unsigned BEATS   = BUFFERS * LINE_BEATS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     input cfg_t i_cfg,
 
     // Oldest buffer not yet forwarded
-    input  logic        i_head_valid,
-    input  logic        i_head_wait,
-    input  logic        i_head_do,
-    input  logic        i_head_rerr,
-    input  line_t       i_head_line,
-    input  mptr_t       i_head_ptr,
-    input  crc_t        i_head_crc,
-    output logic        o_head_done,
-    output logic  [1:0] o_rd_beat,
-    output logic  [1:0] o_rd_beat_nxt,
-    input  beat_t       i_rd_data,
+    input  logic             i_head_valid,
+    input  logic [BUF_W-1:0] i_head_idx,
+    input  logic             i_head_wait,
+    input  logic             i_head_do,
+    input  logic             i_head_rerr,
+    input  line_t            i_head_line,
+    input  mptr_t            i_head_ptr,
+    input  crc_t             i_head_crc,
+    output logic             o_head_done,
+    input  beat_t            i_buf_data  [BEATS],
 
     // MRAM client, writes only
     output logic   o_mram_aw_valid,
@@ -84,13 +87,34 @@ module fj_undo_fwd
   assign b_err = i_mram_b_valid && (i_mram_b.resp != AXI_OKAY) && (i_mram_b.resp != AXI_EXOKAY);
 
   assign o_head_done = head_skip || head_bad || (w_load && beat_r == TAG_BEAT);
-  assign o_rd_beat = beat_r[1:0];
 
-  // Next beat, for the read select registers of the parent
+  // ---------------------------------------------------------------------------
+  // Buffer read select
+  // ---------------------------------------------------------------------------
+  logic [      1:0] beat_nxt;
+  logic [BUF_W-1:0] idx_nxt;
+  logic [BEATS-1:0] sel_r;
+  beat_t            rd_data;
+
   always_comb begin
-    if (start) o_rd_beat_nxt = '0;
-    else if (w_load) o_rd_beat_nxt = beat_r[1:0] + 2'd1;
-    else o_rd_beat_nxt = beat_r[1:0];
+    if (start) beat_nxt = '0;
+    else if (w_load) beat_nxt = beat_r[1:0] + 2'd1;
+    else beat_nxt = beat_r[1:0];
+  end
+
+  assign idx_nxt = i_head_idx + BUF_W'(o_head_done);
+
+  // One-hot select, loaded from the next buffer and beat, so that the
+  // multiplexer does not wait on a decode of the pointer
+  always_ff @(posedge i_clk) begin
+    sel_r <= BEATS'(1) << {idx_nxt, beat_nxt};
+  end
+
+  always_comb begin
+    rd_data = '0;
+    for (int e = 0; e < BEATS; e++) begin
+      if (sel_r[e]) rd_data |= i_buf_data[e];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -169,7 +193,7 @@ module fj_undo_fwd
         mw_r.data <= tag;
         mw_r.last <= 1'b1;
       end else begin
-        mw_r.data <= i_rd_data;
+        mw_r.data <= rd_data;
         mw_r.last <= (beat_r == 3'(LINE_BEATS - 1));
       end
       mw_r.strb <= '1;
@@ -210,6 +234,11 @@ module fj_undo_fwd
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mram_b_valid |-> (out_r != '0))
   else $error("fj_undo_fwd: MRAM response with nothing outstanding");
+
+  a_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sel_r == (BEATS'(1) << {i_head_idx, beat_r[1:0]}))
+  else $error("fj_undo_fwd: buffer read select out of step");
 
   a_pointer_in_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

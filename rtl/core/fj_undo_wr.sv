@@ -20,6 +20,14 @@ module fj_undo_wr
     input logic   i_start,
     input epoch_t i_start_epoch,
 
+    // Filter misses, line hazards and trie releases
+    input logic                                 i_miss_valid,
+    input dec_req_t                             i_miss,
+    input logic     [WR_ENTRIES+HINT_ENTRIES-1:0] i_line_free,
+    input logic                                 i_drop_valid,
+    input ent_t                                 i_drop_ent,
+    output logic    [WR_ENTRIES+HINT_ENTRIES-1:0] o_read_open,
+
     // Log requests and releases
     input  logic     i_log_valid,
     output logic     o_log_ready,
@@ -74,6 +82,7 @@ module fj_undo_wr
 
     // Events
     output logic        o_abort,
+    output logic        o_discard_error,
     output undo_abort_e o_abort_cause,
     output pa_t         o_abort_addr,
     output logic        o_aborted,
@@ -86,15 +95,10 @@ module fj_undo_wr
 );
 
   localparam int unsigned PTR_W = BUF_W + 1;
-  localparam int unsigned TPTR_W = TRK_W + 1;
-  localparam int unsigned ENTS = WR_ENTRIES + HINT_ENTRIES;
   localparam logic [2:0] REC_LAST_BEAT = 3'(RECORD_BEATS - 1);
   localparam logic [1:0] LINE_LAST_BEAT = 2'(LINE_BEATS - 1);
   localparam logic [7:0] REC_LEN = 8'(RECORD_BEATS - 1);
-  localparam logic [7:0] LINE_LEN = 8'(LINE_BEATS - 1);
   localparam logic [PTR_W-1:0] BUF_FULL = PTR_W'(BUFFERS);
-  localparam logic [TPTR_W-1:0] TRK_FULL = TPTR_W'(TRACKERS);
-  localparam int unsigned BEATS = BUFFERS * LINE_BEATS;
 
   // ---------------------------------------------------------------------------
   // Request intake
@@ -145,21 +149,9 @@ module fj_undo_wr
   logic      [  BUFFERS-1:0] buf_wait_r;
   logic      [  BUFFERS-1:0] buf_do_r;
   logic      [    PTR_W-1:0] alloc_p_r;
-  logic      [    PTR_W-1:0] read_p_r;
   logic      [    PTR_W-1:0] write_p_r;
   logic      [    PTR_W-1:0] fwd_p_r;
   logic      [    PTR_W-1:0] free_p_r;
-
-  // Write trackers, from AW to release
-  ent_t                      trk_ent       [          TRACKERS];
-  pa_t                       trk_addr      [          TRACKERS];
-  logic      [    BUF_W-1:0] trk_buf       [          TRACKERS];
-  logic      [ TRACKERS-1:0] trk_record_r;
-  logic      [ TRACKERS-1:0] trk_ok_r;
-  logic      [ TRACKERS-1:0] trk_pend_r;
-  logic      [ TRACKERS-1:0] trk_done_r;
-  logic      [   TPTR_W-1:0] trk_alloc_p_r;
-  logic      [   TPTR_W-1:0] trk_free_p_r;
 
   // ---------------------------------------------------------------------------
   // Ring position and segment table
@@ -264,87 +256,72 @@ module fj_undo_wr
   // ---------------------------------------------------------------------------
   // Forward decisions
   // ---------------------------------------------------------------------------
-  // A decision that arrives before its request is held by entry, and moves
-  // into the buffer when the request is allocated. A later one finds its
-  // buffer by entry among the buffers still waiting.
-  logic  [   ENTS-1:0] early_valid_r;
-  logic  [   ENTS-1:0] early_do_r;
-  mptr_t               early_ptr_r   [ENTS];
-  logic                dec_to_alloc;
-  logic                dec_early;
-  logic  [BUFFERS-1:0] dec_hit;
-  logic                alloc_known;
-  logic                alloc_do;
-  mptr_t               alloc_ptr;
+  logic [BUFFERS-1:0] dec_hit;
+  logic               alloc_known;
+  logic               alloc_do;
+  mptr_t              alloc_ptr;
+  logic               dec_idle;
 
-  assign dec_to_alloc = i_fwd_valid && act_alloc && req.fwd && (i_fwd_ent == req.ent);
-
-  always_comb begin
-    dec_hit = '0;
-    for (int b = 0; b < BUFFERS; b++) begin
-      dec_hit[b] = i_fwd_valid && buf_wait_r[b] && (buf_ent[b] == i_fwd_ent);
-    end
-  end
-
-  assign dec_early = i_fwd_valid && !dec_to_alloc && (dec_hit == '0);
-
-  always_comb begin
-    alloc_known = early_valid_r[req.ent] || dec_to_alloc;
-    alloc_do    = dec_to_alloc ? i_fwd : early_do_r[req.ent];
-    alloc_ptr   = dec_to_alloc ? i_fwd_ptr : early_ptr_r[req.ent];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      early_valid_r <= '0;
-      early_do_r    <= '0;
-    end else begin
-      if (act_alloc && req.fwd) early_valid_r[req.ent] <= 1'b0;
-      if (dec_early) begin
-        early_valid_r[i_fwd_ent] <= 1'b1;
-        early_do_r[i_fwd_ent]    <= i_fwd;
-      end
-    end
-  end
-
-  // The pointer is written for every decision, because an entry has at most
-  // one decision in flight and its slot is unused unless the decision is
-  // early. This keeps the request decision off the enable.
-  always_ff @(posedge i_clk) begin
-    if (i_fwd_valid) early_ptr_r[i_fwd_ent] <= i_fwd_ptr;
-  end
+  fj_undo_dec #(
+      .BUFFERS(BUFFERS)
+  ) u_dec (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_fwd_valid  (i_fwd_valid),
+      .i_fwd_ent    (i_fwd_ent),
+      .i_fwd        (i_fwd),
+      .i_fwd_ptr    (i_fwd_ptr),
+      .i_alloc_valid(act_alloc && req.fwd),
+      .i_alloc_ent  (req.ent),
+      .o_alloc_known(alloc_known),
+      .o_alloc_do   (alloc_do),
+      .o_alloc_ptr  (alloc_ptr),
+      .i_buf_wait   (buf_wait_r),
+      .i_buf_ent    (buf_ent),
+      .o_buf_hit    (dec_hit),
+      .o_idle       (dec_idle)
+  );
 
   // ---------------------------------------------------------------------------
   // Old-line read
   // ---------------------------------------------------------------------------
-  logic               ar_valid_r;
-  mem_a_t             ar_r;
-  logic   [BUF_W-1:0] read_idx;
-  logic               ar_load;
+  // The read is issued at the filter miss. An allocated buffer takes the
+  // line of its entry, and an immediate release drops it.
+  logic   early_r_valid;
+  mem_r_t early_r;
+  logic   early_idle;
+  logic   discard_valid;
+  logic   discard_ready;
+  line_t  discard_line;
 
-  assign read_idx = read_p_r[BUF_W-1:0];
-  assign ar_load  = (read_p_r != alloc_p_r) && (!ar_valid_r || i_dram_ar_ready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
-    end else if (ar_load) begin
-      ar_valid_r <= 1'b1;
-    end else if (i_dram_ar_ready) begin
-      ar_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ar_load) begin
-      ar_r.addr <= {buf_line[read_idx], 6'd0};
-      ar_r.len  <= LINE_LEN;
-      ar_r.id   <= iid_t'(read_idx);
-    end
-  end
-
-  assign o_dram_ar_valid = ar_valid_r;
-  assign o_dram_ar       = ar_r;
+  fj_undo_early #(
+      .BUFFERS(BUFFERS)
+  ) u_early (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_miss_valid   (i_miss_valid),
+      .i_miss         (i_miss),
+      .i_line_free    (i_line_free),
+      .i_drop_valid   (i_drop_valid),
+      .i_drop_ent     (i_drop_ent),
+      .i_take_valid   (act_alloc),
+      .i_take_ent     (req.ent),
+      .i_take_buf     (alloc_idx),
+      .i_skip_valid   (act_imm),
+      .i_skip_ent     (req.ent),
+      .o_r_valid      (early_r_valid),
+      .o_r            (early_r),
+      .o_dram_ar_valid(o_dram_ar_valid),
+      .i_dram_ar_ready(i_dram_ar_ready),
+      .o_dram_ar      (o_dram_ar),
+      .i_dram_r_valid (i_dram_r_valid),
+      .i_dram_r       (i_dram_r),
+      .o_discard_valid(discard_valid),
+      .i_discard_ready(discard_ready),
+      .o_discard_line (discard_line),
+      .o_read_open    (o_read_open),
+      .o_idle         (early_idle)
+  );
 
   // ---------------------------------------------------------------------------
   // Read data and CRC
@@ -360,11 +337,11 @@ module fj_undo_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) r_valid_r <= 1'b0;
-    else r_valid_r <= i_dram_r_valid;
+    else r_valid_r <= early_r_valid;
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_dram_r_valid) r_r <= i_dram_r;
+    if (early_r_valid) r_r <= early_r;
   end
 
   assign r_idx     = r_r.id[BUF_W-1:0];
@@ -397,9 +374,7 @@ module fj_undo_wr
   beat_t                wr_data;
 
   assign write_idx = write_p_r[BUF_W-1:0];
-  assign trk_idx = trk_alloc_p_r[TRK_W-1:0];
   assign write_ready = !wr_busy_r && (write_p_r != alloc_p_r) && buf_rdone_r[write_idx];
-  assign trk_room = (trk_alloc_p_r - trk_free_p_r) != TRK_FULL;
   assign wr_skip = write_ready && trk_room && (buf_rerr_r[write_idx] || !buf_rec_r[write_idx]);
   assign wr_start    = write_ready && trk_room && !buf_rerr_r[write_idx] &&
       buf_rec_r[write_idx] && (!aw_valid_r || i_dram_aw_ready);
@@ -459,39 +434,20 @@ module fj_undo_wr
   // ---------------------------------------------------------------------------
   // Forward to MRAM
   // ---------------------------------------------------------------------------
-  logic  [BUF_W-1:0] fwd_idx;
-  logic              fwd_done;
-  // Read only by the select assertion
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  [      1:0] fwd_beat;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  [      1:0] fwd_beat_nxt;
-  logic  [BUF_W-1:0] fwd_idx_nxt;
-  logic              fwd_engine_idle;
-  logic  [BEATS-1:0] fwd_sel_r;
-  beat_t             fwd_rd_data;
+  logic [BUF_W-1:0] fwd_idx;
+  logic             fwd_done;
+  logic             fwd_engine_idle;
 
-  assign fwd_idx     = fwd_p_r[BUF_W-1:0];
-  assign fwd_idx_nxt = fwd_idx + BUF_W'(fwd_done);
+  assign fwd_idx = fwd_p_r[BUF_W-1:0];
 
-  // One-hot read select, loaded from the next buffer and beat, so that the
-  // multiplexer does not wait on a decode of the pointer
-  always_ff @(posedge i_clk) begin
-    fwd_sel_r <= BEATS'(1) << {fwd_idx_nxt, fwd_beat_nxt};
-  end
-
-  always_comb begin
-    fwd_rd_data = '0;
-    for (int e = 0; e < BEATS; e++) begin
-      if (fwd_sel_r[e]) fwd_rd_data |= buf_data[e];
-    end
-  end
-
-  fj_undo_fwd u_fwd (
+  fj_undo_fwd #(
+      .BUFFERS(BUFFERS)
+  ) u_fwd (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (i_cfg),
       .i_head_valid   ((fwd_p_r != alloc_p_r) && buf_rdone_r[fwd_idx]),
+      .i_head_idx     (fwd_idx),
       .i_head_wait    (buf_wait_r[fwd_idx]),
       .i_head_do      (buf_do_r[fwd_idx]),
       .i_head_rerr    (buf_rerr_r[fwd_idx]),
@@ -499,9 +455,7 @@ module fj_undo_wr
       .i_head_ptr     (buf_fwd_ptr[fwd_idx]),
       .i_head_crc     (buf_fwd_crc[fwd_idx]),
       .o_head_done    (fwd_done),
-      .o_rd_beat      (fwd_beat),
-      .o_rd_beat_nxt  (fwd_beat_nxt),
-      .i_rd_data      (fwd_rd_data),
+      .i_buf_data     (buf_data),
       .o_mram_aw_valid(o_mram_aw_valid),
       .i_mram_aw_ready(i_mram_aw_ready),
       .o_mram_aw      (o_mram_aw),
@@ -520,7 +474,7 @@ module fj_undo_wr
 
   // Every decided forward has its MRAM responses
   assign o_fwd_idle = fwd_engine_idle && (buf_do_r == '0) && (buf_wait_r == '0) &&
-      (early_valid_r == '0);
+      dec_idle;
 
   // ---------------------------------------------------------------------------
   // Buffer pointers and storage
@@ -532,7 +486,6 @@ module fj_undo_wr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_p_r   <= '0;
-      read_p_r    <= '0;
       write_p_r   <= '0;
       fwd_p_r     <= '0;
       free_p_r    <= '0;
@@ -543,7 +496,6 @@ module fj_undo_wr
       buf_do_r    <= '0;
     end else begin
       if (act_alloc) alloc_p_r <= alloc_p_r + 1'b1;
-      if (ar_load) read_p_r <= read_p_r + 1'b1;
       if (wr_skip || (w_load && wr_beat_r == REC_LAST_BEAT)) write_p_r <= write_p_r + 1'b1;
       if (fwd_done) fwd_p_r <= fwd_p_r + 1'b1;
       if (buf_free) free_p_r <= free_p_r + 1'b1;
@@ -597,138 +549,80 @@ module fj_undo_wr
   // ---------------------------------------------------------------------------
   // Write trackers and release
   // ---------------------------------------------------------------------------
-  logic               b_valid_r;
-  mem_b_t             b_r;
-  logic   [TRK_W-1:0] b_idx;
-  logic               b_err;
-  logic               write_fail;
-  logic   [TRK_W-1:0] pick_idx;
-  logic   [TRK_W-1:0] trk_head;
-  logic               rel_valid_r;
-  ent_t               rel_ent_r;
-  logic               cnt_record_r;
+  logic write_fail;
+  pa_t  write_fail_addr;
+  logic trk_idle;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) b_valid_r <= 1'b0;
-    else b_valid_r <= i_dram_b_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_dram_b_valid) b_r <= i_dram_b;
-  end
-
-  assign b_idx      = b_r.id[TRK_W-1:0];
-  assign b_err      = (b_r.resp != AXI_OKAY) && (b_r.resp != AXI_EXOKAY);
-  assign write_fail = b_valid_r && b_err;
-  assign trk_head   = trk_free_p_r[TRK_W-1:0];
-
-  // A write is released only once its forward decision is in, so that its
-  // entry cannot be reused while a decision for it is still on the way
-  logic [TRACKERS-1:0] trk_ready;
-
-  always_comb begin
-    for (int i = 0; i < TRACKERS; i++) begin
-      trk_ready[i] = trk_pend_r[i] && !buf_wait_r[trk_buf[i]];
-    end
-    pick_idx = '0;
-    for (int i = TRACKERS - 1; i >= 0; i--) begin
-      if (trk_ready[i]) pick_idx = TRK_W'(i);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      trk_alloc_p_r <= '0;
-      trk_free_p_r  <= '0;
-      trk_record_r  <= '0;
-      trk_ok_r      <= '0;
-      trk_pend_r    <= '0;
-      trk_done_r    <= '0;
-      rel_valid_r   <= 1'b0;
-      rel_ent_r     <= '0;
-      cnt_record_r  <= 1'b0;
-    end else begin
-      // Allocate
-      if (wr_start || wr_skip) begin
-        trk_alloc_p_r         <= trk_alloc_p_r + 1'b1;
-        trk_record_r[trk_idx] <= wr_start;
-        trk_ok_r[trk_idx]     <= 1'b0;
-        trk_pend_r[trk_idx]   <= wr_skip;
-        trk_done_r[trk_idx]   <= 1'b0;
-      end
-
-      // Response
-      if (b_valid_r) begin
-        trk_pend_r[b_idx] <= 1'b1;
-        trk_ok_r[b_idx]   <= !b_err;
-      end
-
-      // Release, trackers ahead of immediate releases
-      rel_valid_r  <= rel_any || act_imm;
-      cnt_record_r <= rel_any && trk_record_r[pick_idx] && trk_ok_r[pick_idx];
-      if (rel_any) begin
-        rel_ent_r            <= trk_ent[pick_idx];
-        trk_pend_r[pick_idx] <= 1'b0;
-        trk_done_r[pick_idx] <= 1'b1;
-      end else if (act_imm) begin
-        rel_ent_r <= req.ent;
-      end
-
-      // Retire in order
-      if (trk_alloc_p_r != trk_free_p_r && trk_done_r[trk_head]) begin
-        trk_free_p_r <= trk_free_p_r + 1'b1;
-      end
-    end
-  end
-
-  // As for the buffers, the next tracker is written while it is free
-  always_ff @(posedge i_clk) begin
-    if (trk_room) begin
-      trk_ent[trk_idx]  <= buf_ent[write_idx];
-      trk_addr[trk_idx] <= buf_addr[write_idx];
-      trk_buf[trk_idx]  <= write_idx;
-    end
-  end
-
-  assign rel_any = (trk_ready != '0);
-
-  assign o_rel_valid  = rel_valid_r;
-  assign o_rel_ent    = rel_ent_r;
-  assign o_cnt_record = cnt_record_r;
+  fj_undo_trk #(
+      .BUFFERS (BUFFERS),
+      .TRACKERS(TRACKERS)
+  ) u_trk (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_room        (trk_room),
+      .o_alloc_idx   (trk_idx),
+      .i_alloc_record(wr_start),
+      .i_alloc_skip  (wr_skip),
+      .i_head_ent    (buf_ent[write_idx]),
+      .i_head_addr   (buf_addr[write_idx]),
+      .i_head_buf    (write_idx),
+      .i_buf_wait    (buf_wait_r),
+      .i_imm_valid   (act_imm),
+      .i_imm_ent     (req.ent),
+      .o_rel_busy    (rel_any),
+      .i_dram_b_valid(i_dram_b_valid),
+      .i_dram_b      (i_dram_b),
+      .o_write_fail  (write_fail),
+      .o_fail_addr   (write_fail_addr),
+      .o_rel_valid   (o_rel_valid),
+      .o_rel_ent     (o_rel_ent),
+      .o_cnt_record  (o_cnt_record),
+      .o_idle        (trk_idle)
+  );
 
   // ---------------------------------------------------------------------------
   // Aborts
   // ---------------------------------------------------------------------------
   logic        abort_r;
+  logic        discard_r;
   undo_abort_e abort_cause_r;
   pa_t         abort_addr_r;
 
   assign abort_fire = ((read_fail && buf_rec_r[r_idx]) || write_fail || act_overflow) &&
       cur_seg.valid && !cur_seg.aborted;
 
+  // An error on discarded data is only reported, in a cycle with no abort
+  assign discard_ready = !abort_fire;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       abort_r       <= 1'b0;
+      discard_r     <= 1'b0;
       abort_cause_r <= UABORT_READ;
       abort_addr_r  <= '0;
     end else begin
-      abort_r <= abort_fire && !i_start;
+      abort_r   <= abort_fire && !i_start;
+      discard_r <= discard_valid && discard_ready;
       if (abort_fire) begin
         if (read_fail) begin
           abort_cause_r <= UABORT_READ;
           abort_addr_r  <= {buf_line[r_idx], 6'd0};
         end else if (write_fail) begin
           abort_cause_r <= UABORT_WRITE;
-          abort_addr_r  <= trk_addr[b_idx];
+          abort_addr_r  <= write_fail_addr;
         end else begin
           abort_cause_r <= UABORT_OVERFLOW;
           abort_addr_r  <= rec_addr;
         end
+      end else if (discard_valid) begin
+        abort_cause_r <= UABORT_DISCARD;
+        abort_addr_r  <= {discard_line, 6'd0};
       end
     end
   end
 
-  assign o_abort       = abort_r;
+  assign o_abort         = abort_r;
+  assign o_discard_error = discard_r;
   assign o_abort_cause = abort_cause_r;
   assign o_abort_addr  = abort_addr_r;
 
@@ -742,7 +636,7 @@ module fj_undo_wr
       idle_r <= 1'b0;
     end else begin
       idle_r <= !req_valid && !(i_log_valid && o_log_ready) && (alloc_p_r == free_p_r) &&
-          (trk_alloc_p_r == trk_free_p_r) && fwd_engine_idle && !rel_valid_r;
+          trk_idle && early_idle && fwd_engine_idle;
     end
   end
 
@@ -770,7 +664,7 @@ module fj_undo_wr
     end else begin
       if (o_rel_valid) ent_open_r[o_rel_ent] <= 1'b0;
       if (log_accept) ent_open_r[i_log.ent] <= 1'b1;
-      if (ar_load) buf_reading_r[read_idx] <= 1'b1;
+      if (act_alloc) buf_reading_r[alloc_idx] <= 1'b1;
       if (r_last) buf_reading_r[r_idx] <= 1'b0;
     end
   end
@@ -801,13 +695,6 @@ module fj_undo_wr
   )))
   else $error("fj_undo_wr: DRAM W changed while stalled");
 
-  a_dram_ar_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_dram_ar_valid && !i_dram_ar_ready) |=> (o_dram_ar_valid && $stable(
-      o_dram_ar
-  )))
-  else $error("fj_undo_wr: DRAM AR changed while stalled");
-
 
   a_record_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -831,17 +718,6 @@ module fj_undo_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       r_valid_r |-> (r_r.last == (r_beat == LINE_LAST_BEAT)))
   else $error("fj_undo_wr: read burst length mismatch");
-
-  a_b_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b_valid_r |-> ((trk_alloc_p_r != trk_free_p_r) && trk_record_r[b_idx] &&
-      !trk_pend_r[b_idx] && !trk_done_r[b_idx]))
-  else $error("fj_undo_wr: write response for an idle tracker");
-
-  a_fwd_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fwd_sel_r == (BEATS'(1) << {fwd_idx, fwd_beat}))
-  else $error("fj_undo_wr: forward read select out of step");
 
   a_truncate_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -242,6 +242,8 @@ module fj_cpr_top
   ring_pos_t wr_pos;
   seq_t next_seq;
   logic undo_abort;
+  logic undo_discard_error;
+  logic [WR_ENTRIES+HINT_ENTRIES-1:0] undo_read_open;
   fj_undo_wr_pkg::undo_abort_e undo_abort_cause;
   pa_t undo_abort_addr;
   logic undo_aborted;
@@ -556,6 +558,7 @@ module fj_cpr_top
       .i_rel_trie_ent    (rel_trie_ent),
       .i_rel_undo_valid  (rel_undo_valid),
       .i_rel_undo_ent    (rel_undo_ent),
+      .i_read_open       (undo_read_open),
       .o_dram_aw_valid   (d_aw_valid[DSRC_L2]),
       .i_dram_aw_ready   (d_aw_ready[DSRC_L2]),
       .o_dram_aw         (d_aw[DSRC_L2]),
@@ -679,9 +682,12 @@ module fj_cpr_top
   // ===========================================================================
   // Undo-log writer
   // ===========================================================================
-  // A log request waits until every older write on its line has its DRAM B
-  // response, so the old-line read sees the newest data. Older entries never
-  // wait for younger ones, so holding the stream here cannot deadlock.
+  // The writer sees every miss the trie takes and reads the old line once
+  // every older write on the line has its DRAM B response. A log request
+  // waits for the same condition, because records leave in ring order and a
+  // buffer taken ahead of an older write on its line would wait for that
+  // write's record. Older entries never wait for younger ones, so holding the
+  // stream here cannot deadlock.
   assign log_free       = (log_req.kind == DEC_MARK) || line_free[log_req.ent];
   assign log_valid_free = log_valid && log_free;
 
@@ -701,6 +707,12 @@ module fj_cpr_top
       .i_enable        (enable),
       .i_start         (unit_start),
       .i_start_epoch   (start_epoch),
+      .i_miss_valid    (miss_valid && miss_ready),
+      .i_miss          (miss),
+      .i_line_free     (line_free),
+      .i_drop_valid    (rel_trie_valid),
+      .i_drop_ent      (rel_trie_ent),
+      .o_read_open     (undo_read_open),
       .i_log_valid     (log_valid_free),
       .o_log_ready     (log_ready),
       .i_log           (log_req),
@@ -744,6 +756,7 @@ module fj_cpr_top
       .i_truncate_depth(truncate_depth),
       .i_seg_abort     (trie_lost),
       .o_abort         (undo_abort),
+      .o_discard_error (undo_discard_error),
       .o_abort_cause   (undo_abort_cause),
       .o_abort_addr    (undo_abort_addr),
       .o_aborted       (undo_aborted),
@@ -1382,10 +1395,11 @@ module fj_cpr_top
     ev_valid[0] = recov_ev_valid;
     ev[0]       = recov_ev;
 
-    ev_valid[1] = undo_abort;
+    ev_valid[1] = undo_abort || undo_discard_error;
     if (undo_abort_cause == fj_undo_wr_pkg::UABORT_OVERFLOW) ev[1].code = EV_RING_OVERFLOW;
     else ev[1].code = EV_UNDO_AXI_ERR;
-    ev[1].detail = {15'd0, undo_abort_cause == fj_undo_wr_pkg::UABORT_WRITE};
+    ev[1].detail = {14'd0, undo_abort_cause == fj_undo_wr_pkg::UABORT_DISCARD,
+                    undo_abort_cause == fj_undo_wr_pkg::UABORT_WRITE};
     ev[1].gin    = epoch.gin;
     ev[1].addr   = undo_abort_addr;
 

@@ -80,6 +80,9 @@ module tb_icpt;
   logic     mark_pend;
   logic     rel_valid[3];
   ent_t     rel_ent  [3];
+  logic [19:0] read_open = '0;
+  int          open_until[20];
+  int          open_checks = 0;  // trie releases given an open read
   logic dram_aw_valid, dram_aw_ready;
   mem_a_t dram_aw;
   logic dram_w_valid, dram_w_ready;
@@ -152,6 +155,7 @@ module tb_icpt;
       .i_rel_trie_ent    (rel_ent[1]),
       .i_rel_undo_valid  (rel_valid[2]),
       .i_rel_undo_ent    (rel_ent[2]),
+      .i_read_open       (read_open),
       .o_dram_aw_valid   (dram_aw_valid),
       .i_dram_aw_ready   (dram_aw_ready),
       .o_dram_aw         (dram_aw),
@@ -525,6 +529,11 @@ module tb_icpt;
         end
       end
 
+      // A write released by the trie waits for its own old-line read
+      if (dram_aw_valid && dram_aw.id < 16) begin
+        if (read_open[dram_aw.id]) fail($sformatf("entry %0d reached DRAM with its read open", dram_aw.id));
+      end
+
       // DRAM AW: only released writes whose older entries are gone
       if (dram_aw_valid && dram_aw_ready) begin
         int line, h;
@@ -871,15 +880,22 @@ module tb_icpt;
         end
       end
 
-      // Releases
+      // Releases. A trie release leaves the entry's old-line read open for
+      // a random time, as when the writer read the line before the trie
+      // found it logged.
       for (int p = 0; p < 3; p++) begin
         rel_valid[p] = 0;
         if (relq_head[p] != relq_tail[p] && relq_due[p][relq_head[p]%256] <= cyc) begin
           rel_valid[p] = 1;
           rel_ent[p]   = 5'(relq_ent[p][relq_head[p]%256]);
           relq_head[p]++;
+          if (p == 1 && mode == MODE_RANDOM && ($urandom % 2) == 0) begin
+            open_until[rel_ent[p]] = cyc + 1 + int'($urandom % 48);
+            open_checks++;
+          end
         end
       end
+      for (int e = 0; e < 20; e++) read_open[e] = (cyc < open_until[e]);
 
       // Interval advance, the epoch changes after the advance cycle. Like the
       // scheduler, no advance is made while the previous mark is pending.
@@ -955,6 +971,7 @@ module tb_icpt;
       rel_ent[p]   = 0;
     end
     for (int c = 0; c < 8; c++) claim_state[c] = 0;
+    for (int e = 0; e < 20; e++) open_until[e] = 0;
     for (int k = 0; k < 4; k++) begin
       hint_live[k] = 0;
       hint_rel[k]  = 0;
@@ -1105,6 +1122,7 @@ module tb_icpt;
     end
     if (cnt_write_seen != cnt_write_exp) fail("write counter pulses do not match protected writes");
     if (ecc_uncorr_seen == 0) fail("no uncorrectable ECC event seen");
+    if (open_checks == 0) fail("no trie release was given an open read");
 
     $display(
         "writes %0d (illegal %0d), reads %0d (illegal %0d), hints decided %0d, claims granted %0d, marks %0d",

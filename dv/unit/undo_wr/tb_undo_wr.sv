@@ -157,6 +157,12 @@ module tb_undo_wr;
   logic              idle;
   logic              cnt_record;
   logic              cnt_fwd;
+  logic              miss_valid;
+  dec_req_t          miss;
+  logic        [19:0] line_free;
+  logic              drop_valid;
+  ent_t              drop_ent;
+  logic              discard_error;
   logic              dec_valid;
   ent_t              dec_ent;
   logic              dec_do;
@@ -169,6 +175,11 @@ module tb_undo_wr;
       .i_enable        (enable),
       .i_start         (start),
       .i_start_epoch   (start_epoch),
+      .i_miss_valid    (miss_valid),
+      .i_miss          (miss),
+      .i_line_free     (line_free),
+      .i_drop_valid    (drop_valid),
+      .i_drop_ent      (drop_ent),
       .i_log_valid     (log_valid),
       .o_log_ready     (log_ready),
       .i_log           (log_req),
@@ -212,6 +223,7 @@ module tb_undo_wr;
       .i_truncate_depth(trunc_depth),
       .i_seg_abort     (seg_abort),
       .o_abort         (abort),
+      .o_discard_error (discard_error),
       .o_abort_cause   (abort_cause),
       .o_abort_addr    (abort_addr),
       .o_aborted       (aborted),
@@ -279,6 +291,21 @@ module tb_undo_wr;
   int          mram_out;
   int          next_fwd_ptr;
 
+  // Misses by entry, oldest first: line, first cycle its line is free, and
+  // whether its read has been seen
+  line_t       mq_line         [32][4];
+  int          mq_free         [32][4];
+  int          mq_head         [32];
+  int          mq_tail         [32];
+  int          lf_at           [32];
+  int          reads_seen      [32];
+
+  // Errors on discarded reads
+  int          exp_discards;
+  pa_t         exp_disc_addr   [64];
+  int          got_discards;
+  pa_t         got_disc_addr   [64];
+
   // Fault injection
   line_t       err_read_line;
   logic        err_read_on;
@@ -312,6 +339,8 @@ module tb_undo_wr;
 
   always @(posedge clk) begin
     int pick;
+    int t;
+    int id;
     if (!rst_n) begin
       for (int i = 0; i < MAX_RD; i++) rq_used[i] <= 1'b0;
       rd_active     <= 1'b0;
@@ -323,11 +352,30 @@ module tb_undo_wr;
         for (int i = 0; i < MAX_RD; i++) if (!rq_used[i] && pick < 0) pick = i;
         if (pick < 0) fail("read model full");
         else begin
+          // Bursts of one ID return in order
+          t = cyc + LAT - 1 + (jitter ? int'(rnd() % 24) : 0);
+          for (int i = 0; i < MAX_RD; i++) begin
+            if (rq_used[i] && rq_id[i] == dram_ar.id && rq_time[i] >= t) t = rq_time[i] + 1;
+          end
           rq_used[pick] <= 1'b1;
           rq_addr[pick] <= dram_ar.addr;
           rq_id[pick]   <= dram_ar.id;
-          rq_time[pick] <= cyc + LAT - 1 + (jitter ? int'(rnd() % 24) : 0);
+          rq_time[pick] <= t;
           rq_err[pick]  <= err_read_on && (dram_ar.addr[35:6] == err_read_line);
+        end
+        id = int'(dram_ar.id);
+        if (id >= 20 || mq_head[id] == mq_tail[id]) begin
+          fail($sformatf("old-line read with ID %0d and no miss", id));
+        end else begin
+          if (dram_ar.addr[35:6] != mq_line[id][mq_head[id]%4]) begin
+            fail($sformatf("old-line read of entry %0d at %h, miss line %h", id, dram_ar.addr,
+                           mq_line[id][mq_head[id]%4]));
+          end
+          if (cyc <= mq_free[id][mq_head[id]%4]) begin
+            fail($sformatf("old-line read of entry %0d before its line was free", id));
+          end
+          mq_head[id] = mq_head[id] + 1;
+          reads_seen[id] = reads_seen[id] + 1;
         end
         if (dram_ar.len != 8'd3) fail("old-line read is not four beats");
         if (dram_ar.addr[5:0] != 6'd0) fail("old-line read not line aligned");
@@ -358,6 +406,11 @@ module tb_undo_wr;
         end
       end
     end
+  end
+
+  // Line hazards clear at a time the stimulus picks for each miss
+  always @(posedge clk) begin
+    for (int e = 0; e < 20; e++) line_free[e] <= (cyc >= lf_at[e]);
   end
 
   // ---------------------------------------------------------------------------
@@ -611,6 +664,12 @@ module tb_undo_wr;
         end
         got_aborts = got_aborts + 1;
       end
+      if (discard_error) begin
+        if (abort) fail("discard error in the cycle of an abort");
+        if (abort_cause != UABORT_DISCARD) fail("discard error with another cause");
+        if (got_discards < 64) got_disc_addr[got_discards] = abort_addr;
+        got_discards = got_discards + 1;
+      end
       if (dropped) got_drops = got_drops + 1;
       if (fwd_error) got_fwd_errors = got_fwd_errors + 1;
       if (cnt_record) got_cnt_records = got_cnt_records + 1;
@@ -662,6 +721,12 @@ module tb_undo_wr;
       exp_aborts = exp_aborts + 1;
     end
   endtask
+
+  // Whether the next request will get a record, with no change to the model
+  function automatic logic will_place();
+    if (!enable || !m_valid[0] || m_aborted[0]) return 1'b0;
+    return (m_seq + 1 - m_start[0] < ring_records);
+  endfunction
 
   // Returns 1 when the request gets a record
   task automatic model_record(input log_req_t r, output logic placed);
@@ -723,20 +788,109 @@ module tb_undo_wr;
     send(r);
   endtask
 
-  task automatic send_line(input line_t line, input logic use_fwd);
-    log_req_t r;
+  // The filter miss that starts the old-line read. Its line becomes free
+  // after a random hazard wait, or never if blocked.
+  task automatic issue_miss(input dec_kind_e kind, input int e, input line_t line,
+                            input logic blocked);
+    dec_req_t m;
+    m           = '0;
+    m.kind      = kind;
+    m.ent       = ent_t'(e);
+    m.line      = line;
+    m.epoch.gin = cur_gin;
+    if (blocked) begin
+      lf_at[e] = 32'h4000_0000;
+    end else begin
+      lf_at[e] = cyc + (jitter ? int'(rnd() % 24) : 0);
+      mq_line[e][mq_tail[e]%4] = line;
+      mq_free[e][mq_tail[e]%4] = lf_at[e];
+      mq_tail[e] = mq_tail[e] + 1;
+    end
+    log_valid  <= 1'b0;
+    miss_valid <= 1'b1;
+    miss       <= m;
+    @(posedge clk);
+    miss_valid <= 1'b0;
+  endtask
+
+  task automatic wait_read(input int e, input int seen);
+    int n;
+    n = 0;
+    while (reads_seen[e] == seen) begin
+      @(posedge clk);
+      n = n + 1;
+      if (n > 2000) begin
+        fail($sformatf("no old-line read for entry %0d", e));
+        return;
+      end
+    end
+  endtask
+
+  function automatic int free_entry(input logic hint);
     int e;
+    e = -1;
+    for (int k = 0; k < 16; k++) begin
+      int c;
+      c = hint ? 16 + (k % 4) : k;
+      if (!e_busy[c] && e < 0) e = c;
+    end
+    return e;
+  endfunction
+
+  task automatic expect_discard(input line_t line);
+    if (exp_discards < 64) exp_disc_addr[exp_discards] = {line, 6'd0};
+    exp_discards = exp_discards + 1;
+  endtask
+
+  // A miss that the trie answers as already logged, after the given delay.
+  // A blocked miss is released while its line is still busy, so it must
+  // never be read. Otherwise the release waits until the read has been
+  // issued, so that an injected read error must be reported.
+  task automatic send_drop(input line_t line, input int delay, input logic blocked);
+    dec_kind_e kind;
+    int e;
+    int seen;
     logic hint;
     hint = (rnd() % 5 == 0);
-    e = -1;
+    e = free_entry(hint);
     while (e < 0) begin
-      for (int k = 0; k < 16; k++) begin
-        int c;
-        c = hint ? 16 + (k % 4) : k;
-        if (!e_busy[c] && e < 0) e = c;
-      end
-      if (e < 0) gap();
+      gap();
+      e = free_entry(hint);
     end
+    seen = reads_seen[e];
+    e_busy[e] = 1'b1;
+    kind = DEC_WRITE;
+    if (hint) kind = DEC_HINT;
+    issue_miss(kind, e, line, blocked);
+    if (!blocked) wait_read(e, seen);
+    repeat (delay) @(posedge clk);
+    drop_valid <= 1'b1;
+    drop_ent   <= ent_t'(e);
+    @(posedge clk);
+    drop_valid <= 1'b0;
+    e_busy[e] = 1'b0;
+    if (!blocked && err_read_on && line == err_read_line) expect_discard(line);
+  endtask
+
+  task automatic send_line(input line_t line, input logic use_fwd);
+    dec_kind_e kind;
+    log_req_t r;
+    int e;
+    int seen;
+    logic hint;
+    logic placed;
+    hint = (rnd() % 5 == 0);
+    e = free_entry(hint);
+    while (e < 0) begin
+      gap();
+      e = free_entry(hint);
+    end
+    seen = reads_seen[e];
+    e_busy[e] = 1'b1;
+    kind = DEC_WRITE;
+    if (hint) kind = DEC_HINT;
+    issue_miss(kind, e, line, 1'b0);
+    if (jitter) repeat (rnd() % 4) @(posedge clk);
     r = '0;
     if (hint) r.kind = DEC_HINT;
     else r.kind = DEC_WRITE;
@@ -761,7 +915,13 @@ module tb_undo_wr;
         end
       end
     end
+    // A request released without a record drops its read. The read is let
+    // start first, so that the read model knows to expect it and an injected
+    // error is certain to be reported.
+    if ((err_read_on && line == err_read_line) || (!use_fwd && !will_place())) wait_read(e, seen);
     send(r);
+    placed = e_record[e];
+    if (!placed && !use_fwd && err_read_on && line == err_read_line) expect_discard(line);
   endtask
 
   function automatic line_t random_line();
@@ -867,6 +1027,13 @@ module tb_undo_wr;
     end
     if (got_drops != exp_drops)
       fail($sformatf("%s: %0d drops, expected %0d", tag, got_drops, exp_drops));
+    if (got_discards != exp_discards) begin
+      fail($sformatf("%s: %0d discard errors, expected %0d", tag, got_discards, exp_discards));
+    end else begin
+      for (int i = 0; i < exp_discards && i < 64; i++) begin
+        if (got_disc_addr[i] != exp_disc_addr[i]) fail($sformatf("%s: discard error %0d address", tag, i));
+      end
+    end
     if (got_fwd_errors != exp_fwd_errors) fail($sformatf("%s: forward errors", tag));
     if (released != requested_records()) begin
       fail($sformatf("%s: %0d releases for %0d requests", tag, released, requested_records()));
@@ -950,7 +1117,19 @@ module tb_undo_wr;
     rel_first       = 0;
     rel_last        = 0;
     ring_records    = 16 * RECORDS_PER_PAGE;
-    for (int i = 0; i < 32; i++) e_busy[i] = 1'b0;
+    for (int i = 0; i < 32; i++) begin
+      e_busy[i]     = 1'b0;
+      mq_head[i]    = 0;
+      mq_tail[i]    = 0;
+      lf_at[i]      = 0;
+      reads_seen[i] = 0;
+    end
+    exp_discards    = 0;
+    got_discards    = 0;
+    miss_valid      = 1'b0;
+    miss            = '0;
+    drop_valid      = 1'b0;
+    drop_ent        = '0;
     for (int i = 0; i < 256; i++) f_open[i] = 1'b0;
     for (int i = 0; i < SEQ_SLOTS; i++) begin
       x_placed[i] = 1'b0;
@@ -990,6 +1169,7 @@ module tb_undo_wr;
       for (int i = 0; i < n; i++) begin
         send_line(random_line(), rnd() % 4 == 0);
         if (rnd() % 3 == 0) gap();
+        if (rnd() % 6 == 0) send_drop(random_line(), int'(rnd() % 64), rnd() % 3 == 0);
       end
       mark();
       if (round % 3 == 2) check_state($sformatf("random round %0d", round));
@@ -1097,6 +1277,35 @@ module tb_undo_wr;
     mark();
     for (int i = 0; i < 10; i++) send_line(random_line(), 1'b0);
     check_state("after external abort");
+    check_written();
+
+    // Reads of lines the trie finds logged are dropped. An error on them is
+    // reported and aborts nothing, while an error on a line that is logged
+    // still aborts the interval.
+    $display("[10] early reads dropped on logged lines");
+    backpressure = 1'b1;
+    jitter = 1'b1;
+    err_read_on   = 1'b1;
+    err_read_line = LINE_BASE + 30'h4_1000;
+    for (int i = 0; i < 8; i++) begin
+      send_drop(err_read_line, int'(rnd() % 80), 1'b0);
+      send_line(random_line(), rnd() % 4 == 0);
+      send_drop(random_line(), int'(rnd() % 80), i % 2 == 0);
+      send_drop(err_read_line, 0, 1'b1);
+    end
+    check_state("errors on dropped reads");
+    if (aborted) fail("an error on dropped data aborted the interval");
+    if (exp_discards != 8) fail("dropped reads with errors were not all counted");
+    send_line(err_read_line, 1'b0);
+    check_state("error on a logged read");
+    if (!aborted) fail("an error on a logged read did not abort the interval");
+    send_line(err_read_line, 1'b0);
+    send_line(err_read_line, 1'b1);
+    check_state("error on a read released unlogged");
+    err_read_on = 1'b0;
+    mark();
+    for (int i = 0; i < 10; i++) send_line(random_line(), rnd() % 4 == 0);
+    check_state("after dropped reads");
     check_written();
 
     wait_idle();

@@ -147,6 +147,9 @@ reads the old line from DRAM and writes an undo record (section 5.1). The
 write is issued to DRAM only after that record's B response. The B response
 to the L2 follows the DRAM's B response. At most one record is written for a
 line in one interval, however many writes and hints that interval makes.
+The old line can be read before the engine knows whether the line was
+already logged in the interval. The data of such a read is then discarded,
+and the write is issued to DRAM only after that data has returned.
 
 Legal bursts have ``AWSIZE`` of 16 bytes and stay inside one 64-byte line:
 INCR of one to four beats, or WRAP of two or four beats with the usual AXI
@@ -814,7 +817,8 @@ The event codes are listed below.
      - Source = line, class
    * - 0x02
      - UNDO_AXI_ERR
-     - 0 old-line read, 1 record write; line address
+     - 0 old-line read, 1 record write, 2 old-line read whose data was
+       discarded; line address
    * - 0x03
      - RING_OVERFLOW
      - 
@@ -982,6 +986,10 @@ interrupt.
        start or earlier unavailable, a checkpoint is forced. Writes continue
        and are released unlogged. After a read error the record's position
        and sequence number stay unused. Event ``UNDO_AXI_ERR``
+   * - Error response on an old-line read whose data is discarded (the line
+       was already logged, or the write is released with no record)
+     - Nothing is aborted and no interrupt is raised. Event
+       ``UNDO_AXI_ERR`` with detail 2
    * - Ring overflow (the current interval alone fills the ring)
      - As above, event ``RING_OVERFLOW``
    * - Ring wrap into the oldest retained interval

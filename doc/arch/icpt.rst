@@ -49,8 +49,13 @@ decision ``{DEC_WRITE, entry, line, i_epoch}`` is presented in the AW
 handshake cycle. Entry numbers 0 to 15 are write table indices. Other legal
 writes count as released at once.
 
-A write is sent to DRAM once it is released and clear. The DRAM AW carries
-the entry index as its ID. An INCR burst is sent as received and its W beats
+A write is sent to DRAM once it is released and clear and its bit of
+``i_read_open`` is low. The undo-log writer raises that bit while an
+old-line read it issued for the entry is returning, which can outlast the
+release when the trie finds the line already logged. The write therefore
+never meets its own discarded read at the DRAM, and an entry is never reused
+with such a read open. ``o_line_free`` is the clear state alone. The DRAM AW
+carries the entry index as its ID. An INCR burst is sent as received and its W beats
 are streamed as they arrive from the L2. A WRAP burst is sent as a
 line-aligned INCR over the beats it covers, after all of its data is
 buffered. The entry leaves the CAM at its DRAM B and leaves the table when the
@@ -80,7 +85,7 @@ counts as older than a hint, claim or read accepted in the same cycle.
      - DRAM B
    * - Hint
      - Writes and hints on its line
-     - Release, once clear
+     - Release, once clear and its ``i_read_open`` bit is low
    * - Claim
      - Writes on its line
      - ``i_claim_drop_valid``

@@ -121,12 +121,19 @@ is ignored.
      - Taken by a record buffer, or dropped
 
 A read is issued from a pending slot whose ``i_line_free`` bit is high, by a
-round-robin choice among the 20 entries, one AR per cycle. A slot waits while
-a dropped read of the same entry is still returning, because both reads carry
-the same ID and AXI returns them in order. The entry can thus be given a new
-miss as soon as the trie has released it. Drops come from the trie
-(``i_drop_valid``) and from the writer itself, for a request released with no
-record and no forward (logging off, the segment aborted or overflow).
+round-robin choice among the 20 entries, one AR per cycle. Drops come from
+the trie (``i_drop_valid``) and from the writer itself, for a request
+released with no record and no forward (logging off, the segment aborted or
+overflow).
+
+A dropped read can still be returning when its entry is released, so the
+unit reports every entry with a read outstanding on ``o_read_open``. The
+interceptor holds the released write (or the retirement of a hint) until its
+bit falls, so a write never meets its own discarded read at the DRAM and an
+entry is not reused before its read has returned. The slot does not rely on
+this: a new miss may arrive while a dropped read of the same entry is still
+returning, and its read then waits for the last beat, because both reads
+carry the same ID and AXI returns them in order.
 
 The slots are one 80 x 128-bit RAM behind ``fj_ram_1r1w``, written by the
 DRAM beats and read by the buffer transfer. An uncorrectable ECC error on a
@@ -169,6 +176,10 @@ architecture document.
      - in
      - The trie released the entry with no log request, so its old line is
        dropped
+   * - ``o_read_open[20]``
+     - out
+     - By entry: an old-line read is issued and has not returned its last
+       beat
    * - ``i_log_valid``, ``o_log_ready``, ``i_log``
      - in, out, in
      - ``log_req_t`` stream. ``o_log_ready`` is registered. A request must
@@ -434,7 +445,7 @@ The measured record rate with back-to-back first writes, a fixed latency of
      - Cycles per record
    * - Verilator 5.052
      - 400
-     - 7.31
+     - 6.96
    * - Icarus Verilog 13
      - 400
-     - 7.29
+     - 6.94

@@ -20,13 +20,13 @@ module fj_undo_early
     input ent_t                i_drop_ent,
 
     // Writer side
-    input  logic             i_take_valid,
-    input  ent_t             i_take_ent,
-    input  logic [BUF_W-1:0] i_take_buf,
-    input  logic             i_skip_valid,
-    input  ent_t             i_skip_ent,
-    output logic             o_r_valid,
-    output mem_r_t           o_r,
+    input  logic               i_take_valid,
+    input  ent_t               i_take_ent,
+    input  logic   [BUF_W-1:0] i_take_buf,
+    input  logic               i_skip_valid,
+    input  ent_t               i_skip_ent,
+    output logic               o_r_valid,
+    output mem_r_t             o_r,
 
     // DRAM read client
     output logic   o_dram_ar_valid,
@@ -84,10 +84,10 @@ module fj_undo_early
   ent_vec_t             read_err_r;
   ent_vec_t             take_r;
   ent_vec_t             event_r;
-  line_t                line_r      [ENTS];
-  line_t                read_line_r [ENTS];
-  logic     [BUF_W-1:0] take_buf_r  [ENTS];
-  logic     [      1:0] beat_r      [ENTS];
+  line_t                line_r     [ENTS];
+  line_t                read_line_r[ENTS];
+  logic     [BUF_W-1:0] take_buf_r [ENTS];
+  logic     [      1:0] beat_r     [ENTS];
   logic                 init_done;
 
   ent_vec_t             miss_hit;
@@ -316,9 +316,9 @@ module fj_undo_early
     end
   end
 
-  assign o_read_open     = read_r;
+  assign o_read_open = read_r;
   assign o_discard_valid = event_r != '0;
-  assign o_discard_line  = read_line_r[index_of(event_pick)];
+  assign o_discard_line = read_line_r[index_of(event_pick)];
 
   assign o_idle = (pend_r == '0) && (read_r == '0) && (done_r == '0) && (take_r == '0) &&
       (event_r == '0) && !send_busy_r && !out_valid_r && !ar_valid_r;
@@ -369,8 +369,7 @@ module fj_undo_early
   else $error("fj_undo_early: DRAM AR changed while stalled");
 
   a_issue_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((issue_hit & ~i_line_free) == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((issue_hit & ~i_line_free) == '0))
   else $error("fj_undo_early: read issued before the older writes on its line finished");
 `endif
 

@@ -15,16 +15,16 @@ module fj_undo_fwd
     input cfg_t i_cfg,
 
     // Oldest buffer not yet forwarded
-    input  logic             i_head_valid,
-    input  logic [BUF_W-1:0] i_head_idx,
-    input  logic             i_head_wait,
-    input  logic             i_head_do,
-    input  logic             i_head_rerr,
-    input  line_t            i_head_line,
-    input  mptr_t            i_head_ptr,
-    input  crc_t             i_head_crc,
-    output logic             o_head_done,
-    input  beat_t            i_buf_data  [BEATS],
+    input  logic              i_head_valid,
+    input  logic  [BUF_W-1:0] i_head_idx,
+    input  logic              i_head_wait,
+    input  logic              i_head_do,
+    input  logic              i_head_rerr,
+    input  line_t             i_head_line,
+    input  mptr_t             i_head_ptr,
+    input  crc_t              i_head_crc,
+    output logic              o_head_done,
+    input  beat_t             i_buf_data  [BEATS],
 
     // MRAM client, writes only
     output logic   o_mram_aw_valid,
@@ -91,10 +91,10 @@ module fj_undo_fwd
   // ---------------------------------------------------------------------------
   // Buffer read select
   // ---------------------------------------------------------------------------
-  logic [      1:0] beat_nxt;
-  logic [BUF_W-1:0] idx_nxt;
-  logic [BEATS-1:0] sel_r;
-  beat_t            rd_data;
+  logic  [      1:0] beat_nxt;
+  logic  [BUF_W-1:0] idx_nxt;
+  logic  [BEATS-1:0] sel_r;
+  beat_t             rd_data;
 
   always_comb begin
     if (start) beat_nxt = '0;

@@ -46,17 +46,17 @@ module fj_undo_trk
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  ent_t                  trk_ent      [TRACKERS];
-  pa_t                   trk_addr     [TRACKERS];
-  logic [     BUF_W-1:0] trk_buf      [TRACKERS];
-  logic [  TRACKERS-1:0] trk_record_r;
-  logic [  TRACKERS-1:0] trk_ok_r;
-  logic [  TRACKERS-1:0] trk_pend_r;
-  logic [  TRACKERS-1:0] trk_done_r;
-  logic [    TPTR_W-1:0] alloc_p_r;
-  logic [    TPTR_W-1:0] free_p_r;
-  logic [     TRK_W-1:0] alloc_idx;
-  logic                  alloc;
+  ent_t                trk_ent      [TRACKERS];
+  pa_t                 trk_addr     [TRACKERS];
+  logic [   BUF_W-1:0] trk_buf      [TRACKERS];
+  logic [TRACKERS-1:0] trk_record_r;
+  logic [TRACKERS-1:0] trk_ok_r;
+  logic [TRACKERS-1:0] trk_pend_r;
+  logic [TRACKERS-1:0] trk_done_r;
+  logic [  TPTR_W-1:0] alloc_p_r;
+  logic [  TPTR_W-1:0] free_p_r;
+  logic [   TRK_W-1:0] alloc_idx;
+  logic                alloc;
 
   assign alloc_idx   = alloc_p_r[TRK_W-1:0];
   assign alloc       = i_alloc_record || i_alloc_skip;

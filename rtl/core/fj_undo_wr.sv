@@ -21,12 +21,12 @@ module fj_undo_wr
     input epoch_t i_start_epoch,
 
     // Filter misses, line hazards and trie releases
-    input logic                                 i_miss_valid,
-    input dec_req_t                             i_miss,
-    input logic     [WR_ENTRIES+HINT_ENTRIES-1:0] i_line_free,
-    input logic                                 i_drop_valid,
-    input ent_t                                 i_drop_ent,
-    output logic    [WR_ENTRIES+HINT_ENTRIES-1:0] o_read_open,
+    input  logic                                   i_miss_valid,
+    input  dec_req_t                               i_miss,
+    input  logic     [WR_ENTRIES+HINT_ENTRIES-1:0] i_line_free,
+    input  logic                                   i_drop_valid,
+    input  ent_t                                   i_drop_ent,
+    output logic     [WR_ENTRIES+HINT_ENTRIES-1:0] o_read_open,
 
     // Log requests and releases
     input  logic     i_log_valid,
@@ -133,16 +133,16 @@ module fj_undo_wr
   // State
   // ---------------------------------------------------------------------------
   // Record buffers, allocated and freed in ring order
-  line_t                     buf_line      [           BUFFERS];
-  gin_t                      buf_gin       [           BUFFERS];
-  seq_t                      buf_seq       [           BUFFERS];
-  ent_t                      buf_ent       [           BUFFERS];
-  mptr_t                     buf_fwd_ptr   [           BUFFERS];
-  pa_t                       buf_addr      [           BUFFERS];
-  crc_t                      buf_crc       [           BUFFERS];
-  crc_t                      buf_fwd_crc   [           BUFFERS];
-  beat_t                     buf_data      [BUFFERS*LINE_BEATS];
-  logic      [          1:0] buf_beat      [           BUFFERS];
+  line_t                     buf_line     [           BUFFERS];
+  gin_t                      buf_gin      [           BUFFERS];
+  seq_t                      buf_seq      [           BUFFERS];
+  ent_t                      buf_ent      [           BUFFERS];
+  mptr_t                     buf_fwd_ptr  [           BUFFERS];
+  pa_t                       buf_addr     [           BUFFERS];
+  crc_t                      buf_crc      [           BUFFERS];
+  crc_t                      buf_fwd_crc  [           BUFFERS];
+  beat_t                     buf_data     [BUFFERS*LINE_BEATS];
+  logic      [          1:0] buf_beat     [           BUFFERS];
   logic      [  BUFFERS-1:0] buf_rdone_r;
   logic      [  BUFFERS-1:0] buf_rerr_r;
   logic      [  BUFFERS-1:0] buf_rec_r;
@@ -256,11 +256,11 @@ module fj_undo_wr
   // ---------------------------------------------------------------------------
   // Forward decisions
   // ---------------------------------------------------------------------------
-  logic [BUFFERS-1:0] dec_hit;
-  logic               alloc_known;
-  logic               alloc_do;
-  mptr_t              alloc_ptr;
-  logic               dec_idle;
+  logic  [BUFFERS-1:0] dec_hit;
+  logic                alloc_known;
+  logic                alloc_do;
+  mptr_t               alloc_ptr;
+  logic                dec_idle;
 
   fj_undo_dec #(
       .BUFFERS(BUFFERS)
@@ -473,8 +473,7 @@ module fj_undo_wr
   assign o_mram_ar = '0;
 
   // Every decided forward has its MRAM responses
-  assign o_fwd_idle = fwd_engine_idle && (buf_do_r == '0) && (buf_wait_r == '0) &&
-      dec_idle;
+  assign o_fwd_idle = fwd_engine_idle && (buf_do_r == '0) && (buf_wait_r == '0) && dec_idle;
 
   // ---------------------------------------------------------------------------
   // Buffer pointers and storage
@@ -623,8 +622,8 @@ module fj_undo_wr
 
   assign o_abort         = abort_r;
   assign o_discard_error = discard_r;
-  assign o_abort_cause = abort_cause_r;
-  assign o_abort_addr  = abort_addr_r;
+  assign o_abort_cause   = abort_cause_r;
+  assign o_abort_addr    = abort_addr_r;
 
   // ---------------------------------------------------------------------------
   // Idle

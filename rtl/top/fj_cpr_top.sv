@@ -1398,8 +1398,8 @@ module fj_cpr_top
     ev_valid[1] = undo_abort || undo_discard_error;
     if (undo_abort_cause == fj_undo_wr_pkg::UABORT_OVERFLOW) ev[1].code = EV_RING_OVERFLOW;
     else ev[1].code = EV_UNDO_AXI_ERR;
-    ev[1].detail = {14'd0, undo_abort_cause == fj_undo_wr_pkg::UABORT_DISCARD,
-                    undo_abort_cause == fj_undo_wr_pkg::UABORT_WRITE};
+    ev[1].detail = {15'd0, undo_abort_cause == fj_undo_wr_pkg::UABORT_WRITE};
+    if (undo_discard_error) ev[1].detail = 16'd2;
     ev[1].gin    = epoch.gin;
     ev[1].addr   = undo_abort_addr;
 

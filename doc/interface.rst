@@ -988,8 +988,9 @@ interrupt.
        and sequence number stay unused. Event ``UNDO_AXI_ERR``
    * - Error response on an old-line read whose data is discarded (the line
        was already logged, or the write is released with no record)
-     - Nothing is aborted and no interrupt is raised. Event
-       ``UNDO_AXI_ERR`` with detail 2
+     - Nothing is aborted, no ring position or sequence number is used or
+       skipped, and no interrupt is raised. Event ``UNDO_AXI_ERR`` with
+       detail 2 and the line address
    * - Ring overflow (the current interval alone fills the ring)
      - As above, event ``RING_OVERFLOW``
    * - Ring wrap into the oldest retained interval

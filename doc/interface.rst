@@ -1518,8 +1518,12 @@ policy while ``CTRL.ENABLE`` is 0 is refused with ``ROLLBACK_REFUSED``
 ``NOT_BUILT`` and the REDO policy is refused with detail 4.
 
 The validate pass writes nothing. Both slots are read, and a superblock is
-taken further only when it is valid (10.3.4) and its regions equal the
-programmed regions. Its chain entries are then checked oldest first. An
+taken further only when it is valid (10.3.4), its levels and counts can
+occur under 10.13 and its regions equal the programmed regions. Levels and
+counts can occur when the levels do not rise from the oldest entry to the
+newest, there are at most two hour and two minute entries, a count that is
+not zero has an entry of its level, and a level with two entries has a
+count that is not zero. Its chain entries are then checked oldest first. An
 entry passes when every node reachable from its root has a header whose
 CRC matches and whose level, prefix and generation agree with its place in
 the trie and the entry (generation from the entry's first to its last), every
@@ -1544,6 +1548,10 @@ its tag again, and a failure there ends the restore with
 superblock holding the chosen prefix and the chosen superblock's free list,
 with the next sequence number, is written to the slot of the chosen
 superblock and then, with the sequence number after it, to the other slot.
+Its seconds count is the chosen superblock's when the prefix holds every
+minute entry of the chosen chain, and its minutes count when the prefix
+holds every hour entry. Otherwise the count is 0, because a remaining entry
+of that level is a previous one.
 ``RESTORE_DONE`` (detail: prefix length, address: chosen sequence number)
 is logged when the second write has completed. The build slots are then
 formatted, the undo ring and the filter are cleared, and a new redo

@@ -68,6 +68,7 @@ rtl/core/fj_consol_chk.sv
 rtl/core/fj_consol_wr.sv
 rtl/core/fj_consol.sv
 rtl/core/fj_restore_pkg.sv
+rtl/core/fj_restore_crc.sv
 rtl/core/fj_restore_sb.sv
 rtl/core/fj_restore_walk.sv
 rtl/core/fj_restore_leaf.sv

@@ -38,8 +38,11 @@ The engine is split into the modules below.
        area addresses
    * - ``fj_restore_line``
      - Line and tag reads, tag checks, DRAM writes of restored lines
+   * - ``fj_restore_crc``
+     - CRC-32C step over one beat, used by every CRC in the engine
    * - ``fj_restore_pkg``
-     - Sizes, IIDs, failure details, job and leaf types, arena addresses
+     - Sizes, IIDs, failure details, job and leaf types, arena addresses,
+       level counts
 
 A run checks one source: the base area of a superblock or one chain entry.
 The walk, leaf and line units form one pipeline, and the sequencer waits
@@ -157,6 +160,32 @@ apply index is below the length when the mark is set (zero otherwise), and
 every free-list position has a place below 15 and a ring line inside the
 ring. A valid slot is taken further only when its regions equal ``i_cfg``.
 
+The levels and the seconds and minutes counts of beat 4 must also describe
+a chain that the consolidator can write. The rules below are checked on the
+entries below the chain length. A chain of a build without the consolidator
+has only seconds and both counts zero, so it always passes them.
+
+.. list-table:: Level rules
+   :header-rows: 1
+
+   * - Rule
+     - Reason
+   * - Levels do not rise from the oldest entry to the newest
+     - Hours come first, then minutes, then seconds
+   * - At most two hour entries and two minute entries
+     - A previous and a current entry of each level
+   * - A nonzero seconds count needs a minute entry, and a nonzero minutes
+       count an hour entry
+     - A count belongs to the current entry of its level
+   * - Two minute entries need a nonzero seconds count, and two hour
+       entries a nonzero minutes count
+     - Of two entries the newer is the current one
+
+The CRC steps are instances of ``fj_restore_crc``, which takes the package
+masks with constant selects. The package function ``crc32c_beat`` gives the
+same logic, but Icarus rebuilds its 4 Kbit mask constant on every call,
+which made the unit test about ten times slower.
+
 Slot 0 is checked before slot 1. An entry of slot 1 that equals an entry
 already checked in slot 0, and a base area already checked for slot 0, take
 the earlier result, because MRAM does not change during a restore.
@@ -225,7 +254,11 @@ recovery point, is reported with ``RESTORE_OTHER``.
 
 The written superblocks hold the chosen prefix, the chosen free list, its
 base fields and regions. An apply mark is kept when its entry lies inside
-the prefix and cleared otherwise. The first takes sequence number S + 1 and
+the prefix and cleared otherwise. The seconds count is kept when the prefix
+holds every minute entry of the chosen chain, and the minutes count when it
+holds every hour entry. Otherwise the count is written as zero, because the
+entry that it belonged to has been dropped and a remaining entry of that
+level is a previous one. The first takes sequence number S + 1 and
 the second S + 2, where S is the highest sequence number of a valid slot, so
 a superblock of the other slot never ties with them.
 
@@ -287,12 +320,20 @@ The modules carry the concurrent assertions below under ``FJ_ASSERT``.
 
 The unit testbench (``dv/unit/restore``) builds its own images from the
 interface specification with a bytewise CRC: base areas, arena tries with
-node numbers taken in a random page order, pool lines, tags and both
-superblocks. The MRAM model has a random latency of 20 to 60 cycles, ready
+node numbers taken in a random page order, merged tries, pool lines, tags
+and both superblocks with their levels and counts. The MRAM model has a random latency of 20 to 60 cycles, ready
 at 70 % and interleaved bursts. The DRAM model completes bursts out of order
 and lands the data at the B response, so a missing barrier between sources
 shows as wrong data. The testbench computes the choice, the events, the
-expected DRAM contents and both new superblocks, and compares them.
+expected DRAM contents and both new superblocks, and compares them. Its
+own level rules decide which superblocks are valid.
+
+Verilator runs every case on nine protected pages in three regions, with six
+random cases after the directed ones. Icarus runs the directed cases, which
+are the rows of the table below other than throughput and the detection
+sweep, with seed 1 on four pages in the same three regions, two of them
+across a level-2 boundary, because it simulates only about 2,500 cycles a
+second here.
 
 .. list-table:: Cases
    :header-rows: 1
@@ -311,6 +352,18 @@ expected DRAM contents and both new superblocks, and compares them.
      - No base with the full trie corrupt, a corrupt base under both
    * - Apply mark
      - A mark kept and a mark dropped
+   * - Consolidated chain
+     - Two hours (one merged from two tries), two minutes and a second,
+       at p of 0, 2 and 4, with both counts checked in the new superblocks
+   * - Corrupt merged hour
+     - The older superblock holds a valid chain, the newer one a merged hour
+       with a corrupt node byte or header in place of its current hour and
+       its previous minute. The older chain, which ends later, is chosen and
+       the newer one is reported with its base-only recovery point
+   * - Level rules
+     - Each rule of section 3.1 broken once in the newer superblock, a
+       reserved bit above the counts, and a valid chain of a previous hour
+       and a previous minute with both counts zero
    * - Abandon
      - In the validate pass and in the apply pass, then a full restore
    * - Throughput

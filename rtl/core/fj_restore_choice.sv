@@ -184,6 +184,15 @@ module fj_restore_choice
     if (i_sb_valid[1] && (sb1.head.seq > last_seq)) last_seq = sb1.head.seq;
   end
 
+  // A count is kept while the newest entry of its level stays in the prefix
+  level_count_t chosen_levels;
+  logic         keep_minutes;
+  logic         keep_seconds;
+
+  assign chosen_levels = level_counts(chosen_chain, chosen.state.chain_len);
+  assign keep_minutes  = (sel_len[pick] >= chosen_levels.hours);
+  assign keep_seconds  = (sel_len[pick] >= (chosen_levels.hours + chosen_levels.minutes));
+
   always_comb begin
     new_chain = '0;
     for (int unsigned k = 0; k < CHAIN_MAX; k++) begin
@@ -204,6 +213,8 @@ module fj_restore_choice
     o_new_sb.state.base_gen   = chosen.state.base_gen;
     o_new_sb.state.chain_len  = sel_len[pick];
     o_new_sb.chain            = new_chain;
+    if (keep_seconds) o_new_sb.state.rsvd1[7:0] = chosen.state.rsvd1[7:0];
+    if (keep_minutes) o_new_sb.state.rsvd1[15:8] = chosen.state.rsvd1[15:8];
     // A mark on an entry that stays keeps the unfinished apply visible
     if (chosen.state.apply_mark && (chosen.state.apply_idx < sel_len[pick])) begin
       o_new_sb.state.apply_mark = 1'b1;
@@ -306,7 +317,8 @@ module fj_restore_choice
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{ev_count, chosen, other, sb0, sb1, vsb, state0, vstate, result_r.position};
+  assign unused_inputs = ^{ev_count, chosen, other, sb0, sb1, vsb, state0, vstate, result_r.position,
+      chosen_levels.seconds};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -160,6 +160,8 @@ module fj_restore_leaf
   node_hdr_t chk_hdr_r;
   logic      chk_err_r;
   crc_t      chk_crc_final;
+  crc_t      chk_crc_hdr;
+  crc_t      crc_next;
   logic      chk_in_region;
   logic      chk_ok;
   page_t     chk_page;
@@ -183,7 +185,7 @@ module fj_restore_leaf
           beat_r   <= '0;
         end else begin
           beat_r <= beat_r + 1'b1;
-          crc_r  <= crc32c_beat(crc_r, i_r.data);
+          crc_r  <= crc_next;
           if (resp_bad(i_r.resp)) err_r <= 1'b1;
           if (beat_r == LAST_SECTOR) begin
             hdr_in_r   <= 1'b0;
@@ -198,7 +200,7 @@ module fj_restore_leaf
     if (i_r_valid && !hdr_in_r) hdr_r <= node_hdr_t'(i_r.data);
     if (body_last) begin
       chk_buf_r <= recv_ptr_r;
-      chk_crc_r <= crc32c_beat(crc_r, i_r.data);
+      chk_crc_r <= crc_next;
       chk_hdr_r <= hdr_r;
       chk_err_r <= err_r || resp_bad(i_r.resp);
     end
@@ -207,7 +209,20 @@ module fj_restore_leaf
   // A leaf outside every protected region is refused, so a restore never
   // writes DRAM outside the regions
   assign chk_page = bf_page_r[chk_buf_r];
-  assign chk_crc_final = crc32c_beat(chk_crc_r, {32'd0, chk_hdr_r[95:0]}) ^ CRC_XOROUT;
+
+  fj_restore_crc u_body_crc (
+      .i_crc (crc_r),
+      .i_data(i_r.data),
+      .o_crc (crc_next)
+  );
+
+  fj_restore_crc u_hdr_crc (
+      .i_crc (chk_crc_r),
+      .i_data({32'd0, chk_hdr_r[95:0]}),
+      .o_crc (chk_crc_hdr)
+  );
+
+  assign chk_crc_final = chk_crc_hdr ^ CRC_XOROUT;
 
   region_t [NUM_REGIONS-1:0] regions;
 

@@ -123,6 +123,8 @@ module fj_restore_line
   mtag_t  r_mtag;
   crc_t   r_crc;
   crc_t   r_tag_crc;
+  crc_t   r_tag_step;
+  crc_t   r_data_crc;
   logic   r_tag_ok;
   logic   buf_wr_en;
 
@@ -130,7 +132,20 @@ module fj_restore_line
   assign r_tag = (sl_beats_r[r_slot] == 3'd4);
   assign r_mtag = mtag_t'(i_r.data);
   assign r_crc = sl_crc_r[r_slot];
-  assign r_tag_crc = crc32c_beat(r_crc, {32'd0, i_r.data[95:0]}) ^ CRC_XOROUT;
+
+  fj_restore_crc u_data_crc (
+      .i_crc (r_crc),
+      .i_data(i_r.data),
+      .o_crc (r_data_crc)
+  );
+
+  fj_restore_crc u_tag_crc (
+      .i_crc (r_crc),
+      .i_data({32'd0, i_r.data[95:0]}),
+      .o_crc (r_tag_step)
+  );
+
+  assign r_tag_crc = r_tag_step ^ CRC_XOROUT;
   assign r_tag_ok  = (r_tag_crc == r_mtag.crc) && (r_mtag.line == sl_line_r[r_slot]) &&
       (r_mtag.ptr == sl_ptr_r[r_slot]) && !sl_err_r[r_slot] && !resp_bad(
       i_r.resp
@@ -167,7 +182,7 @@ module fj_restore_line
       sl_ptr_r[alloc_ptr_r]  <= i_job.ptr;
       sl_crc_r[alloc_ptr_r]  <= CRC_INIT;
     end
-    if (buf_wr_en) sl_crc_r[r_slot] <= crc32c_beat(r_crc, i_r.data);
+    if (buf_wr_en) sl_crc_r[r_slot] <= r_data_crc;
   end
 
   // ---------------------------------------------------------------------------

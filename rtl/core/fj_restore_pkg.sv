@@ -59,6 +59,29 @@ package fj_restore_pkg;
     ma_t leaf_hdr_base;
   } arena_map_t;
 
+  // Entries of each consolidation level in a chain
+  typedef struct packed {
+    logic [2:0] hours;
+    logic [2:0] minutes;
+    logic [2:0] seconds;
+  } level_count_t;
+
+  function automatic level_count_t level_counts(chain_ent_t [CHAIN_MAX-1:0] chain,
+                                                logic [2:0] len);
+    level_count_t count;
+    count = '0;
+    for (int unsigned k = 0; k < CHAIN_MAX; k++) begin
+      if (3'(k) < len) begin
+        case (chain[k].level)
+          CKLVL_HOUR:   count.hours = count.hours + 1'b1;
+          CKLVL_MINUTE: count.minutes = count.minutes + 1'b1;
+          default:      count.seconds = count.seconds + 1'b1;
+        endcase
+      end
+    end
+    return count;
+  endfunction
+
   // Arena addresses of an entry
   function automatic arena_map_t arena_map(ma_t arena_base, logic [17:0] arena_pages,
                                            logic [23:0] int_nodes, logic [23:0] slot_pages,

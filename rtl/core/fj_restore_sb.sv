@@ -92,16 +92,29 @@ module fj_restore_sb
   sb_t             wsb_r;
   logic            wslot_r;
   crc_t            wcrc_r;
+  crc_t            w_crc_next;
   logic      [3:0] wbeat_r;
   beat_t           wcur;
 
   assign rslot = beat_r[4];
   assign r_clean = (beat_r[3:0] == LAST_BEAT) ? {32'd0, i_r.data[95:0]} : i_r.data;
-  assign r_crc_next = crc32c_beat((beat_r[3:0] == '0) ? CRC_INIT : rcrc_r, r_clean);
+
+  fj_restore_crc u_read_crc (
+      .i_crc ((beat_r[3:0] == '0) ? CRC_INIT : rcrc_r),
+      .i_data(r_clean),
+      .o_crc (r_crc_next)
+  );
+
+  fj_restore_crc u_write_crc (
+      .i_crc ((wbeat_r == '0) ? CRC_INIT : wcrc_r),
+      .i_data(wcur),
+      .o_crc (w_crc_next)
+  );
   assign wcur = wsb_r[wbeat_r*DATA_W+:DATA_W];
 
   // Reserved bits zero, chain entries below the length and only those,
-  // node counts inside a build slot, free-list positions inside the ring
+  // node counts inside a build slot, free-list positions inside the ring,
+  // consolidation levels and their counts
   logic [1:0] fields_ok;
   logic [1:0] head_ok;
   logic [1:0] regions_ok;
@@ -109,17 +122,41 @@ module fj_restore_sb
   for (genvar s = 0; s < 2; s++) begin : g_fields
     sb_t                        img;
     chain_ent_t [CHAIN_MAX-1:0] chain;
+    level_count_t               levels;
+    logic       [          7:0] seconds;
+    logic       [          7:0] minutes;
+    logic                       order_ok;
+    logic                       levels_ok;
 
-    assign img   = img_r[s];
-    assign chain = img.chain;
+    assign img     = img_r[s];
+    assign chain   = img.chain;
+    assign levels  = level_counts(chain, img.state.chain_len);
+    // Beat 4 bits 39:32 and 47:40
+    assign seconds = img.state.rsvd1[7:0];
+    assign minutes = img.state.rsvd1[15:8];
+
+    // Hours, then minutes, then seconds
+    always_comb begin
+      order_ok = 1'b1;
+      for (int unsigned k = 1; k < CHAIN_MAX; k++) begin
+        if (3'(k) < img.state.chain_len) order_ok = order_ok && (chain[k].level <= chain[k-1].level);
+      end
+    end
+
+    // At most two hours and two minutes. A count is set exactly when its
+    // level has a current entry, which is the newer of two entries, or a
+    // single entry that has not yet been closed.
+    assign levels_ok = order_ok && (levels.hours <= 3'd2) && (levels.minutes <= 3'd2) &&
+        ((seconds == '0) || (levels.minutes != '0)) && ((levels.minutes != 3'd2) || (seconds != '0)) &&
+        ((minutes == '0) || (levels.hours != '0)) && ((levels.hours != 3'd2) || (minutes != '0));
 
     assign head_ok[s]    = (img.head.magic == SB_MAGIC) && (img.head.version == SB_VERSION);
     assign regions_ok[s] = ({img.region_hi, img.region_lo} == i_cfg.region);
 
     always_comb begin
       fields_ok[s] = (img.head.rsvd == '0) && (img.free.rsvd == '0) && (img.rsvd_r01 == '0) &&
-          (img.rsvd_r23 == '0) && (img.state.rsvd0 == '0) && (img.state.rsvd1 == '0) &&
-          (img.rsvd == '0) && (img.state.chain_len <= 3'(CHAIN_MAX)) &&
+          (img.rsvd_r23 == '0) && (img.state.rsvd0 == '0) && (img.state.rsvd1[95:16] == '0) &&
+          levels_ok && (img.rsvd == '0) && (img.state.chain_len <= 3'(CHAIN_MAX)) &&
           (img.state.apply_mark ? (img.state.apply_idx < img.state.chain_len) :
                                   (img.state.apply_idx == '0)) &&
           fpos_ok(img.free.head[30:0], ring_lines) && fpos_ok(img.free.tail[30:0], ring_lines) &&
@@ -233,12 +270,12 @@ module fj_restore_sb
       wsb_r.crc <= '0;
       wslot_r   <= i_write_slot;
     end else if (state_r == S_CRC && wbeat_r == LAST_BEAT) begin
-      wsb_r.crc <= crc32c_beat(wcrc_r, wcur) ^ CRC_XOROUT;
+      wsb_r.crc <= w_crc_next ^ CRC_XOROUT;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == S_CRC) wcrc_r <= crc32c_beat((wbeat_r == '0) ? CRC_INIT : wcrc_r, wcur);
+    if (state_r == S_CRC) wcrc_r <= w_crc_next;
   end
 
   assign o_written = wsb_r;
@@ -276,7 +313,7 @@ module fj_restore_sb
   logic unused_inputs;
 
   assign unused_inputs = ^{i_cfg, i_b.id, i_r.id, i_r.last, img_r, g_fields[0].img.crc,
-      g_fields[1].img.crc};
+      g_fields[1].img.crc, g_fields[0].levels.seconds, g_fields[1].levels.seconds};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -135,12 +135,27 @@ module fj_restore_walk
   logic            ld_complete;
   logic            ld_ok;
   crc_t            ld_crc_final;
+  crc_t            ld_crc_hdr;
+  crc_t            ld_crc_next;
   logic      [1:0] ld_level_code;
   logic            r_bad_resp;
 
   assign r_bad_resp   = (i_r.resp == AXI_SLVERR) || (i_r.resp == AXI_DECERR);
   assign ld_complete  = ld_hdr_in_r && (ld_beats_r == 7'(INT_SECTORS));
-  assign ld_crc_final = crc32c_beat(ld_crc_r, {32'd0, ld_hdr_r[95:0]}) ^ CRC_XOROUT;
+
+  fj_restore_crc u_body_crc (
+      .i_crc (ld_crc_r),
+      .i_data(i_r.data),
+      .o_crc (ld_crc_next)
+  );
+
+  fj_restore_crc u_hdr_crc (
+      .i_crc (ld_crc_r),
+      .i_data({32'd0, ld_hdr_r[95:0]}),
+      .o_crc (ld_crc_hdr)
+  );
+
+  assign ld_crc_final = ld_crc_hdr ^ CRC_XOROUT;
 
   always_comb begin
     case (ld_lv_r)
@@ -310,7 +325,7 @@ module fj_restore_walk
           ld_hdr_in_r <= 1'b1;
         end else begin
           ld_beats_r <= ld_beats_r + 1'b1;
-          ld_crc_r   <= crc32c_beat(ld_crc_r, i_r.data);
+          ld_crc_r   <= ld_crc_next;
         end
       end
     end

@@ -13,6 +13,7 @@ src=(
   "$root/rtl/common/fj_secded_dec.sv"
   "$root/rtl/common/fj_ram_1r1w.sv"
   "$root/rtl/common/fj_fifo.sv"
+  "$root/rtl/core/fj_restore_crc.sv"
   "$root/rtl/core/fj_restore_sb.sv"
   "$root/rtl/core/fj_restore_walk.sv"
   "$root/rtl/core/fj_restore_leaf.sv"
@@ -50,7 +51,8 @@ else
   echo "FAIL: Verilator detection sweep (see $log)"; grep -E '^sweep:' "$log" || true; status=1; [ -z "${FJ_STOP_AT_FAIL:-}" ] || exit 1
 fi
 
-# Icarus runs the directed cases; the random, throughput and sweep runs are left to Verilator
+# Icarus runs the directed cases on four of the nine protected pages; the
+# random, throughput and sweep runs are left to Verilator
 iverilog -g2012 -o "$build/tb_restore.vvp" -s tb_restore "${src[@]}" > "$build/icarus_build.log" 2>&1 \
   || { echo "FAIL: Icarus build (see $build/icarus_build.log)"; exit 1; }
 log="$build/icarus_seed1.log"

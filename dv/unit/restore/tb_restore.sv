@@ -8,7 +8,7 @@ module tb_restore;
   import fj_cpr_pkg::*;
 
   localparam int MAX_P = 2048;
-  localparam int NT = 6;
+  localparam int NT = 8;
   localparam int MAX_INT = 16;
   localparam int MAX_LEAF = 64;
   localparam int MAX_NODES = MAX_INT + MAX_LEAF;
@@ -303,12 +303,12 @@ module tb_restore;
     cfg.meta_slot_pages = 24'(SLOT_PAGES);
     if (kind == 0) begin
       // Regions out of address order, three root entries, an L2 boundary
-      cfg.region[0].base = 24'h01_02FE;
-      cfg.region[0].pages = 24'd4;
+      cfg.region[0].base = quick ? 24'h01_02FF : 24'h01_02FE;
+      cfg.region[0].pages = quick ? 24'd2 : 24'd4;
       cfg.region[1].base = 24'h00_0010;
-      cfg.region[1].pages = 24'd3;
+      cfg.region[1].pages = quick ? 24'd1 : 24'd3;
       cfg.region[3].base = 24'h53_7F00;
-      cfg.region[3].pages = 24'd2;
+      cfg.region[3].pages = quick ? 24'd1 : 24'd2;
     end else if (kind == 1) begin
       cfg.region[2].base = 24'h00_4000;
       cfg.region[2].pages = 24'd32;
@@ -350,6 +350,7 @@ module tb_restore;
   int           t_ptr     [NT][MAX_P];
   logic [511:0] t_data    [NT][MAX_P];
   int           t_gen     [NT];
+  int           t_first   [NT];
   bit           t_full    [NT];
   int           t_ints    [NT];
   int           t_leaves  [NT];
@@ -545,6 +546,10 @@ module tb_restore;
   logic [63:0] sb_seq      [2];
   int          sb_len      [2];
   int          sb_tr       [2][6];
+  int          sb_lvl      [2][6];
+  int          sb_secs     [2];
+  int          sb_mins     [2];
+  bit          sb_rsvd     [2];
   bit          sb_base     [2];
   int          sb_area     [2];
   int          sb_bgen     [2];
@@ -560,7 +565,7 @@ module tb_restore;
     e[2:1] = 2'(level);
     e[3] = t_full[t];
     e[6:4] = 3'(t);
-    e[31:16] = 16'(t_gen[t]);
+    e[31:16] = 16'(t_first[t]);
     e[47:32] = 16'(t_gen[t]);
     e[71:48] = 24'(t_ints[t]);
     e[95:72] = 24'(t_leaves[t]);
@@ -599,7 +604,10 @@ module tb_restore;
     sb_img[s][4][5:3] = 3'(sb_mark_idx[s]);
     sb_img[s][4][8:6] = 3'(sb_len[s]);
     sb_img[s][4][31:16] = 16'(sb_bgen[s]);
-    for (int k = 0; k < sb_len[s]; k++) sb_img[s][5+k] = chain_beat(sb_tr[s][k], k % 3);
+    sb_img[s][4][39:32] = 8'(sb_secs[s]);
+    sb_img[s][4][47:40] = 8'(sb_mins[s]);
+    sb_img[s][4][48] = sb_rsvd[s];
+    for (int k = 0; k < sb_len[s]; k++) sb_img[s][5+k] = chain_beat(sb_tr[s][k], sb_lvl[s][k]);
     sb_img[s][15][127:96] = sb_crc(s);
   endtask
 
@@ -608,6 +616,40 @@ module tb_restore;
     a = (s == 0) ? SB_ADDR0 : SB_ADDR1;
     for (int b = 0; b < 16; b++) u_mram.poke(a + ma_t'(16 * b), sb_on[s] ? sb_img[s][b] : '0);
   endtask
+
+  // Levels oldest first hour, minute, second, at most two hours and two
+  // minutes, and a count set exactly when its level has a current entry
+  function automatic int level_count(int s, int level, int len);
+    int n;
+    n = 0;
+    for (int k = 0; k < len; k++) if (sb_lvl[s][k] == level) n = n + 1;
+    return n;
+  endfunction
+
+  function automatic bit levels_ok(int s);
+    int nh;
+    int nm;
+    nh = level_count(s, 2, sb_len[s]);
+    nm = level_count(s, 1, sb_len[s]);
+    if (sb_rsvd[s]) return 1'b0;
+    for (int k = 0; k < sb_len[s]; k++) if (sb_lvl[s][k] > 2) return 1'b0;
+    for (int k = 1; k < sb_len[s]; k++) if (sb_lvl[s][k] > sb_lvl[s][k-1]) return 1'b0;
+    if (nh > 2 || nm > 2) return 1'b0;
+    if (sb_secs[s] != 0 && nm == 0) return 1'b0;
+    if (sb_secs[s] == 0 && nm == 2) return 1'b0;
+    if (sb_mins[s] != 0 && nh == 0) return 1'b0;
+    if (sb_mins[s] == 0 && nh == 2) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A count survives a prefix that keeps the newest entry of its level
+  function automatic int kept_secs(int s, int len);
+    return (len >= level_count(s, 2, sb_len[s]) + level_count(s, 1, sb_len[s])) ? sb_secs[s] : 0;
+  endfunction
+
+  function automatic int kept_mins(int s, int len);
+    return (len >= level_count(s, 2, sb_len[s])) ? sb_mins[s] : 0;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Reference choice (10.11, 10.12)
@@ -630,7 +672,8 @@ module tb_restore;
       x_has[s] = 1'b0;
       x_sel[s] = 0;
       x_egen[s] = 0;
-      if (sb_on[s] && sb_good[s] && sb_regions[s] && (!sb_base[s] || base_good[sb_area[s]])) begin
+      if (sb_on[s] && sb_good[s] && levels_ok(s) && sb_regions[s] &&
+          (!sb_base[s] || base_good[sb_area[s]])) begin
         v = 0;
         while (v < sb_len[s] && t_good[sb_tr[s][v]]) v = v + 1;
         x_vlen[s] = v;
@@ -743,6 +786,8 @@ module tb_restore;
           e[5:3] = e[2] ? 3'(sb_mark_idx[from]) : 3'd0;
           e[8:6] = 3'(len);
           e[31:16] = 16'(sb_bgen[from]);
+          e[39:32] = 8'(kept_secs(from, len));
+          e[47:40] = 8'(kept_mins(from, len));
         end
         default: if (k >= 5 && k < 5 + len) e = sb_img[from][k];
       endcase
@@ -832,7 +877,8 @@ module tb_restore;
     // Superblocks
     if (x_ok) begin
       s_next = 0;
-      for (int s = 0; s < 2; s++) if (sb_on[s] && sb_good[s] && sb_seq[s] > s_next) s_next = sb_seq[s];
+      for (int s = 0; s < 2; s++)
+        if (sb_on[s] && sb_good[s] && levels_ok(s) && sb_seq[s] > s_next) s_next = sb_seq[s];
       check_sb_slot(x_slot, s_next + 1, x_slot, x_len);
       check_sb_slot(1 - x_slot, s_next + 2, x_slot, x_len);
       if (u_mram.wr_bursts != 2) fail($sformatf("%s: %0d MRAM writes, expected 2", name, u_mram.wr_bursts));
@@ -860,6 +906,7 @@ module tb_restore;
     if (base_v) write_base(area);
     for (int t = 0; t < nt; t++) begin
       t_gen[t] = 100 + 3 * t + urange(0, 2);
+      t_first[t] = t_gen[t];
       // Without a base image the first trie is a full capture
       pick_lines(t, (!base_v && t == 0) ? 100 : pct);
       write_trie(t);
@@ -870,6 +917,10 @@ module tb_restore;
       sb_regions[s] = 1'b1;
       sb_len[s] = (s == 0) ? la : lb;
       for (int k = 0; k < 6; k++) sb_tr[s][k] = k;
+      for (int k = 0; k < 6; k++) sb_lvl[s][k] = 0;
+      sb_secs[s] = 0;
+      sb_mins[s] = 0;
+      sb_rsvd[s] = 1'b0;
       sb_base[s] = base_v;
       sb_area[s] = area;
       sb_bgen[s] = 90;
@@ -1058,6 +1109,95 @@ module tb_restore;
     else corrupt(what, t);
     run_restore(p);
     check_result(name, p);
+  endtask
+
+  // Trie t as the merge of an older trie a into a newer trie b: the union
+  // of their lines, b's copy where both hold one, b's generation on every
+  // node header
+  task automatic merge_trie(input int t, input int a, input int b);
+    t_gen[t] = t_gen[b];
+    t_first[t] = t_first[a];
+    t_full[t] = t_full[a] || t_full[b];
+    t_good[t] = 1'b1;
+    for (int j = 0; j < p_lines; j++) begin
+      t_in[t][j] = t_in[a][j] || t_in[b][j];
+      if (t_in[b][j]) begin
+        t_ptr[t][j]  = t_ptr[b][j];
+        t_data[t][j] = t_data[b][j];
+      end else if (t_in[a][j]) begin
+        t_ptr[t][j]  = t_ptr[a][j];
+        t_data[t][j] = t_data[a][j];
+      end
+    end
+    write_trie(t);
+  endtask
+
+  // Six 4-bit fields, entry 0 first
+  function automatic logic [23:0] six(int e0, int e1, int e2, int e3, int e4, int e5);
+    return {4'(e5), 4'(e4), 4'(e3), 4'(e2), 4'(e1), 4'(e0)};
+  endfunction
+
+  task automatic set_chain(input int s, input int len, input logic [23:0] tr, input logic [23:0] lvl,
+                           input int secs, input int mins);
+    sb_len[s] = len;
+    for (int k = 0; k < 6; k++) begin
+      sb_tr[s][k]  = int'(tr[4*k+:4]);
+      sb_lvl[s][k] = int'(lvl[4*k+:4]);
+    end
+    sb_secs[s] = secs;
+    sb_mins[s] = mins;
+    build_sb(s);
+    write_sb(s);
+  endtask
+
+  // Two hours (the older one merged from two tries), two minutes and a
+  // second in the newer slot, the same without the second in the older one
+  task automatic case_levels(input string name, input int p);
+    build_world(0, 1'b1, urange(0, 1), 6, 1, 1, urange(10, 40));
+    merge_trie(6, 0, 1);
+    set_chain(0, 5, six(6, 2, 3, 4, 5, 0), six(2, 2, 1, 1, 0, 0), 3, 2);
+    set_chain(1, 4, six(6, 2, 3, 4, 0, 0), six(2, 2, 1, 1, 0, 0), 3, 2);
+    run_restore(p);
+    check_result(name, p);
+  endtask
+
+  // The older superblock lists a valid chain, the newer one replaces its
+  // current hour by a merge of that hour and the previous minute whose node
+  // is corrupt. The older recovery point ends later and is chosen.
+  task automatic case_merged_hour_corrupt(input string name, input int what);
+    build_world(0, 1'b1, urange(0, 1), 4, 1, 1, urange(10, 40));
+    merge_trie(4, 0, 1);
+    set_chain(1, 4, six(0, 1, 2, 3, 0, 0), six(2, 1, 1, 0, 0, 0), 4, 1);
+    set_chain(0, 3, six(4, 2, 3, 0, 0, 0), six(2, 1, 0, 0, 0, 0), 0, 2);
+    corrupt(what, 4);
+    run_restore(0);
+    check_result(name, 0);
+    if (ok && (chosen_slot != 1'b1 || prefix_len != 3'd4 || !other_valid || other_prefix_len != 3'd0))
+      fail($sformatf("%s: the older superblock's full chain was not chosen", name));
+  endtask
+
+  // One rule of the levels or counts broken in the newer superblock, which
+  // must then count as not valid
+  task automatic case_level_rule(input string name, input int rule);
+    build_world(0, 1'b1, urange(0, 1), 3, 3, 2, urange(10, 40));
+    case (rule)
+      0: set_chain(0, 3, six(0, 1, 2, 0, 0, 0), six(0, 0, 0, 0, 0, 0), 2, 0);
+      1: set_chain(0, 3, six(0, 1, 2, 0, 0, 0), six(0, 2, 1, 0, 0, 0), 1, 1);
+      2: set_chain(0, 3, six(0, 1, 2, 0, 0, 0), six(2, 2, 2, 0, 0, 0), 0, 1);
+      3: set_chain(0, 3, six(0, 1, 2, 0, 0, 0), six(1, 1, 0, 0, 0, 0), 0, 0);
+      4: set_chain(0, 3, six(0, 1, 2, 0, 0, 0), six(3, 0, 0, 0, 0, 0), 0, 0);
+      5: set_chain(0, 3, six(0, 1, 2, 0, 0, 0), six(2, 2, 0, 0, 0, 0), 0, 0);
+      6: set_chain(0, 3, six(0, 1, 2, 0, 0, 0), six(0, 0, 0, 0, 0, 0), 0, 1);
+      7: begin
+        sb_rsvd[0] = 1'b1;
+        set_chain(0, 3, six(0, 1, 2, 0, 0, 0), six(2, 1, 0, 0, 0, 0), 1, 1);
+      end
+      // A previous hour and a previous minute with both counts zero is valid
+      default: set_chain(0, 3, six(0, 1, 2, 0, 0, 0), six(2, 1, 0, 0, 0, 0), 0, 0);
+    endcase
+    run_restore(0);
+    check_result(name, 0);
+    if (levels_ok(0) != (rule > 7)) fail($sformatf("%s: reference level rules disagree", name));
   endtask
 
   task automatic case_abandon(input string name, input bit in_apply);
@@ -1251,6 +1391,22 @@ module tb_restore;
       write_sb(1);
       run_restore(1);
       check_result("apply mark dropped", 1);
+
+      // Consolidated chains
+      case_levels("hours, minutes and a second", 0);
+      case_levels("hours, minutes and a second, position 2", 2);
+      case_levels("hours, minutes and a second, position 4", 4);
+      case_merged_hour_corrupt("merged hour with a corrupt node byte", 1);
+      case_merged_hour_corrupt("merged hour with a corrupt node header", 0);
+      case_level_rule("seconds count without a minute", 0);
+      case_level_rule("levels out of order", 1);
+      case_level_rule("three hours", 2);
+      case_level_rule("two minutes with no seconds count", 3);
+      case_level_rule("level 3", 4);
+      case_level_rule("two hours with no minutes count", 5);
+      case_level_rule("minutes count without an hour", 6);
+      case_level_rule("reserved bit above the counts", 7);
+      case_level_rule("previous hour and minute without counts", 8);
 
       // Abandon
       case_abandon("abandon in the validate pass", 1'b0);

@@ -146,10 +146,12 @@ line, made no one-copy check or made no pool account. Its checks are listed belo
    * - Superblock
      - CRC, magic and version decide validity, and the higher valid
        sequence number is current. A valid superblock must also have zero
-       reserved bits, the programmed regions, at most five entries, valid
-       bits below the chain length only, second-level entries with equal
-       first and last generation, node counts within the slot, and entry 0
-       full whenever the base image is not valid
+       reserved bits, the programmed regions, valid bits below the chain
+       length only, node counts within the slot, and entry 0 full whenever
+       the base image is not valid. The chain follows 10.13: hours, minutes
+       and seconds in that order, at most two of each level, generations
+       rising from entry to entry, equal first and last generation for a
+       second, and merge counts that agree with the minute and hour entries
    * - Arena
      - Every node from the root to the counts has a good header CRC, node
        number and generation and good sector CRCs. The walk from the root

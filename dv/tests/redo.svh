@@ -25,6 +25,10 @@ task automatic wait_counter(input int n, input int value, input int limit, input
   int v, t;
   t = 0;
   cnt_read(n, v);
+  if (v < value) begin
+    copy_start();
+    cnt_read(n, v);
+  end
   while (v < value && t < limit) begin
     wait_cycles(64);
     t += 64;
@@ -286,6 +290,7 @@ task automatic t_redo_reset_before_sb();
   arena0 = mp_aw[MSRC_COMMIT];
   mram_block_sb = 1;
   next_boundary("second", g);
+  copy_start();
   n = 0;
   while (!(m_awvalid && m_sb_blocked) && n < 200000) begin
     @(posedge clk);

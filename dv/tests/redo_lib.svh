@@ -318,6 +318,7 @@ task automatic sb_decode(input int s);
   logic [31:0] c;
   logic [127:0] z;
   string extra;
+  int levels[3];
   mck_decodes++;
   for (int i = 0; i < 16; i++) b[i] = mbeat(30'(s * 4096 + i * 16));
   c = 32'hFFFF_FFFF;
@@ -350,7 +351,7 @@ task automatic sb_decode(input int s);
   // Fields a valid superblock must also hold in this release
   extra = "";
   if (b[0][127:104] != 0 || b[1][127:96] != 0 || b[2][127:96] != 0 || b[3][127:96] != 0 ||
-      b[4][127:32] != 0 || b[4][15:9] != 0 || b[15][95:0] != 0)
+      b[4][127:48] != 0 || b[4][15:9] != 0 || b[15][95:0] != 0)
     extra = "reserved bits not zero";
   for (int i = 11; i < 15; i++) if (b[i] != 0) extra = "reserved beats not zero";
   for (int r = 0; r < 4; r++) begin
@@ -360,18 +361,31 @@ task automatic sb_decode(input int s);
         (u_ref.cfg_pages[r] != 0 && rf[47:24] != u_ref.cfg_base[r][35:12]))
       extra = $sformatf("region %0d recorded as %h", r, rf);
   end
-  if (sb_len[s] > 5) extra = $sformatf("chain of %0d entries", sb_len[s]);
+  // Consolidated chain (10.13): hours, minutes, then seconds, at most two of each,
+  // generations rising, and a merged entry only above level 0
+  for (int l = 0; l < 3; l++) levels[l] = 0;
   for (int e = 0; e < MCK_CHAIN; e++) begin
     logic [127:0] en;
     en = sb_ent[s][e];
     if (e >= sb_len[s]) begin
       if (en != 0) extra = $sformatf("entry %0d beyond the chain not zero", e);
-    end else if (!en[0] || en[2:1] != 2'd0 || en[15:7] != 0 || en[127:96] != 0 ||
-                 en[31:16] != en[47:32] || ent_ints(en) < 1 || ent_leaves(en) < 1 ||
+    end else if (!en[0] || en[2:1] == 2'd3 || en[15:7] != 0 || en[127:96] != 0 ||
+                 en[31:16] > en[47:32] || (en[2:1] == 2'd0 && en[31:16] != en[47:32]) ||
+                 ent_ints(en) < 1 || ent_leaves(en) < 1 ||
                  ent_ints(en) > u_ref.cfg_int_nodes || ent_leaves(en) > leaves_per_slot()) begin
       extra = $sformatf("entry %0d malformed: %h", e, en);
+    end else begin
+      levels[int'(en[2:1])]++;
+      if (e > 0 && (en[2:1] > sb_ent[s][e-1][2:1] || en[31:16] <= sb_ent[s][e-1][47:32]))
+        extra = $sformatf("entry %0d (%h) out of order after %h", e, en, sb_ent[s][e-1]);
     end
   end
+  for (int l = 0; l < 3; l++)
+  if (levels[l] > 2) extra = $sformatf("%0d entries of level %0d", levels[l], l);
+  if ((b[4][39:32] != 0 && levels[1] == 0) || (b[4][39:32] == 0 && levels[1] == 2) ||
+      (b[4][47:40] != 0 && levels[2] == 0) || (b[4][47:40] == 0 && levels[2] == 2))
+    extra = $sformatf("counts %0d, %0d with %0d minute and %0d hour entries", b[4][39:32], b[4][47:40],
+                      levels[1], levels[2]);
   if (sb_len[s] > 0 && !sb_bvalid[s] && !sb_ent[s][0][3])
     extra = "base not valid and entry 0 not full";
   if (extra != "") mck_fail($sformatf("slot %0d seq %0d: %s", s, sb_seq[s], extra));
@@ -1429,11 +1443,25 @@ task automatic cnt_read(input int n, output int v);
   v = int'(d);
 endtask
 
-// Wait until the commit counter reaches n
+// The copier of T(g) starts floor(REDO_RATIO / 2) undo advances into g+1 (10.1)
+task automatic copy_start();
+  int n;
+  n = 0;
+  while (u_ref.stamp < u_ref.cfg_ratio / 2 && n < 128) begin
+    checkpoint();
+    n++;
+  end
+endtask
+
+// Wait until the commit counter reaches n, taking the advances that start the copy
 task automatic wait_commits(input int n, input int limit, input string what);
   int v, t;
   t = 0;
   cnt_read(CNT_COMMITS, v);
+  if (v < n) begin
+    copy_start();
+    cnt_read(CNT_COMMITS, v);
+  end
   while (v < n && t < limit) begin
     wait_cycles(64);
     t += 64;

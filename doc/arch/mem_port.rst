@@ -10,8 +10,10 @@ Memory Master Port
 ========
 
 ``fj_mem_port`` joins up to four engine clients onto one AXI4 master. The DRAM
-port uses ``ADDR_W`` = 36 and the MRAM port ``ADDR_W`` = 30. AW and AR are
-each arbitrated round robin. The master ID is ``{client, iid}``, with the
+port uses ``ADDR_W`` = 36 and the MRAM port ``ADDR_W`` = 30. Every request
+belongs to the write path or to the background. AW and AR serve the write
+path first, round robin among its clients, and background requests take what
+is left within the limits of section 3. The master ID is ``{client, iid}``, with the
 client index in the top ``SRC_W`` (2) bits and the client's own 6-bit ID
 below, so ``M_ID_W`` is 8. Every burst is INCR with 16-byte beats
 (``AWSIZE`` = ``ARSIZE`` = 3'd4).
@@ -40,11 +42,16 @@ presented one cycle after it asks. The latencies are given below.
      - 1
    * - Any client behind other requests
      - Its round-robin turn, then 1
+   * - Background AR, master idle, also on client 0
+     - 1
+   * - Background AW, master idle and hold low for two cycles
+     - 1
 
 Each client marks the request it presents as write path or background with
 ``i_c_aw_bg[c]`` and ``i_c_ar_bg[c]``, held with the request, and
 ``i_bg_aw_hold`` is high while an L2 write may be in the fast path. The class
-inputs are listed below. On the MRAM port every class input is tied low.
+inputs are listed below. On the MRAM port every class input is tied low, so
+that port arbitrates plain round robin.
 
 .. list-table:: Class inputs
    :header-rows: 1
@@ -71,19 +78,25 @@ inputs are listed below. On the MRAM port every class input is tied low.
 ``aw_sel_r`` names the client presented on the master AW. The master valid is
 that client's ``i_c_aw_valid``, gated by the run flag, by room in the W-order
 FIFO and, for a guarded client, by a guard result registered for the AW now
-held (``aw_checked_r``). The select is updated as follows:
+held (``aw_checked_r``). A background AW also needs the background check of
+section 3.2 (``aw_bg_ok_r``). The select is updated as follows:
 
 * while the AW is shown on the master and not taken, the select is locked,
   so the master valid and payload stay stable,
-* while the selected client still asks and is not taken, the select stays
-  and its guard result is registered again,
-* otherwise the next asking client after the current one, in round-robin
-  order, is selected with its guard result,
-* with no other client asking, the select returns to client 0.
+* while the selected client still asks with a write-path AW and is not
+  taken, the select stays and its guard result is registered again,
+* otherwise the next client after the current one in round-robin order with
+  a write-path AW is selected with its guard result,
+* with no write-path AW asking, a background AW that passes the check is
+  selected in the same order, the current client last,
+* with nothing eligible, the select returns to client 0.
 
-AR works in the same way with ``ar_sel_r`` and no guard, except that after a
-take with no other client asking the select stays one cycle longer before it
-returns to client 0, so that one client can issue reads back to back.
+``ar_sel_r`` is chosen in the same way without a guard. The request being
+taken on the master is no candidate, so after a take with nothing else
+eligible the select stays one cycle longer before it returns to client 0,
+and one client can issue write-path reads back to back. A background AR is
+presented only if it was selected with its own request (``ar_bg_ok_r``), so a
+background request raised at a select that rests or stays waits one cycle.
 
 A client is told its request was taken by ``o_c_aw_ready`` or
 ``o_c_ar_ready`` in the handshake cycle. Every client must hold its AW and AR
@@ -111,7 +124,81 @@ R beat goes to the client named by the top ``SRC_W`` bits of its ID in the
 same cycle, on the shared ``o_c_b`` or ``o_c_r`` bus with the client ID
 restored. Clients must always accept B and R.
 
-3 Region Guard
+3 Traffic Classes
+=================
+
+3.1 Read Channel
+----------------
+
+On the DRAM port the write-path reads are the interceptor reads, the
+old-line reads, the walker's sector fills and the recovery reads. The copier,
+committer, consolidator and base-apply reads are background. Because the DRAM
+returns reads in order, a write-path read issued behind background reads
+waits for their data, and the port therefore limits the background beats in
+flight rather than only the order of the ARs.
+
+The class of every master ID is stored in a 256-bit table when its AR is
+taken and read back for each R beat, so reads of different IDs may return in
+any order. A client must not have reads of both classes outstanding on one
+ID. Two counters hold the write-path and background beats outstanding. R
+beats are registered before they are counted, which delays each decrement by
+one cycle and only overstates the counts. The rules are given below.
+
+.. list-table:: Read rules
+   :header-rows: 1
+
+   * - Rule
+     - Value
+   * - Background beats outstanding after a background AR while a
+       write-path read waits or is outstanding
+     - At most 8 (``BG_READ_BEATS``)
+   * - Background share of the read beats while both classes wait
+     - At least 2 of every 12
+   * - Background AR with no write-path read waiting or outstanding
+     - No limit
+
+The limit is checked when the select is made, with the AR on the master
+counted as taken, because the select moves only once it is taken. A
+write-path read therefore waits behind at most 8 background beats, unless it
+arrives while background reads issued in a quiet period are still
+returning.
+
+The share is kept by a credit (``share_r``). It rises by the length of each
+write-path burst taken while a background AR waits, saturating at 40, and
+falls by five for each background beat taken, never below 0. While the
+credit, counted with the AR on the master as taken, is 10 or more, a waiting
+background AR that fits the limit is selected ahead of the write path. A
+write-path run while background waits therefore ends within one burst after
+10 beats, and background receives one beat for every five of the write path.
+
+3.2 Write Channel
+-----------------
+
+AXI4 does not interleave write data, so a background burst on the W channel
+delays any write behind it. A background AW must therefore be at most two
+beats long (``AWLEN`` of 0 or 1), and it is selected only in a cycle in which
+the following all hold:
+
+* no write-path AW asks,
+* no AW is on the master, and the W-order FIFO is empty or holds one
+  background burst whose first beat has left or is leaving,
+* ``i_bg_aw_hold`` is low, and was low in the cycle before (``bg_hold_r``).
+
+Background bursts can therefore follow each other every two cycles while
+the L2 is quiet, and the data of each leaves in the two cycles after its AW
+when the client sends it without a gap. Once selected, a background AW is
+presented in the next cycle only if ``i_bg_aw_hold`` is still low. This gate is the one combinational path from ``i_bg_aw_hold`` to
+``o_m_awvalid``. An AW that has been shown stays until taken, as AXI4
+requires. Under a saturated write channel, background writes therefore wait.
+
+On the DRAM port the hold is the OR of the slave AW valid and the DRAM AW and
+W valids of the interceptor. An L2 AW taken at the slave in cycle *t* sends
+its DRAM AW and first W beat in cycle *t* + 2 at the earliest. A background
+AW presented in cycle *t* saw the hold low in *t*, *t* - 1 and *t* - 2, so no
+L2 AW was taken at the slave before *t* + 1 and the two background beats leave ahead of
+the first L2 beat when the client sends them without a gap.
+
+4 Region Guard
 ==============
 
 Each client has an enable ``i_guard_en[c]`` and four windows
@@ -134,7 +221,7 @@ cycle without one, in a two-entry queue. The window check is registered in
 every cycle in which a selected AW waits, and is frozen once the AW is shown
 on the master, so a presented AW is not withdrawn if the windows change.
 
-4 Reset
+5 Reset
 =======
 
 Every valid and ready output, including ``o_m_bready`` and ``o_m_rready``, is
@@ -142,7 +229,7 @@ low during reset. They are gated by a flop that is set on the first clock
 edge after reset, so no transfer takes place in the first cycle after reset.
 A request held through reset is presented in the second cycle.
 
-5 Assertions
+6 Assertions
 ============
 
 The concurrent assertions, compiled with ``FJ_ASSERT``, are listed below.
@@ -166,8 +253,25 @@ The concurrent assertions, compiled with ``FJ_ASSERT``, are listed below.
      - Every valid and ready output low in the cycle after reset
    * - ``a_order_room``
      - No push into a full W-order FIFO
+   * - ``a_bg_aw_len``
+     - No client background AW longer than two beats
+   * - ``a_bg_aw_hold``
+     - A background AW starts only with the hold low in its cycle and the two
+       before
+   * - ``a_bg_aw_alone``
+     - A background AW starts only with no write-path AW asking in the cycle
+       before, and with the W-order FIFO empty or holding one started
+       background burst
+   * - ``a_bg_ar_limit``
+     - A background AR started while write-path reads waited or were
+       outstanding leaves at most 8 background beats outstanding
+   * - ``a_read_count``, ``a_read_count_room``
+     - Every R beat has a read of its class outstanding, and no count
+       overflows
+   * - ``a_client_aw_class_held``, ``a_client_ar_class_held``
+     - A client holds the class of a request until it is taken
 
-6 Verification
+7 Verification
 ==============
 
 The testbench ``dv/unit/mem_port/tb_mem_port.sv`` drives 120 writes and 120
@@ -176,13 +280,29 @@ model with random ready. The slave checks every AW field, W beat, strobe and
 ``wlast`` against the client's plan, and the clients check B and R routing,
 IDs, data and ``last``. Client 2 is guarded and about one write in five falls
 outside its window. Each must give SLVERR, no master write and one guard
-report. Directed checks cover the same-cycle path of client 0, the one-cycle
+report. Half of client 2's writes are background bursts of one or two beats,
+half of the reads of clients 0 and 3 are background, and the hold toggles in
+runs of about eight cycles. A monitor counts the beats in flight per class
+from the master handshakes and checks every background start against the
+hold, the write-path AWs and write data still owed, the two-beat limit and
+the read limit.
+
+A share phase then runs write-path reads of four beats on clients 0 and 1
+against one-beat background reads on client 3, with the slave taking few
+ARs. It checks that no more than 13 write-path beats are issued in a row
+while background waits and that background receives at least 2 of every 12
+beats. Directed checks cover the same-cycle path of client 0, the one-cycle
 path of an unguarded AR and a guarded AW with its W beat, client 0 taken in
 four consecutive cycles, two clients alternating with no idle master cycle,
-B and R routing in the same cycle, outputs in reset, and a request held
-through reset.
+B and R routing in the same cycle, outputs in reset, a request held
+through reset, a background AR on client 0 at rest, and a background AW
+under the hold, behind a write-path AW and two cycles after the hold falls.
 
-7 Timing
+The proof ``dv/formal/mem_port.sby`` (bounded, depth 10) carries the same
+background rules with a per-client class fixed at reset, a free hold and a
+slave assumed to return R only for reads in flight.
+
+8 Timing
 ========
 
 The unit was placed by ``make pnr-fj_mem_port`` with the flow and constraints
@@ -207,4 +327,7 @@ slow corner, are given below.
 
 The worst path runs from the read pointer of the W-order FIFO through the
 owner select to ``o_m_wstrb`` and ``o_m_wdata``. A register holding the
-client at the FIFO head would shorten it if more margin is needed.
+client at the FIFO head would shorten it if more margin is needed. The
+figures above were taken before the traffic classes were added. The class
+logic adds the ``i_bg_aw_hold`` gate to ``o_m_awvalid`` and, towards the
+select registers, the beat-limit adders and compares per client.

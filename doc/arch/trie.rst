@@ -345,9 +345,14 @@ are invalidated without write-back when its formatting starts and on
 dropped at the swap.
 
 The formatter writes every sector of a slot with payload zero and its CRC,
-the interior pool first and then the leaf pool, in 16-beat bursts on 256-byte
-boundaries. It starts only when no write-back is outstanding, raises no
-burst while a fill or a write-back is waiting, and keeps up to eight bursts
+the interior pool first and then the leaf pool, in two-beat bursts on 32-byte
+boundaries. These are background writes on the DRAM port, which fits each
+one between L2 writes, and ``o_dram_aw_bg`` marks the AW of the trie as the
+formatter's. The formatter starts only when no write-back is outstanding. It
+raises no burst while a fill or a write-back is waiting or while
+``i_dram_bg_hold`` reports an L2 write on its way to DRAM, because a raised
+AW keeps the write channel of the trie until the port takes it. It may raise
+the next AW while the data of one burst is owed, and keeps up to 16 bursts
 open.
 
 5 Node Cache

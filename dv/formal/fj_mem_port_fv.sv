@@ -33,13 +33,18 @@ module fj_mem_port_fv
     input logic   [N_CLIENTS-1:0]                             i_guard_en,
     input logic   [N_CLIENTS-1:0][NUM_REGIONS-1:0][WIN_W-1:0] i_guard_base,
     input logic   [N_CLIENTS-1:0][NUM_REGIONS-1:0][  WIN_W:0] i_guard_pages,
-    input logic   [    ORD_W-1:0]                             i_pick
+    input logic   [    ORD_W-1:0]                             i_pick,
+    input logic   [N_CLIENTS-1:0]                             i_aw_bg,
+    input logic   [N_CLIENTS-1:0]                             i_ar_bg,
+    input logic                                               i_hold
 );
 
   localparam int unsigned TAG_W = SRC_W + SEQ_W + 2 * BEAT_W;
   localparam int unsigned OUTSTANDING = 6;
   localparam int unsigned PAGE_LSB = 12;
   localparam int unsigned BEAT_LSB = 4;
+  localparam int unsigned BG_READ_BEATS = 8;
+  localparam int unsigned CNT_W = 12;
 
   typedef struct packed {
     logic [SRC_W-1:0]  client;
@@ -66,6 +71,8 @@ module fj_mem_port_fv
   logic    [N_CLIENTS-1:0]                  guard_en_r;
   region_t [N_CLIENTS-1:0][NUM_REGIONS-1:0] guard_win_r;
   logic    [    ORD_W-1:0]                  pick_r;
+  logic    [N_CLIENTS-1:0]                  aw_bg_r;
+  logic    [N_CLIENTS-1:0]                  ar_bg_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -76,9 +83,20 @@ module fj_mem_port_fv
           guard_win_r[c][k].pages <= 24'(i_guard_pages[c][k]);
         end
       end
-      pick_r <= i_pick;
+      pick_r  <= i_pick;
+      aw_bg_r <= i_aw_bg;
+      ar_bg_r <= i_ar_bg;
     end
   end
+
+  // Background bursts are one or two beats
+  function automatic logic [BEAT_W-1:0] client_len(input int unsigned client,
+                                                   input logic [SEQ_W-1:0] seq);
+    logic [BEAT_W-1:0] len;
+    len = burst_len(client, seq);
+    if (aw_bg_r[client] && len > 1) len = 1;
+    return len;
+  endfunction
 
   // Outside every window of a client
   function automatic logic outside(input int unsigned client, input logic [ADDR_W-1:0] addr);
@@ -100,6 +118,7 @@ module fj_mem_port_fv
   logic   [N_CLIENTS-1:0] c_aw_valid;
   logic   [N_CLIENTS-1:0] c_aw_ready;
   mem_a_t [N_CLIENTS-1:0] c_aw;
+  mem_a_t [N_CLIENTS-1:0] c_ar;
   logic   [N_CLIENTS-1:0] c_w_valid;
   logic   [N_CLIENTS-1:0] c_w_ready;
   mem_w_t [N_CLIENTS-1:0] c_w;
@@ -140,7 +159,7 @@ module fj_mem_port_fv
       .i_c_aw_valid  (c_aw_valid),
       .o_c_aw_ready  (c_aw_ready),
       .i_c_aw        (c_aw),
-      .i_c_aw_bg     ('0),
+      .i_c_aw_bg     (aw_bg_r),
       .i_c_w_valid   (c_w_valid),
       .o_c_w_ready   (c_w_ready),
       .i_c_w         (c_w),
@@ -148,11 +167,11 @@ module fj_mem_port_fv
       .o_c_b         (c_b),
       .i_c_ar_valid  (c_ar_valid),
       .o_c_ar_ready  (c_ar_ready),
-      .i_c_ar        (i_ar),
-      .i_c_ar_bg     ('0),
+      .i_c_ar        (c_ar),
+      .i_c_ar_bg     (ar_bg_r),
       .o_c_r_valid   (c_r_valid),
       .o_c_r         (c_r),
-      .i_bg_aw_hold  (1'b0),
+      .i_bg_aw_hold  (i_hold),
       .o_m_awvalid   (m_awvalid),
       .i_m_awready   (i_m_awready),
       .o_m_awid      (m_awid),
@@ -224,14 +243,14 @@ module fj_mem_port_fv
     assign c_ar_fire[c]     = c_ar_valid[c] && c_ar_ready[c];
 
     assign c_aw[c].addr     = PA_W'(aw_addr_r[c]);
-    assign c_aw[c].len      = 8'(burst_len(c, aw_seq_r[c]));
+    assign c_aw[c].len      = 8'(client_len(c, aw_seq_r[c]));
     assign c_aw[c].id       = IID_W'(aw_seq_r[c]);
     assign c_aw_outside[c]  = outside(c, aw_addr_r[c]);
 
     assign c_tag[c].client  = SRC_W'(c);
     assign c_tag[c].seq     = w_seq_r[c];
     assign c_tag[c].beat    = w_beat_r[c];
-    assign c_tag[c].len     = burst_len(c, w_seq_r[c]);
+    assign c_tag[c].len     = client_len(c, w_seq_r[c]);
     assign c_w[c].data      = DATA_W'(c_tag[c]);
     assign c_w[c].strb      = STRB_W'(c_tag[c]);
     assign c_w[c].last      = (w_beat_r[c] == c_tag[c].len);
@@ -270,7 +289,10 @@ module fj_mem_port_fv
           end
         end
 
-        if (!c_ar_valid[c] || c_ar_fire[c]) c_ar_valid[c] <= i_ar_valid[c];
+        if (!c_ar_valid[c] || c_ar_fire[c]) begin
+          c_ar_valid[c] <= i_ar_valid[c];
+          c_ar[c]       <= i_ar[c];
+        end
 
         // Guard errors still to be answered, by burst number
         if (c_w_last_fire[c] && c_w_blocked[c]) err_due_r[c][w_seq_r[c]] <= 1'b1;
@@ -350,7 +372,7 @@ module fj_mem_port_fv
     assign w_match[c] = c_w_fire[c] && !c_w_blocked[c] &&
         m_wdata == c_w[c].data && m_wstrb == c_w[c].strb && m_wlast == c_w[c].last;
     assign ar_match[c] = c_ar_fire[c] &&
-        m_arid == {SRC_W'(c), i_ar[c].id} && m_araddr == i_ar[c].addr[ADDR_W-1:0] && m_arlen == i_ar[c].len;
+        m_arid == {SRC_W'(c), c_ar[c].id} && m_araddr == c_ar[c].addr[ADDR_W-1:0] && m_arlen == c_ar[c].len;
     assign b_expect[c] = i_m_bvalid && (i_m_bid[M_ID_W-1-:SRC_W] == SRC_W'(c));
     assign r_expect[c] = i_m_rvalid && (i_m_rid[M_ID_W-1-:SRC_W] == SRC_W'(c));
     assign aw_lost[c] = c_aw_fire[c] && (m_aw_fire == c_aw_outside[c]);
@@ -385,6 +407,61 @@ module fj_mem_port_fv
   end
 
   // ---------------------------------------------------------------------------
+  // Traffic classes
+  // ---------------------------------------------------------------------------
+  // Read beats in flight are counted per class from the master handshakes.
+  // A legal slave returns R only for an ID in use and a class with beats
+  // outstanding, which the proof assumes and the random twin tracks.
+  logic                   m_aw_bg;
+  logic                   m_ar_bg;
+  logic                   r_bg;
+  logic                   r_legal;
+  logic                   legal_r;
+  logic                   ar_stall_r;
+  logic                   hold_prev_r;
+  logic                   hold_prev2_r;
+  logic                   wp_aw_prev_r;
+  logic                   wp_active_prev_r;
+  logic                   bg_aw_start;
+  logic                   bg_ar_start;
+  logic [      CNT_W-1:0] bg_out_r;
+  logic [      CNT_W-1:0] wp_out_r;
+  logic [      CNT_W-1:0] ar_beats;
+  logic [(1<<M_ID_W)-1:0] id_used_r;
+
+  assign m_aw_bg = aw_bg_r[m_awid[M_ID_W-1-:SRC_W]];
+  assign m_ar_bg = ar_bg_r[m_arid[M_ID_W-1-:SRC_W]];
+  assign r_bg = ar_bg_r[i_m_rid[M_ID_W-1-:SRC_W]];
+  assign r_legal     = !i_m_rvalid || (id_used_r[i_m_rid] && (r_bg ? (bg_out_r != '0) : (wp_out_r != '0)));
+  assign bg_aw_start = m_awvalid && m_aw_bg && !aw_stall_r;
+  assign bg_ar_start = m_arvalid && m_ar_bg && !ar_stall_r;
+  assign ar_beats = CNT_W'(m_arlen) + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      legal_r          <= 1'b1;
+      ar_stall_r       <= 1'b0;
+      hold_prev_r      <= 1'b0;
+      hold_prev2_r     <= 1'b0;
+      wp_aw_prev_r     <= 1'b0;
+      wp_active_prev_r <= 1'b0;
+      bg_out_r         <= '0;
+      wp_out_r         <= '0;
+      id_used_r        <= '0;
+    end else begin
+      legal_r          <= legal_r && r_legal;
+      ar_stall_r       <= m_arvalid && !i_m_arready;
+      hold_prev_r      <= i_hold;
+      hold_prev2_r     <= hold_prev_r;
+      wp_aw_prev_r     <= (c_aw_valid & ~aw_bg_r) != '0;
+      wp_active_prev_r <= (wp_out_r != '0) || ((c_ar_valid & ~ar_bg_r) != '0);
+      if (m_ar_fire) id_used_r[m_arid] <= 1'b1;
+      bg_out_r <= bg_out_r + ((m_ar_fire && m_ar_bg) ? ar_beats : '0) - CNT_W'(i_m_rvalid && r_bg);
+      wp_out_r <= wp_out_r + ((m_ar_fire && !m_ar_bg) ? ar_beats : '0) - CNT_W'(i_m_rvalid && !r_bg);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
@@ -403,6 +480,27 @@ module fj_mem_port_fv
       assume (9'(i_ar[c].addr[PAGE_LSB-1:BEAT_LSB]) + 9'(i_ar[c].len) <= 9'd255);
     end
   end
+
+  always_comb begin
+    if (i_rst_n) assume (r_legal);
+  end
+
+  // Background writes start with the hold low in this cycle and the two
+  // before, with no write-path AW waiting, and with no write data owed or
+  // only the last beat of one background burst
+  a_bg_aw_hold :
+  assert property (@(posedge i_clk) !i_rst_n || !bg_aw_start || (!i_hold && !hold_prev_r && !hold_prev2_r));
+  a_bg_aw_alone :
+  assert property (@(posedge i_clk) !i_rst_n || !bg_aw_start || (!wp_aw_prev_r &&
+      ((lead_r == 0 && !burst_open_r) || (lead_r == 1 && burst_open_r && aw_bg_r[burst_tag_r.client]))));
+  a_bg_aw_len :
+  assert property (@(posedge i_clk) !i_rst_n || !(m_awvalid && m_aw_bg) || (m_awlen <= 8'd1));
+
+  // A background read started behind write-path reads keeps at most
+  // BG_READ_BEATS background beats outstanding
+  a_bg_ar_limit :
+  assert property (@(posedge i_clk) !i_rst_n || !legal_r || !(bg_ar_start && wp_active_prev_r) ||
+      ({1'b0, bg_out_r} + {1'b0, ar_beats} <= (CNT_W + 1)'(BG_READ_BEATS)));
 
   // One handshake per client channel and cycle, each matched on the master
   a_aw_one :
@@ -464,6 +562,10 @@ module fj_mem_port_fv
   cover property (@(posedge i_clk) i_rst_n && m_w_fire && m_wlast && lead_r == 0 && m_tag.len != '0);
   c_order_pair :
   cover property (@(posedge i_clk) i_rst_n && pick_aw_seen_r && pick_w_seen_r && pick_r == 4'd2);
+  c_bg_aw_start :
+  cover property (@(posedge i_clk) i_rst_n && bg_aw_start && lead_r == 0 && aw_count_r != '0);
+  c_bg_ar_limited :
+  cover property (@(posedge i_clk) i_rst_n && bg_ar_start && wp_active_prev_r && bg_out_r != '0);
 `else
   for (genvar c = 0; c < N_CLIENTS; c++) begin : g_assume
     m_aw_page :
@@ -551,6 +653,26 @@ module fj_mem_port_fv
   a_r_route :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r && i_m_rvalid) |-> (c_r_valid == r_expect))
   else $error("fj_mem_port_fv: R routed to the wrong client");
+
+  a_bg_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bg_aw_start |-> (!i_hold && !hold_prev_r && !hold_prev2_r))
+  else $error("fj_mem_port_fv: background AW started under the hold");
+
+  a_bg_aw_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bg_aw_start |-> (!wp_aw_prev_r &&
+      ((lead_r == 0 && !burst_open_r) || (lead_r == 1 && burst_open_r && aw_bg_r[burst_tag_r.client]))))
+  else $error("fj_mem_port_fv: background AW started behind write-path traffic");
+
+  a_bg_aw_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (m_awvalid && m_aw_bg) |-> (m_awlen <= 8'd1))
+  else $error("fj_mem_port_fv: background AW longer than two beats");
+
+  a_bg_ar_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (legal_r && bg_ar_start && wp_active_prev_r) |->
+      ({1'b0, bg_out_r} + {1'b0, ar_beats} <= (CNT_W + 1)'(BG_READ_BEATS)))
+  else $error("fj_mem_port_fv: background AR over the beat limit");
 `endif
 
 endmodule

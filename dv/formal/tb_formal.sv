@@ -93,6 +93,9 @@ module tb_formal;
   logic   [MP_CLIENTS-1:0][NUM_REGIONS-1:0][WIN_W-1:0] mp_guard_base;
   logic   [MP_CLIENTS-1:0][NUM_REGIONS-1:0][  WIN_W:0] mp_guard_pages;
   logic   [           3:0]                             mp_pick;
+  logic   [MP_CLIENTS-1:0]                             mp_aw_bg;
+  logic   [MP_CLIENTS-1:0]                             mp_ar_bg;
+  logic                                                mp_hold;
 
   fj_mem_port_fv #(
       .N_CLIENTS(MP_CLIENTS),
@@ -119,7 +122,10 @@ module tb_formal;
       .i_guard_en   (mp_guard_en),
       .i_guard_base (mp_guard_base),
       .i_guard_pages(mp_guard_pages),
-      .i_pick       (mp_pick)
+      .i_pick       (mp_pick),
+      .i_aw_bg      (mp_aw_bg),
+      .i_ar_bg      (mp_ar_bg),
+      .i_hold       (mp_hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -161,10 +167,13 @@ module tb_formal;
     mp_rdata   <= 4'($urandom);
     mp_rresp   <= 2'($urandom);
     mp_rlast   <= 1'($urandom);
+    mp_hold    <= ($urandom_range(3) == 0);
 
     // Windows and the picked ordinal are taken during reset only
     if (!rst_n) begin
       mp_pick <= 4'($urandom);
+      mp_aw_bg <= MP_CLIENTS'($urandom);
+      mp_ar_bg <= MP_CLIENTS'($urandom);
       for (int c = 0; c < MP_CLIENTS; c++) begin
         mp_guard_en[c] <= 1'($urandom);
         for (int k = 0; k < NUM_REGIONS; k++) begin
@@ -185,6 +194,7 @@ module tb_formal;
   int mp_w_beats;
   int mp_guard_errors;
   int mp_order_pairs;
+  int mp_bg_starts;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -195,6 +205,7 @@ module tb_formal;
       mp_guard_errors <= mp_guard_errors + int'(u_mem_port.c_b_valid != '0 && !mp_bvalid);
       mp_order_pairs  <= mp_order_pairs +
           int'(u_mem_port.pick_aw_seen_r && u_mem_port.pick_w_seen_r && u_mem_port.m_w_fire);
+      mp_bg_starts <= mp_bg_starts + int'(u_mem_port.bg_aw_start);
     end
   end
 
@@ -206,13 +217,14 @@ module tb_formal;
     mp_w_beats = 0;
     mp_guard_errors = 0;
     mp_order_pairs = 0;
+    mp_bg_starts = 0;
     wait (cycle == CYCLES);
     $display("tracked items: fifo %0d skid %0d, arbiter waits of 3: %0d", fifo_items, skid_items,
              arb_long_waits);
-    $display("memory port: W beats %0d, guard errors %0d, cycles with an ordinal pair %0d",
-             mp_w_beats, mp_guard_errors, mp_order_pairs);
+    $display("memory port: W beats %0d, guard errors %0d, cycles with an ordinal pair %0d, background AW starts %0d",
+             mp_w_beats, mp_guard_errors, mp_order_pairs, mp_bg_starts);
     if (fifo_items == 0 || skid_items == 0 || arb_long_waits == 0 || mp_w_beats == 0 ||
-        mp_guard_errors == 0 || mp_order_pairs == 0)
+        mp_guard_errors == 0 || mp_order_pairs == 0 || mp_bg_starts == 0)
       $display("FAIL: a property was never exercised");
     else $display("PASS");
     $finish;

@@ -76,9 +76,12 @@ module fj_mem_port
   localparam int unsigned BEAT_LSB = 4;
   localparam logic [SRC_W-1:0] PARK_CLIENT = '0;
 
+  localparam int unsigned ORDER_CNT_W = $clog2(W_ORDER_DEPTH + 1);
+
   typedef struct packed {
     logic [SRC_W-1:0] client;
     logic             drop;
+    logic             bg;
     iid_t             id;
   } w_order_t;
 
@@ -98,12 +101,6 @@ module fj_mem_port
     if (!i_rst_n) run_r <= 1'b0;
     else run_r <= 1'b1;
   end
-
-  // Class inputs are not used by the round-robin arbiters yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic class_unused;
-  assign class_unused = ^{i_c_aw_bg, i_c_ar_bg, i_bg_aw_hold};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Responses are always taken outside reset, from the first cycle after it
   assign o_m_bready = i_rst_n;
@@ -140,14 +137,25 @@ module fj_mem_port
   // waiting the select rests on client 0, whose AW then goes out in the cycle
   // it is raised. A guarded client is presented once its guard result is
   // registered, and a presented AW is held until the master takes it, even if
-  // the windows change.
+  // the windows change. Write-path AWs go first. A background AW is chosen only
+  // while no write-path AW asks, W is free by the next cycle, and the hold was
+  // low in this cycle and the one before.
   logic                   aw_sel_valid;
+  logic                   aw_sel_bg;
   logic                   aw_checked_r;
   logic                   aw_block_r;
+  logic                   aw_bg_ok_r;
+  logic                   aw_shown_r;
+  logic                   bg_hold_r;
   logic   [    SRC_W-1:0] aw_sel_r;
-  logic   [N_CLIENTS-1:0] aw_others;
+  logic   [N_CLIENTS-1:0] aw_wp_req;
+  logic   [N_CLIENTS-1:0] aw_bg_req;
+  logic   [N_CLIENTS-1:0] aw_cand;
   logic                   aw_pick_any;
   logic   [    SRC_W-1:0] aw_pick;
+  logic                   aw_pick_bg;
+  logic                   aw_bg_allow;
+  logic                   aw_class_ok;
   logic                   aw_guarded;
   logic                   aw_go;
   logic                   aw_blocked;
@@ -155,15 +163,25 @@ module fj_mem_port
   logic                   aw_lock;
   logic                   aw_stay;
   logic                   w_order_room;
+  logic                   head_valid;
+  logic                   w_free;
   mem_a_t                 aw_sel_a;
 
   assign aw_sel_valid = i_c_aw_valid[aw_sel_r];
-  assign aw_sel_a     = i_c_aw[aw_sel_r];
-  assign aw_guarded   = i_guard_en[aw_sel_r];
-  assign aw_go        = run_r && aw_sel_valid && w_order_room && (aw_checked_r || !aw_guarded);
-  assign aw_blocked   = aw_guarded && aw_block_r;
-  assign aw_take      = aw_go && (aw_blocked || i_m_awready);
-  assign o_m_awvalid  = aw_go && !aw_blocked;
+  assign aw_sel_bg = i_c_aw_bg[aw_sel_r];
+  assign aw_sel_a = i_c_aw[aw_sel_r];
+  assign aw_guarded = i_guard_en[aw_sel_r];
+
+  // A background AW shown once stays, as AXI requires, and otherwise starts
+  // only with the hold low in its first cycle. This one gate is the only path
+  // from the hold to the master, and it covers an L2 AW at the slave in the
+  // very cycle the background AW would start.
+  assign aw_class_ok = !aw_sel_bg || aw_shown_r || (aw_bg_ok_r && !i_bg_aw_hold);
+  assign aw_go        = run_r && aw_sel_valid && w_order_room && (aw_checked_r || !aw_guarded) &&
+      aw_class_ok;
+  assign aw_blocked = aw_guarded && aw_block_r;
+  assign aw_take = aw_go && (aw_blocked || i_m_awready);
+  assign o_m_awvalid = aw_go && !aw_blocked;
 
   always_comb begin
     o_c_aw_ready           = '0;
@@ -177,19 +195,32 @@ module fj_mem_port
   assign o_m_awburst = AXI_INCR;
 
   assign aw_lock = o_m_awvalid && !i_m_awready;
-  assign aw_stay = aw_sel_valid && !aw_take;
+  assign aw_stay = aw_sel_valid && !aw_sel_bg && !aw_take;
 
-  // Next client, round robin from the current one
+  // Candidates, write path first
+  assign aw_bg_allow = !i_bg_aw_hold && !bg_hold_r && !aw_go && w_free;
+  assign aw_wp_req = i_c_aw_valid & ~i_c_aw_bg;
+  assign aw_bg_req = i_c_aw_valid & i_c_aw_bg;
+
   always_comb begin
-    aw_others           = i_c_aw_valid;
-    aw_others[aw_sel_r] = 1'b0;
-    aw_pick_any         = 1'b0;
-    aw_pick             = aw_sel_r;
-    for (int unsigned step = N_CLIENTS - 1; step > 0; step--) begin
+    aw_cand = aw_wp_req;
+    aw_cand[aw_sel_r] = 1'b0;
+    aw_pick_bg = 1'b0;
+    if (aw_cand == '0 && aw_bg_allow) begin
+      aw_cand    = aw_bg_req;
+      aw_pick_bg = 1'b1;
+    end
+  end
+
+  // Round robin from the current client, which comes last
+  always_comb begin
+    aw_pick_any = 1'b0;
+    aw_pick     = aw_sel_r;
+    for (int unsigned step = N_CLIENTS; step > 0; step--) begin
       int unsigned c;
       c = int'(aw_sel_r) + step;
       if (c >= N_CLIENTS) c = c - N_CLIENTS;
-      if (aw_others[c]) begin
+      if (aw_cand[c]) begin
         aw_pick_any = 1'b1;
         aw_pick     = SRC_W'(c);
       end
@@ -201,18 +232,32 @@ module fj_mem_port
       aw_sel_r     <= PARK_CLIENT;
       aw_checked_r <= 1'b0;
       aw_block_r   <= 1'b0;
+      aw_bg_ok_r   <= 1'b0;
     end else if (!aw_lock) begin
       if (aw_stay) begin
         aw_checked_r <= 1'b1;
         aw_block_r   <= guard_block[aw_sel_r];
+        aw_bg_ok_r   <= 1'b0;
       end else if (aw_pick_any) begin
         aw_sel_r     <= aw_pick;
         aw_checked_r <= 1'b1;
         aw_block_r   <= guard_block[aw_pick];
+        aw_bg_ok_r   <= aw_pick_bg;
       end else begin
         aw_sel_r     <= PARK_CLIENT;
         aw_checked_r <= 1'b0;
+        aw_bg_ok_r   <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_shown_r <= 1'b0;
+      bg_hold_r  <= 1'b0;
+    end else begin
+      aw_shown_r <= aw_lock;
+      bg_hold_r  <= i_bg_aw_hold;
     end
   end
 
@@ -222,22 +267,21 @@ module fj_mem_port
   // With no older burst queued, the client whose AW is on the master may send
   // W at once. If its last beat leaves before the AW is taken, the AW is not
   // queued, and early_done_r stops its next burst from following early.
-  logic                 early_done_r;
-  logic                 order_push;
-  w_order_t             order_in;
-  logic                 head_valid;
-  w_order_t             head;
-  logic                 owner_valid;
-  logic     [SRC_W-1:0] owner;
-  logic                 owner_drop;
-  mem_w_t               owner_w;
-  logic                 err_room;
-  logic                 w_take;
-  logic                 w_last_take;
-  logic                 early_last;
+  logic                       early_done_r;
+  logic                       head_started_r;
+  logic                       order_push;
+  logic     [ORDER_CNT_W-1:0] order_count;
+  w_order_t                   head;
+  w_order_t                   order_in;
+  logic                       owner_valid;
+  logic     [      SRC_W-1:0] owner;
+  logic                       owner_drop;
+  mem_w_t                     owner_w;
+  logic                       err_room;
+  logic                       w_take;
+  logic                       w_last_take;
+  logic                       early_last;
 
-  // Occupancy is not needed, o_ready covers it
-  /* verilator lint_off PINCONNECTEMPTY */
   fj_fifo #(
       .WIDTH($bits(w_order_t)),
       .DEPTH(W_ORDER_DEPTH)
@@ -250,9 +294,8 @@ module fj_mem_port
       .o_valid(head_valid),
       .i_ready(head_valid && w_last_take),
       .o_data (head),
-      .o_count()
+      .o_count(order_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign owner_valid = run_r && (head_valid || (o_m_awvalid && !early_done_r));
   assign owner = head_valid ? head.client : aw_sel_r;
@@ -264,6 +307,7 @@ module fj_mem_port
 
   assign order_in.client = aw_sel_r;
   assign order_in.drop = aw_blocked;
+  assign order_in.bg = aw_sel_bg;
   assign order_in.id = aw_sel_a.id;
   assign order_push = aw_take && !early_done_r && !early_last;
 
@@ -273,10 +317,24 @@ module fj_mem_port
     else if (early_last) early_done_r <= 1'b1;
   end
 
+  // The oldest burst has sent a beat and not its last
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) head_started_r <= 1'b0;
+    else if (w_last_take) head_started_r <= 1'b0;
+    else if (w_take) head_started_r <= 1'b1;
+  end
+
+  // W is free for a background burst shown in the next cycle if nothing is
+  // queued, or if the one burst queued is background and has at most one beat
+  // left after this cycle. Background bursts can then follow each other every
+  // two cycles while the L2 is quiet.
+  assign w_free = !head_valid ||
+      (order_count == ORDER_CNT_W'(1) && head.bg && (head_started_r || w_take));
+
   assign o_m_wvalid = owner_valid && !owner_drop && i_c_w_valid[owner];
-  assign o_m_wdata  = owner_w.data;
-  assign o_m_wstrb  = owner_w.strb;
-  assign o_m_wlast  = owner_w.last;
+  assign o_m_wdata = owner_w.data;
+  assign o_m_wstrb = owner_w.strb;
+  assign o_m_wlast = owner_w.last;
 
   always_comb begin
     o_c_w_ready = '0;
@@ -347,21 +405,30 @@ module fj_mem_port
   // ---------------------------------------------------------------------------
   // Chosen one cycle ahead and resting on client 0, as for AW. After a take
   // with nothing else waiting the select stays for one cycle, so that a client
-  // can issue reads back to back.
+  // can issue write-path reads back to back. A background AR is presented only
+  // when it was chosen with its own request and passed the beat limit.
   logic                   ar_sel_valid;
+  logic                   ar_sel_bg;
+  logic                   ar_bg_ok_r;
   logic   [    SRC_W-1:0] ar_sel_r;
-  logic   [N_CLIENTS-1:0] ar_others;
+  logic   [N_CLIENTS-1:0] ar_wp_req;
+  logic   [N_CLIENTS-1:0] ar_bg_req;
+  logic   [N_CLIENTS-1:0] ar_bg_fit;
+  logic   [N_CLIENTS-1:0] ar_cand;
   logic                   ar_pick_any;
   logic   [    SRC_W-1:0] ar_pick;
   logic                   ar_take;
-  logic                   ar_stay;
+  logic                   ar_lock;
+  logic   [          8:0] ar_sel_beats;
   mem_a_t                 ar_sel_a;
 
   assign ar_sel_valid = i_c_ar_valid[ar_sel_r];
+  assign ar_sel_bg    = i_c_ar_bg[ar_sel_r];
   assign ar_sel_a     = i_c_ar[ar_sel_r];
-  assign o_m_arvalid  = run_r && ar_sel_valid;
+  assign ar_sel_beats = {1'b0, ar_sel_a.len} + 9'd1;
+  assign o_m_arvalid  = run_r && ar_sel_valid && (!ar_sel_bg || ar_bg_ok_r);
   assign ar_take      = o_m_arvalid && i_m_arready;
-  assign ar_stay      = ar_sel_valid && !ar_take;
+  assign ar_lock      = o_m_arvalid && !i_m_arready;
 
   always_comb begin
     o_c_ar_ready           = '0;
@@ -374,17 +441,142 @@ module fj_mem_port
   assign o_m_arsize  = AXI_SIZE_16;
   assign o_m_arburst = AXI_INCR;
 
-  // Next client, round robin from the current one
+  // ---------------------------------------------------------------------------
+  // Read classes in flight
+  // ---------------------------------------------------------------------------
+  // The class of every master ID is recorded at AR and read back for each R
+  // beat, so the DRAM may return different IDs in any order. R beats are
+  // counted one cycle late, which keeps the input off the counter adders and
+  // only overstates what is outstanding.
+  localparam int unsigned CNT_W = 16;
+  localparam int unsigned N_IDS = 1 << M_ID_W;
+  localparam logic [CNT_W-1:0] BG_READ_BEATS = CNT_W'(8);
+
+  logic [ N_IDS-1:0] id_bg_r;
+  logic              r_seen_r;
+  logic [M_ID_W-1:0] r_seen_id_r;
+  logic              r_seen_bg;
+  logic [ CNT_W-1:0] bg_out_r;
+  logic [ CNT_W-1:0] wp_out_r;
+  logic [ CNT_W-1:0] bg_out_next;
+  logic [ CNT_W-1:0] wp_out_next;
+  logic [ CNT_W-1:0] bg_out_after;
+  logic              wp_active;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      id_bg_r     <= '0;
+      r_seen_r    <= 1'b0;
+      r_seen_id_r <= '0;
+    end else begin
+      if (ar_take) id_bg_r[o_m_arid] <= ar_sel_bg;
+      r_seen_r    <= run_r && i_m_rvalid;
+      r_seen_id_r <= i_m_rid;
+    end
+  end
+
+  assign r_seen_bg = id_bg_r[r_seen_id_r];
+
   always_comb begin
-    ar_others           = i_c_ar_valid;
-    ar_others[ar_sel_r] = 1'b0;
-    ar_pick_any         = 1'b0;
-    ar_pick             = ar_sel_r;
-    for (int unsigned step = N_CLIENTS - 1; step > 0; step--) begin
+    bg_out_next = bg_out_r;
+    wp_out_next = wp_out_r;
+    if (ar_take && ar_sel_bg) bg_out_next = bg_out_next + CNT_W'(ar_sel_beats);
+    if (ar_take && !ar_sel_bg) wp_out_next = wp_out_next + CNT_W'(ar_sel_beats);
+    if (r_seen_r && r_seen_bg) bg_out_next = bg_out_next - 1'b1;
+    if (r_seen_r && !r_seen_bg) wp_out_next = wp_out_next - 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bg_out_r <= '0;
+      wp_out_r <= '0;
+    end else begin
+      bg_out_r <= bg_out_next;
+      wp_out_r <= wp_out_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Background read share
+  // ---------------------------------------------------------------------------
+  // Credit rises by one for each write-path beat issued while a background
+  // read waits, and falls by five for each background beat, so background is
+  // owed two beats for every ten. At ten or more a waiting background read
+  // goes first.
+  localparam int unsigned SHARE_W = 6;
+  localparam logic [SHARE_W-1:0] SHARE_DUE = SHARE_W'(10);
+  localparam logic [SHARE_W-1:0] SHARE_MAX = SHARE_W'(40);
+  localparam int unsigned SHARE_BG_COST = 5;
+
+  logic [SHARE_W-1:0] share_r;
+  logic [SHARE_W-1:0] share_after;
+  logic [       11:0] share_sum;
+  logic [       11:0] share_cost;
+  logic               bg_first;
+
+  // Credit as it will be once the AR on the master is taken
+  assign share_sum  = 12'(share_r) + 12'(ar_sel_beats);
+  assign share_cost = 12'(ar_sel_beats) * 12'(SHARE_BG_COST);
+
+  always_comb begin
+    share_after = share_r;
+    if (o_m_arvalid && !ar_sel_bg && (ar_bg_req != '0)) begin
+      share_after = (share_sum > 12'(SHARE_MAX)) ? SHARE_MAX : SHARE_W'(share_sum);
+    end
+    if (o_m_arvalid && ar_sel_bg) begin
+      share_after = (12'(share_r) < share_cost) ? '0 : share_r - SHARE_W'(share_cost);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) share_r <= '0;
+    else if (ar_take) share_r <= share_after;
+  end
+
+  assign bg_first = (share_after >= SHARE_DUE);
+
+  // ---------------------------------------------------------------------------
+  // Next AR client
+  // ---------------------------------------------------------------------------
+  // Counts are taken as they will be once the AR on the master is taken,
+  // because the select moves only then. A background read fits if no
+  // write-path read waits or is outstanding, or if background beats
+  // outstanding stay within BG_READ_BEATS with it.
+  assign wp_active    = (wp_out_r != '0) || (ar_wp_req != '0);
+  assign bg_out_after = (o_m_arvalid && ar_sel_bg) ? bg_out_r + CNT_W'(ar_sel_beats) : bg_out_r;
+
+  assign ar_wp_req = i_c_ar_valid & ~i_c_ar_bg;
+  assign ar_bg_req = i_c_ar_valid & i_c_ar_bg;
+
+  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_ar_fit
+    logic [CNT_W:0] total;
+    assign total = {1'b0, bg_out_after} + (CNT_W + 1)'({1'b0, i_c_ar[c].len}) + 1'b1;
+    assign ar_bg_fit[c] = ar_bg_req[c] && (!wp_active || (total <= {1'b0, BG_READ_BEATS}));
+  end
+
+  // The request on the master is not a candidate, its next one may be
+  always_comb begin
+    logic [N_CLIENTS-1:0] wp_cand;
+    logic [N_CLIENTS-1:0] bg_cand;
+    wp_cand = ar_wp_req;
+    bg_cand = ar_bg_fit;
+    if (o_m_arvalid) begin
+      wp_cand[ar_sel_r] = 1'b0;
+      bg_cand[ar_sel_r] = 1'b0;
+    end
+    if (bg_first && bg_cand != '0) ar_cand = bg_cand;
+    else if (wp_cand != '0) ar_cand = wp_cand;
+    else ar_cand = bg_cand;
+  end
+
+  always_comb begin
+    ar_pick_any = 1'b0;
+    ar_pick     = ar_sel_r;
+    for (int unsigned step = N_CLIENTS; step > 0; step--) begin
       int unsigned c;
       c = int'(ar_sel_r) + step;
       if (c >= N_CLIENTS) c = c - N_CLIENTS;
-      if (ar_others[c]) begin
+      if (ar_cand[c]) begin
         ar_pick_any = 1'b1;
         ar_pick     = SRC_W'(c);
       end
@@ -392,9 +584,20 @@ module fj_mem_port
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ar_sel_r <= PARK_CLIENT;
-    else if (ar_pick_any && !ar_stay) ar_sel_r <= ar_pick;
-    else if (!ar_stay && !ar_take) ar_sel_r <= PARK_CLIENT;
+    if (!i_rst_n) begin
+      ar_sel_r   <= PARK_CLIENT;
+      ar_bg_ok_r <= 1'b0;
+    end else if (!ar_lock) begin
+      if (ar_pick_any) begin
+        ar_sel_r   <= ar_pick;
+        ar_bg_ok_r <= i_c_ar_bg[ar_pick];
+      end else if (!ar_take) begin
+        ar_sel_r   <= PARK_CLIENT;
+        ar_bg_ok_r <= 1'b0;
+      end else begin
+        ar_bg_ok_r <= 1'b0;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -455,7 +658,77 @@ module fj_mem_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(order_push && !w_order_room))
   else $error("fj_mem_port: W order FIFO overflow");
 
+  localparam logic [7:0] BG_AW_LEN = 8'd1;
+  localparam logic [CNT_W-1:0] CNT_MAX = '1;
+
+  // Traffic classes. Helper registers hold the state of the cycle before, in
+  // which the select was made.
+  logic ar_shown_r;
+  logic wp_active_r;
+  logic aw_wp_asked_r;
+  logic bg_hold_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_shown_r    <= 1'b0;
+      wp_active_r   <= 1'b0;
+      aw_wp_asked_r <= 1'b0;
+      bg_hold_q_r   <= 1'b0;
+    end else begin
+      ar_shown_r    <= ar_lock;
+      wp_active_r   <= wp_active;
+      aw_wp_asked_r <= (aw_wp_req != '0);
+      bg_hold_q_r   <= bg_hold_r;
+    end
+  end
+
+  a_bg_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_m_awvalid && aw_sel_bg && !aw_shown_r) |-> (!i_bg_aw_hold && !bg_hold_r && !bg_hold_q_r))
+  else $error("fj_mem_port: background AW started under the hold");
+
+  a_bg_aw_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_m_awvalid && aw_sel_bg && !aw_shown_r) |-> (!aw_wp_asked_r &&
+      (!head_valid || (order_count == ORDER_CNT_W'(1) && head.bg && head_started_r))))
+  else $error("fj_mem_port: background AW started behind write-path traffic");
+
+  a_bg_ar_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_m_arvalid && ar_sel_bg && !ar_shown_r && wp_active_r) |->
+      ({1'b0, bg_out_r} + (CNT_W + 1)'(ar_sel_beats) <= {1'b0, BG_READ_BEATS}))
+  else $error("fj_mem_port: background AR over the beat limit");
+
+  a_read_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_seen_r |-> (r_seen_bg ? (bg_out_r != '0) : (wp_out_r != '0)))
+  else $error("fj_mem_port: R beat of a class with no read outstanding");
+
+  a_read_count_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ar_take |-> ({1'b0, ar_sel_bg ? bg_out_r : wp_out_r} + (CNT_W + 1)'(ar_sel_beats) <= {1'b0, CNT_MAX}))
+  else $error("fj_mem_port: read beat count overflow");
+
   for (genvar c = 0; c < N_CLIENTS; c++) begin : g_client_checks
+    a_bg_aw_len :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_c_aw_valid[c] && i_c_aw_bg[c]) |-> (i_c_aw[c].len <= BG_AW_LEN))
+    else $error("fj_mem_port: client %0d background AW longer than two beats", c);
+
+    a_client_aw_class_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_c_aw_valid[c] && !o_c_aw_ready[c]) |=> $stable(
+        i_c_aw_bg[c]
+    ))
+    else $error("fj_mem_port: client %0d changed AW class before ready", c);
+
+    a_client_ar_class_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_c_ar_valid[c] && !o_c_ar_ready[c]) |=> $stable(
+        i_c_ar_bg[c]
+    ))
+    else $error("fj_mem_port: client %0d changed AR class before ready", c);
+
     a_aw_no_4k_cross :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_c_aw_valid[c] |-> ({1'b0, i_c_aw[c].addr[PAGE_LSB-1:BEAT_LSB]} + {1'b0, i_c_aw[c].len}) <= 9'd255)

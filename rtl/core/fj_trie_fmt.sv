@@ -33,21 +33,23 @@ module fj_trie_fmt
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned BURST_BEATS = 16;
-  localparam int unsigned MAX_OPEN = 8;
+  localparam int unsigned BURST_BEATS = 2;
+  localparam int unsigned PAGE_BURSTS_LOG2 = $clog2(4096 / (BURST_BEATS * 16));
+  localparam int unsigned MAX_OPEN = 16;
   localparam int unsigned OPEN_W = $clog2(MAX_OPEN + 1);
+  localparam logic [1:0] MAX_OWED = 2'd2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     F_IDLE,
     F_WAIT,
-    F_AW,
-    F_W,
+    F_RUN,
     F_DRAIN
   } fmt_state_e;
 
   fmt_state_e              state_r;
   pa_t                     addr_r;
   logic       [      31:0] bursts_left_r;
+  logic       [       1:0] owed_r;
   logic       [       3:0] beat_r;
   logic                    pool_int_r;
   node_t                   node_r;
@@ -56,6 +58,7 @@ module fj_trie_fmt
   logic                    b_take;
   logic                    aw_take;
   logic                    w_take;
+  logic                    w_last_take;
   logic                    sector_wrap;
   logic                    aw_up_r;
   logic                    burst_q_ready;
@@ -66,65 +69,40 @@ module fj_trie_fmt
   /* verilator lint_on UNUSEDSIGNAL */
   sec_pos_t                pos;
 
-  assign aw_take = o_aw_valid && i_aw_ready;
-  assign w_take = o_w_valid && i_w_ready;
-  assign b_take = i_b_valid;
+  assign aw_take     = o_aw_valid && i_aw_ready;
+  assign w_take      = o_w_valid && i_w_ready;
+  assign w_last_take = w_take && o_w.last;
+  assign b_take      = i_b_valid;
 
   // ---------------------------------------------------------------------------
-  // Burst and beat sequencing
+  // Slot sequencing
   // ---------------------------------------------------------------------------
-  assign sector_wrap = pool_int_r ? (sector_r == 6'(INT_SECTORS - 1)) :
-      (sector_r == 6'(LEAF_SECTORS - 1));
-
+  // Bursts are short, so that the DRAM port can fit each one between L2
+  // writes. The next AW may be raised while the data of one burst is owed.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= F_IDLE;
       addr_r        <= '0;
       bursts_left_r <= '0;
-      beat_r        <= '0;
-      pool_int_r    <= 1'b0;
-      node_r        <= '0;
-      sector_r      <= '0;
     end else begin
       unique case (state_r)
         F_IDLE: begin
           if (i_go) begin
             state_r       <= F_WAIT;
             addr_r        <= i_slot_base;
-            bursts_left_r <= 32'({i_slot_pages, 4'h0});
-            pool_int_r    <= 1'b1;
-            node_r        <= '0;
-            sector_r      <= '0;
+            bursts_left_r <= 32'(i_slot_pages) << PAGE_BURSTS_LOG2;
           end
         end
         // Write-backs to this slot must have landed before it is overwritten
         F_WAIT: begin
-          if (i_wb_idle) state_r <= F_AW;
+          if (i_wb_idle) state_r <= F_RUN;
         end
-        F_AW: begin
+        F_RUN: begin
           if (aw_take) begin
-            state_r       <= F_W;
-            beat_r        <= '0;
             bursts_left_r <= bursts_left_r - 1'b1;
             addr_r        <= addr_r + PA_W'(BURST_BEATS * 16);
           end
-        end
-        F_W: begin
-          if (w_take) begin
-            beat_r   <= beat_r + 1'b1;
-            sector_r <= sector_wrap ? '0 : sector_r + 1'b1;
-            if (sector_wrap) begin
-              if (pool_int_r && (node_r == i_int_nodes - 1'b1)) begin
-                pool_int_r <= 1'b0;
-                node_r     <= '0;
-              end else begin
-                node_r <= node_r + 1'b1;
-              end
-            end
-            if (beat_r == 4'(BURST_BEATS - 1)) begin
-              state_r <= fmt_state_e'((bursts_left_r == '0) ? F_DRAIN : F_AW);
-            end
-          end
+          if (bursts_left_r == '0 && owed_r == '0) state_r <= F_DRAIN;
         end
         F_DRAIN: begin
           if (open_r == '0) state_r <= F_IDLE;
@@ -140,8 +118,46 @@ module fj_trie_fmt
       aw_up_r <= 1'b0;
     end else if (aw_take) begin
       aw_up_r <= 1'b0;
-    end else if (state_r == F_AW && !i_hold && (open_r < OPEN_W'(MAX_OPEN)) && burst_q_ready) begin
+    end else if (state_r == F_RUN && bursts_left_r != '0 && !i_hold && (owed_r < MAX_OWED) &&
+                 (open_r < OPEN_W'(MAX_OPEN)) && burst_q_ready) begin
       aw_up_r <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat sequencing
+  // ---------------------------------------------------------------------------
+  assign sector_wrap = pool_int_r ? (sector_r == 6'(INT_SECTORS - 1)) :
+      (sector_r == 6'(LEAF_SECTORS - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r     <= '0;
+      beat_r     <= '0;
+      pool_int_r <= 1'b0;
+      node_r     <= '0;
+      sector_r   <= '0;
+    end else if (state_r == F_IDLE) begin
+      owed_r     <= '0;
+      beat_r     <= '0;
+      pool_int_r <= 1'b1;
+      node_r     <= '0;
+      sector_r   <= '0;
+    end else begin
+      if (aw_take && !w_last_take) owed_r <= owed_r + 1'b1;
+      else if (w_last_take && !aw_take) owed_r <= owed_r - 1'b1;
+      if (w_take) begin
+        beat_r   <= o_w.last ? '0 : beat_r + 1'b1;
+        sector_r <= sector_wrap ? '0 : sector_r + 1'b1;
+        if (sector_wrap) begin
+          if (pool_int_r && (node_r == i_int_nodes - 1'b1)) begin
+            pool_int_r <= 1'b0;
+            node_r     <= '0;
+          end else begin
+            node_r <= node_r + 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -202,7 +218,7 @@ module fj_trie_fmt
   assign o_aw.len   = 8'(BURST_BEATS - 1);
   assign o_aw.id    = {IID_FMT, (IID_W - 2)'(0)};
 
-  assign o_w_valid  = (state_r == F_W);
+  assign o_w_valid  = (owed_r != '0);
   assign o_w.data   = {sector_crc('0, pos), 96'h0};
   assign o_w.strb   = '1;
   assign o_w.last   = (beat_r == 4'(BURST_BEATS - 1));

@@ -13,6 +13,10 @@ module tb_mem_port;
   localparam int unsigned MAXQ = 4096;
   localparam logic [23:0] WIN_BASE = 24'h00_0100;
   localparam logic [23:0] WIN_PAGES = 24'd16;
+  localparam int unsigned RD_OPEN = 16;
+  localparam int unsigned BG_READ_BEATS = 8;
+  localparam int unsigned SHARE_WP_BEATS = 10;
+  localparam int unsigned SHARE_BG_BEATS = 2;
 
   logic clk;
   logic rst_n;
@@ -157,6 +161,8 @@ module tb_mem_port;
   pa_t        wr_addr       [NC][NW];
   logic [7:0] wr_len        [NC][NW];
   logic       wr_block      [NC][NW];
+  logic       wr_bg         [NC][NW];
+  logic       rd_bg         [NC][NR];
   pa_t        rd_addr       [NC][NR];
   logic [7:0] rd_len        [NC][NR];
   int         blocked_total;
@@ -171,6 +177,20 @@ module tb_mem_port;
 
   function automatic beat_t rd_beat(input logic [AW-1:0] addr, input int beat);
     return {addr[31:0], 32'(beat), ~addr[31:0], 32'h0BAD_F00D};
+  endfunction
+
+  // Clients 0 and 3 mix both read classes and mark background with iid[5],
+  // so no iid is ever shared by two classes
+  function automatic logic rd_mixed(input int c);
+    return c == 0 || c == 3;
+  endfunction
+
+  function automatic iid_t rd_iid(input int c, input int k);
+    return rd_mixed(c) ? {rd_bg[c][k], 5'(k % 32)} : iid_t'(k % 64);
+  endfunction
+
+  function automatic logic rd_class(input logic [M_ID_W-1:0] id);
+    return rd_mixed(int'(id[M_ID_W-1-:SRC_W])) && id[IID_W-1];
   endfunction
 
   // Start anywhere in a page, never cross it
@@ -198,6 +218,12 @@ module tb_mem_port;
           blocked_total++;
         end
         random_addr(page, addr, len);
+        // Half of client 2's writes are background bursts of one or two beats
+        wr_bg[c][k] = (c == 2) && ($urandom_range(1) == 0);
+        if (wr_bg[c][k]) begin
+          len = 8'($urandom_range(1));
+          if (addr[11:4] == 8'hFF) len = 8'd0;
+        end
         wr_addr[c][k] = addr;
         wr_len[c][k]  = len;
       end
@@ -205,6 +231,7 @@ module tb_mem_port;
         random_addr(24'($urandom), addr, len);
         rd_addr[c][k] = addr;
         rd_len[c][k]  = len;
+        rd_bg[c][k]   = rd_mixed(c) && ($urandom_range(1) == 0);
       end
     end
   endtask
@@ -236,6 +263,7 @@ module tb_mem_port;
         c_aw[gc].addr       = wr_addr[gc][k];
         c_aw[gc].len        = wr_len[gc][k];
         c_aw[gc].id         = iid_t'(k % 64);
+        c_aw_bg[gc]         = wr_bg[gc][k];
         b_pending[gc][k%64] = 1'b1;
         b_err[gc][k%64]     = wr_block[gc][k];
         taken               = 1'b0;
@@ -286,7 +314,8 @@ module tb_mem_port;
         c_ar_valid[gc] = 1'b1;
         c_ar[gc].addr  = rd_addr[gc][k];
         c_ar[gc].len   = rd_len[gc][k];
-        c_ar[gc].id    = iid_t'(k % 64);
+        c_ar[gc].id    = rd_iid(gc, k);
+        c_ar_bg[gc]    = rd_bg[gc][k];
         taken = 1'b0;
         while (!taken) begin
           #1;
@@ -295,7 +324,7 @@ module tb_mem_port;
         end
         c_ar_valid[gc] = 1'b0;
         ar_taken[gc]++;
-        while (ar_taken[gc] - r_bursts[gc] > 32) @(negedge clk);
+        while (ar_taken[gc] - r_bursts[gc] >= RD_OPEN) @(negedge clk);
       end
     end
   end
@@ -316,7 +345,7 @@ module tb_mem_port;
         if (c_r_valid[c]) begin
           int k;
           k = r_bursts[c];
-          check(k < NR && c_r.id == iid_t'(k % 64), $sformatf("client %0d R id %0d", c, c_r.id));
+          check(k < NR && c_r.id == rd_iid(c, k), $sformatf("client %0d R id %0d", c, c_r.id));
           if (k < NR) begin
             check(c_r.data == rd_beat(rd_addr[c][k][AW-1:0] + AW'(r_beat[c] * 16), r_beat[c]),
                   $sformatf("client %0d R data burst %0d beat %0d", c, k, r_beat[c]));
@@ -349,6 +378,7 @@ module tb_mem_port;
   // ===========================================================================
   logic  [     M_ID_W-1:0] s_aw_id     [ $];
   logic  [         AW-1:0] s_aw_addr   [ $];
+  logic                    s_aw_bg     [ $];
   logic  [            7:0] s_aw_len    [ $];
   beat_t                   s_w_data    [ $];
   strb_t                   s_w_strb    [ $];
@@ -420,6 +450,7 @@ module tb_mem_port;
     if (!rst_n) begin
       s_aw_id.delete();
       s_aw_addr.delete();
+      s_aw_bg.delete();
       s_aw_len.delete();
       s_w_data.delete();
       s_w_strb.delete();
@@ -440,6 +471,7 @@ module tb_mem_port;
       if (m_awvalid && m_awready) begin
         s_aw_id.push_back(m_awid);
         s_aw_addr.push_back(m_awaddr);
+        s_aw_bg.push_back(c_aw_bg[m_awid[M_ID_W-1-:SRC_W]]);
         s_aw_len.push_back(m_awlen);
       end
       if (m_wvalid && m_wready) begin
@@ -495,6 +527,7 @@ module tb_mem_port;
           s_b_id.push_back(s_aw_id[0]);
           void'(s_aw_id.pop_front());
           void'(s_aw_addr.pop_front());
+          void'(s_aw_bg.pop_front());
           void'(s_aw_len.pop_front());
           s_wr_next[c] = k + 1;
           s_wbeat = 0;
@@ -507,8 +540,278 @@ module tb_mem_port;
   end
 
   // ===========================================================================
+  // Traffic class checks
+  // ===========================================================================
+  // The hold toggles in runs of about eight cycles while the clients run.
+  logic hold_on;
+
+  always @(negedge clk) begin
+    if (hold_on && $urandom_range(7) == 0) bg_aw_hold = !bg_aw_hold;
+  end
+
+  // Checks run on the settled inputs and outputs of each cycle, before its
+  // rising edge. Counts of beats in flight are kept per class from the
+  // master handshakes, with the class of each ID taken from the plan.
+  logic mon_aw_shown;
+  logic mon_ar_shown;
+  logic mon_hold;
+  logic mon_hold2;
+  logic mon_wp_aw;
+  logic mon_wp_active;
+  int   mon_bg_out;
+  int   mon_wp_out;
+  int   mon_bg_aw;
+  int   mon_bg_aw_quick;
+  int   mon_bg_ar;
+  int   mon_bg_ar_limited;
+  int   mon_hold_low;
+
+  // Share phase figures
+  logic share_on;
+  int   share_wp_run;
+  int   share_wp_run_max;
+  int   share_bg_beats;
+  int   share_wp_beats;
+  int   share_both_issues;
+
+  always @(negedge clk) begin
+    #3;
+    if (!rst_n) begin
+      mon_aw_shown  = 1'b0;
+      mon_ar_shown  = 1'b0;
+      mon_hold      = 1'b0;
+      mon_hold2     = 1'b0;
+      mon_wp_aw     = 1'b0;
+      mon_wp_active = 1'b0;
+      mon_bg_out    = 0;
+      mon_wp_out    = 0;
+      mon_hold_low  = 0;
+    end else begin
+      int          c;
+      logic        bg;
+      logic        bg_wait;
+      int unsigned beats;
+
+      // Background AW starts
+      if (m_awvalid && !mon_aw_shown) begin
+        c = int'(m_awid[M_ID_W-1-:SRC_W]);
+        if (c_aw_bg[c]) begin
+          check(!bg_aw_hold && !mon_hold && !mon_hold2, "background AW started under the hold");
+          check(!mon_wp_aw, "background AW started while a write-path AW waited");
+          // The slave matches W to AW only while the client models run. At
+          // most the last beat of one background burst may still be owed.
+          check(
+              stop_clients[0] || (s_aw_id.size() == 0 && s_w_data.size() == 0) ||
+                (s_aw_id.size() == 1 && s_aw_bg[0] && s_wbeat >= 1),
+              "background AW started with write data still owed");
+          check(m_awlen <= 8'd1, "background AW longer than two beats");
+          mon_bg_aw++;
+          if (mon_hold_low <= 3) mon_bg_aw_quick++;
+        end
+      end
+
+      // Background AR starts
+      beats = 32'(m_arlen) + 1;
+      if (m_arvalid && !mon_ar_shown && rd_class(m_arid)) begin
+        mon_bg_ar++;
+        if (mon_wp_active) begin
+          check(mon_bg_out + int'(beats) <= BG_READ_BEATS, $sformatf(
+                "background AR of %0d beats with %0d outstanding behind write-path reads",
+                beats,
+                mon_bg_out
+                ));
+          mon_bg_ar_limited++;
+        end
+      end
+
+      // Share of read beats while both classes wait
+      bg_wait = (c_ar_valid & c_ar_bg) != '0;
+      if (share_on && m_arvalid && m_arready) begin
+        if (rd_class(m_arid)) begin
+          share_bg_beats += int'(beats);
+          share_wp_run = 0;
+        end else if (bg_wait) begin
+          share_wp_beats += int'(beats);
+          share_wp_run += int'(beats);
+          share_both_issues++;
+          if (share_wp_run > share_wp_run_max) share_wp_run_max = share_wp_run;
+        end
+      end
+
+      // State of this cycle for the next
+      mon_aw_shown  = m_awvalid && !m_awready;
+      mon_ar_shown  = m_arvalid && !m_arready;
+      mon_hold2     = mon_hold;
+      mon_hold      = bg_aw_hold;
+      mon_hold_low  = bg_aw_hold ? 0 : mon_hold_low + 1;
+      mon_wp_aw     = (c_aw_valid & ~c_aw_bg) != '0;
+      mon_wp_active = ((c_ar_valid & ~c_ar_bg) != '0) || (mon_wp_out > 0);
+      if (m_arvalid && m_arready) begin
+        if (rd_class(m_arid)) mon_bg_out += int'(beats);
+        else mon_wp_out += int'(beats);
+      end
+      if (m_rvalid) begin
+        if (rd_class(m_rid)) mon_bg_out--;
+        else mon_wp_out--;
+      end
+      check(mon_bg_out >= 0 && mon_wp_out >= 0, "R beat with no read of its class");
+    end
+  end
+
+  // ===========================================================================
+  // Read share phase
+  // ===========================================================================
+  // Clients 0 and 1 issue write-path reads of four beats and client 3
+  // one-beat background reads, all back to back. The slave takes few ARs,
+  // so that both classes wait at the port, and client 3 keeps at most six
+  // reads open, so that its reads always fit the beat limit.
+  int   share_done [NC];
+  logic share_stop;
+
+  always @(negedge clk) begin
+    #3;
+    if (share_on && m_rvalid && m_rlast) share_done[int'(m_rid[M_ID_W-1-:SRC_W])]++;
+  end
+
+  task automatic share_client(input int c, input logic bg, input int len, input int open_max,
+                              input int count);
+    int     sent;
+    logic   taken;
+    mem_a_t req;
+    sent = 0;
+    req  = '0;
+    @(negedge clk);
+    while (sent < count && !(bg && share_stop)) begin
+      if (sent - share_done[c] < open_max) begin
+        req.addr      = {24'h00_0400 + 24'(c), 8'((sent * 4) % 252), 4'h0};
+        req.len       = 8'(len);
+        req.id        = bg ? {1'b1, 5'(sent % 32)} : iid_t'(sent % 32);
+        c_ar_valid[c] = 1'b1;
+        c_ar[c]       = req;
+        c_ar_bg[c]    = bg;
+        taken         = 1'b0;
+        while (!taken) begin
+          #1;
+          taken = c_ar_ready[c];
+          @(negedge clk);
+        end
+        sent++;
+      end else begin
+        c_ar_valid[c] = 1'b0;
+        @(negedge clk);
+      end
+    end
+    c_ar_valid[c] = 1'b0;
+    c_ar_bg[c]    = 1'b0;
+  endtask
+
+  task automatic share_phase();
+    for (int c = 0; c < NC; c++) share_done[c] = 0;
+    share_wp_run      = 0;
+    share_wp_run_max  = 0;
+    share_bg_beats    = 0;
+    share_wp_beats    = 0;
+    share_both_issues = 0;
+    share_stop        = 1'b0;
+    share_on          = 1'b1;
+    ready_rate        = 15;
+    fork
+      begin
+        fork
+          share_client(0, 1'b0, 3, 8, 150);
+          share_client(1, 1'b0, 3, 8, 150);
+        join
+        share_stop = 1'b1;
+      end
+      share_client(3, 1'b1, 0, 6, 100000);
+    join
+    share_on = 1'b0;
+    while (s_ar_id.size() > 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+
+    $display(
+        "mem_port share: %0d background and %0d write-path beats while both waited, longest write-path run %0d",
+        share_bg_beats, share_wp_beats, share_wp_run_max);
+    check(share_both_issues >= 50, $sformatf(
+          "only %0d write-path reads issued while background waited", share_both_issues));
+    check(share_wp_run_max <= SHARE_WP_BEATS + 3, $sformatf(
+          "%0d write-path beats in a row while background waited", share_wp_run_max));
+    check(
+        share_bg_beats * (SHARE_WP_BEATS + SHARE_BG_BEATS) + SHARE_WP_BEATS + SHARE_BG_BEATS >=
+              SHARE_BG_BEATS * (share_bg_beats + share_wp_beats),
+        $sformatf(
+        "background got %0d of %0d read beats", share_bg_beats, share_bg_beats + share_wp_beats));
+  endtask
+
+  // ===========================================================================
   // Directed checks
   // ===========================================================================
+  // A background AR waits for a select of its own, also on client 0 at rest
+  task automatic test_bg_ar_staged();
+    @(negedge clk);
+    c_ar_valid[0] = 1'b1;
+    c_ar[0]       = {24'h00_0500, 8'h00, 4'h0, 8'd1, 6'd33};
+    c_ar_bg[0]    = 1'b1;
+    #1;
+    check(!m_arvalid && c_ar_ready == '0, "background AR on the master in the cycle it was raised");
+    @(negedge clk);
+    #1;
+    check(m_arvalid && m_arid == {2'd0, 6'd33} && c_ar_ready == 4'b0001,
+          "background AR not on the master one cycle after it was raised");
+    @(negedge clk);
+    c_ar_valid[0] = 1'b0;
+    c_ar_bg[0]    = 1'b0;
+  endtask
+
+  // A background AW waits while the hold is high and for two cycles after it
+  // falls, and a write-path AW raised with it goes first
+  task automatic test_bg_aw_hold();
+    bg_aw_hold = 1'b1;
+    @(negedge clk);
+    c_aw_valid[2] = 1'b1;
+    c_aw[2]       = {WIN_BASE, 8'h40, 4'h0, 8'd1, 6'd44};
+    c_aw_bg[2]    = 1'b1;
+    c_w_valid[2]  = 1'b1;
+    c_w[2]        = {128'h4444, 16'hFFFF, 1'b0};
+    c_aw_valid[1] = 1'b1;
+    c_aw[1]       = {WIN_BASE, 8'h50, 4'h0, 8'd0, 6'd45};
+    c_aw_bg[1]    = 1'b0;
+    c_w_valid[1]  = 1'b1;
+    c_w[1]        = {128'h4545, 16'hFFFF, 1'b1};
+    repeat (5) begin
+      logic aw_done;
+      logic w_done;
+      #1;
+      check(!(m_awvalid && m_awid[M_ID_W-1-:SRC_W] == 2'd2), "background AW under the hold");
+      aw_done = c_aw_ready[1];
+      w_done  = c_w_ready[1];
+      @(negedge clk);
+      if (aw_done) c_aw_valid[1] = 1'b0;
+      if (w_done) c_w_valid[1] = 1'b0;
+    end
+    check(!c_aw_valid[1] && !c_w_valid[1], "write-path AW held behind a background AW");
+    bg_aw_hold = 1'b0;
+    repeat (2) begin
+      #1;
+      check(!m_awvalid, "background AW sooner than two cycles after the hold fell");
+      @(negedge clk);
+    end
+    #1;
+    check(
+        m_awvalid && m_awid == {2'd2, 6'd44} && c_aw_ready == 4'b0100 && m_wvalid &&
+          m_wdata == 128'h4444,
+        "background AW not sent two cycles after the hold fell");
+    @(negedge clk);
+    c_aw_valid[2] = 1'b0;
+    c_aw_bg[2]    = 1'b0;
+    c_w[2]        = {128'h4646, 16'hFFFF, 1'b1};
+    #1;
+    check(m_wvalid && m_wlast && m_wdata == 128'h4646 && c_w_ready == 4'b0100,
+          "second background beat not sent");
+    @(negedge clk);
+    c_w_valid[2] = 1'b0;
+  endtask
+
   // Client 0 reaches the master in the cycle it asks, with no register stage
   task automatic test_client0_direct();
     @(negedge clk);
@@ -686,6 +989,13 @@ module tb_mem_port;
     c_aw_bg = '0;
     c_ar_bg = '0;
     bg_aw_hold = 1'b0;
+    hold_on = 1'b1;
+    share_on = 1'b0;
+    share_stop = 1'b0;
+    mon_bg_aw = 0;
+    mon_bg_aw_quick = 0;
+    mon_bg_ar = 0;
+    mon_bg_ar_limited = 0;
     guard_en = 4'b0100;
     guard_win = '0;
     guard_win[2][1].base = WIN_BASE;
@@ -727,13 +1037,28 @@ module tb_mem_port;
           "slave saw %0d writes, expected %0d", writes_done, NC * NW - blocked_total));
     check(guard_hits == blocked_total, $sformatf(
           "guard hits %0d, expected %0d", guard_hits, blocked_total));
-    $display("mem_port: %0d writes, %0d blocked, %0d reads", writes_done, guard_hits, NC * NR);
+    check(mon_bg_aw > 20 && mon_bg_aw_quick > 0 && mon_bg_ar_limited > 20, $sformatf(
+          "too few background starts: %0d AW, %0d soon after the hold, %0d AR under the limit",
+          mon_bg_aw,
+          mon_bg_aw_quick,
+          mon_bg_ar_limited
+          ));
+    $display("mem_port: %0d writes, %0d blocked, %0d reads, %0d background AW, %0d background AR",
+             writes_done, guard_hits, NC * NR, mon_bg_aw, mon_bg_ar);
 
-    // Select timing, slave always ready
-    ready_rate   = 100;
+    // Read share, then the select timing with the slave always ready
+    hold_on      = 1'b0;
+    bg_aw_hold   = 1'b0;
+    c_aw_bg      = '0;
+    c_ar_bg      = '0;
     stop_clients = '1;
+    share_phase();
+
+    ready_rate = 100;
     test_engine_staged();
     test_client0_stream();
+    test_bg_ar_staged();
+    test_bg_aw_hold();
 
     // Client 0 direct path, slave stalled so nothing completes
     ready_rate = 0;

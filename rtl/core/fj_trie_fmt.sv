@@ -37,7 +37,7 @@ module fj_trie_fmt
   localparam int unsigned PAGE_BURSTS_LOG2 = $clog2(4096 / (BURST_BEATS * 16));
   localparam int unsigned MAX_OPEN = 16;
   localparam int unsigned OPEN_W = $clog2(MAX_OPEN + 1);
-  localparam logic [1:0] MAX_OWED = 2'd2;
+  localparam logic [1:0] MAX_OWED = 2'd1;
 
   typedef enum logic [1:0] {
     F_IDLE,
@@ -78,7 +78,9 @@ module fj_trie_fmt
   // Slot sequencing
   // ---------------------------------------------------------------------------
   // Bursts are short, so that the DRAM port can fit each one between L2
-  // writes. The next AW may be raised while the data of one burst is owed.
+  // writes. The next AW is raised only once the data of the last burst has
+  // gone, which leaves the write channel of the trie free for a write-back
+  // between bursts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= F_IDLE;

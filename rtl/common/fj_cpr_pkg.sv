@@ -448,6 +448,7 @@ package fj_cpr_pkg;
   localparam logic [11:0] REG_REDO_RATIO      = 12'h02C;
   localparam logic [11:0] REG_QUIESCE_TIMEOUT = 12'h030;
   localparam logic [11:0] REG_SCRUB_PERIOD    = 12'h034;
+  localparam logic [11:0] REG_CONSOL_RATIO    = 12'h03C;
   localparam logic [11:0] REG_POLICY0         = 12'h040;
   localparam logic [11:0] REG_ERR_MASK        = 12'h050;
   localparam logic [11:0] REG_ERRLOG_STATUS   = 12'h060;
@@ -497,6 +498,10 @@ package fj_cpr_pkg;
   localparam int unsigned CMD_UNFREEZE   = 3;
   localparam int unsigned CMD_DEPTH_LSB  = 8;
   localparam int unsigned CMD_POS_LSB    = 12;
+
+  // CONSOL_RATIO
+  localparam int unsigned CR_MINUTE_LSB = 0;
+  localparam int unsigned CR_HOUR_LSB   = 8;
 
   // STATUS
   localparam int unsigned ST_ENABLED       = 0;

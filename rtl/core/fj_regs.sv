@@ -64,6 +64,8 @@ module fj_regs
 );
 
   localparam int unsigned N_SRC = N_EV + 2;
+  localparam int unsigned MAP_WORDS = int'(REG_RESTORE_SEQ_HI[11:2]) + 1;
+  localparam bit CONSOL_BUILT = REDO_EN && CONSOLIDATOR_EN;
   localparam int unsigned LOG_IDX_W = $clog2(ERRLOG_DEPTH);
   localparam int unsigned LOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
   localparam logic [31:0] BUILD_VALUE = {
@@ -73,6 +75,8 @@ module fj_regs
   // Reset values
   localparam logic [31:0] UNDO_PERIOD_RESET = 32'd960000;
   localparam logic [6:0] REDO_RATIO_RESET = 7'd100;
+  localparam logic [7:0] MINUTE_RATIO_RESET = 8'd2;
+  localparam logic [7:0] HOUR_RATIO_RESET = 8'd2;
   localparam logic [31:0] QUIESCE_TIMEOUT_RESET = 32'd65536;
   localparam logic [31:0] SCRUB_PERIOD_RESET = 32'd1024;
   localparam logic [15:0] ERR_MASK_RESET = 16'hFFFF;
@@ -84,6 +88,10 @@ module fj_regs
     EN_ON
   } en_state_e;
 
+  function automatic int unsigned word(logic [11:0] addr);
+    return int'(addr) >> 2;
+  endfunction
+
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
     logic [31:0] result;
     for (int b = 0; b < 4; b++) result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
@@ -93,18 +101,30 @@ module fj_regs
   // ===========================================================================
   // Address decode
   // ===========================================================================
-  logic       setup;
-  logic       access;
-  logic       write;
-  logic [3:0] strb;
-  logic [1:0] index;
-  logic [3:0] counter;
-  logic       is_region;
-  logic       is_policy;
-  logic       is_counter;
-  logic       is_log_data;
-  logic       is_rw_star;
-  logic       mapped;
+  // The address is decoded in the setup phase and the selects are registered,
+  // so that the access phase starts from flops. APB holds PADDR and PWRITE
+  // from the setup phase to the end of the access.
+  logic                 setup;
+  logic                 access;
+  logic                 write;
+  logic [          3:0] strb;
+  logic [          1:0] index;
+  logic [          3:0] counter;
+  logic                 is_region;
+  logic                 is_policy;
+  logic                 is_counter;
+  logic                 is_log_data;
+  logic                 is_rw_star;
+  logic                 mapped;
+  logic [MAP_WORDS-1:0] word_sel;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read-only words have a select that no write uses
+  logic [MAP_WORDS-1:0] sel_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                 rw_star_r;
+  logic                 mapped_r;
+  logic                 log_read_r;
+  logic [          1:0] log_sel_r;
 
   assign setup = i_apb_psel && !i_apb_penable;
   assign access = i_apb_psel && i_apb_penable;
@@ -119,8 +139,25 @@ module fj_regs
       .o_is_counter(is_counter),
       .o_is_log    (is_log_data),
       .o_is_rw_star(is_rw_star),
-      .o_mapped    (mapped)
+      .o_mapped    (mapped),
+      .o_word_sel  (word_sel)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_r      <= '0;
+      rw_star_r  <= 1'b0;
+      mapped_r   <= 1'b0;
+      log_read_r <= 1'b0;
+      log_sel_r  <= '0;
+    end else if (setup) begin
+      sel_r      <= word_sel;
+      rw_star_r  <= is_rw_star;
+      mapped_r   <= mapped;
+      log_read_r <= is_log_data && !i_apb_pwrite;
+      log_sel_r  <= i_apb_paddr[3:2] - REG_ERRLOG_DATA0[3:2];
+    end
+  end
 
   // ===========================================================================
   // Register storage
@@ -130,6 +167,8 @@ module fj_regs
   logic      [    IRQ_W-1:0] irq_enable_r;
   logic      [         31:0] undo_period_r;
   logic      [          6:0] redo_ratio_r;
+  logic      [          7:0] minute_ratio_r;
+  logic      [          7:0] hour_ratio_r;
   logic      [         31:0] quiesce_timeout_r;
   logic      [         31:0] scrub_period_r;
   policy_t                   policy_r           [ERR_CLASSES];
@@ -157,8 +196,11 @@ module fj_regs
 
   logic                      locked;
 
+  logic      [MAP_WORDS-1:0] wsel;
+
   assign locked = (en_state_r != EN_OFF);
   assign write  = access && i_apb_pwrite;
+  assign wsel   = write ? sel_r : '0;
 
   // ===========================================================================
   // Configuration view
@@ -180,6 +222,8 @@ module fj_regs
     o_cfg.meta_int_nodes   = meta_int_nodes_r;
     o_cfg.undo_period      = undo_period_r;
     o_cfg.redo_ratio       = redo_ratio_r;
+    o_cfg.minute_ratio     = minute_ratio_r;
+    o_cfg.hour_ratio       = hour_ratio_r;
     o_cfg.quiesce_timeout  = quiesce_timeout_r;
     o_cfg.scrub_period     = scrub_period_r;
     o_cfg.mram_base_image  = mram_base_image_r;
@@ -214,7 +258,8 @@ module fj_regs
   end
 
   fj_regs_check #(
-      .REDO_EN(REDO_EN)
+      .REDO_EN     (REDO_EN),
+      .CONSOL_BUILT(CONSOL_BUILT)
   ) u_check (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -246,9 +291,9 @@ module fj_regs
   logic        check_pass;
   logic        starting;
 
-  assign ctrl_on    = write && (i_apb_paddr == REG_CTRL) && strb[0] && i_apb_pwdata[CTRL_ENABLE];
-  assign ctrl_off   = write && (i_apb_paddr == REG_CTRL) && strb[0] && !i_apb_pwdata[CTRL_ENABLE];
-  assign cmd_write  = write && (i_apb_paddr == REG_CMD);
+  assign ctrl_on    = wsel[word(REG_CTRL)] && strb[0] && i_apb_pwdata[CTRL_ENABLE];
+  assign ctrl_off   = wsel[word(REG_CTRL)] && strb[0] && !i_apb_pwdata[CTRL_ENABLE];
+  assign cmd_write  = wsel[word(REG_CMD)];
   assign cmd_bits   = i_apb_pwdata[3:0];
   assign cmd_depth  = i_apb_pwdata[CMD_DEPTH_LSB+:4];
   assign starting   = (en_state_r == EN_CHECK) || (en_state_r == EN_STARTING);
@@ -263,7 +308,7 @@ module fj_regs
     do_unfreeze   = 1'b0;
     do_restore    = 1'b0;
     restore_check = 1'b0;
-    if (write && is_rw_star && locked) begin
+    if (write && rw_star_r && locked) begin
       apb_perr = PERR_CHANGE_ENABLED;
     end else if (ctrl_off && locked && i_rollback) begin
       apb_perr = PERR_BUSY;
@@ -389,7 +434,7 @@ module fj_regs
 
   assign log_ev       = {apb_ev, check_ev, i_ev};
   assign log_ev_valid = {apb_perr_valid, check_fail, i_ev_valid};
-  assign log_clear    = write && (i_apb_paddr == REG_ERRLOG_CLEAR);
+  assign log_clear    = wsel[word(REG_ERRLOG_CLEAR)];
 
   fj_regs_log #(
       .N_SRC(N_SRC)
@@ -419,22 +464,20 @@ module fj_regs
   logic           wait_r;
   logic           held_r;
   logic    [31:0] read_r;
+  logic    [31:0] log_data_r;
   logic    [31:0] read_value;
   logic    [31:0] status_value;
   logic           index_held;
   logic    [31:0] log_word;
-  logic    [ 1:0] log_sel;
+  logic           log_first;
   policy_t        policy_sel;
-  policy_t        policy_new;
 
   assign policy_sel = policy_r[i_apb_paddr[3:2]];
-  assign policy_new = {
-    strb[0] ? action_e'(i_apb_pwdata[2:0]) : policy_sel.action,
-    strb[1] ? i_apb_pwdata[11:8] : policy_sel.depth
-  };
 
-  // Error log data takes exactly one wait state
-  assign log_rd_req = access && !i_apb_pwrite && is_log_data && !wait_r && log_ready;
+  // The log RAM is read in the setup phase and its word is registered in the
+  // first access cycle, which is the one wait state of ERRLOG_DATA
+  assign log_rd_req = setup && !i_apb_pwrite && is_log_data && log_ready;
+  assign log_first = access && log_read_r && !wait_r;
   assign index_held = (log_count != '0) &&
       ({1'b0, LOG_IDX_W'(log_next - log_index_r - 1'b1)} < log_count);
 
@@ -477,6 +520,7 @@ module fj_regs
         REG_IRQ_ENABLE:       read_value = 32'(irq_enable_r);
         REG_UNDO_PERIOD:      read_value = undo_period_r;
         REG_REDO_RATIO:       read_value = 32'(redo_ratio_r);
+        REG_CONSOL_RATIO:     read_value = {16'b0, hour_ratio_r, minute_ratio_r};
         REG_QUIESCE_TIMEOUT:  read_value = quiesce_timeout_r;
         REG_SCRUB_PERIOD:     read_value = scrub_period_r;
         REG_ERR_MASK:         read_value = 32'(err_mask_r);
@@ -512,23 +556,25 @@ module fj_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wait_r <= 1'b0;
-      held_r <= 1'b0;
-      read_r <= '0;
+      wait_r     <= 1'b0;
+      held_r     <= 1'b0;
+      read_r     <= '0;
+      log_data_r <= '0;
     end else begin
-      wait_r <= log_rd_req || (access && !i_apb_pwrite && is_log_data && !wait_r);
-      if (log_rd_req) held_r <= index_held;
-      else if (!wait_r) held_r <= 1'b0;
-      if (setup) read_r <= read_value;
+      wait_r <= log_first;
+      if (setup) begin
+        held_r <= log_rd_req && index_held;
+        read_r <= read_value;
+      end
+      if (log_first) log_data_r <= held_r ? log_word : '0;
     end
   end
 
-  assign log_sel       = i_apb_paddr[3:2] - REG_ERRLOG_DATA0[3:2];
-  assign log_word      = log_rd_data[32*log_sel+:32];
+  assign log_word      = log_rd_data[32*log_sel_r+:32];
   // PREADY is held low in reset like every other handshake output
-  assign o_apb_pready  = i_rst_n && !(access && !i_apb_pwrite && is_log_data && !wait_r);
-  assign o_apb_prdata  = !access ? '0 : wait_r ? (held_r ? log_word : '0) : read_r;
-  assign o_apb_pslverr = access && o_apb_pready && !mapped;
+  assign o_apb_pready  = i_rst_n && !log_first;
+  assign o_apb_prdata  = !access ? '0 : wait_r ? log_data_r : read_r;
+  assign o_apb_pslverr = access && o_apb_pready && !mapped_r;
 
   // ===========================================================================
   // Register writes
@@ -537,13 +583,15 @@ module fj_regs
   logic        rw_ok;
 
   assign wdata = i_apb_pwdata;
-  assign rw_ok = write && !locked;
+  assign rw_ok = !locked;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_enable_r      <= '0;
       undo_period_r     <= UNDO_PERIOD_RESET;
       redo_ratio_r      <= REDO_RATIO_RESET;
+      minute_ratio_r    <= MINUTE_RATIO_RESET;
+      hour_ratio_r      <= HOUR_RATIO_RESET;
       quiesce_timeout_r <= QUIESCE_TIMEOUT_RESET;
       scrub_period_r    <= SCRUB_PERIOD_RESET;
       for (int c = 0; c < ERR_CLASSES; c++) begin
@@ -573,50 +621,84 @@ module fj_regs
       mram_tag_base_r    <= '0;
     end else begin
       // Plain RW
-      if (write) begin
-        unique case (i_apb_paddr)
-          REG_IRQ_ENABLE: irq_enable_r <= IRQ_W'(merge(32'(irq_enable_r), wdata, strb));
-          REG_QUIESCE_TIMEOUT: quiesce_timeout_r <= merge(quiesce_timeout_r, wdata, strb);
-          REG_SCRUB_PERIOD: scrub_period_r <= merge(scrub_period_r, wdata, strb);
-          REG_ERR_MASK: err_mask_r <= 16'(merge(32'(err_mask_r), wdata, strb));
-          REG_ERRLOG_INDEX: log_index_r <= LOG_IDX_W'(merge(32'(log_index_r), wdata, strb));
-          default: ;
-        endcase
-        if (is_policy) policy_r[i_apb_paddr[3:2]] <= policy_new;
+      if (wsel[word(REG_IRQ_ENABLE)]) begin
+        irq_enable_r <= IRQ_W'(merge(32'(irq_enable_r), wdata, strb));
+      end
+      if (wsel[word(REG_QUIESCE_TIMEOUT)]) begin
+        quiesce_timeout_r <= merge(quiesce_timeout_r, wdata, strb);
+      end
+      if (wsel[word(REG_SCRUB_PERIOD)]) scrub_period_r <= merge(scrub_period_r, wdata, strb);
+      if (wsel[word(REG_ERR_MASK)]) err_mask_r <= 16'(merge(32'(err_mask_r), wdata, strb));
+      if (wsel[word(REG_ERRLOG_INDEX)]) begin
+        log_index_r <= LOG_IDX_W'(merge(32'(log_index_r), wdata, strb));
+      end
+      for (int c = 0; c < ERR_CLASSES; c++) begin
+        if (wsel[word(REG_POLICY0)+c]) begin
+          policy_r[c] <= {
+            strb[0] ? action_e'(wdata[2:0]) : policy_r[c].action,
+            strb[1] ? wdata[11:8] : policy_r[c].depth
+          };
+        end
       end
 
       // Layout registers, only while disabled
-      if (rw_ok && is_region) begin
-        unique case (i_apb_paddr[3:2])
-          2'd0: region_lo_r[index] <= merge(region_lo_r[index], wdata, strb);
-          2'd1: region_hi_r[index] <= 4'(merge(32'(region_hi_r[index]), wdata, strb));
-          default: region_pages_r[index] <= 24'(merge(32'(region_pages_r[index]), wdata, strb));
-        endcase
-      end
       if (rw_ok) begin
-        unique case (i_apb_paddr)
-          REG_UNDO_PERIOD: undo_period_r <= merge(undo_period_r, wdata, strb);
-          REG_REDO_RATIO: redo_ratio_r <= 7'(merge(32'(redo_ratio_r), wdata, strb));
-          REG_RING_BASE_LO: ring_lo_r <= merge(ring_lo_r, wdata, strb);
-          REG_RING_BASE_HI: ring_hi_r <= 4'(merge(32'(ring_hi_r), wdata, strb));
-          REG_RING_PAGES: ring_pages_r <= 24'(merge(32'(ring_pages_r), wdata, strb));
-          REG_META_BASE_LO: meta_lo_r <= merge(meta_lo_r, wdata, strb);
-          REG_META_BASE_HI: meta_hi_r <= 4'(merge(32'(meta_hi_r), wdata, strb));
-          REG_META_SLOT_PAGES: meta_slot_pages_r <= 24'(merge(32'(meta_slot_pages_r), wdata, strb));
-          REG_META_INT_NODES: meta_int_nodes_r <= 24'(merge(32'(meta_int_nodes_r), wdata, strb));
-          REG_MRAM_BASE_IMAGE:
+        for (int r = 0; r < NUM_REGIONS; r++) begin
+          if (wsel[word(REG_REGION0)+4*r]) begin
+            region_lo_r[r] <= merge(region_lo_r[r], wdata, strb);
+          end
+          if (wsel[word(REG_REGION0)+4*r+1]) begin
+            region_hi_r[r] <= 4'(merge(32'(region_hi_r[r]), wdata, strb));
+          end
+          if (wsel[word(REG_REGION0)+4*r+2]) begin
+            region_pages_r[r] <= 24'(merge(32'(region_pages_r[r]), wdata, strb));
+          end
+        end
+        if (wsel[word(REG_UNDO_PERIOD)]) undo_period_r <= merge(undo_period_r, wdata, strb);
+        if (wsel[word(REG_REDO_RATIO)]) begin
+          redo_ratio_r <= 7'(merge(32'(redo_ratio_r), wdata, strb));
+        end
+        if (wsel[word(REG_CONSOL_RATIO)]) begin
+          if (strb[0]) minute_ratio_r <= wdata[CR_MINUTE_LSB+:8];
+          if (strb[1]) hour_ratio_r <= wdata[CR_HOUR_LSB+:8];
+        end
+        if (wsel[word(REG_RING_BASE_LO)]) ring_lo_r <= merge(ring_lo_r, wdata, strb);
+        if (wsel[word(REG_RING_BASE_HI)]) ring_hi_r <= 4'(merge(32'(ring_hi_r), wdata, strb));
+        if (wsel[word(REG_RING_PAGES)]) begin
+          ring_pages_r <= 24'(merge(32'(ring_pages_r), wdata, strb));
+        end
+        if (wsel[word(REG_META_BASE_LO)]) meta_lo_r <= merge(meta_lo_r, wdata, strb);
+        if (wsel[word(REG_META_BASE_HI)]) meta_hi_r <= 4'(merge(32'(meta_hi_r), wdata, strb));
+        if (wsel[word(REG_META_SLOT_PAGES)]) begin
+          meta_slot_pages_r <= 24'(merge(32'(meta_slot_pages_r), wdata, strb));
+        end
+        if (wsel[word(REG_META_INT_NODES)]) begin
+          meta_int_nodes_r <= 24'(merge(32'(meta_int_nodes_r), wdata, strb));
+        end
+        if (wsel[word(REG_MRAM_BASE_IMAGE)]) begin
           mram_base_image_r <= MA_W'(merge(32'(mram_base_image_r), wdata, strb));
-          REG_MRAM_ARENA_BASE:
+        end
+        if (wsel[word(REG_MRAM_ARENA_BASE)]) begin
           mram_arena_base_r <= MA_W'(merge(32'(mram_arena_base_r), wdata, strb));
-          REG_MRAM_ARENA_PAGES:
+        end
+        if (wsel[word(REG_MRAM_ARENA_PAGES)]) begin
           mram_arena_pages_r <= 18'(merge(32'(mram_arena_pages_r), wdata, strb));
-          REG_MRAM_RING_BASE: mram_ring_base_r <= MA_W'(merge(32'(mram_ring_base_r), wdata, strb));
-          REG_MRAM_RING_PAGES: mram_ring_pages_r <= 18'(merge(32'(mram_ring_pages_r), wdata, strb));
-          REG_MRAM_POOL_BASE: mram_pool_base_r <= MA_W'(merge(32'(mram_pool_base_r), wdata, strb));
-          REG_MRAM_POOL_LINES: mram_pool_lines_r <= 24'(merge(32'(mram_pool_lines_r), wdata, strb));
-          REG_MRAM_TAG_BASE: mram_tag_base_r <= MA_W'(merge(32'(mram_tag_base_r), wdata, strb));
-          default: ;
-        endcase
+        end
+        if (wsel[word(REG_MRAM_RING_BASE)]) begin
+          mram_ring_base_r <= MA_W'(merge(32'(mram_ring_base_r), wdata, strb));
+        end
+        if (wsel[word(REG_MRAM_RING_PAGES)]) begin
+          mram_ring_pages_r <= 18'(merge(32'(mram_ring_pages_r), wdata, strb));
+        end
+        if (wsel[word(REG_MRAM_POOL_BASE)]) begin
+          mram_pool_base_r <= MA_W'(merge(32'(mram_pool_base_r), wdata, strb));
+        end
+        if (wsel[word(REG_MRAM_POOL_LINES)]) begin
+          mram_pool_lines_r <= 24'(merge(32'(mram_pool_lines_r), wdata, strb));
+        end
+        if (wsel[word(REG_MRAM_TAG_BASE)]) begin
+          mram_tag_base_r <= MA_W'(merge(32'(mram_tag_base_r), wdata, strb));
+        end
       end
     end
   end
@@ -635,7 +717,7 @@ module fj_regs
     irq_set[IRQ_LOG_OVERFLOW] = i_irq_set[IRQ_LOG_OVERFLOW] || log_overflow_set;
     irq_set[IRQ_ECC_UNCORR] = i_irq_set[IRQ_ECC_UNCORR] || log_ecc_uncorr;
     irq_clear = '0;
-    if (write && (i_apb_paddr == REG_IRQ_STATUS)) irq_clear = IRQ_W'(merge('0, wdata, strb));
+    if (wsel[word(REG_IRQ_STATUS)]) irq_clear = IRQ_W'(merge('0, wdata, strb));
   end
 
   always_ff @(posedge i_clk) begin
@@ -645,7 +727,7 @@ module fj_regs
       // A new rejection wins over the clearing write
       if (check_fail) prog_err_r <= check_code;
       else if (apb_perr_valid) prog_err_r <= apb_perr;
-      else if (write && (i_apb_paddr == REG_PROG_ERR)) prog_err_r <= '0;
+      else if (wsel[word(REG_PROG_ERR)]) prog_err_r <= '0;
     end
   end
 
@@ -676,6 +758,10 @@ module fj_regs
   // Assertions
   // ===========================================================================
 `ifdef FJ_ASSERT
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access)
+  else $error("fj_regs: APB setup phase not followed by an access");
+
   a_one_wait_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wait_r && !o_apb_pready))
   else $error("fj_regs: more than one wait state");

@@ -5,7 +5,8 @@
 module fj_regs_check
   import fj_cpr_pkg::*;
 #(
-    parameter bit REDO_EN = 1'b1
+    parameter bit REDO_EN      = 1'b1,
+    parameter bit CONSOL_BUILT = 1'b1
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -168,7 +169,11 @@ module fj_regs_check
 
   // Remaining single-cycle checks
   logic depth_bad;
+  logic ratio_bad;
   logic pool_small;
+
+  assign ratio_bad = (i_cfg.redo_ratio == '0) ||
+      (CONSOL_BUILT && ((i_cfg.minute_ratio == '0) || (i_cfg.hour_ratio == '0)));
 
   always_comb begin
     depth_bad = 1'b0;
@@ -270,7 +275,7 @@ module fj_regs_check
           else if (i_cfg.ring_pages < 24'(MIN_RING_PAGES)) code_r <= PERR_RING_TOO_SMALL;
           else if (meta_bad_r) code_r <= PERR_META_TOO_SMALL;
           else if (i_cfg.undo_period < MIN_UNDO_PERIOD) code_r <= PERR_PERIOD_RANGE;
-          else if (i_cfg.redo_ratio == '0) code_r <= PERR_RATIO_RANGE;
+          else if (ratio_bad) code_r <= PERR_RATIO_RANGE;
           else if (depth_bad) code_r <= PERR_DEPTH_RANGE;
           else if (REDO_EN && (mram_unaligned || mram_overlap_r)) code_r <= PERR_MRAM_LAYOUT;
           else if (REDO_EN && mram_small_r) code_r <= PERR_MRAM_TOO_SMALL;

@@ -4,14 +4,17 @@
 
 module fj_regs_dec
   import fj_cpr_pkg::*;
-(
-    input  logic [11:0] i_paddr,
-    output logic        o_is_region,
-    output logic        o_is_policy,
-    output logic        o_is_counter,
-    output logic        o_is_log,
-    output logic        o_is_rw_star,
-    output logic        o_mapped
+#(
+    localparam int unsigned MAP_WORDS = int'(REG_RESTORE_SEQ_HI[11:2]) + 1
+) (
+    input  logic [         11:0] i_paddr,
+    output logic                 o_is_region,
+    output logic                 o_is_policy,
+    output logic                 o_is_counter,
+    output logic                 o_is_log,
+    output logic                 o_is_rw_star,
+    output logic                 o_mapped,
+    output logic [MAP_WORDS-1:0] o_word_sel
 );
 
   logic       aligned;
@@ -30,8 +33,8 @@ module fj_regs_dec
   always_comb begin
     o_is_rw_star = o_is_region;
     unique case (i_paddr)
-      REG_UNDO_PERIOD, REG_REDO_RATIO, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_PAGES,
-      REG_META_BASE_LO, REG_META_BASE_HI, REG_META_SLOT_PAGES, REG_META_INT_NODES,
+      REG_UNDO_PERIOD, REG_REDO_RATIO, REG_CONSOL_RATIO, REG_RING_BASE_LO, REG_RING_BASE_HI,
+      REG_RING_PAGES, REG_META_BASE_LO, REG_META_BASE_HI, REG_META_SLOT_PAGES, REG_META_INT_NODES,
       REG_MRAM_BASE_IMAGE, REG_MRAM_ARENA_BASE, REG_MRAM_ARENA_PAGES, REG_MRAM_RING_BASE,
       REG_MRAM_RING_PAGES, REG_MRAM_POOL_BASE, REG_MRAM_POOL_LINES, REG_MRAM_TAG_BASE:
       o_is_rw_star = 1'b1;
@@ -50,6 +53,11 @@ module fj_regs_dec
       o_mapped = 1'b1;
       default: ;
     endcase
+  end
+
+  // One select per register word
+  for (genvar w = 0; w < MAP_WORDS; w++) begin : g_word
+    assign o_word_sel[w] = aligned && (i_paddr[11:2] == 10'(w));
   end
 
 endmodule

@@ -34,11 +34,30 @@ module fj_regs_log
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(ERRLOG_DEPTH);
 
   // ---------------------------------------------------------------------------
+  // Event register
+  // ---------------------------------------------------------------------------
+  // Events are registered before the queue, so that no input path reaches
+  // the enables of the queue slots.
+  logic     [N_SRC-1:0] ev_valid_r;
+  log_ent_t [N_SRC-1:0] ev_r;
+
+  always_ff @(posedge i_clk) begin
+    ev_r <= i_ev;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ev_valid_r <= '0;
+    else ev_valid_r <= i_ev_valid;
+  end
+
+  // ---------------------------------------------------------------------------
   // Event queue
   // ---------------------------------------------------------------------------
   // Every event of a cycle is written into the queue in one go, in source
   // order, so the log keeps arrival order across sources. An event finds a
   // slot while its rank among this cycle's events is below the free room.
+  // The room leaves out the entry written to the RAM in the same cycle,
+  // because that write waits for a bus read decoded from the APB inputs.
   log_ent_t                 q_slot_r   [QUEUE_DEPTH];
   logic     [  Q_IDX_W-1:0] q_head_r;
   logic     [  Q_IDX_W-1:0] q_tail_r;
@@ -54,26 +73,26 @@ module fj_regs_log
   log_ent_t                 q_ent;
 
   assign q_valid = (q_count_r != '0);
-  assign q_room  = Q_COUNT_W'(QUEUE_DEPTH) - q_count_r + Q_COUNT_W'(q_pop);
+  assign q_room  = Q_COUNT_W'(QUEUE_DEPTH) - q_count_r;
 
   always_comb begin
     ev_count = '0;
     for (int s = 0; s < N_SRC; s++) begin
       rank[s]  = ev_count;
-      take[s]  = i_ev_valid[s] && (rank[s] < q_room);
-      ev_count = ev_count + Q_COUNT_W'(i_ev_valid[s]);
+      take[s]  = ev_valid_r[s] && (rank[s] < q_room);
+      ev_count = ev_count + Q_COUNT_W'(ev_valid_r[s]);
     end
   end
 
   assign take_count = (ev_count < q_room) ? ev_count : q_room;
 
-  assign lost = i_ev_valid & ~take;
+  assign lost = ev_valid_r & ~take;
   assign q_ent = q_slot_r[q_head_r];
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       for (int s = 0; s < N_SRC; s++) begin
-        if (take[s] && (q_tail_r + Q_IDX_W'(rank[s]) == Q_IDX_W'(e))) q_slot_r[e] <= i_ev[s];
+        if (take[s] && (q_tail_r + Q_IDX_W'(rank[s]) == Q_IDX_W'(e))) q_slot_r[e] <= ev_r[s];
       end
     end
   end

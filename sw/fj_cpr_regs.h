@@ -24,6 +24,7 @@
 #define FJ_CPR_REG_REDO_RATIO       0x02Cu
 #define FJ_CPR_REG_QUIESCE_TIMEOUT  0x030u
 #define FJ_CPR_REG_SCRUB_PERIOD     0x034u
+#define FJ_CPR_REG_CONSOL_RATIO     0x03Cu
 #define FJ_CPR_REG_POLICY0          0x040u
 #define FJ_CPR_REG_ERR_MASK         0x050u
 #define FJ_CPR_REG_ERRLOG_STATUS    0x060u
@@ -97,6 +98,15 @@
 #define FJ_CPR_CMD_DEPTH_MSK        (0xFu << FJ_CPR_CMD_DEPTH_POS)
 #define FJ_CPR_CMD_POSITION_POS     12u
 #define FJ_CPR_CMD_POSITION_MSK     (0xFu << FJ_CPR_CMD_POSITION_POS)
+
+/* -----------------------------------------------------------------------------
+ * CONSOL_RATIO, seconds per minute and minutes per hour, 1 to 255
+ * -----------------------------------------------------------------------------
+ */
+#define FJ_CPR_CR_MINUTE_POS        0u
+#define FJ_CPR_CR_MINUTE_MSK        (0xFFu << FJ_CPR_CR_MINUTE_POS)
+#define FJ_CPR_CR_HOUR_POS          8u
+#define FJ_CPR_CR_HOUR_MSK          (0xFFu << FJ_CPR_CR_HOUR_POS)
 
 /* -----------------------------------------------------------------------------
  * STATUS

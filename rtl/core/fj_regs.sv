@@ -92,6 +92,15 @@ module fj_regs
     return int'(addr) >> 2;
   endfunction
 
+  function automatic policy_t merge_policy(policy_t old, logic [2:0] action, logic [3:0] depth,
+                                           logic [1:0] lanes);
+    policy_t result;
+    result = old;
+    if (lanes[0]) result.action = action_e'(action);
+    if (lanes[1]) result.depth = depth;
+    return result;
+  endfunction
+
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
     logic [31:0] result;
     for (int b = 0; b < 4; b++) result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
@@ -246,6 +255,7 @@ module fj_regs
   // Programming checks
   // ===========================================================================
   logic  check_start;
+  logic  check_start_r;
   logic  check_done;
   perr_e check_code;
   logic  unaligned;
@@ -263,7 +273,7 @@ module fj_regs
   ) u_check (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_start       (check_start),
+      .i_start       (check_start_r),
       .i_quiesce_busy(i_quiesce_req || i_quiesce_ack),
       .i_unaligned   (unaligned),
       .i_cfg         (o_cfg),
@@ -364,12 +374,14 @@ module fj_regs
       restore_r       <= 1'b0;
       position_r      <= '0;
       restore_start_r <= 1'b0;
+      check_start_r   <= 1'b0;
     end else begin
-      start_r    <= check_pass;
-      ckpt_r     <= do_ckpt;
+      check_start_r <= check_start;
+      start_r <= check_pass;
+      ckpt_r <= do_ckpt;
       rollback_r <= do_rollback;
       unfreeze_r <= do_unfreeze;
-      restore_r  <= do_restore || ((en_state_r == EN_STARTING) && restore_start_r && i_start_done);
+      restore_r <= do_restore || ((en_state_r == EN_STARTING) && restore_start_r && i_start_done);
       if (do_rollback) depth_r <= cmd_depth;
       if (do_restore || restore_check) position_r <= i_apb_pwdata[CMD_POS_LSB+:4];
       if (restore_check) restore_start_r <= 1'b1;
@@ -444,8 +456,9 @@ module fj_regs
       .i_ev_valid    (log_ev_valid),
       .i_ev          (log_ev),
       .i_clear       (log_clear),
-      .i_serial_clear(check_start),
+      .i_serial_clear(check_start_r),
       .i_rd_req      (log_rd_req),
+      .i_rd_used     (log_read_r),
       .i_rd_index    (log_index_r),
       .o_rd_data     (log_rd_data),
       .o_count       (log_count),
@@ -461,22 +474,25 @@ module fj_regs
   // ===========================================================================
   // APB access
   // ===========================================================================
-  logic           wait_r;
-  logic           held_r;
-  logic    [31:0] read_r;
-  logic    [31:0] log_data_r;
-  logic    [31:0] read_value;
-  logic    [31:0] status_value;
-  logic           index_held;
-  logic    [31:0] log_word;
-  logic           log_first;
-  policy_t        policy_sel;
+  logic            wait_r;
+  logic            held_r;
+  logic    [ 31:0] read_r;
+  logic    [127:0] log_entry_r;
+  logic    [ 31:0] read_value;
+  logic    [ 31:0] status_value;
+  logic            index_held;
+  logic    [ 31:0] log_word;
+  logic            log_first;
+  policy_t         policy_sel;
 
   assign policy_sel = policy_r[i_apb_paddr[3:2]];
 
-  // The log RAM is read in the setup phase and its word is registered in the
-  // first access cycle, which is the one wait state of ERRLOG_DATA
-  assign log_rd_req = setup && !i_apb_pwrite && is_log_data && log_ready;
+  // The log RAM is read in every setup phase, whatever the address, so that
+  // the port and the queue do not wait for the address decode. The entry is
+  // registered in the first access cycle, which is the one wait state of
+  // ERRLOG_DATA, and the word select and the empty-index zero follow the
+  // register to keep the path from the macro short.
+  assign log_rd_req = setup && log_ready;
   assign log_first = access && log_read_r && !wait_r;
   assign index_held = (log_count != '0) &&
       ({1'b0, LOG_IDX_W'(log_next - log_index_r - 1'b1)} < log_count);
@@ -556,24 +572,24 @@ module fj_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wait_r     <= 1'b0;
-      held_r     <= 1'b0;
-      read_r     <= '0;
-      log_data_r <= '0;
+      wait_r      <= 1'b0;
+      held_r      <= 1'b0;
+      read_r      <= '0;
+      log_entry_r <= '0;
     end else begin
       wait_r <= log_first;
       if (setup) begin
-        held_r <= log_rd_req && index_held;
+        held_r <= log_rd_req && is_log_data && !i_apb_pwrite && index_held;
         read_r <= read_value;
       end
-      if (log_first) log_data_r <= held_r ? log_word : '0;
+      if (log_first) log_entry_r <= log_rd_data;
     end
   end
 
-  assign log_word      = log_rd_data[32*log_sel_r+:32];
+  assign log_word      = held_r ? log_entry_r[32*log_sel_r+:32] : '0;
   // PREADY is held low in reset like every other handshake output
   assign o_apb_pready  = i_rst_n && !log_first;
-  assign o_apb_prdata  = !access ? '0 : wait_r ? log_data_r : read_r;
+  assign o_apb_prdata  = !access ? '0 : wait_r ? log_word : read_r;
   assign o_apb_pslverr = access && o_apb_pready && !mapped_r;
 
   // ===========================================================================
@@ -634,10 +650,7 @@ module fj_regs
       end
       for (int c = 0; c < ERR_CLASSES; c++) begin
         if (wsel[word(REG_POLICY0)+c]) begin
-          policy_r[c] <= {
-            strb[0] ? action_e'(wdata[2:0]) : policy_r[c].action,
-            strb[1] ? wdata[11:8] : policy_r[c].depth
-          };
+          policy_r[c] <= merge_policy(policy_r[c], wdata[2:0], wdata[11:8], strb[1:0]);
         end
       end
 

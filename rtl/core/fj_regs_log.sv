@@ -16,6 +16,7 @@ module fj_regs_log
     input  logic                   i_clear,
     input  logic                   i_serial_clear,
     input  logic                   i_rd_req,
+    input  logic                   i_rd_used,
     input  logic     [  IDX_W-1:0] i_rd_index,
     output logic     [      127:0] o_rd_data,
     output logic     [COUNT_W-1:0] o_count,
@@ -36,64 +37,73 @@ module fj_regs_log
   // ---------------------------------------------------------------------------
   // Event register
   // ---------------------------------------------------------------------------
-  // Events are registered before the queue, so that no input path reaches
-  // the enables of the queue slots.
-  logic     [N_SRC-1:0] ev_valid_r;
-  log_ent_t [N_SRC-1:0] ev_r;
+  // The events of a cycle are packed in source order and registered, so that
+  // the queue write starts from flops and needs no rank of its own.
+  localparam int unsigned ENT_W = $bits(log_ent_t);
 
-  always_ff @(posedge i_clk) begin
-    ev_r <= i_ev;
+  logic     [Q_COUNT_W-1:0]            in_rank    [N_SRC];
+  logic     [Q_COUNT_W-1:0]            in_count;
+  logic     [    N_SRC-1:0][ENT_W-1:0] in_packed;
+  log_ent_t [    N_SRC-1:0]            ev_r;
+  logic     [Q_COUNT_W-1:0]            ev_count_r;
+
+  always_comb begin
+    in_count = '0;
+    for (int s = 0; s < N_SRC; s++) begin
+      in_rank[s] = in_count;
+      in_count   = in_count + Q_COUNT_W'(i_ev_valid[s]);
+    end
+  end
+
+  // Source s lands at position rank(s), which is at most s
+  always_comb begin
+    in_packed = '0;
+    for (int k = 0; k < N_SRC; k++) begin
+      for (int s = k; s < N_SRC; s++) begin
+        in_packed[k] = in_packed[k] |
+            ({ENT_W{i_ev_valid[s] && (in_rank[s] == Q_COUNT_W'(k))}} & i_ev[s]);
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ev_valid_r <= '0;
-    else ev_valid_r <= i_ev_valid;
+    for (int k = 0; k < N_SRC; k++) ev_r[k] <= in_packed[k];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ev_count_r <= '0;
+    else ev_count_r <= in_count;
   end
 
   // ---------------------------------------------------------------------------
   // Event queue
   // ---------------------------------------------------------------------------
-  // Every event of a cycle is written into the queue in one go, in source
-  // order, so the log keeps arrival order across sources. An event finds a
-  // slot while its rank among this cycle's events is below the free room.
-  // The room leaves out the entry written to the RAM in the same cycle,
-  // because that write waits for a bus read decoded from the APB inputs.
+  // The packed events of a cycle enter the queue in one go, so the log keeps
+  // arrival order across sources. The room leaves out the entry written to
+  // the RAM in the same cycle, because that write waits for a bus read
+  // decoded from the APB inputs.
   log_ent_t                 q_slot_r   [QUEUE_DEPTH];
   logic     [  Q_IDX_W-1:0] q_head_r;
   logic     [  Q_IDX_W-1:0] q_tail_r;
   logic     [Q_COUNT_W-1:0] q_count_r;
   logic     [Q_COUNT_W-1:0] q_room;
-  logic     [Q_COUNT_W-1:0] rank       [      N_SRC];
-  logic     [Q_COUNT_W-1:0] ev_count;
   logic     [Q_COUNT_W-1:0] take_count;
-  logic     [    N_SRC-1:0] take;
-  logic     [    N_SRC-1:0] lost;
+  logic                     lost;
   logic                     q_valid;
   logic                     q_pop;
   log_ent_t                 q_ent;
 
-  assign q_valid = (q_count_r != '0);
-  assign q_room  = Q_COUNT_W'(QUEUE_DEPTH) - q_count_r;
-
-  always_comb begin
-    ev_count = '0;
-    for (int s = 0; s < N_SRC; s++) begin
-      rank[s]  = ev_count;
-      take[s]  = ev_valid_r[s] && (rank[s] < q_room);
-      ev_count = ev_count + Q_COUNT_W'(ev_valid_r[s]);
-    end
-  end
-
-  assign take_count = (ev_count < q_room) ? ev_count : q_room;
-
-  assign lost = ev_valid_r & ~take;
-  assign q_ent = q_slot_r[q_head_r];
+  assign q_valid    = (q_count_r != '0);
+  assign q_room     = Q_COUNT_W'(QUEUE_DEPTH) - q_count_r;
+  assign take_count = (ev_count_r < q_room) ? ev_count_r : q_room;
+  assign lost       = (ev_count_r > q_room);
+  assign q_ent      = q_slot_r[q_head_r];
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      for (int s = 0; s < N_SRC; s++) begin
-        if (take[s] && (q_tail_r + Q_IDX_W'(rank[s]) == Q_IDX_W'(e))) q_slot_r[e] <= ev_r[s];
-      end
+      logic [Q_IDX_W-1:0] offset;
+      offset = Q_IDX_W'(e) - q_tail_r;
+      if (Q_COUNT_W'(offset) < take_count) q_slot_r[e] <= ev_r[offset];
     end
   end
 
@@ -175,7 +185,7 @@ module fj_regs_log
   // ---------------------------------------------------------------------------
   logic overflow_now;
 
-  assign overflow_now = (lost != '0) || (q_pop && (count_r == FULL) && !i_clear);
+  assign overflow_now = lost || (q_pop && (count_r == FULL) && !i_clear);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,8 +200,8 @@ module fj_regs_log
     end else begin
       rd_pending_r   <= i_rd_req && ram_init_done;
       o_overflow_set <= overflow_now;
-      o_ecc_corr     <= (rd_pending_r && rd_single) || scrub_corr;
-      o_ecc_uncorr   <= (rd_pending_r && rd_double) || scrub_uncorr;
+      o_ecc_corr     <= (rd_pending_r && i_rd_used && rd_single) || scrub_corr;
+      o_ecc_uncorr   <= (rd_pending_r && i_rd_used && rd_double) || scrub_uncorr;
 
       if (q_pop) begin
         next_r   <= next_r + 1'b1;
@@ -204,7 +214,7 @@ module fj_regs_log
         count_r <= count_r + 1'b1;
       end
 
-      if (i_clear) overflow_r <= (lost != '0);
+      if (i_clear) overflow_r <= lost;
       else if (overflow_now) overflow_r <= 1'b1;
 
       if (i_serial_clear) serial_r <= '0;
@@ -231,7 +241,7 @@ module fj_regs_log
 
   a_room_for_a_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (q_count_r > Q_COUNT_W'(QUEUE_DEPTH - N_SRC)) || (lost == '0))
+      (q_count_r > Q_COUNT_W'(QUEUE_DEPTH - N_SRC)) || !lost)
   else $error("fj_regs_log: event lost with room for every source");
 
   a_read_after_init :

@@ -25,16 +25,20 @@ rtl=(
 )
 tb="dv/unit/regs/tb_regs.sv"
 
-for redo in 1 0; do
-  out="$build/redo$redo"
+# Builds full, noconsol and undo
+for params in "1 1" "1 0" "0 1"; do
+  read -r redo consol <<< "$params"
+  out="$build/redo${redo}_consol${consol}"
   mkdir -p "$out"
   verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
-    --top-module tb_regs -GREDO_EN=$redo --Mdir "$out/obj_vl" "${rtl[@]}" "$tb" \
-    > "$out/verilator_build.log" 2>&1 || { cat "$out/verilator_build.log"; exit 1; }
+    --top-module tb_regs -GREDO_EN=$redo -GCONSOLIDATOR_EN=$consol --Mdir "$out/obj_vl" \
+    "${rtl[@]}" "$tb" > "$out/verilator_build.log" 2>&1 ||
+    { cat "$out/verilator_build.log"; exit 1; }
   "$out/obj_vl/Vtb_regs" | tee "$out/verilator_run.log"
   grep -q "^PASS" "$out/verilator_run.log"
 
-  iverilog -g2012 -P tb_regs.REDO_EN=$redo -o "$out/tb_regs.vvp" -s tb_regs "${rtl[@]}" "$tb"
+  iverilog -g2012 -P tb_regs.REDO_EN=$redo -P tb_regs.CONSOLIDATOR_EN=$consol \
+    -o "$out/tb_regs.vvp" -s tb_regs "${rtl[@]}" "$tb"
   vvp -n "$out/tb_regs.vvp" | tee "$out/icarus_run.log"
   grep -q "^PASS" "$out/icarus_run.log"
 done

@@ -7,6 +7,10 @@ module tb_regs;
   import fj_cpr_pkg::*;
 
   parameter bit REDO_EN = 1'b1;
+  parameter bit CONSOLIDATOR_EN = 1'b1;
+
+  // The consolidation ratios are checked only where a consolidator is built
+  localparam bit CONSOL_CHECKED = REDO_EN && CONSOLIDATOR_EN;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned N_EV = 3;
@@ -105,7 +109,7 @@ module tb_regs;
 
   fj_regs #(
       .REDO_EN        (REDO_EN),
-      .CONSOLIDATOR_EN(1'b1),
+      .CONSOLIDATOR_EN(CONSOLIDATOR_EN),
       .N_EV           (N_EV)
   ) u_dut (
       .i_clk          (clk),
@@ -254,7 +258,7 @@ module tb_regs;
   // ===========================================================================
   // Register table of the block, written out independently of the package
   // ===========================================================================
-  localparam int unsigned NREG = 71;
+  localparam int unsigned NREG = 72;
   logic [11:0] t_addr [NREG];
   logic [31:0] t_reset[NREG];
   logic [31:0] t_mask [NREG];  // writable bits, zero for RO/WO
@@ -273,7 +277,7 @@ module tb_regs;
     int n;
     n = 0;
     add_reg(n, 12'h000, 32'h464A_4350, 0, 0);
-    add_reg(n, 12'h004, {4'h0, 4'd8, 4'h0, 4'd4, 8'd1, 6'd0, 1'b1, REDO_EN}, 0, 0);
+    add_reg(n, 12'h004, {4'h0, 4'd8, 4'h0, 4'd4, 8'd1, 6'd0, CONSOLIDATOR_EN, REDO_EN}, 0, 0);
     add_reg(n, 12'h010, 0, 0, 0);
     add_reg(n, 12'h014, 0, 0, 0);
     add_reg(n, 12'h018, 0, 0, 0);
@@ -284,6 +288,7 @@ module tb_regs;
     add_reg(n, 12'h02C, 32'd100, 32'h7F, 1);
     add_reg(n, 12'h030, 32'd65536, 32'hFFFF_FFFF, 0);
     add_reg(n, 12'h034, 32'd1024, 32'hFFFF_FFFF, 0);
+    add_reg(n, 12'h03C, 32'h0000_0202, 32'hFFFF, 1);
     add_reg(n, 12'h040, 32'h1, 32'h0F07, 0);
     add_reg(n, 12'h044, 32'h1, 32'h0F07, 0);
     add_reg(n, 12'h048, 32'h1, 32'h0F07, 0);
@@ -520,7 +525,6 @@ module tb_regs;
     logic [11:0] bad[14];
     bad = '{
         12'h038,
-        12'h03C,
         12'h054,
         12'h058,
         12'h05C,
@@ -529,6 +533,7 @@ module tb_regs;
         12'h0BC,
         12'h0CC,
         12'h154,
+        12'h15C,
         12'h200,
         12'hFFC,
         12'h001,
@@ -739,6 +744,32 @@ module tb_regs;
     wr32(12'h02C, 32'd0);
     expect_prog_err_case(8'd6, "ratio 0");
     wr32(12'h02C, 32'd4);
+
+    // Seconds per minute and minutes per hour, 1 to 255
+    wr32(12'h03C, 32'h0000_0200);
+    expect_prog_err_case(CONSOL_CHECKED ? 8'd6 : 8'd0, "minute ratio 0");
+    stop_engine();
+    wr32(12'h03C, 32'h0000_0002);
+    expect_prog_err_case(CONSOL_CHECKED ? 8'd6 : 8'd0, "hour ratio 0");
+    stop_engine();
+    wr32(12'h03C, 32'h0000_0000);
+    wr32(12'h028, 32'd1023);
+    expect_prog_err_case(8'd5, "period before the consolidation ratios");
+    wr32(12'h028, 32'd1024);
+    wr32(12'h03C, 32'hFFFF_0000);
+    wr32(12'h044, 32'h0000_0002);
+    expect_prog_err_case(CONSOL_CHECKED ? 8'd6 : 8'd7, "consolidation ratios before depth");
+    wr32(12'h044, 32'h0000_0001);
+    wr32(12'h03C, 32'h0000_0101);
+    expect_prog_err_case(8'd0, "ratios of 1");
+    stop_engine();
+    wr32(12'h03C, 32'hFFFF_FFFF);
+    expect_prog_err_case(8'd0, "ratios of 255");
+    stop_engine();
+    expect_rd(12'h03C, 32'h0000_FFFF, "reserved bits of CONSOL_RATIO");
+    check(cfg.minute_ratio == 8'd255 && cfg.hour_ratio == 8'd255, "ratios on o_cfg");
+    wr32(12'h03C, 32'h0000_0302);
+    check(cfg.minute_ratio == 8'd2 && cfg.hour_ratio == 8'd3, "ratio fields on o_cfg");
 
     wr32(12'h044, 32'h0000_0002);
     expect_prog_err_case(8'd7, "UNDO depth 0");
@@ -1174,13 +1205,13 @@ module tb_regs;
 
     // Every source every cycle for twelve cycles fills the 16-entry queue. The
     // queue writes one entry a cycle once it holds one, and the entry written
-    // in a cycle frees its slot for that cycle's events.
+    // in a cycle does not free its slot for that cycle's events.
     queued = 0;
     kept_cycle.delete();
     kept_source.delete();
     for (int c = 0; c < 12; c++) begin
       pop   = (queued > 0) ? 1 : 0;
-      room  = 16 - queued + pop;
+      room  = 16 - queued;
       taken = (room < N_EV) ? room : N_EV;
       for (int s = 0; s < taken; s++) begin
         kept_cycle.push_back(c);
@@ -1347,8 +1378,12 @@ module tb_regs;
     test_scrub();
 
     $display("tb_regs: %0d cycles", cycle);
-    if (errors == 0) $display("PASS: tb_regs REDO_EN=%0d", REDO_EN);
-    else $display("FAIL: tb_regs REDO_EN=%0d, %0d errors", REDO_EN, errors);
+    if (errors == 0) begin
+      $display("PASS: tb_regs REDO_EN=%0d CONSOLIDATOR_EN=%0d", REDO_EN, CONSOLIDATOR_EN);
+    end else begin
+      $display("FAIL: tb_regs REDO_EN=%0d CONSOLIDATOR_EN=%0d, %0d errors", REDO_EN,
+               CONSOLIDATOR_EN, errors);
+    end
     if (errors != 0) $fatal(1);
     $finish;
   end

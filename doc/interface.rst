@@ -522,6 +522,12 @@ write while ``CTRL.ENABLE`` is 1 or the start is running is ignored and sets
      - RW
      - 1024
      - Cycles between scrub steps of every internal RAM, 0 = off
+   * - 0x03C
+     - CONSOL_RATIO
+     - RW*
+     - 0x0202
+     - [7:0] MINUTE_RATIO, seconds per minute, and [15:8] HOUR_RATIO,
+       minutes per hour, each 1 to 255 (10.13)
    * - 0x040 + 4c
      - POLICY0 to POLICY3
      - RW
@@ -685,7 +691,8 @@ interrupt ``PROG_ERR``.
      - ``UNDO_PERIOD`` below 1024
    * - 6
      - RATIO_RANGE
-     - ``REDO_RATIO`` of 0 or above 127
+     - ``REDO_RATIO`` of 0 or above 127, or in builds with the
+       consolidator a ``MINUTE_RATIO`` or ``HOUR_RATIO`` of 0
    * - 7
      - DEPTH_RANGE
      - A policy with action UNDO and a depth of 0, above 8 or above
@@ -1586,9 +1593,12 @@ minute (level 1), a previous second and the newest second (level 0), so it
 never has more than ``CHAIN_MAX`` = 6 entries. Of two entries of one level
 the newer is the current one. A level has a current entry exactly when its
 count in superblock beat 4 is not zero. ``MINUTE_RATIO`` and
-``HOUR_RATIO`` give the seconds in a minute and the minutes in an hour,
-each from 1 to 255. In this release they are not yet in the register map,
-because the checkpoint path that uses them is not connected (10.1).
+``HOUR_RATIO``, the two fields of ``CONSOL_RATIO`` (6.2), give the seconds
+in a minute and the minutes in an hour, each from 1 to 255. Both reset to 2,
+so that every step below is reached within a few commits of a short test.
+In builds without the consolidator the register still holds and reads back
+what was written, as the MRAM layout registers do in builds with
+``REDO_EN`` = 0, and its fields are not checked at the start.
 
 After the superblock of each commit has completed, the committer takes the
 first step below that applies, runs it and writes one superblock that

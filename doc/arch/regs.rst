@@ -160,7 +160,11 @@ Types are from ``fj_cpr_pkg``.
 
 Every access completes in its first access cycle except a read of
 ``ERRLOG_DATA0`` to ``ERRLOG_DATA3``, which takes exactly one wait state.
-Read data of every other register is captured in the setup phase. An offset
+The address is decoded in the setup phase. One select per register word,
+the RW* flag, the PSLVERR decision and the log read flag are registered
+there, and read data of every register except the log is captured, so the
+access phase starts from flops. This relies on APB holding ``PADDR`` and
+``PWRITE`` from the setup phase to the end of the access. An offset
 that is not in the map, or whose bits [1:0] are not zero, returns PSLVERR
 and reads 0. Writes to read-only registers are ignored without error, and
 write-only registers read 0. ``PSTRB`` selects the byte lanes written in
@@ -200,7 +204,8 @@ The enable state moves as shown below.
 Writing ``CTRL.ENABLE`` = 0 returns to Off in the same cycle, from any
 state, and ``o_enable`` falls at once. While ``i_rollback`` is high this
 write is refused with ``PERR_BUSY``. ``i_start_done`` outside Starting is
-ignored. The counters are cleared by ``o_start`` and the log serial number
+ignored. The checks begin in the cycle after the write, from a registered
+start. The counters are cleared by ``o_start`` and the log serial number
 when the checks begin. Layout (RW*) registers are locked in every state
 except Off.
 
@@ -293,8 +298,9 @@ enabled is not checked, and an unavailable depth is refused at run time.
 
 ``fj_regs_check`` runs when ``CTRL.ENABLE`` is written 1 in Off. It
 samples the quiesce handshake in its first cycle, adds up the region sizes
-one region a cycle, checks the metadata slot, and then compares the 21
-range pairs one a cycle. The result is ready within 30 cycles of the write.
+one region a cycle, checks the metadata slot, and then compares the 30
+range pairs (15 DRAM, 15 MRAM) one a cycle. The result is ready within 39
+cycles of the write.
 No divider is used. Ceilings are taken as ``(pages + 65535) >> 16`` and
 ``(pages + 255) >> 8``, and the leaf count of a slot as
 ``META_SLOT_PAGES * 8 - META_INT_NODES * 2``.
@@ -310,23 +316,34 @@ nothing. The tag area has no size register and is not checked. The pool
 is too small when ``MRAM_POOL_LINES`` is below 128 x the protected pages,
 which is twice the protected lines.
 
+``RATIO_RANGE`` covers ``REDO_RATIO`` = 0 and, where the parameter
+``CONSOL_BUILT`` is 1 (``REDO_EN`` and ``CONSOLIDATOR_EN`` both 1), a
+``CONSOL_RATIO`` field of 0. In other builds ``CONSOL_RATIO`` is stored and
+read back but not checked. Both fields reset to 2, which lets the
+consolidation steps run within a few commits in short tests.
+
 5 Error log
 ===========
 
-Events enter a 16-entry queue, which writes one entry a cycle into a
-64 x 128-bit ``fj_ram_sp``. Two more sources inside the block carry its own
+The events of a cycle are packed in source order and registered, and then
+enter a 16-entry queue together, which writes one entry a cycle into a
+64 x 128-bit ``fj_ram_sp``. The register adds one cycle from an event to its
+queue slot, and keeps every input off the enables of the queue slots. Two more sources inside the block carry its own
 ``EV_PROG_ERR`` events, one for the start checks and one for APB
 rejections, and take the two highest source numbers. Every source can post
 an event in every cycle. All events of a cycle enter the queue together,
 lowest source number first, so the log holds events in arrival order across
-all sources. The queue room in a cycle counts the entry written to the RAM
-in that cycle. When a cycle brings more events than there is room for, the
+all sources. The queue room in a cycle does not count the entry written to
+the RAM in that cycle, because that write depends on the APB inputs. When a
+cycle brings more events than there is room for, the
 events beyond the room are lost and ``ERRLOG_STATUS.OVERFLOW`` is set.
 A burst of up to 16 events into an empty queue is therefore never lost,
 whatever its spread over sources and cycles.
 
-A read of ``ERRLOG_DATA`` takes the RAM port in its first access cycle and
-the queue waits. An entry is held from its write until ``ERRLOG_CLEAR``.
+Every APB setup phase reads the RAM at ``ERRLOG_INDEX``, whatever the
+address, and the queue waits for that cycle. Only a read of ``ERRLOG_DATA``
+uses the word and counts its ECC result, and the entry is registered in the
+first access cycle. An entry is held from its write until ``ERRLOG_CLEAR``.
 When 64 entries are held, the next entry overwrites the oldest, ``COUNT``
 stays 64 and ``OVERFLOW`` is set. Interrupt ``LOG_OVERFLOW`` is raised
 whenever ``OVERFLOW`` is set. ``ERRLOG_CLEAR`` empties the log and clears
@@ -370,8 +387,9 @@ The assertions below are compiled with ``FJ_ASSERT``.
 8 Verification
 ==============
 
-``dv/unit/regs/run.sh`` runs ``tb_regs`` for both builds on Verilator and
-Icarus. Expected values come from a register table written in the
+``dv/unit/regs/run.sh`` runs ``tb_regs`` on Verilator and Icarus for the
+three builds (``REDO_EN`` and ``CONSOLIDATOR_EN`` 1 and 1, 1 and 0, 0 and
+1). Expected values come from a register table written in the
 testbench. The cases are listed below.
 
 .. list-table:: Testbench cases
@@ -379,7 +397,7 @@ testbench. The cases are listed below.
 
    * - Case
      - Expected result
-   * - Reset value of all 71 registers
+   * - Reset value of all 72 registers
      - Table values, no wait state
    * - Full and single-lane writes to every register
      - RW bits follow the lanes, RO and reserved bits unchanged
@@ -388,8 +406,11 @@ testbench. The cases are listed below.
    * - Status inputs
      - ``STATUS``, ``GIN``, ``GEN`` fields
    * - Every ``PROG_ERR`` code of the start checks by a directed case, with
-       boundary cases that pass and two cases of check order
-     - Code, ``CTRL.ENABLE`` 0, interrupt and log entry, or a start pulse
+       boundary cases that pass and four cases of check order, including
+       ``CONSOL_RATIO`` fields of 0, 1 and 255
+     - Code, ``CTRL.ENABLE`` 0, interrupt and log entry, or a start pulse.
+       A ``CONSOL_RATIO`` field of 0 passes where the register is not
+       checked
    * - Layout writes while starting and enabled
      - Value kept, ``PERR_CHANGE_ENABLED``
    * - Commands in each state
@@ -421,6 +442,6 @@ testbench. The cases are listed below.
 
 ``dv/unit/regmap/run.sh`` builds ``tb_regmap`` with Verilator. A C file
 includes ``sw/fj_cpr_regs.h`` and returns its values over DPI-C by package
-name. The testbench compares all 186 ``REG_*`` offsets, field positions,
+name. The testbench compares all 189 ``REG_*`` offsets, field positions,
 interrupt bits, counter indices and codes of ``fj_cpr_pkg`` with the C side
 and checks that the C table holds no other name.

@@ -32,6 +32,9 @@ rtl/core/fj_trie_walk.sv
 rtl/core/fj_trie.sv
 rtl/core/fj_undo_seg.sv
 rtl/core/fj_undo_fwd.sv
+rtl/core/fj_undo_dec.sv
+rtl/core/fj_undo_early.sv
+rtl/core/fj_undo_trk.sv
 rtl/core/fj_undo_wr.sv
 rtl/core/fj_sched.sv
 rtl/core/fj_recov_intake.sv
@@ -68,6 +71,7 @@ rtl/core/fj_consol_chk.sv
 rtl/core/fj_consol_wr.sv
 rtl/core/fj_consol.sv
 rtl/core/fj_restore_pkg.sv
+rtl/core/fj_restore_crc.sv
 rtl/core/fj_restore_sb.sv
 rtl/core/fj_restore_walk.sv
 rtl/core/fj_restore_leaf.sv

@@ -62,7 +62,8 @@ run must define ``FJ_SRAM_MACRO`` and add the two tiling files to its sources.
 repair. The whole block is too large for one run, so every unit top in
 ``rtl/core`` is run on its own from the same ``syn/config.mk`` and
 ``syn/constraints.sdc``. The units are listed in ``PNR_UNITS`` and run
-``PNR_JOBS`` at a time, and ``make pnr-<unit>`` runs one of them. The flow
+``PNR_JOBS`` at a time with ``PNR_CORES`` (2) cores each, and
+``make pnr-<unit>`` runs one of them. The flow
 writes only below ``$(BUILD)/pnr/<unit>/`` and reads the SRAM views from
 ``$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram``. The steps are listed below.
 
@@ -299,13 +300,20 @@ differ from the released sources, and section 6 names those cases.
      - -3.946
      - -2,615.731
      - 1,135
-   * - ``fj_regs``
+   * - ``fj_regs``, before the changes
      - ``make pnr-fj_regs``, then ``make pnr-report-fj_regs PNR_ODB=3_5_place_dp.odb``
      - Detailed placement, before timing repair
      - 62,257
      - -21.664
      - -30,385.904
      - 3,401
+   * - ``fj_regs``, first change
+     - ``make pnr-fj_regs``, then ``make pnr-report-fj_regs PNR_ODB=3_5_place_dp.odb``
+     - Detailed placement, before timing repair
+     - 65,334
+     - -16.233
+     - -16,789.656
+     - 3,259
    * - ``fj_recov``
      - ``make pnr-fj_recov``
      - Timing repair
@@ -545,19 +553,42 @@ access time applies to every macro user (``fj_icpt``, ``fj_regs``,
 6.3 Register file
 -----------------
 
-``fj_regs`` was timed as it stood with its new decoder and interrupt
-modules (``fj_regs_dec``, ``fj_regs_irq``), which the shared file list did
-not yet name, and its timing repair was stopped after 14 minutes without a
-pass, so the figures are those before repair. Of the 3,401 failing
-endpoints, 1,568 run from ``i_apb_paddr`` through the register decode into
-the error-log queue registers (``u_log.q_slot_r``), and most of the others
-also start at the APB address, into the macro of the log, the read data
-register and the configuration registers. The log macro output reaches
-``o_apb_prdata`` at -7.78 ns and the write-back register of its scrubber at
--6.22 ns. The decode should be registered in the APB setup cycle, so that
-the access cycle starts from a flop and an input never reaches a register
-enable, and the log read should be registered after the macro, which one
-APB wait state allows.
+Before the change, ``fj_regs`` decoded the APB address in the access cycle,
+and of its 3,401 failing endpoints 1,568 ran from ``i_apb_paddr`` through the
+decode and the bus read of the log RAM into the error-log queue
+(``u_log.q_slot_r``), most of the others from the same address into the log
+macro, the read data register and the configuration registers (-21.66 ns
+before repair). The changes below were made.
+
+* The address is decoded in the setup phase. One select per register word,
+  the RW* flag, the PSLVERR decision and the log read flag are registered,
+  so every write enable of the access phase starts from a flop.
+* The events of a cycle are packed in source order and registered before
+  the queue, and the queue room leaves out the entry written to the RAM in
+  the same cycle. A queue slot is then written from flops through a compare
+  of its offset from the tail with the count taken.
+* The log RAM is read in every setup phase, whatever the address, so the
+  queue and the RAM port depend on ``PSEL`` and ``PENABLE`` only. The entry
+  is registered after the macro in the first access cycle, and the word is
+  selected after the register.
+* The start of the programming checks is registered.
+
+The register map, the single wait state of ``ERRLOG_DATA``, PSLVERR and the
+reset behaviour are unchanged at the ports, so the specification needed no
+change. An event reaches the log one cycle later than before.
+
+The first run held only the registered decode, the event register and the
+new queue room. It reached -16.23 ns before repair (3,259 endpoints), the
+worst paths running from ``u_log.q_count_r`` (799 endpoints) and from the
+registered event valids (709 endpoints) through the rank of each event into
+``u_log.q_slot_r``, and it was stopped in timing repair. The second run added
+the packing, the read in the setup phase and the registered start, and its
+figures are given in section 5.
+
+The paths left start at the log macro and run through the SECDED decoder of
+``fj_ram_sp`` into the write-back register of its scrubber
+(``u_log.u_ram.wb_word_r``) and into ``log_entry_r``. They lie in the shared
+RAM wrapper and need the register on the macro output proposed in 6.2.
 
 6.4 Recovery
 ------------

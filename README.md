@@ -113,7 +113,7 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 |---|---|
 | Checkpoint path not connected at the top level | The copier, free list, committer, base apply and consolidator pass their unit tests, but the top level ties them off: the forwarding window closes at once and no superblock is written. With them connected (a version not in this release) the copy ran at 25.94 cycles per line against 8 (`redo_copier_rate`), because the walker chains the claims of one page and so reads their leaf sectors from DRAM one at a time. A change that lets a chained claim read its sector early reached 13.32. In that version `first_write_seq` fell to 17.14 cycles per line while the start's full capture ran (14.08 with the change), with the DRAM write channel 82 to 93 % busy, and `redo_intervals` ended with overrun aborts and no commit. The 22 redo tests and the 12 full-build restore tests in `dv/tests.list` are known-fail for this reason. |
 | Restore at the top level | The restore engine is connected and runs for `CMD.RESTORE`, the REDO policy and a failing undo record, but nothing in this release writes a superblock, so at the top level it finds a recovery point only if MRAM already holds one. The steps after a successful restore (build slots formatted, filter and ring cleared by the start sequence of those units) have not been run at the top level, and the new redo generation that the engine reports is not taken by anything. The engine's unit test passes on Verilator; its Icarus run does not finish within the runner's 600 s limit (unit test `restore`, known-fail). |
-| Consolidation not in use | The committer starts the consolidator and writes the step superblocks of the specification in its unit test, but the checkpoint path is not connected and the registers `MINUTE_RATIO` and `HOUR_RATIO` are not built, so builds with `CONSOLIDATOR_EN` = 1 behave as builds without it. The path of a merged node that fails its check is not tested. |
+| Consolidation not in use | The committer starts the consolidator and writes the step superblocks of the specification in its unit test, but the checkpoint path is not connected, so builds with `CONSOLIDATOR_EN` = 1 behave as builds without it and the ratios in `CONSOL_RATIO` have no effect yet. The path of a merged node that fails its check is not tested. |
 | First writes on a new page miss the target | 12.63 cycles per line in steady state and 13.02 from the first AW over 512 lines against 12 (`first_write_page`, known-fail). The walker handles a new page per write in 4.02 cycles at unit level, so the limit lies elsewhere. |
 | Forwarding-window rate of the walker | The walker needs 8.00 cycles per first write inside the forwarding window on Verilator and 8.29 on Icarus, against its budget of 8, after a second attempt (unit test `trie`, known-fail). Leaf frames and the write-back cleaner, busy 78 % of the time, now set the limit. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |

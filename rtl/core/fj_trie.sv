@@ -103,6 +103,7 @@ module fj_trie
   logic                         req_l2;
   node_t                        req_l2_node;
   logic       [            5:0] req_l2_sector;
+  logic                         req_burst;
   logic       [LEAF_FRAMES-1:0] pin_leaf;
   logic       [ INT_FRAMES-1:0] pin_int;
   cache_rsp_e                   rsp_status;
@@ -122,6 +123,9 @@ module fj_trie
   logic       [           95:0] wr_payload;
   logic                         wake_valid;
   logic       [     FILL_W-1:0] wake_tag;
+  logic       [            5:0] wake_sector;
+  logic                         wake_last;
+  logic                         land_full;
   logic       [BUILD_SLOTS-1:0] flush_mask;
   logic                         flush_busy;
   logic                         inv_all;
@@ -239,6 +243,7 @@ module fj_trie
       .o_req_l2          (req_l2),
       .o_req_l2_node     (req_l2_node),
       .o_req_l2_sector   (req_l2_sector),
+      .o_req_burst       (req_burst),
       .o_pin_leaf        (pin_leaf),
       .o_pin_int         (pin_int),
       .i_rsp_status      (rsp_status),
@@ -258,6 +263,9 @@ module fj_trie
       .o_wr_payload      (wr_payload),
       .i_wake_valid      (wake_valid),
       .i_wake_tag        (wake_tag),
+      .i_wake_sector     (wake_sector),
+      .i_wake_last       (wake_last),
+      .i_land_full       (land_full),
       .o_flush_mask      (flush_mask),
       .i_flush_busy      (flush_busy),
       .o_inv_all         (inv_all),
@@ -294,6 +302,7 @@ module fj_trie
       .i_req_l2       (req_l2),
       .i_req_l2_node  (req_l2_node),
       .i_req_l2_sector(req_l2_sector),
+      .i_req_burst    (req_burst),
       .i_pin_leaf     (pin_leaf),
       .i_pin_int      (pin_int),
       .o_rsp_status   (rsp_status),
@@ -313,6 +322,9 @@ module fj_trie
       .i_wr_payload   (wr_payload),
       .o_wake_valid   (wake_valid),
       .o_wake_tag     (wake_tag),
+      .o_wake_sector  (wake_sector),
+      .o_wake_last    (wake_last),
+      .o_land_full    (land_full),
       .i_flush_mask   (flush_mask),
       .o_flush_busy   (flush_busy),
       .i_inv_all      (inv_all),

@@ -23,6 +23,7 @@ module fj_trie_cache
     input logic        i_req_l2,
     input node_t       i_req_l2_node,
     input logic  [5:0] i_req_l2_sector,
+    input logic        i_req_burst,
 
     input logic [LEAF_FRAMES-1:0] i_pin_leaf,
     input logic [ INT_FRAMES-1:0] i_pin_int,
@@ -46,6 +47,9 @@ module fj_trie_cache
 
     output logic              o_wake_valid,
     output logic [FILL_W-1:0] o_wake_tag,
+    output logic [       5:0] o_wake_sector,
+    output logic              o_wake_last,
+    output logic              o_land_full,
 
     input  logic [BUILD_SLOTS-1:0] i_flush_mask,
     output logic                   o_flush_busy,
@@ -95,6 +99,7 @@ module fj_trie_cache
   logic                          req_int;
   logic       [             5:0] req_sector;
   logic                          req_install;
+  logic       [             5:0] req_last;
   node_t                         int_key;
   node_t                         int_node;
   logic       [             5:0] int_sector;
@@ -174,6 +179,8 @@ module fj_trie_cache
   logic       [  INT_FRAMES-1:0] int_frame_dirty;
   logic       [             1:0] leaf_frame_slot   [LEAF_FRAMES];
   logic       [             1:0] int_frame_slot    [ INT_FRAMES];
+  logic                          leaf_land_res;
+  logic                          int_land_res;
   logic                          leaf_init_done;
   logic                          int_init_done;
   logic                          leaf_scrub_corr;
@@ -223,6 +230,9 @@ module fj_trie_cache
       .i_wr_sector   (wr_sector[LS_W-1:0]),
       .i_wr_data     (wr_data),
       .i_wr_dirty    (wr_dirty),
+      .i_land_frame  (land_frame[LF_W-1:0]),
+      .i_land_sector (land_sector[LS_W-1:0]),
+      .o_land_res    (leaf_land_res),
       .i_cl_frame    (cl_frame[LF_W-1:0]),
       .o_cl_dirty    (leaf_cl_dirty),
       .o_cl_slot     (leaf_cl_slot),
@@ -275,6 +285,9 @@ module fj_trie_cache
       .i_wr_sector   (wr_sector[IS_W-1:0]),
       .i_wr_data     (wr_data),
       .i_wr_dirty    (wr_dirty),
+      .i_land_frame  (land_frame[IF_W-1:0]),
+      .i_land_sector (land_sector[IS_W-1:0]),
+      .o_land_res    (int_land_res),
       .i_cl_frame    (cl_frame[IF_W-1:0]),
       .o_cl_dirty    (int_cl_dirty),
       .o_cl_slot     (int_cl_slot),
@@ -307,6 +320,9 @@ module fj_trie_cache
   assign req_sector  = use_l2 ? i_req_l2_sector : i_req_sector;
   assign req_install = i_req_install || use_l2;
 
+  // A claim that misses its leaf sector reads the rest of the leaf
+  assign req_last    = (i_req_burst && !req_int) ? 6'(LEAF_SECTORS - 1) : req_sector;
+
   // ---------------------------------------------------------------------------
   // Fill table
   // ---------------------------------------------------------------------------
@@ -318,6 +334,8 @@ module fj_trie_cache
   logic                    fill_ready;
   logic                    land_en;
   logic  [     FILL_W-1:0] land_idx;
+  logic                    land_last;
+  logic                    land_res;
   logic                    land_int;
   logic                    land_ok;
   logic  [            5:0] land_frame;
@@ -342,6 +360,7 @@ module fj_trie_cache
       .i_alloc_int   (req_int),
       .i_alloc_frame (status_frame),
       .i_alloc_sector(req_sector),
+      .i_alloc_last  (req_last),
       .i_alloc_node  (req_node),
       .i_alloc_addr  (req_addr),
       .o_alloc_ready (fill_ready),
@@ -353,11 +372,13 @@ module fj_trie_cache
       .i_wr_busy     (i_wr_valid),
       .o_land        (land_en),
       .o_land_idx    (land_idx),
+      .o_land_last   (land_last),
       .o_land_int    (land_int),
       .o_land_ok     (land_ok),
       .o_land_frame  (land_frame),
       .o_land_sector (land_sector),
       .o_land_data   (land_data),
+      .o_land_full   (o_land_full),
       .o_pin_leaf    (fill_pin_leaf),
       .o_pin_int     (fill_pin_int),
       .o_busy        (o_fill_busy),
@@ -365,8 +386,12 @@ module fj_trie_cache
       .o_err_addr    (fill_err_addr)
   );
 
-  assign o_wake_valid = land_en;
-  assign o_wake_tag   = land_idx;
+  // Every beat wakes the steps waiting for its sector, merged or not
+  assign o_wake_valid  = land_en;
+  assign o_wake_tag    = land_idx;
+  assign o_wake_sector = land_sector;
+  assign o_wake_last   = land_last;
+  assign land_res      = land_int ? int_land_res : leaf_land_res;
 
   always_comb begin
     leaf_pin = i_pin_leaf | fill_pin_leaf;
@@ -413,8 +438,8 @@ module fj_trie_cache
       req_rd = 1'b1;
     end else if (lk_hit) begin
       if (fill_match) begin
-        // A fill landing in this cycle would wake nobody, so retry instead
-        if (!(land_en && land_idx == fill_match_idx)) begin
+        // A sector landing in this cycle would wake nobody, so retry instead
+        if (!(land_en && land_idx == fill_match_idx && land_sector == req_sector)) begin
           status     = RSP_WAIT;
           status_tag = fill_match_idx;
         end
@@ -497,8 +522,8 @@ module fj_trie_cache
       wr_sector = land_sector;
       wr_data   = land_data;
       wr_dirty  = 1'b0;
-      leaf_wr   = land_en && land_ok && !i_lost && !land_int;
-      int_wr    = land_en && land_ok && !i_lost && land_int;
+      leaf_wr   = land_en && land_ok && !i_lost && !land_res && !land_int;
+      int_wr    = land_en && land_ok && !i_lost && !land_res && land_int;
     end
   end
 
@@ -542,6 +567,7 @@ module fj_trie_cache
       .i_chk_slot        (i_req_slot),
       .i_chk_node        (req_node),
       .i_chk_sector      (req_sector),
+      .i_chk_last        (req_last),
       .o_conflict        (wb_conflict),
       .o_aw_valid        (o_aw_valid),
       .i_aw_ready        (i_aw_ready),

@@ -49,6 +49,10 @@ module fj_trie_pool
     input beat_t                i_wr_data,
     input logic                 i_wr_dirty,
 
+    input  logic [ FRAME_W-1:0] i_land_frame,
+    input  logic [SECTOR_W-1:0] i_land_sector,
+    output logic                o_land_res,
+
     input  logic  [ FRAME_W-1:0] i_cl_frame,
     output logic  [ SECTORS-1:0] o_cl_dirty,
     output slot_t                o_cl_slot,
@@ -155,6 +159,11 @@ module fj_trie_pool
 
   assign o_vic_ok   = |free_vec;
   assign o_vic_ptr  = vic_ptr_r;
+
+  // ---------------------------------------------------------------------------
+  // Landing fill
+  // ---------------------------------------------------------------------------
+  assign o_land_res = sec_valid_r[i_land_frame][i_land_sector];
 
   // ---------------------------------------------------------------------------
   // Cleaner view
@@ -311,6 +320,17 @@ module fj_trie_pool
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_wr_en && i_wr_dirty && !tag_valid_r[i_wr_frame]))
   else $error("fj_trie_pool: dirty write to an empty frame");
+
+  // A fill is merged: it never lands on a resident sector, dirty or not
+  a_fill_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_wr_en && !i_wr_dirty && tag_valid_r[i_wr_frame] && sec_valid_r[i_wr_frame][i_wr_sector]))
+  else $error("fj_trie_pool: fill landed on a resident sector");
+
+  a_fill_dirty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_wr_en && !i_wr_dirty && sec_dirty_r[i_wr_frame][i_wr_sector]))
+  else $error("fj_trie_pool: fill overwrote a dirty sector");
 `endif
 
 endmodule

@@ -82,6 +82,7 @@ module fj_trie_walk
     output logic        o_req_l2,
     output node_t       o_req_l2_node,
     output logic  [5:0] o_req_l2_sector,
+    output logic        o_req_burst,
 
     output logic [LEAF_FRAMES-1:0] o_pin_leaf,
     output logic [ INT_FRAMES-1:0] o_pin_int,
@@ -105,6 +106,9 @@ module fj_trie_walk
 
     input logic              i_wake_valid,
     input logic [FILL_W-1:0] i_wake_tag,
+    input logic [       5:0] i_wake_sector,
+    input logic              i_wake_last,
+    input logic              i_land_full,
 
     output logic [BUILD_SLOTS-1:0] o_flush_mask,
     input  logic                   i_flush_busy,
@@ -270,6 +274,9 @@ module fj_trie_walk
   logic                         x_dec_known;
   logic                         x_dec_logged;
   ctx_t                         x_sib;
+  logic                         x_wait;
+  logic                         x_refused;
+  logic                         x_leaf_dec;
 
   // Step results
   logic                         pipe_empty;
@@ -328,12 +335,15 @@ module fj_trie_walk
       .i_fold           (i_fold),
       .i_fwd_open       (fwd_open),
       .i_prev_walk      (prev_walk),
+      .i_abort          (i_abort),
       .i_prev_drop      (i_prev_drop),
       .o_take_op        (take_op),
       .o_take_mark      (take_mark),
       .o_table_empty    (table_empty),
       .i_wake_valid     (i_wake_valid),
       .i_wake_tag       (i_wake_tag),
+      .i_wake_sector    (i_wake_sector),
+      .i_wake_last      (i_wake_last),
       .i_log_space      (log_space),
       .i_leaf_room      (i_leaf_room),
       .i_int_room       (i_int_room),
@@ -355,6 +365,8 @@ module fj_trie_walk
       .i_x_pinned       (x_pinned),
       .i_x_pin_int      (o_wr_int),
       .i_x_frame        (x_park_frame),
+      .i_x_sector       (o_wr_sector),
+      .i_x_leaf         (x_leaf_dec),
       .i_x_fwd_done     (x_fwd_done),
       .i_x_fwd          (x_fwd),
       .i_x_fwd_ptr      (x_fwd_ptr),
@@ -370,6 +382,8 @@ module fj_trie_walk
       .o_x_dec          (x_dec_known),
       .o_x_dec_log      (x_dec_logged),
       .o_x_sib          (x_sib),
+      .o_x_wait         (x_wait),
+      .o_x_refused      (x_refused),
       .i_log_sent       (log_sent),
       .i_log_sib_idx    (log_out.sib_idx),
       .o_fwd_valid      (o_fwd_valid),
@@ -413,6 +427,7 @@ module fj_trie_walk
       .o_req_l2         (o_req_l2),
       .o_req_l2_node    (o_req_l2_node),
       .o_req_l2_sector  (o_req_l2_sector),
+      .o_req_burst      (o_req_burst),
       .i_rsp_status     (i_rsp_status),
       .i_rsp_frame      (i_rsp_frame),
       .i_rsp_node       (i_rsp_node),
@@ -427,6 +442,9 @@ module fj_trie_walk
       .i_x_dec          (x_dec_known),
       .i_x_dec_log      (x_dec_logged),
       .i_x_mask         (x_mask),
+      .i_x_wait         (x_wait),
+      .i_x_refuse       (x_refused || i_abort),
+      .i_land_full      (i_land_full),
       .i_int_next       (int_next),
       .i_leaf_next      (leaf_next),
       .i_sc_hit         (sc_hit),
@@ -469,6 +487,7 @@ module fj_trie_walk
       .o_fwd_exhausted  (x_fwd_exhausted),
       .o_dec            (x_dec),
       .o_dec_log        (x_dec_log),
+      .o_leaf_dec       (x_leaf_dec),
       .o_wr_valid       (o_wr_valid),
       .o_wr_int         (o_wr_int),
       .o_wr_frame       (o_wr_frame),

@@ -25,6 +25,7 @@ module fj_trie_walk_ctx
     input  fold_req_t  i_fold,
     input  logic       i_fwd_open,
     input  logic       i_prev_walk,
+    input  logic       i_abort,
     // Checked by an assertion only
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic       i_prev_drop,
@@ -35,6 +36,8 @@ module fj_trie_walk_ctx
 
     input logic              i_wake_valid,
     input logic [FILL_W-1:0] i_wake_tag,
+    input logic [       5:0] i_wake_sector,
+    input logic              i_wake_last,
     input logic              i_log_space,
     input logic              i_leaf_room,
     input logic              i_int_room,
@@ -58,6 +61,8 @@ module fj_trie_walk_ctx
     input logic                    i_x_pinned,
     input logic                    i_x_pin_int,
     input logic       [       5:0] i_x_frame,
+    input logic       [       5:0] i_x_sector,
+    input logic                    i_x_leaf,
     input logic                    i_x_fwd_done,
     input logic                    i_x_fwd,
     input mptr_t                   i_x_fwd_ptr,
@@ -74,6 +79,8 @@ module fj_trie_walk_ctx
     output logic             o_x_dec,
     output logic             o_x_dec_log,
     output ctx_t             o_x_sib,
+    output logic             o_x_wait,
+    output logic             o_x_refused,
 
     input logic i_log_sent,
     input ctx_t i_log_sib_idx,
@@ -101,11 +108,15 @@ module fj_trie_walk_ctx
   logic        [       1:0] c_mask_r     [CTX];
   walk_pos_t                c_pos_r      [CTX];
   logic        [FILL_W-1:0] c_fill_r     [CTX];
+  logic        [       5:0] c_fill_sec_r [CTX];
   logic        [   CTX-1:0] c_pinned_r;
   logic        [   CTX-1:0] c_pin_int_r;
   logic        [       5:0] c_pin_frame_r[CTX];
   ctx_t                     c_chain_r    [CTX];
   logic        [   CTX-1:0] c_succ_r;
+  logic        [   CTX-1:0] c_wait_r;
+  logic        [   CTX-1:0] c_leaf_done_r;
+  logic        [   CTX-1:0] c_refused_r;
   ctx_t                     c_sib_r      [CTX];
   logic        [   CTX-1:0] c_has_sib_r;
   logic        [   CTX-1:0] c_dec_r;
@@ -147,6 +158,8 @@ module fj_trie_walk_ctx
   assign o_x_dec       = c_dec_r[i_x_idx];
   assign o_x_dec_log   = c_dec_log_r[i_x_idx];
   assign o_x_sib       = c_sib_r[i_x_idx];
+  assign o_x_wait      = c_wait_r[i_x_idx];
+  assign o_x_refused   = c_refused_r[i_x_idx];
 
   // ---------------------------------------------------------------------------
   // Input acceptance
@@ -206,17 +219,24 @@ module fj_trie_walk_ctx
   assign o_take_op = take_op;
 
   // Operations and folds on a page walk the current trie in arrival order,
-  // and forward lookups and claims do so in the previous trie
+  // each after the whole walk of its predecessor. Forward lookups and claims
+  // on a page walk the previous trie at once and take their leaf steps in
+  // arrival order.
   logic      [CTX-1:0] tail_cur;
   logic      [CTX-1:0] tail_prev;
   ctx_t                tail_cur_idx;
   ctx_t                tail_prev_idx;
   page_t               new_page;
   logic                new_chained;
+  logic                new_wait;
   walk_pos_t           pos_start;
+  logic      [CTX-1:0] leaf_done_now;
+  logic      [CTX-1:0] wait_clear;
 
   assign new_page    = line_page(take_op ? i_op.line : side_line);
-  assign new_chained = take_claim ? (tail_prev != '0) : (tail_cur != '0);
+  assign new_chained = !take_claim && (tail_cur != '0);
+  assign new_wait    = (tail_prev != '0) && !c_leaf_done_r[tail_prev_idx] &&
+      !leaf_done_now[tail_prev_idx];
 
   always_comb begin
     pos_start       = '0;
@@ -262,7 +282,10 @@ module fj_trie_walk_ctx
           (c_state_r[i] == C_BUSY && (retry_go || (c_pin_int_r[i] ? i_int_room : i_leaf_room))) ||
           (c_state_r[i] == C_LOGQ && i_log_space) ||
           (c_state_r[i] == C_ALLOC && (i_alloc_valid || i_alloc_exhausted)) ||
-          (c_state_r[i] == C_CHAIN && free_now[c_chain_r[i]]);
+          (c_state_r[i] == C_CHAIN && (prev_vec[i] ? (!c_wait_r[i] || wait_clear[i]) :
+          free_now[c_chain_r[i]])) ||
+          (c_refused_r[i] && (c_state_r[i] == C_ALLOC || c_state_r[i] == C_BUSY ||
+          c_state_r[i] == C_FILL));
     end
   end
 
@@ -271,10 +294,12 @@ module fj_trie_walk_ctx
 
   // Folds are picked after every other ready context. A fold that holds up
   // a chained successor, or whose wait has reached FOLD_AGE, is picked as an
-  // operation.
+  // operation. A lookup or claim whose leaf step must still wait for an older
+  // one of its page walks only in cycles that nothing else needs.
   logic [       CTX-1:0] fold_kind;
   logic [       CTX-1:0] fold_low;
   logic [       CTX-1:0] ready_high;
+  logic [       CTX-1:0] order_low;
   logic [       CTX-1:0] pick_req;
   logic [FOLD_AGE_W-1:0] fold_pick_age_r;
   logic                  fold_pick_due;
@@ -289,7 +314,8 @@ module fj_trie_walk_ctx
 
   assign fold_pick_due = (fold_pick_age_r == FOLD_AGE_W'(FOLD_AGE));
   assign fold_low = fold_kind & {CTX{!fold_pick_due}};
-  assign ready_high = ready_vec & ~fold_low;
+  assign order_low = c_wait_r & ~wait_clear;
+  assign ready_high = ready_vec & ~fold_low & ~order_low;
   assign pick_req = (ready_high != '0) ? ready_high : ready_vec;
   assign fold_ready = (ready_vec & fold_kind) != '0;
   assign fold_picked = pick && (c_role_r[pick_idx] == ROLE_FOLD);
@@ -351,6 +377,14 @@ module fj_trie_walk_ctx
     if (i_x_valid && i_x_free) free_now[i_x_idx] = 1'b1;
   end
 
+  // A lookup or claim has taken its leaf step once it is answered, or once
+  // its forward is decided
+  always_comb begin
+    leaf_done_now = free_now;
+    if (i_x_valid && i_x_fwd_done) leaf_done_now[i_x_idx] = 1'b1;
+    for (int unsigned i = 0; i < CTX; i++) wait_clear[i] = leaf_done_now[c_chain_r[i]];
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_fwd_valid     <= 1'b0;
@@ -374,13 +408,30 @@ module fj_trie_walk_ctx
     if (!i_rst_n || i_start) begin
       for (int unsigned i = 0; i < CTX; i++) c_state_r[i] <= C_FREE;
       c_succ_r   <= '0;
+      c_wait_r   <= '0;
+      c_leaf_done_r <= '0;
+      c_refused_r <= '0;
       c_pinned_r <= '0;
       op_first_r <= 1'b0;
     end else begin
-      // Fill landed
+      // Sector landed, or the last sector of its fill
       for (int unsigned i = 0; i < CTX; i++) begin
-        if (i_wake_valid && c_state_r[i] == C_FILL && c_fill_r[i] == i_wake_tag) begin
-          c_state_r[i] <= C_READY;
+        if (i_wake_valid && c_state_r[i] == C_FILL && c_fill_r[i] == i_wake_tag &&
+            (c_fill_sec_r[i] == i_wake_sector || i_wake_last)) begin
+          c_state_r[i] <= ctx_state_e'((c_wait_r[i] && !wait_clear[i]) ? C_CHAIN : C_READY);
+        end
+      end
+
+      // Leaf order in the previous trie
+      for (int unsigned i = 0; i < CTX; i++) begin
+        if (wait_clear[i]) c_wait_r[i] <= 1'b0;
+        if (leaf_done_now[i]) c_leaf_done_r[i] <= 1'b1;
+      end
+
+      // Claims still held when the free-list head is reset are refused
+      if (i_abort) begin
+        for (int unsigned i = 0; i < CTX; i++) begin
+          if (c_role_r[i] == ROLE_CLAIM) c_refused_r[i] <= 1'b1;
         end
       end
 
@@ -401,6 +452,7 @@ module fj_trie_walk_ctx
         c_state_r[i_x_idx]     <= i_x_park_state;
         c_pos_r[i_x_idx]       <= i_x_pos;
         c_fill_r[i_x_idx]      <= i_x_tag;
+        c_fill_sec_r[i_x_idx]  <= i_x_sector;
         c_pinned_r[i_x_idx]    <= i_x_pinned;
         c_pin_int_r[i_x_idx]   <= i_x_pin_int;
         c_pin_frame_r[i_x_idx] <= i_x_frame;
@@ -418,6 +470,9 @@ module fj_trie_walk_ctx
         c_state_r[free_lo] <= ctx_state_e'(new_chained ? C_CHAIN : C_READY);
         c_chain_r[free_lo] <= take_claim ? tail_prev_idx : tail_cur_idx;
         c_succ_r[free_lo] <= 1'b0;
+        c_wait_r[free_lo] <= take_claim && new_wait;
+        c_leaf_done_r[free_lo] <= 1'b0;
+        c_refused_r[free_lo] <= take_claim && i_abort;
         c_role_r[free_lo] <= role_e'(take_op ? ROLE_OP : (take_claim ? ROLE_CLAIM : ROLE_FOLD));
         c_kind_r[free_lo] <= dec_kind_e'(take_op ? i_op.kind : DEC_WRITE);
         c_ent_r[free_lo] <= i_op.ent;
@@ -428,12 +483,16 @@ module fj_trie_walk_ctx
         c_pos_r[free_lo] <= pos_start;
         c_has_sib_r[free_lo] <= take_fwd;
         c_sib_r[free_lo] <= free_hi;
-        if (new_chained) c_succ_r[take_claim?tail_prev_idx : tail_cur_idx] <= 1'b1;
+        if (new_chained) c_succ_r[tail_cur_idx] <= 1'b1;
+        if (take_claim && tail_prev != '0) c_succ_r[tail_prev_idx] <= 1'b1;
       end
       if (take_fwd) begin
-        c_state_r[free_hi]   <= ctx_state_e'((tail_prev != '0) ? C_CHAIN : C_READY);
+        c_state_r[free_hi]   <= C_READY;
         c_chain_r[free_hi]   <= tail_prev_idx;
         c_succ_r[free_hi]    <= 1'b0;
+        c_wait_r[free_hi]    <= new_wait;
+        c_leaf_done_r[free_hi] <= 1'b0;
+        c_refused_r[free_hi] <= 1'b0;
         c_role_r[free_hi]    <= ROLE_FWD;
         c_kind_r[free_hi]    <= i_op.kind;
         c_ent_r[free_hi]     <= i_op.ent;
@@ -490,6 +549,34 @@ module fj_trie_walk_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !((take_op || take_claim || take_fold) && free_vec == '0) && !(take_fwd && free_lo == free_hi))
   else $error("fj_trie_walk_ctx: context accepted with no free entry");
+
+  // A claim never takes its leaf step while an older forward lookup of its
+  // line has not taken its own
+  logic [   31:0] seq_r;
+  logic [   31:0] c_seq_r[CTX];
+  logic [CTX-1:0] older_lookup;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_r <= '0;
+    end else if (take_op || take_claim || take_fold) begin
+      seq_r <= seq_r + 1'b1;
+      c_seq_r[free_lo] <= seq_r;
+      if (take_fwd) c_seq_r[free_hi] <= seq_r;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < CTX; i++) begin
+      older_lookup[i] = !free_vec[i] && (c_role_r[i] == ROLE_FWD) && !c_leaf_done_r[i] &&
+          (c_line_r[i] == c_line_r[i_x_idx]) && (c_seq_r[i] < c_seq_r[i_x_idx]);
+    end
+  end
+
+  a_claim_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_x_valid && i_x_leaf && (c_role_r[i_x_idx] == ROLE_CLAIM) && (older_lookup != '0)))
+  else $error("fj_trie_walk_ctx: claim found an older pending lookup of its entry");
 
   a_fwd_exhausted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -37,6 +37,7 @@ module fj_trie_walk_pipe
     output logic        o_req_l2,
     output node_t       o_req_l2_node,
     output logic  [5:0] o_req_l2_sector,
+    output logic        o_req_burst,
 
     input cache_rsp_e              i_rsp_status,
     input logic       [       5:0] i_rsp_frame,
@@ -53,6 +54,9 @@ module fj_trie_walk_pipe
     input logic         i_x_dec,
     input logic         i_x_dec_log,
     input logic   [1:0] i_x_mask,
+    input logic         i_x_wait,
+    input logic         i_x_refuse,
+    input logic         i_land_full,
 
     input  node_t [BUILD_SLOTS-1:0] i_int_next,
     input  node_t [BUILD_SLOTS-1:0] i_leaf_next,
@@ -98,6 +102,7 @@ module fj_trie_walk_pipe
     output logic                    o_fwd_exhausted,
     output logic                    o_dec,
     output logic                    o_dec_log,
+    output logic                    o_leaf_dec,
 
     output logic         o_wr_valid,
     output logic         o_wr_int,
@@ -174,14 +179,16 @@ module fj_trie_walk_pipe
   end
 
   // The node RAMs take no read and write of one word in a cycle, so a lookup
-  // of the sector being written now is not sent and the step is retried.
+  // of the sector being written now is not sent and the step is retried. No
+  // lookup is sent either while the fill landing queue is nearly full, so
+  // that the steps in flight stop writing and the queue drains.
   logic s1_collide;
   logic s1_pair;
   logic s1_pair_collide;
 
   assign s1_pair_collide = s1_pair && o_wr_valid && o_wr_int && (x_slot == o_req_slot) &&
       (o_wr_sector == o_req_l2_sector) && (x_pos.node == i_pair_node);
-  assign s1_collide = s1_pair_collide || (o_wr_valid && (o_wr_int == s1_int) &&
+  assign s1_collide = i_land_full || s1_pair_collide || (o_wr_valid && (o_wr_int == s1_int) &&
       (x_slot == o_req_slot) && (o_wr_sector == o_req_sector) &&
       (s1_int ? (x_pos.node == s1_pos_r.node) : (line_page(
       x_line_r
@@ -197,6 +204,7 @@ module fj_trie_walk_pipe
   assign o_req_sector = s1_int ? s1_index_sector : {1'b0, s1_line_r[5:1]};
   assign o_req_install = (s1_pos_r.level != LV_TAG);
   assign o_req_new = s1_pos_r.new_node;
+  assign o_req_burst = (s1_role_r == ROLE_CLAIM);
 
   // A leaf tag lookup carries the level-2 node of the shortcut, and the cache
   // answers from that node when the leaf is not resident
@@ -326,6 +334,8 @@ module fj_trie_walk_pipe
       .i_dec            (i_x_dec),
       .i_dec_log        (i_x_dec_log),
       .i_mask           (i_x_mask),
+      .i_wait           (i_x_wait),
+      .i_refuse         (i_x_refuse),
       .i_status         (x_status_r),
       .i_frame          (x_frame_r),
       .i_rsp_node       (x_node_r),
@@ -371,7 +381,8 @@ module fj_trie_walk_pipe
       .o_fwd_ptr        (o_fwd_ptr),
       .o_fwd_exhausted  (o_fwd_exhausted),
       .o_dec            (o_dec),
-      .o_dec_log        (o_dec_log)
+      .o_dec_log        (o_dec_log),
+      .o_leaf_dec       (o_leaf_dec)
   );
 
   // ---------------------------------------------------------------------------

@@ -19,6 +19,8 @@ module fj_trie_walk_step
     input logic            i_dec,
     input logic            i_dec_log,
     input logic      [1:0] i_mask,
+    input logic            i_wait,
+    input logic            i_refuse,
 
     input cache_rsp_e        i_status,
     input logic       [ 5:0] i_frame,
@@ -70,7 +72,8 @@ module fj_trie_walk_step
     output mptr_t      o_fwd_ptr,
     output logic       o_fwd_exhausted,
     output logic       o_dec,
-    output logic       o_dec_log
+    output logic       o_dec_log,
+    output logic       o_leaf_dec
 );
 
   // ---------------------------------------------------------------------------
@@ -89,6 +92,7 @@ module fj_trie_walk_step
   logic            alloc_go;
   logic      [5:0] sector;
   logic            act_next;
+  logic            leaf_step;
 
   assign int_level = (i_pos.level == LV_ROOT) || (i_pos.level == LV_L1) || (i_pos.level == LV_L2);
   assign prev_trie = (i_role == ROLE_FWD) || (i_role == ROLE_CLAIM);
@@ -175,6 +179,7 @@ module fj_trie_walk_step
     o_fwd_exhausted = 1'b0;
     o_dec = 1'b0;
     o_dec_log = 1'b0;
+    leaf_step = 1'b0;
     alloc_go = 1'b0;
     o_wr_valid = 1'b0;
     o_wr_int = int_level;
@@ -196,6 +201,16 @@ module fj_trie_walk_step
       o_claim      = (i_role == ROLE_CLAIM);
       o_claim_code = CLAIM_FAIL;
       o_fwd_done   = (i_role == ROLE_FWD);
+    end else if ((i_role == ROLE_CLAIM) && i_refuse) begin
+      // Refused after an abort, once the older requests of its page are done
+      if (i_wait) begin
+        o_park       = 1'b1;
+        o_park_state = C_CHAIN;
+      end else begin
+        o_free       = 1'b1;
+        o_claim      = 1'b1;
+        o_claim_code = CLAIM_FAIL;
+      end
     end else if (i_retry || i_double || (i_stale && i_status == RSP_HIT)) begin
       // Retried: lookup not sent, a bad word that is reported as lost, or a
       // sector that an older step rewrote after this one read it
@@ -237,7 +252,12 @@ module fj_trie_walk_step
         o_alloc_int         = (i_pos.level != LV_L2);
         o_alloc_leaf        = (i_pos.level == LV_L2);
       end
+    end else if (prev_trie && i_wait) begin
+      // An older request of the page has not taken its leaf step
+      o_park       = 1'b1;
+      o_park_state = C_CHAIN;
     end else begin
+      leaf_step = 1'b1;
       unique case (i_role)
         ROLE_OP: begin
           if (logged) begin
@@ -320,6 +340,7 @@ module fj_trie_walk_step
   end
 
   assign o_next       = act_next;
+  assign o_leaf_dec   = leaf_step && !o_park;
   assign o_alloc_take = REDO_EN && alloc_go;
 
 endmodule

@@ -50,6 +50,7 @@ module fj_trie_wb
     input  slot_t       i_chk_slot,
     input  node_t       i_chk_node,
     input  logic  [5:0] i_chk_sector,
+    input  logic  [5:0] i_chk_last,
     output logic        o_conflict,
 
     output logic   o_aw_valid,
@@ -98,13 +99,14 @@ module fj_trie_wb
   pa_t                  wb_addr_r   [WB_SLOTS];
   logic  [    WB_W-1:0] wb_free_idx;
 
+  // A fill waits for the B of every open write-back of a sector it covers
   always_comb begin
     wb_free_idx = '0;
     o_conflict  = 1'b0;
     for (int w = WB_SLOTS - 1; w >= 0; w--) begin
       if (!wb_valid_r[w]) wb_free_idx = WB_W'(w);
       if (wb_valid_r[w] && (wb_int_r[w] == i_chk_int) && (wb_slot_r[w] == i_chk_slot) &&
-          (wb_node_r[w] == i_chk_node) && (i_chk_sector >= wb_start_r[w]) &&
+          (wb_node_r[w] == i_chk_node) && (i_chk_last >= wb_start_r[w]) &&
           ({1'b0, i_chk_sector} < wb_end_r[w])) begin
         o_conflict = 1'b1;
       end

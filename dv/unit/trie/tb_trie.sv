@@ -282,6 +282,8 @@ module tb_trie;
   longint              rq_due          [MAX_BURSTS];
   bit                  rq_flip         [MAX_BURSTS];
   bit                  rq_err          [MAX_BURSTS];
+  int unsigned         rq_len          [MAX_BURSTS];
+  int unsigned         rq_beat = 0;
   int unsigned         rq_head = 0;
   int unsigned         rq_tail = 0;
   longint              rq_last_due = 0;
@@ -329,12 +331,18 @@ module tb_trie;
       // Address read
       if (ar_valid && ar_ready) begin
         addr = longint'(ar.addr);
-        ar_beats++;
-        if (!in_meta(addr) || addr[3:0] != 0 || ar.len != 0) begin
+        ar_beats += ar.len + 1;
+        // A fill reads one sector, or the rest of one leaf
+        if (!in_meta(addr) || addr[3:0] != 0 || ar.len > 31 ||
+            ((addr & 511) + (longint'(ar.len) + 1) * 16 > 512)) begin
           fail($sformatf("bad fill request addr %h len %0d", addr, ar.len));
-        end else if (pend_writes[addr_beat(addr)] != 0) begin
-          fail($sformatf("fill of %h while its write-back is in flight", addr));
+        end else begin
+          for (int k = 0; k <= int'(ar.len); k++) begin
+            if (pend_writes[addr_beat(addr)+k] != 0)
+              fail($sformatf("fill of %h while its write-back is in flight", addr + k * 16));
+          end
         end
+        rq_len[rq_tail%MAX_BURSTS] = ar.len + 1;
         rq_addr[rq_tail%MAX_BURSTS] = addr;
         rq_id[rq_tail%MAX_BURSTS] = ar.id;
         rq_due[rq_tail%MAX_BURSTS] = (cycle + lat_min + rnd(lat_span) > rq_last_due) ?
@@ -348,16 +356,21 @@ module tb_trie;
         rq_tail++;
       end
 
-      // Read data, one beat per cycle
+      // Read data, one beat per cycle, the corruption on the first beat
       if (rq_head != rq_tail && rq_due[rq_head%MAX_BURSTS] <= cycle) begin
-        data = dmem[addr_beat(rq_addr[rq_head%MAX_BURSTS])];
-        if (rq_flip[rq_head%MAX_BURSTS]) data[37] = ~data[37];
+        data = dmem[addr_beat(rq_addr[rq_head%MAX_BURSTS])+rq_beat];
+        if (rq_flip[rq_head%MAX_BURSTS] && rq_beat == 0) data[37] = ~data[37];
         r_valid <= 1'b1;
         r.id    <= rq_id[rq_head % MAX_BURSTS];
         r.data  <= data;
-        r.resp  <= rq_err[rq_head % MAX_BURSTS] ? AXI_SLVERR : AXI_OKAY;
-        r.last  <= 1'b1;
-        rq_head++;
+        r.resp  <= (rq_err[rq_head % MAX_BURSTS] && rq_beat == 0) ? AXI_SLVERR : AXI_OKAY;
+        r.last  <= (rq_beat + 1 == rq_len[rq_head%MAX_BURSTS]);
+        if (rq_beat + 1 == rq_len[rq_head%MAX_BURSTS]) begin
+          rq_beat = 0;
+          rq_head++;
+        end else begin
+          rq_beat++;
+        end
       end
 
       // Address write
@@ -759,6 +772,13 @@ module tb_trie;
     end
   endtask
 
+  // Answers for the line of the order case
+  line_t  watch_line = '1;
+  bit     watch_fwd_seen;
+  bit     watch_fwd_made;
+  longint watch_claim_cycle;
+  int     watch_claim_rsp = -1;
+
   task automatic check_fwd();
     int idx;
     bit need;
@@ -769,6 +789,10 @@ module tb_trie;
     end
     os_fwd_wait[fwd_ent] = 0;
     last_fwd = cycle;
+    if (os_fwd_line[fwd_ent] == watch_line) begin
+      watch_fwd_seen = 1;
+      watch_fwd_made = fwd;
+    end
     idx = line_index(os_fwd_line[fwd_ent]);
     need = mp_exists && idx >= 0 && mp_valid[idx] && mp_ptr[idx] == '0;
     if (fwd_exhausted) begin
@@ -886,6 +910,7 @@ module tb_trie;
   longint      n_claim_fail = 0;
   longint      claim_first = -1;
   longint      claim_last = 0;
+  longint      n_claim_answers = 0;
 
   function automatic int free_tag();
     int start_tag;
@@ -934,6 +959,11 @@ module tb_trie;
     claims_out--;
     claim_last = cycle;
     line = tag_line[pclaim_rsp.tag];
+    n_claim_answers++;
+    if (line == watch_line) begin
+      watch_claim_rsp   = int'(pclaim_rsp.rsp);
+      watch_claim_cycle = cycle;
+    end
     idx  = line_index(line);
     if (pclaim_rsp.rsp == CLAIM_ALLOC) begin
       n_claim_alloc++;
@@ -1429,6 +1459,9 @@ module tb_trie;
   // ---------------------------------------------------------------------------
   // Every sector of FLOOD_PAGES pages is folded, as by a full capture, while
   // first writes go to new pages and, one in eight, to a flooded page.
+  localparam int unsigned COLD_PAGES = 8;
+  localparam int unsigned ORDER_LINE = 21;
+  localparam int unsigned ORDER_LATENCY = 300;
   localparam int unsigned FLOOD_PAGES = 96;
   localparam int unsigned FLOOD_OPS = 256;
   localparam longint FOLD_WAIT_LIMIT = 1000;
@@ -1692,6 +1725,71 @@ module tb_trie;
       if (fold_wait_max > FOLD_WAIT_LIMIT) fail("folds starved by the first-write stream");
       new_generation();
       check_synced();
+      close_window();
+    end
+
+    // -------------------------------------------------------------------------
+    // Claims behind an older forward lookup, and claims on cold leaves
+    // -------------------------------------------------------------------------
+    // Every line of the cold pages and line A of the order page are entered,
+    // the trie becomes the previous one, and its frames are dropped after the
+    // flush, so that every leaf and interior node is read from DRAM again.
+    if (REDO) begin
+      line_t order_line;
+      longint answers0;
+      longint log_cycle;
+      order_line = {STREAM2_BASE + page_t'(COLD_PAGES), 6'(ORDER_LINE)};
+      for (int p = 0; p < COLD_PAGES; p++) begin
+        for (int l = 0; l < 64; l++) push_op(DEC_WRITE, {STREAM2_BASE + page_t'(p), 6'(l)}, epoch);
+      end
+      push_op(DEC_WRITE, order_line, epoch);
+      new_generation();
+      check_synced();
+      @(posedge clk);
+      prev_drop <= 1'b1;
+      @(posedge clk);
+      prev_drop <= 1'b0;
+
+      // The log queue is filled and held, so that the first write to A is not
+      // decided and its lookup stops at the leaf once its slow interior fill
+      // has landed. The claim on A arrives during that fill and must wait for
+      // the lookup, which then takes the pointer.
+      log_ready_pct = 0;
+      for (int l = 0; l < 5; l++) push_op(DEC_WRITE, {HIT_PAGE, 6'(l)}, epoch);
+      repeat (200) @(posedge clk);
+      watch_line = order_line;
+      watch_fwd_seen = 0;
+      answers0 = n_claim_answers;
+      lat_min  = ORDER_LATENCY;
+      push_op(DEC_WRITE, order_line, epoch);
+      repeat (30) @(posedge clk);
+      lat_min = 40;
+      push_claim(order_line);
+      repeat (ORDER_LATENCY * 3) @(posedge clk);
+      if (n_claim_answers != answers0) fail("claim answered ahead of an older lookup of its line");
+      log_cycle = cycle;
+      log_ready_pct = 100;
+      wait_drain();
+      if (n_claim_answers != answers0 + 1 || watch_claim_rsp < 0) begin
+        fail("claim behind an older lookup was not answered");
+      end else begin
+        if (watch_claim_rsp != int'(CLAIM_SKIP)) fail("claim took the pointer ahead of an older lookup");
+        if (watch_claim_cycle <= log_cycle) fail("claim answered before the older lookup was decided");
+      end
+      if (!watch_fwd_seen || !watch_fwd_made) fail("older lookup did not forward its line");
+      $display("order: claim on %h answered %0d cycles after the release of its lookup, code %0d",
+               order_line, watch_claim_cycle - log_cycle, watch_claim_rsp);
+      watch_line = '1;
+
+      claim_first = -1;
+      for (int p = 0; p < COLD_PAGES; p++) begin
+        for (int l = 0; l < 64; l++) push_claim({STREAM2_BASE + page_t'(p), 6'(l)});
+      end
+      wait_drain();
+      $display("RATE claims, 8 in flight, leaf not resident, every line of the page: %0.2f cycles per answer",
+               rate(claim_first, claim_last, COLD_PAGES * 64));
+      if (rate(claim_first, claim_last, COLD_PAGES * 64) > 4.0)
+        fail("claims on leaves that are not resident slower than 4 cycles per answer");
       close_window();
     end
     lat_min  = 10;

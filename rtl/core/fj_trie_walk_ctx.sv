@@ -232,6 +232,7 @@ module fj_trie_walk_ctx
   walk_pos_t           pos_start;
   logic      [CTX-1:0] leaf_done_now;
   logic      [CTX-1:0] wait_clear;
+  logic      [CTX-1:0] wait_ahead;
 
   assign new_page    = line_page(take_op ? i_op.line : side_line);
   assign new_chained = !take_claim && (tail_cur != '0);
@@ -282,7 +283,8 @@ module fj_trie_walk_ctx
           (c_state_r[i] == C_BUSY && (retry_go || (c_pin_int_r[i] ? i_int_room : i_leaf_room))) ||
           (c_state_r[i] == C_LOGQ && i_log_space) ||
           (c_state_r[i] == C_ALLOC && (i_alloc_valid || i_alloc_exhausted)) ||
-          (c_state_r[i] == C_CHAIN && (prev_vec[i] ? (!c_wait_r[i] || wait_clear[i]) :
+          (c_state_r[i] == C_CHAIN && (prev_vec[i] ? (!c_wait_r[i] || wait_clear[i] ||
+          wait_ahead[i]) :
           free_now[c_chain_r[i]])) ||
           (c_refused_r[i] && (c_state_r[i] == C_ALLOC || c_state_r[i] == C_BUSY ||
           c_state_r[i] == C_FILL));
@@ -314,7 +316,7 @@ module fj_trie_walk_ctx
 
   assign fold_pick_due = (fold_pick_age_r == FOLD_AGE_W'(FOLD_AGE));
   assign fold_low = fold_kind & {CTX{!fold_pick_due}};
-  assign order_low = c_wait_r & ~wait_clear;
+  assign order_low = c_wait_r & ~wait_clear & ~wait_ahead;
   assign ready_high = ready_vec & ~fold_low & ~order_low;
   assign pick_req = (ready_high != '0) ? ready_high : ready_vec;
   assign fold_ready = (ready_vec & fold_kind) != '0;
@@ -383,6 +385,17 @@ module fj_trie_walk_ctx
     leaf_done_now = free_now;
     if (i_x_valid && i_x_fwd_done) leaf_done_now[i_x_idx] = 1'b1;
     for (int unsigned i = 0; i < CTX; i++) wait_clear[i] = leaf_done_now[c_chain_r[i]];
+  end
+
+  // A successor on another leaf sector may follow its predecessor into the
+  // pipeline one cycle behind, because the decide stage sees the leaf step of
+  // the predecessor first. When the predecessor did not take its leaf step,
+  // the successor parks again. One on the same sector would read it stale.
+  always_comb begin
+    for (int unsigned i = 0; i < CTX; i++) begin
+      wait_ahead[i] = (c_state_r[c_chain_r[i]] == C_RUN) && !c_wait_r[c_chain_r[i]] &&
+          (c_line_r[c_chain_r[i]][5:1] != c_line_r[i][5:1]);
+    end
   end
 
   always_ff @(posedge i_clk) begin

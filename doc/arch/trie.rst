@@ -65,7 +65,9 @@ step that goes on to its next node re-enters the lookup stage in the next
 cycle and keeps the lookup slot from the arbiter, so up to three steps of
 different contexts are in flight and the cache takes a lookup in every
 cycle. A step whose sector is not in the cache starts a one-beat fill and
-parks its context until the fill has been checked and written to the cache.
+parks its context until that sector has been checked and written to the
+cache. A claim that misses its leaf sector reads the rest of the leaf, from
+its own sector to the last, in one burst.
 
 Operations go ahead of folds, so that the full capture after a start does
 not slow the writes it runs beside. At the input, operations and claims are
@@ -79,12 +81,23 @@ operations, and once a ready fold has waited 32 cycles in the table, folds
 join the round robin with every other context until one of them is picked.
 
 Requests on one page are chained in arrival order within each trie.
-Operations and folds of a page form one chain in the current trie, and
-forward lookups and claims of a page form one chain in the previous trie. A
-chained context starts in the cycle its predecessor leaves. Because the
-decide stage is the only writer of trie state, every allocation and entry
-update is ordered without further interlocks, and a forward and a claim of
-one line can never both take a pointer.
+Operations and folds of a page form one chain in the current trie, and a
+chained context there starts in the cycle its predecessor leaves. Forward
+lookups and claims of a page form one chain in the previous trie, and there
+the order is kept only at the leaf step. A chained lookup or claim walks the
+interior nodes and waits for its sector at once. When it reaches its leaf
+step before its predecessor has taken its own, it parks and is picked again
+in the cycle the predecessor's leaf step is decided. A forward lookup has
+taken its leaf step when its forward is decided, so a lookup that waits at
+the leaf for the decision of its operation holds every later claim of its
+page, and a claim never takes a pointer ahead of an older lookup of its
+line. A successor on another leaf sector may be picked one cycle behind a
+predecessor that is in the pipeline, and parks again if the predecessor did
+not take its leaf step. A lookup or claim that must still wait is picked
+only in cycles in which no other context is ready. Because the decide stage
+is the only writer of trie state, every allocation and entry update is
+ordered without further interlocks, and a forward and a claim of one line
+can never both take a pointer.
 
 Two hazards arise between steps of different pages that share an interior
 sector. A step whose sector was rewritten by the decide stage in its lookup
@@ -247,6 +260,9 @@ The handshake rules are given in the table below.
    * - ``i_prev_drop``
      - One-cycle pulse, given only while no claim or forward lookup is
        open.
+   * - ``i_abort``
+     - Sampled in every cycle. A claim held or taken while it is high is
+       refused (section 3).
 
 3 Operation
 ===========
@@ -292,7 +308,10 @@ of its operation is known waits for it.
 A claim walks the previous trie in the same way. A valid entry with pointer 0
 takes a pointer and is answered ``CLAIM_ALLOC``, any other entry
 ``CLAIM_SKIP``, and an exhausted allocator ``CLAIM_FAIL``. A claim fails at
-once while the previous slot holds no walkable trie.
+once while the previous slot holds no walkable trie. A claim that is held in
+the walker while ``i_abort`` is high, or is taken in that cycle, is refused.
+It is answered ``CLAIM_FAIL`` without a pointer once the older requests of
+its page have taken their leaf steps.
 
 A fold sets each masked line of its leaf sector valid and folded with stamp
 0 and pointer 0 in the current trie, and leaves a valid line unchanged.
@@ -375,10 +394,18 @@ data sits in ``fj_ram_1r1w`` wrappers.
      - Slot, node index
      - 4096 x 128
 
-Each sector has a valid, a zero and a dirty bit. A fill reads exactly one
-sector and is checked against ``sector_crc`` before it is written. Up to
-16 fills are open, and a fill whose sector is covered by an unanswered
-write-back is retried after that write's B. A victim is chosen round robin
+Each sector has a valid, a zero and a dirty bit. A fill reads one sector, or
+for a claim the rest of the leaf in one burst of up to 32 beats. Every beat
+is checked against ``sector_crc`` of its own position and passes through an
+8-entry landing queue, which is written to the cache in cycles in which the
+walker does not write. A beat is written only when its sector is not
+resident, so a sector written by the walker while the burst was open is
+never overwritten. Every beat wakes the steps waiting for its sector. The
+DRAM read channel cannot be stalled, so no lookup is sent while the queue
+holds 3 or more beats, and the steps already in flight stop writing before
+the queue is full. Up to 16 fills are open, and a fill that covers a sector
+of an unanswered write-back is retried after that write's B, so a node is
+never read back before its own write-back has landed. A victim is chosen round robin
 among frames that are neither dirty nor pinned by a parked step, a step in
 the pipeline, an open fill or the cleaner. The cleaner writes back dirty
 frames within 12 leaf frames and 4 interior frames of the victim pointers
@@ -430,8 +457,10 @@ folds. A slot whose formatting saw a burst error is formatted again.
 
 The unit testbench in ``dv/unit/trie`` runs the unit with ``REDO_EN`` set and
 cleared on Verilator and Icarus. A DRAM slave with random latency and ready
-holds the metadata area from random contents. It makes written data visible
-at the B response and flags a fill of a sector with a write still open. Every
+holds the metadata area from random contents. It returns reads in order, one
+beat per cycle, makes written data visible at the B response and flags a
+fill that covers a sector with a write still open, or that is not one
+sector or the rest of one leaf. Every
 written sector is checked against a bytewise CRC-32C written in the
 testbench. The free list is a prefetch queue with random refill and a mode
 in which it runs dry. A reference model keeps the valid, folded, stamp and
@@ -444,7 +473,15 @@ of the stored previous slot are compared with the model, and the level must
 not fall without a swap. A pointer must come from the allocator and be given out
 once, and a line that a claim or forward skipped must have been given a
 pointer by the other. Claims with random tags race forward lookups of the
-same lines, and folds are mixed with writes. The stored image of the
+same lines, and folds are mixed with writes. In a directed case the log
+queue is held full, so that a first write is not decided, and its lookup in
+the previous trie waits 300 cycles for an interior fill. A claim of the same
+line arrives during that fill and reaches its resident leaf sector while the
+lookup waits for its decision. The claim must not be answered before the log
+queue is released, it must be answered ``CLAIM_SKIP``, and the forward must
+take the pointer. An assertion in ``fj_trie_walk_ctx`` checks in every run
+that no claim takes its leaf step while an older forward lookup of its line
+has not taken its own. The stored image of the
 previous slot is walked and compared with the model whenever
 ``o_prev_synced`` rises after a window. Lost tries are made in the current
 slot and in the previous slot by a corrupted fill, by an uncorrectable node

@@ -180,6 +180,8 @@ module fj_trie_cache
   logic       [             1:0] leaf_frame_slot   [LEAF_FRAMES];
   logic       [             1:0] int_frame_slot    [ INT_FRAMES];
   logic                          leaf_land_res;
+  logic       [             5:0] land_frame;
+  logic       [             5:0] land_sector;
   logic                          int_land_res;
   logic                          leaf_init_done;
   logic                          int_init_done;
@@ -338,8 +340,6 @@ module fj_trie_cache
   logic                    land_res;
   logic                    land_int;
   logic                    land_ok;
-  logic  [            5:0] land_frame;
-  logic  [            5:0] land_sector;
   beat_t                   land_data;
   logic  [LEAF_FRAMES-1:0] fill_pin_leaf;
   logic  [ INT_FRAMES-1:0] fill_pin_int;

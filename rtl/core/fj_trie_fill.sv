@@ -174,7 +174,10 @@ module fj_trie_fill
   land_t                  land_head;
   logic                   land_valid;
   logic                   land_en;
+  // Checked by an assertion only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                   land_room;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic  [LAND_CNT_W-1:0] land_count;
 
   assign land_in.tag    = r_tag;

@@ -62,7 +62,10 @@ module fj_trie_walk_ctx
     input logic                    i_x_pin_int,
     input logic       [       5:0] i_x_frame,
     input logic       [       5:0] i_x_sector,
+    // Checked by an assertion only
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic                    i_x_leaf,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                    i_x_fwd_done,
     input logic                    i_x_fwd,
     input mptr_t                   i_x_fwd_ptr,

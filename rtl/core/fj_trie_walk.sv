@@ -411,7 +411,6 @@ module fj_trie_walk
       .i_pick_pos       (pick_pos),
       .i_lost           (lost),
       .i_enable         (i_enable),
-      .i_abort          (i_abort),
       .i_prev_walk      (prev_walk),
       .i_cur_slot       (cur_slot),
       .i_prev_slot      (prev_slot),

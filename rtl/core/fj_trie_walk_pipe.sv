@@ -20,7 +20,6 @@ module fj_trie_walk_pipe
 
     input logic  i_lost,
     input logic  i_enable,
-    input logic  i_abort,
     input logic  i_prev_walk,
     input slot_t i_cur_slot,
     input slot_t i_prev_slot,
@@ -344,7 +343,6 @@ module fj_trie_walk_pipe
       .i_woke           (x_woke),
       .i_lost           (i_lost || x_off_r),
       .i_enable         (i_enable),
-      .i_abort          (i_abort),
       .i_log_space      (i_log_space),
       .i_prev_walk      (i_prev_walk),
       .i_new_child      (x_new_child),

@@ -31,7 +31,6 @@ module fj_trie_walk_step
 
     input logic  i_lost,
     input logic  i_enable,
-    input logic  i_abort,
     input logic  i_log_space,
     input logic  i_prev_walk,
     input node_t i_new_child,
@@ -266,12 +265,6 @@ module fj_trie_walk_step
             o_fill = 1'b1;
             o_hit  = 1'b1;
             o_dec  = i_has_sib;
-          end else if (i_abort) begin
-            o_free     = 1'b1;
-            o_rel      = 1'b1;
-            o_fill     = 1'b1;
-            o_wr_valid = 1'b1;
-            o_dec      = i_has_sib;
           end else if (i_log_space) begin
             o_free     = 1'b1;
             o_fill     = 1'b1;

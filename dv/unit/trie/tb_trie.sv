@@ -605,7 +605,6 @@ module tb_trie;
   dec_kind_e         os_kind             [MAX_ENT];
   logic        [7:0] os_tag              [MAX_ENT];
   bit                os_fill             [MAX_ENT];
-  bit                os_abort            [MAX_ENT];
   longint            os_seq              [MAX_ENT];
   bit                os_fwd_wait         [MAX_ENT];
   line_t             os_fwd_line         [MAX_ENT];
@@ -728,8 +727,8 @@ module tb_trie;
     bit want_fwd;
     os_busy[ent] = 0;
     if (trace_on && os_line[ent] == trace_line) begin
-      $display("TRACE @%0d answer ent %0d log %0d abort %0d stamp %0d gen %0d", cycle, ent, is_log,
-               os_abort[ent], os_stamp[ent], os_gen[ent]);
+      $display("TRACE @%0d answer ent %0d log %0d stamp %0d gen %0d", cycle, ent, is_log,
+               os_stamp[ent], os_gen[ent]);
     end
     answered++;
     last_answer = cycle;
@@ -753,9 +752,7 @@ module tb_trie;
       mc_folded[idx] = 0;
       mc_stamp[idx]  = os_stamp[ent];
     end
-    if (os_abort[ent]) begin
-      if (is_log) fail("log request in an aborted interval");
-    end else if (!is_log) begin
+    if (!is_log) begin
       fail($sformatf("line %h released but never logged", os_line[ent]));
     end else begin
       n_log++;
@@ -825,7 +822,6 @@ module tb_trie;
   dec_req_t    q_op            [4096];
   int unsigned q_head = 0;
   int unsigned q_tail = 0;
-  bit          drive_abort = 0;
 
   function automatic int free_ent(input dec_kind_e kind);
     int lo;
@@ -857,7 +853,6 @@ module tb_trie;
           os_kind[op.ent]  = op.kind;
           os_tag[op.ent]   = op.epoch.gin[7:0];
           os_fill[op.ent]  = 0;
-          os_abort[op.ent] = drive_abort;
           os_seq[op.ent]   = issue_seq;
           issued++;
         end
@@ -902,6 +897,8 @@ module tb_trie;
   int unsigned qc_head = 0;
   int unsigned qc_tail = 0;
   bit          tag_busy       [TAGS];
+  bit          tag_refused    [TAGS];
+  longint      n_claim_refused = 0;
   line_t       tag_line       [TAGS];
   int unsigned claims_out = 0;
   int unsigned claim_limit = TAGS;
@@ -928,12 +925,16 @@ module tb_trie;
     end else begin
       if (pclaim_valid && pclaim_ready) begin
         tag_busy[pclaim_tag] = 1;
+        tag_refused[pclaim_tag] = abort;
         tag_line[pclaim_tag] = pclaim_line;
         claims_out++;
         qc_head++;
         if (claim_first < 0) claim_first = cycle;
       end
       if (pclaim_rsp_valid) check_claim();
+      if (abort) begin
+        for (int k = 0; k < TAGS; k++) if (tag_busy[k]) tag_refused[k] = 1;
+      end
       if (pclaim_valid && !pclaim_ready) begin
         // Hold
       end else begin
@@ -965,7 +966,10 @@ module tb_trie;
       watch_claim_cycle = cycle;
     end
     idx  = line_index(line);
-    if (pclaim_rsp.rsp == CLAIM_ALLOC) begin
+    if (tag_refused[pclaim_rsp.tag]) begin
+      n_claim_refused++;
+      if (pclaim_rsp.rsp != CLAIM_FAIL) fail($sformatf("claim of %h held across an abort was not refused", line));
+    end else if (pclaim_rsp.rsp == CLAIM_ALLOC) begin
       n_claim_alloc++;
       if (lost_now()) fail("claim allocated while tracking is lost");
       take_ptr(idx, pclaim_rsp.ptr, "claim");
@@ -1580,12 +1584,14 @@ module tb_trie;
       next_interval(new_gen);
       if (interval % 7 == 3) begin
         wait_drain();
-        drive_abort = 1;
-        abort       = 1'b1;
+        // Claims held while the abort is high are refused, operations go on
+        @(posedge clk);
+        abort <= 1'b1;
         random_ops(30);
+        if (REDO) random_claims(12);
         wait_drain();
-        drive_abort = 0;
-        abort       = 1'b0;
+        abort <= 1'b0;
+        @(posedge clk);
       end
       if (REDO && new_gen) begin
         wait_drain();
@@ -1623,10 +1629,11 @@ module tb_trie;
     $display(
         "random: %0d ops, %0d logged before, %0d logged, %0d forwarded, %0d not forwarded, %0d folds",
         issued, n_logged_before, n_log, n_fwd, n_nofwd, n_fold);
-    $display("random: claims %0d allocated, %0d skipped, %0d failed", n_claim_alloc, n_claim_skip,
-             n_claim_fail);
-    if (REDO && (n_fwd == 0 || n_claim_alloc == 0 || n_claim_skip == 0 || n_fold == 0))
-      fail("random phase did not reach forwards, claims and folds");
+    $display("random: claims %0d allocated, %0d skipped, %0d failed, %0d refused", n_claim_alloc,
+             n_claim_skip, n_claim_fail, n_claim_refused);
+    if (REDO && (n_fwd == 0 || n_claim_alloc == 0 || n_claim_skip == 0 || n_fold == 0 ||
+                 n_claim_refused == 0))
+      fail("random phase did not reach forwards, claims, refused claims and folds");
 
     // The previous trie is written back after the window closes, and dropped
     // without write-back after that

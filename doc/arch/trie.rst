@@ -282,9 +282,6 @@ fill. The answers are given in the table below.
    * - Valid, not folded, stamp equals ``epoch.stamp``
      - None
      - ``o_rel`` and ``o_fill``, ``o_cnt_trie_hit``
-   * - Otherwise, ``i_abort`` high at the decision
-     - Valid, not folded, stamp set, pointer kept
-     - ``o_rel`` and ``o_fill``
    * - Otherwise
      - As above
      - ``o_fill``, then ``o_log``
@@ -481,8 +478,10 @@ lookup waits for its decision. The claim must not be answered before the log
 queue is released, it must be answered ``CLAIM_SKIP``, and the forward must
 take the pointer. An assertion in ``fj_trie_walk_ctx`` checks in every run
 that no claim takes its leaf step while an older forward lookup of its line
-has not taken its own. The stored image of the
-previous slot is walked and compared with the model whenever
+has not taken its own. In some intervals ``i_abort`` is held high while
+operations and claims run, and every claim held or taken during it must be
+answered ``CLAIM_FAIL`` while the operations are logged as usual. The stored
+image of the previous slot is walked and compared with the model whenever
 ``o_prev_synced`` rises after a window. Lost tries are made in the current
 slot and in the previous slot by a corrupted fill, by an uncorrectable node
 cache word and by a fill error response, each followed by the recovery mark,

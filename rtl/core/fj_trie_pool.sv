@@ -163,7 +163,13 @@ module fj_trie_pool
   // ---------------------------------------------------------------------------
   // Landing fill
   // ---------------------------------------------------------------------------
-  assign o_land_res = sec_valid_r[i_land_frame][i_land_sector];
+  logic [FRAMES-1:0] land_valid_col;
+
+  for (genvar f = 0; f < FRAMES; f++) begin : g_land_col
+    assign land_valid_col[f] = sec_valid_r[f][i_land_sector];
+  end
+
+  assign o_land_res = land_valid_col[i_land_frame];
 
   // ---------------------------------------------------------------------------
   // Cleaner view

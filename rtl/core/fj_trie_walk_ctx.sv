@@ -236,6 +236,7 @@ module fj_trie_walk_ctx
   logic      [CTX-1:0] leaf_done_now;
   logic      [CTX-1:0] wait_clear;
   logic      [CTX-1:0] wait_ahead;
+  logic      [CTX-1:0] leaf_pos;
 
   assign new_page    = line_page(take_op ? i_op.line : side_line);
   assign new_chained = !take_claim && (tail_cur != '0);
@@ -394,10 +395,19 @@ module fj_trie_walk_ctx
   // pipeline one cycle behind, because the decide stage sees the leaf step of
   // the predecessor first. When the predecessor did not take its leaf step,
   // the successor parks again. One on the same sector would read it stale.
+  function automatic logic [4:0] leaf_sector(line_t line);
+    return line[5:1];
+  endfunction
+
+  function automatic logic at_leaf(walk_pos_t pos);
+    return (pos.level == LV_TAG) || (pos.level == LV_LEAF);
+  endfunction
+
   always_comb begin
     for (int unsigned i = 0; i < CTX; i++) begin
+      leaf_pos[i] = at_leaf(c_pos_r[i]);
       wait_ahead[i] = (c_state_r[c_chain_r[i]] == C_RUN) && !c_wait_r[c_chain_r[i]] &&
-          (c_line_r[c_chain_r[i]][5:1] != c_line_r[i][5:1]);
+          (leaf_sector(c_line_r[c_chain_r[i]]) != leaf_sector(c_line_r[i]));
     end
   end
 
@@ -430,11 +440,14 @@ module fj_trie_walk_ctx
       c_pinned_r <= '0;
       op_first_r <= 1'b0;
     end else begin
-      // Sector landed, or the last sector of its fill
+      // Sector landed, or the last sector of its fill. A context that waited
+      // for its leaf sector and must still wait for an older one of its page
+      // parks until that one has taken its leaf step.
       for (int unsigned i = 0; i < CTX; i++) begin
         if (i_wake_valid && c_state_r[i] == C_FILL && c_fill_r[i] == i_wake_tag &&
             (c_fill_sec_r[i] == i_wake_sector || i_wake_last)) begin
-          c_state_r[i] <= ctx_state_e'((c_wait_r[i] && !wait_clear[i]) ? C_CHAIN : C_READY);
+          c_state_r[i] <= ctx_state_e'((c_wait_r[i] && !wait_clear[i] && leaf_pos[i]) ? C_CHAIN :
+              C_READY);
         end
       end
 

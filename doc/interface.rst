@@ -147,6 +147,9 @@ reads the old line from DRAM and writes an undo record (section 5.1). The
 write is issued to DRAM only after that record's B response. The B response
 to the L2 follows the DRAM's B response. At most one record is written for a
 line in one interval, however many writes and hints that interval makes.
+The old line can be read before the engine knows whether the line was
+already logged in the interval. The data of such a read is then discarded,
+and the write is issued to DRAM only after that data has returned.
 
 Legal bursts have ``AWSIZE`` of 16 bytes and stay inside one 64-byte line:
 INCR of one to four beats, or WRAP of two or four beats with the usual AXI
@@ -814,7 +817,8 @@ The event codes are listed below.
      - Source = line, class
    * - 0x02
      - UNDO_AXI_ERR
-     - 0 old-line read, 1 record write; line address
+     - 0 old-line read, 1 record write, 2 old-line read whose data was
+       discarded; line address
    * - 0x03
      - RING_OVERFLOW
      - 
@@ -982,6 +986,11 @@ interrupt.
        start or earlier unavailable, a checkpoint is forced. Writes continue
        and are released unlogged. After a read error the record's position
        and sequence number stay unused. Event ``UNDO_AXI_ERR``
+   * - Error response on an old-line read whose data is discarded (the line
+       was already logged, or the write is released with no record)
+     - Nothing is aborted, no ring position or sequence number is used or
+       skipped, and no interrupt is raised. Event ``UNDO_AXI_ERR`` with
+       detail 2 and the line address
    * - Ring overflow (the current interval alone fills the ring)
      - As above, event ``RING_OVERFLOW``
    * - Ring wrap into the oldest retained interval
@@ -1518,8 +1527,12 @@ policy while ``CTRL.ENABLE`` is 0 is refused with ``ROLLBACK_REFUSED``
 ``NOT_BUILT`` and the REDO policy is refused with detail 4.
 
 The validate pass writes nothing. Both slots are read, and a superblock is
-taken further only when it is valid (10.3.4) and its regions equal the
-programmed regions. Its chain entries are then checked oldest first. An
+taken further only when it is valid (10.3.4), its levels and counts can
+occur under 10.13 and its regions equal the programmed regions. Levels and
+counts can occur when the levels do not rise from the oldest entry to the
+newest, there are at most two hour and two minute entries, a count that is
+not zero has an entry of its level, and a level with two entries has a
+count that is not zero. Its chain entries are then checked oldest first. An
 entry passes when every node reachable from its root has a header whose
 CRC matches and whose level, prefix and generation agree with its place in
 the trie and the entry (generation from the entry's first to its last), every
@@ -1544,6 +1557,10 @@ its tag again, and a failure there ends the restore with
 superblock holding the chosen prefix and the chosen superblock's free list,
 with the next sequence number, is written to the slot of the chosen
 superblock and then, with the sequence number after it, to the other slot.
+Its seconds count is the chosen superblock's when the prefix holds every
+minute entry of the chosen chain, and its minutes count when the prefix
+holds every hour entry. Otherwise the count is 0, because a remaining entry
+of that level is a previous one.
 ``RESTORE_DONE`` (detail: prefix length, address: chosen sequence number)
 is logged when the second write has completed. The build slots are then
 formatted, the undo ring and the filter are cleared, and a new redo

@@ -242,6 +242,8 @@ module fj_cpr_top
   ring_pos_t wr_pos;
   seq_t next_seq;
   logic undo_abort;
+  logic undo_discard_error;
+  logic [WR_ENTRIES+HINT_ENTRIES-1:0] undo_read_open;
   fj_undo_wr_pkg::undo_abort_e undo_abort_cause;
   pa_t undo_abort_addr;
   logic undo_aborted;
@@ -556,6 +558,7 @@ module fj_cpr_top
       .i_rel_trie_ent    (rel_trie_ent),
       .i_rel_undo_valid  (rel_undo_valid),
       .i_rel_undo_ent    (rel_undo_ent),
+      .i_read_open       (undo_read_open),
       .o_dram_aw_valid   (d_aw_valid[DSRC_L2]),
       .i_dram_aw_ready   (d_aw_ready[DSRC_L2]),
       .o_dram_aw         (d_aw[DSRC_L2]),
@@ -605,6 +608,19 @@ module fj_cpr_top
   // ===========================================================================
   // Trie walker
   // ===========================================================================
+  // Traffic classes at the DRAM port
+  logic              trie_aw_bg;
+  logic              d_bg_hold;
+  logic [N_DCLI-1:0] d_aw_bg;
+  logic [N_DCLI-1:0] d_ar_bg;
+
+  assign d_bg_hold = i_s_axi_awvalid || d_aw_valid[DSRC_L2] || d_w_valid[DSRC_L2];
+
+  always_comb begin
+    d_aw_bg            = '0;
+    d_aw_bg[DSRC_TRIE] = trie_aw_bg;
+  end
+
   fj_trie #(
       .REDO_EN(REDO_EN)
   ) u_trie (
@@ -657,6 +673,8 @@ module fj_cpr_top
       .o_dram_aw_valid   (d_aw_valid[DSRC_TRIE]),
       .i_dram_aw_ready   (d_aw_ready[DSRC_TRIE]),
       .o_dram_aw         (d_aw[DSRC_TRIE]),
+      .o_dram_aw_bg      (trie_aw_bg),
+      .i_dram_bg_hold    (d_bg_hold),
       .o_dram_w_valid    (d_w_valid[DSRC_TRIE]),
       .i_dram_w_ready    (d_w_ready[DSRC_TRIE]),
       .o_dram_w          (d_w[DSRC_TRIE]),
@@ -679,9 +697,12 @@ module fj_cpr_top
   // ===========================================================================
   // Undo-log writer
   // ===========================================================================
-  // A log request waits until every older write on its line has its DRAM B
-  // response, so the old-line read sees the newest data. Older entries never
-  // wait for younger ones, so holding the stream here cannot deadlock.
+  // The writer sees every miss the trie takes and reads the old line once
+  // every older write on the line has its DRAM B response. A log request
+  // waits for the same condition, because records leave in ring order and a
+  // buffer taken ahead of an older write on its line would wait for that
+  // write's record. Older entries never wait for younger ones, so holding the
+  // stream here cannot deadlock.
   assign log_free       = (log_req.kind == DEC_MARK) || line_free[log_req.ent];
   assign log_valid_free = log_valid && log_free;
 
@@ -701,6 +722,12 @@ module fj_cpr_top
       .i_enable        (enable),
       .i_start         (unit_start),
       .i_start_epoch   (start_epoch),
+      .i_miss_valid    (miss_valid && miss_ready),
+      .i_miss          (miss),
+      .i_line_free     (line_free),
+      .i_drop_valid    (rel_trie_valid),
+      .i_drop_ent      (rel_trie_ent),
+      .o_read_open     (undo_read_open),
       .i_log_valid     (log_valid_free),
       .o_log_ready     (log_ready),
       .i_log           (log_req),
@@ -744,6 +771,7 @@ module fj_cpr_top
       .i_truncate_depth(truncate_depth),
       .i_seg_abort     (trie_lost),
       .o_abort         (undo_abort),
+      .o_discard_error (undo_discard_error),
       .o_abort_cause   (undo_abort_cause),
       .o_abort_addr    (undo_abort_addr),
       .o_aborted       (undo_aborted),
@@ -867,6 +895,7 @@ module fj_cpr_top
       .i_c_aw_valid  (d_aw_valid),
       .o_c_aw_ready  (d_aw_ready),
       .i_c_aw        (d_aw),
+      .i_c_aw_bg     (d_aw_bg),
       .i_c_w_valid   (d_w_valid),
       .o_c_w_ready   (d_w_ready),
       .i_c_w         (d_w),
@@ -875,8 +904,10 @@ module fj_cpr_top
       .i_c_ar_valid  (d_ar_valid),
       .o_c_ar_ready  (d_ar_ready),
       .i_c_ar        (d_ar),
+      .i_c_ar_bg     (d_ar_bg),
       .o_c_r_valid   (d_r_valid),
       .o_c_r         (d_r),
+      .i_bg_aw_hold  (d_bg_hold),
       .o_m_awvalid   (o_m_dram_axi_awvalid),
       .i_m_awready   (i_m_dram_axi_awready),
       .o_m_awid      (o_m_dram_axi_awid),
@@ -943,6 +974,12 @@ module fj_cpr_top
   assign d_ar[DSRC_RECOV]       = grant_redo ? redo_ar : recov_ar;
   assign recov_ar_ready         = d_ar_ready[DSRC_RECOV] && !grant_redo;
   assign redo_ar_ready          = d_ar_ready[DSRC_RECOV] && grant_redo;
+
+  // Redo reads are background
+  always_comb begin
+    d_ar_bg             = '0;
+    d_ar_bg[DSRC_RECOV] = grant_redo;
+  end
 
   // Start finishes when the build slots are formatted, the filter is
   // cleared and, in redo builds, the superblocks and the free-list ring are
@@ -1191,6 +1228,7 @@ module fj_cpr_top
         .i_c_aw_valid  (m_aw_valid),
         .o_c_aw_ready  (m_aw_ready),
         .i_c_aw        (m_aw),
+        .i_c_aw_bg     ('0),
         .i_c_w_valid   (m_w_valid),
         .o_c_w_ready   (m_w_ready),
         .i_c_w         (m_w),
@@ -1199,8 +1237,10 @@ module fj_cpr_top
         .i_c_ar_valid  (m_ar_valid),
         .o_c_ar_ready  (m_ar_ready),
         .i_c_ar        (m_ar),
+        .i_c_ar_bg     ('0),
         .o_c_r_valid   (m_r_valid),
         .o_c_r         (m_r),
+        .i_bg_aw_hold  (1'b0),
         .o_m_awvalid   (o_m_mram_axi_awvalid),
         .i_m_awready   (i_m_mram_axi_awready),
         .o_m_awid      (o_m_mram_axi_awid),
@@ -1382,10 +1422,11 @@ module fj_cpr_top
     ev_valid[0] = recov_ev_valid;
     ev[0]       = recov_ev;
 
-    ev_valid[1] = undo_abort;
+    ev_valid[1] = undo_abort || undo_discard_error;
     if (undo_abort_cause == fj_undo_wr_pkg::UABORT_OVERFLOW) ev[1].code = EV_RING_OVERFLOW;
     else ev[1].code = EV_UNDO_AXI_ERR;
     ev[1].detail = {15'd0, undo_abort_cause == fj_undo_wr_pkg::UABORT_WRITE};
+    if (undo_discard_error) ev[1].detail = 16'd2;
     ev[1].gin    = epoch.gin;
     ev[1].addr   = undo_abort_addr;
 

@@ -395,6 +395,8 @@ module fj_trie_walk_ctx
   // pipeline one cycle behind, because the decide stage sees the leaf step of
   // the predecessor first. When the predecessor did not take its leaf step,
   // the successor parks again. One on the same sector would read it stale.
+  // Field selects
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [4:0] leaf_sector(line_t line);
     return line[5:1];
   endfunction
@@ -402,6 +404,7 @@ module fj_trie_walk_ctx
   function automatic logic at_leaf(walk_pos_t pos);
     return (pos.level == LV_TAG) || (pos.level == LV_LEAF);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int unsigned i = 0; i < CTX; i++) begin

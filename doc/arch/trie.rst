@@ -456,11 +456,10 @@ The unit testbench in ``dv/unit/trie`` runs the unit with ``REDO_EN`` set and
 cleared on Verilator and Icarus. A DRAM slave with random latency and ready
 holds the metadata area from random contents. It returns reads in order, one
 beat per cycle, makes written data visible at the B response and flags a
-fill that covers a sector with a write still open, or that is not one
-sector or the rest of one leaf. Every
-written sector is checked against a bytewise CRC-32C written in the
-testbench. The free list is a prefetch queue with random refill and a mode
-in which it runs dry. A reference model keeps the valid, folded, stamp and
+fill that covers a sector with a write still open, or that is not one sector
+or the rest of one leaf. Every written sector is checked against a bytewise
+CRC-32C written in the testbench. The free list is a prefetch queue with
+random refill and a mode in which it runs dry. A reference model keeps the valid, folded, stamp and
 pointer fields of every line of the current and previous tries. It checks
 every answer, filter fill, log request and forward decision, and every claim
 answer by its tag. A forward of 0 for a line whose previous entry is valid
@@ -488,10 +487,11 @@ cache word and by a fill error response, each followed by the recovery mark,
 a check of the roles and normal operation.
 
 The figures measured on Verilator at a fixed DRAM latency of 40 cycles are
-listed below. The window figure meets its budget of 8 cycles per operation
-with no margin. The Icarus run enters the rate phase after 6 random
-intervals instead of 24 and measures 8.29 cycles in the window, which the
-testbench reports as a failure.
+listed below. The testbench requires at most 8 cycles per operation in the
+window and at most 4 cycles per claim on leaves that are not resident. The
+window figure misses its budget. It depends on the cache state left by the random phase, and runs with 16 to
+32 random intervals measure 7.76 to 8.34. The Icarus run enters the rate
+phase after 6 random intervals instead of 24.
 
 .. list-table:: Measured rates
    :header-rows: 1
@@ -499,22 +499,30 @@ testbench reports as a failure.
    * - Stream
      - Cycles per answer
    * - First writes, a new page each time, no previous trie
-     - 4.02
+     - 4.33
    * - First writes, a new page each time, window closed
-     - 4.70
+     - 4.67
    * - First writes, a new page each time, window open, every line forwarded
-     - 8.00 (8.45 to the last forward)
+     - 8.34 (8.76 to the last forward)
    * - First writes on a resident leaf
      - 3.05
    * - Logged-before lines on a resident leaf
      - 3.05
    * - Claims, 8 open, resident leaf, every claim allocated
-     - 3.05
+     - 2.17
+   * - Claims, 8 open, every line of 8 pages whose leaves are not resident
+     - 3.26
    * - Claims, 8 open, a new page each time
-     - 7.07
+     - 22.3
    * - First writes, a new page each time, during a fold flood of 3,072
        folds (without the flood)
-     - 4.87 (4.72)
+     - 4.96 (4.79)
+
+A claim on a new page reads the rest of its leaf, 16 beats on average in
+this stream, so the one-beat-per-cycle read channel of the testbench sets
+that figure. On a page whose leaf is not resident the burst serves every
+later claim of the page, and claims on different sectors follow each other
+through the pipeline one cycle apart.
 
 In the window every operation dirties a new leaf of the current trie and a
 leaf of the previous trie, so two one-beat write-back bursts are needed per

@@ -60,13 +60,13 @@ module fj_trie_fill
   // fill has both equal, and a leaf burst runs to the end of the leaf.
   logic  [FILL_SLOTS-1:0] fill_valid_r;
   logic  [FILL_SLOTS-1:0] fill_int_r;
-  logic  [           5:0] fill_frame_r   [FILL_SLOTS];
-  logic  [           5:0] fill_first_r   [FILL_SLOTS];
-  logic  [           5:0] fill_last_r    [FILL_SLOTS];
-  logic  [           5:0] fill_rx_r      [FILL_SLOTS];
-  logic  [           5:0] fill_land_r    [FILL_SLOTS];
-  node_t                  fill_node_r    [FILL_SLOTS];
-  pa_t                    fill_addr_r    [FILL_SLOTS];
+  logic  [           5:0] fill_frame_r [FILL_SLOTS];
+  logic  [           5:0] fill_first_r [FILL_SLOTS];
+  logic  [           5:0] fill_last_r  [FILL_SLOTS];
+  logic  [           5:0] fill_rx_r    [FILL_SLOTS];
+  logic  [           5:0] fill_land_r  [FILL_SLOTS];
+  node_t                  fill_node_r  [FILL_SLOTS];
+  pa_t                    fill_addr_r  [FILL_SLOTS];
 
   logic  [FILL_SLOTS-1:0] free_vec;
   logic  [    FILL_W-1:0] free_idx;

@@ -157,8 +157,8 @@ module fj_trie_pool
     end
   end
 
-  assign o_vic_ok   = |free_vec;
-  assign o_vic_ptr  = vic_ptr_r;
+  assign o_vic_ok  = |free_vec;
+  assign o_vic_ptr = vic_ptr_r;
 
   // ---------------------------------------------------------------------------
   // Landing fill

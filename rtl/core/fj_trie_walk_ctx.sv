@@ -101,32 +101,32 @@ module fj_trie_walk_ctx
   // ---------------------------------------------------------------------------
   // Context table
   // ---------------------------------------------------------------------------
-  ctx_state_e               c_state_r    [CTX];
-  role_e                    c_role_r     [CTX];
-  dec_kind_e                c_kind_r     [CTX];
-  ent_t                     c_ent_r      [CTX];
-  line_t                    c_line_r     [CTX];
-  epoch_t                   c_epoch_r    [CTX];
-  claim_tag_t               c_tag_r      [CTX];
-  logic        [       1:0] c_mask_r     [CTX];
-  walk_pos_t                c_pos_r      [CTX];
-  logic        [FILL_W-1:0] c_fill_r     [CTX];
-  logic        [       5:0] c_fill_sec_r [CTX];
+  ctx_state_e               c_state_r     [CTX];
+  role_e                    c_role_r      [CTX];
+  dec_kind_e                c_kind_r      [CTX];
+  ent_t                     c_ent_r       [CTX];
+  line_t                    c_line_r      [CTX];
+  epoch_t                   c_epoch_r     [CTX];
+  claim_tag_t               c_tag_r       [CTX];
+  logic        [       1:0] c_mask_r      [CTX];
+  walk_pos_t                c_pos_r       [CTX];
+  logic        [FILL_W-1:0] c_fill_r      [CTX];
+  logic        [       5:0] c_fill_sec_r  [CTX];
   logic        [   CTX-1:0] c_pinned_r;
   logic        [   CTX-1:0] c_pin_int_r;
-  logic        [       5:0] c_pin_frame_r[CTX];
-  ctx_t                     c_chain_r    [CTX];
+  logic        [       5:0] c_pin_frame_r [CTX];
+  ctx_t                     c_chain_r     [CTX];
   logic        [   CTX-1:0] c_succ_r;
   logic        [   CTX-1:0] c_wait_r;
   logic        [   CTX-1:0] c_leaf_done_r;
   logic        [   CTX-1:0] c_refused_r;
-  ctx_t                     c_sib_r      [CTX];
+  ctx_t                     c_sib_r       [CTX];
   logic        [   CTX-1:0] c_has_sib_r;
   logic        [   CTX-1:0] c_dec_r;
   logic        [   CTX-1:0] c_dec_log_r;
   logic        [   CTX-1:0] c_logout_r;
   logic        [   CTX-1:0] c_fwd_r;
-  mptr_t                    c_fwd_ptr_r  [CTX];
+  mptr_t                    c_fwd_ptr_r   [CTX];
   logic        [   CTX-1:0] c_fwd_exh_r;
 
   logic        [   CTX-1:0] free_vec;
@@ -238,7 +238,7 @@ module fj_trie_walk_ctx
   logic      [CTX-1:0] wait_ahead;
   logic      [CTX-1:0] leaf_pos;
 
-  assign new_page    = line_page(take_op ? i_op.line : side_line);
+  assign new_page = line_page(take_op ? i_op.line : side_line);
   assign new_chained = !take_claim && (tail_cur != '0);
   assign new_wait    = (tail_prev != '0) && !c_leaf_done_r[tail_prev_idx] &&
       !leaf_done_now[tail_prev_idx];
@@ -436,8 +436,8 @@ module fj_trie_walk_ctx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       for (int unsigned i = 0; i < CTX; i++) c_state_r[i] <= C_FREE;
-      c_succ_r   <= '0;
-      c_wait_r   <= '0;
+      c_succ_r <= '0;
+      c_wait_r <= '0;
       c_leaf_done_r <= '0;
       c_refused_r <= '0;
       c_pinned_r <= '0;
@@ -519,22 +519,22 @@ module fj_trie_walk_ctx
         if (take_claim && tail_prev != '0) c_succ_r[tail_prev_idx] <= 1'b1;
       end
       if (take_fwd) begin
-        c_state_r[free_hi]   <= C_READY;
-        c_chain_r[free_hi]   <= tail_prev_idx;
-        c_succ_r[free_hi]    <= 1'b0;
-        c_wait_r[free_hi]    <= new_wait;
+        c_state_r[free_hi]     <= C_READY;
+        c_chain_r[free_hi]     <= tail_prev_idx;
+        c_succ_r[free_hi]      <= 1'b0;
+        c_wait_r[free_hi]      <= new_wait;
         c_leaf_done_r[free_hi] <= 1'b0;
-        c_refused_r[free_hi] <= 1'b0;
-        c_role_r[free_hi]    <= ROLE_FWD;
-        c_kind_r[free_hi]    <= i_op.kind;
-        c_ent_r[free_hi]     <= i_op.ent;
-        c_line_r[free_hi]    <= i_op.line;
-        c_epoch_r[free_hi]   <= i_op.epoch;
-        c_pos_r[free_hi]     <= pos_start;
-        c_has_sib_r[free_hi] <= 1'b0;
-        c_dec_r[free_hi]     <= 1'b0;
-        c_dec_log_r[free_hi] <= 1'b0;
-        c_logout_r[free_hi]  <= 1'b0;
+        c_refused_r[free_hi]   <= 1'b0;
+        c_role_r[free_hi]      <= ROLE_FWD;
+        c_kind_r[free_hi]      <= i_op.kind;
+        c_ent_r[free_hi]       <= i_op.ent;
+        c_line_r[free_hi]      <= i_op.line;
+        c_epoch_r[free_hi]     <= i_op.epoch;
+        c_pos_r[free_hi]       <= pos_start;
+        c_has_sib_r[free_hi]   <= 1'b0;
+        c_dec_r[free_hi]       <= 1'b0;
+        c_dec_log_r[free_hi]   <= 1'b0;
+        c_logout_r[free_hi]    <= 1'b0;
         if (tail_prev != '0) c_succ_r[tail_prev_idx] <= 1'b1;
       end
 

@@ -65,7 +65,9 @@ step that goes on to its next node re-enters the lookup stage in the next
 cycle and keeps the lookup slot from the arbiter, so up to three steps of
 different contexts are in flight and the cache takes a lookup in every
 cycle. A step whose sector is not in the cache starts a one-beat fill and
-parks its context until the fill has been checked and written to the cache.
+parks its context until that sector has been checked and written to the
+cache. A claim that misses its leaf sector reads the rest of the leaf, from
+its own sector to the last, in one burst.
 
 Operations go ahead of folds, so that the full capture after a start does
 not slow the writes it runs beside. At the input, operations and claims are
@@ -79,12 +81,23 @@ operations, and once a ready fold has waited 32 cycles in the table, folds
 join the round robin with every other context until one of them is picked.
 
 Requests on one page are chained in arrival order within each trie.
-Operations and folds of a page form one chain in the current trie, and
-forward lookups and claims of a page form one chain in the previous trie. A
-chained context starts in the cycle its predecessor leaves. Because the
-decide stage is the only writer of trie state, every allocation and entry
-update is ordered without further interlocks, and a forward and a claim of
-one line can never both take a pointer.
+Operations and folds of a page form one chain in the current trie, and a
+chained context there starts in the cycle its predecessor leaves. Forward
+lookups and claims of a page form one chain in the previous trie, and there
+the order is kept only at the leaf step. A chained lookup or claim walks the
+interior nodes and waits for its sector at once. When it reaches its leaf
+step before its predecessor has taken its own, it parks and is picked again
+in the cycle the predecessor's leaf step is decided. A forward lookup has
+taken its leaf step when its forward is decided, so a lookup that waits at
+the leaf for the decision of its operation holds every later claim of its
+page, and a claim never takes a pointer ahead of an older lookup of its
+line. A successor on another leaf sector may be picked one cycle behind a
+predecessor that is in the pipeline, and parks again if the predecessor did
+not take its leaf step. A lookup or claim that must still wait is picked
+only in cycles in which no other context is ready. Because the decide stage
+is the only writer of trie state, every allocation and entry update is
+ordered without further interlocks, and a forward and a claim of one line
+can never both take a pointer.
 
 Two hazards arise between steps of different pages that share an interior
 sector. A step whose sector was rewritten by the decide stage in its lookup
@@ -247,6 +260,9 @@ The handshake rules are given in the table below.
    * - ``i_prev_drop``
      - One-cycle pulse, given only while no claim or forward lookup is
        open.
+   * - ``i_abort``
+     - Sampled in every cycle. A claim held or taken while it is high is
+       refused (section 3).
 
 3 Operation
 ===========
@@ -266,9 +282,6 @@ fill. The answers are given in the table below.
    * - Valid, not folded, stamp equals ``epoch.stamp``
      - None
      - ``o_rel`` and ``o_fill``, ``o_cnt_trie_hit``
-   * - Otherwise, ``i_abort`` high at the decision
-     - Valid, not folded, stamp set, pointer kept
-     - ``o_rel`` and ``o_fill``
    * - Otherwise
      - As above
      - ``o_fill``, then ``o_log``
@@ -292,7 +305,10 @@ of its operation is known waits for it.
 A claim walks the previous trie in the same way. A valid entry with pointer 0
 takes a pointer and is answered ``CLAIM_ALLOC``, any other entry
 ``CLAIM_SKIP``, and an exhausted allocator ``CLAIM_FAIL``. A claim fails at
-once while the previous slot holds no walkable trie.
+once while the previous slot holds no walkable trie. A claim that is held in
+the walker while ``i_abort`` is high, or is taken in that cycle, is refused.
+It is answered ``CLAIM_FAIL`` without a pointer once the older requests of
+its page have taken their leaf steps.
 
 A fold sets each masked line of its leaf sector valid and folded with stamp
 0 and pointer 0 in the current trie, and leaves a valid line unchanged.
@@ -345,9 +361,15 @@ are invalidated without write-back when its formatting starts and on
 dropped at the swap.
 
 The formatter writes every sector of a slot with payload zero and its CRC,
-the interior pool first and then the leaf pool, in 16-beat bursts on 256-byte
-boundaries. It starts only when no write-back is outstanding, raises no
-burst while a fill or a write-back is waiting, and keeps up to eight bursts
+the interior pool first and then the leaf pool, in two-beat bursts on 32-byte
+boundaries. These are background writes on the DRAM port, which fits each
+one between L2 writes, and ``o_dram_aw_bg`` marks the AW of the trie as the
+formatter's. The formatter starts only when no write-back is outstanding. It
+raises no burst while a fill or a write-back is waiting or while
+``i_dram_bg_hold`` reports an L2 write on its way to DRAM, because a raised
+AW keeps the write channel of the trie until the port takes it. It raises
+the next AW only once the data of the last burst has gone, so that a
+write-back can take the channel between bursts, and keeps up to 16 bursts
 open.
 
 5 Node Cache
@@ -375,10 +397,18 @@ data sits in ``fj_ram_1r1w`` wrappers.
      - Slot, node index
      - 4096 x 128
 
-Each sector has a valid, a zero and a dirty bit. A fill reads exactly one
-sector and is checked against ``sector_crc`` before it is written. Up to
-16 fills are open, and a fill whose sector is covered by an unanswered
-write-back is retried after that write's B. A victim is chosen round robin
+Each sector has a valid, a zero and a dirty bit. A fill reads one sector, or
+for a claim the rest of the leaf in one burst of up to 32 beats. Every beat
+is checked against ``sector_crc`` of its own position and passes through an
+8-entry landing queue, which is written to the cache in cycles in which the
+walker does not write. A beat is written only when its sector is not
+resident, so a sector written by the walker while the burst was open is
+never overwritten. Every beat wakes the steps waiting for its sector. The
+DRAM read channel cannot be stalled, so no lookup is sent while the queue
+holds 3 or more beats, and the steps already in flight stop writing before
+the queue is full. Up to 16 fills are open, and a fill that covers a sector
+of an unanswered write-back is retried after that write's B, so a node is
+never read back before its own write-back has landed. A victim is chosen round robin
 among frames that are neither dirty nor pinned by a parked step, a step in
 the pipeline, an open fill or the cleaner. The cleaner writes back dirty
 frames within 12 leaf frames and 4 interior frames of the victim pointers
@@ -430,11 +460,12 @@ folds. A slot whose formatting saw a burst error is formatted again.
 
 The unit testbench in ``dv/unit/trie`` runs the unit with ``REDO_EN`` set and
 cleared on Verilator and Icarus. A DRAM slave with random latency and ready
-holds the metadata area from random contents. It makes written data visible
-at the B response and flags a fill of a sector with a write still open. Every
-written sector is checked against a bytewise CRC-32C written in the
-testbench. The free list is a prefetch queue with random refill and a mode
-in which it runs dry. A reference model keeps the valid, folded, stamp and
+holds the metadata area from random contents. It returns reads in order, one
+beat per cycle, makes written data visible at the B response and flags a
+fill that covers a sector with a write still open, or that is not one sector
+or the rest of one leaf. Every written sector is checked against a bytewise
+CRC-32C written in the testbench. The free list is a prefetch queue with
+random refill and a mode in which it runs dry. A reference model keeps the valid, folded, stamp and
 pointer fields of every line of the current and previous tries. It checks
 every answer, filter fill, log request and forward decision, and every claim
 answer by its tag. A forward of 0 for a line whose previous entry is valid
@@ -444,18 +475,29 @@ of the stored previous slot are compared with the model, and the level must
 not fall without a swap. A pointer must come from the allocator and be given out
 once, and a line that a claim or forward skipped must have been given a
 pointer by the other. Claims with random tags race forward lookups of the
-same lines, and folds are mixed with writes. The stored image of the
-previous slot is walked and compared with the model whenever
+same lines, and folds are mixed with writes. In a directed case the log
+queue is held full, so that a first write is not decided, and its lookup in
+the previous trie waits 300 cycles for an interior fill. A claim of the same
+line arrives during that fill and reaches its resident leaf sector while the
+lookup waits for its decision. The claim must not be answered before the log
+queue is released, it must be answered ``CLAIM_SKIP``, and the forward must
+take the pointer. An assertion in ``fj_trie_walk_ctx`` checks in every run
+that no claim takes its leaf step while an older forward lookup of its line
+has not taken its own. In some intervals ``i_abort`` is held high while
+operations and claims run, and every claim held or taken during it must be
+answered ``CLAIM_FAIL`` while the operations are logged as usual. The stored
+image of the previous slot is walked and compared with the model whenever
 ``o_prev_synced`` rises after a window. Lost tries are made in the current
 slot and in the previous slot by a corrupted fill, by an uncorrectable node
 cache word and by a fill error response, each followed by the recovery mark,
 a check of the roles and normal operation.
 
 The figures measured on Verilator at a fixed DRAM latency of 40 cycles are
-listed below. The window figure meets its budget of 8 cycles per operation
-with no margin. The Icarus run enters the rate phase after 6 random
-intervals instead of 24 and measures 8.29 cycles in the window, which the
-testbench reports as a failure.
+listed below. The testbench requires at most 8 cycles per operation in the
+window and at most 4 cycles per claim on leaves that are not resident. The
+window figure misses its budget. It depends on the cache state left by the random phase, and runs with 16 to
+32 random intervals measure 7.76 to 8.34. The Icarus run enters the rate
+phase after 6 random intervals instead of 24.
 
 .. list-table:: Measured rates
    :header-rows: 1
@@ -463,22 +505,30 @@ testbench reports as a failure.
    * - Stream
      - Cycles per answer
    * - First writes, a new page each time, no previous trie
-     - 4.02
+     - 4.33
    * - First writes, a new page each time, window closed
-     - 4.70
+     - 4.67
    * - First writes, a new page each time, window open, every line forwarded
-     - 8.00 (8.45 to the last forward)
+     - 8.34 (8.76 to the last forward)
    * - First writes on a resident leaf
      - 3.05
    * - Logged-before lines on a resident leaf
      - 3.05
    * - Claims, 8 open, resident leaf, every claim allocated
-     - 3.05
+     - 2.17
+   * - Claims, 8 open, every line of 8 pages whose leaves are not resident
+     - 3.26
    * - Claims, 8 open, a new page each time
-     - 7.07
+     - 22.3
    * - First writes, a new page each time, during a fold flood of 3,072
        folds (without the flood)
-     - 4.87 (4.72)
+     - 4.96 (4.79)
+
+A claim on a new page reads the rest of its leaf, 16 beats on average in
+this stream, so the one-beat-per-cycle read channel of the testbench sets
+that figure. On a page whose leaf is not resident the burst serves every
+later claim of the page, and claims on different sectors follow each other
+through the pipeline one cycle apart.
 
 In the window every operation dirties a new leaf of the current trie and a
 leaf of the previous trie, so two one-beat write-back bursts are needed per

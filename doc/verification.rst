@@ -534,8 +534,11 @@ source 3 with ID bit 5 set to a protected line.
        DRAM contents, boundary forced at the next advance, the next
        checkpoint commits
    * - redo_first_write_copier
-     - 512 sequential first writes, then 512 to a new page each, while the
-       copier copies the full capture of 64 pages, DRAM and MRAM latency 40
+     - 512 sequential first writes in pages 56 to 63, then 512 to a new
+       page each over pages 24 to 55, while the copier copies the full
+       capture of 64 pages from page 0, DRAM and MRAM latency 40. The
+       writes stay off the lines the copier claims, because a write to a
+       claimed line waits for the claim's read (10.10)
      - One line every 12 cycles in steady state and from the first AW,
        copier running through all 512 writes, 512 records each
    * - redo_first_write_capture
@@ -544,7 +547,8 @@ source 3 with ID bit 5 set to a protected line.
      - As above, with the capture running through all 512 writes
    * - redo_fast_path_bg
      - The measurements of fast_path on logged lines while the copier runs,
-       then while the build slot of the committed trie is formatted
+       then, after the next boundary and copy, while the retired build slot
+       is formatted
      - At most 2 added cycles and one line every 4 cycles, copier running at
        the end, empty sectors written during the measurement, no records
    * - redo_corrupt_sample

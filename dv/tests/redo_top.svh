@@ -432,7 +432,9 @@ task automatic fw_latency(input int lat);
   u_mram.set_timing(lat, lat, 0, 0);
 endtask
 
-// Sequential lines in pages 0 to 7, then a new page per write over pages 8 to 63
+// The copier walks up from page 0, so the writes go to pages it reaches only
+// after them: sequential lines in pages 56 to 63, then a new page per write over
+// pages 24 to 55. A write to a line under a claim would wait for the claim's read.
 task automatic t_redo_first_write_copier();
   int g, c0;
   redo_start_or_stop(64, 2, 0, 0);
@@ -442,8 +444,10 @@ task automatic t_redo_first_write_copier();
   c0 = mp_aw[MSRC_COPY];
   checkpoint();
   wait_mram_aw(MSRC_COPY, 30'd0, '1, 200000, "copier start");
-  fw_phase("redo_first_write_copier seq", 0, 0, 8, 7);
-  fw_phase("redo_first_write_copier page", 1, 8, 56, 7);
+  fw_phase("redo_first_write_copier seq", 0, 56, 8, 7);
+  fw_phase("redo_first_write_copier page", 1, 24, 32, 7);
+  check(cl_reads > 0 && cl_addr[(cl_reads-1)%CL_LOG] < DATA_BASE + 36'(24 * 4096), $sformatf(
+        "copier reached %h during the first writes", cl_addr[(cl_reads-1)%CL_LOG]));
   check(mp_aw[MSRC_COPY] > c0, "no copier write during the first writes");
   compare_dram("redo_first_write_copier");
   fw_latency(10);
@@ -537,14 +541,18 @@ task automatic t_redo_fast_path_bg();
   check(mp_aw[MSRC_COPY] > c0, "no copier write during the measurement");
   check(u_mon.records == rec0, $sformatf("%0d records for logged lines", u_mon.records - rec0));
 
-  // Formatting of the retired slot after the commit
+  // Formatting of the slot retired at the next boundary, which waits until the
+  // copier has closed the forwarding window
   cnt_read(CNT_COMMITS, commits0);
+  wait_commits(commits0 + 1, 400000, "commit of the capture");
+  next_boundary("retire the slot", g);
+  checkpoint();
   fp_log_lines(256);
   z0 = u_mon.meta_zero_beats;
-  wait_commits(commits0 + 1, 400000, "commit of the capture");
   t0 = cycle;
-  while (u_mon.meta_zero_beats == z0 && cycle - t0 < 20000) @(posedge clk);
-  check(u_mon.meta_zero_beats > z0, "no slot formatting after the commit");
+  while (u_mon.meta_zero_beats == z0 && cycle - t0 < 100000) @(posedge clk);
+  check(u_mon.meta_zero_beats > z0, $sformatf("no slot formatting after the boundary (%0d empty sectors before)",
+        z0));
   z0 = u_mon.meta_zero_beats;
   rec0 = u_mon.records;
   t0 = cycle;
@@ -555,7 +563,7 @@ task automatic t_redo_fast_path_bg();
   check(u_mon.records == rec0, $sformatf("%0d records for logged lines", u_mon.records - rec0));
   compare_dram("redo_fast_path_bg");
   next_boundary("after the measurements", g);
-  wait_commits(commits0 + 2, 400000, "commit after the measurements");
+  wait_commits(commits0 + 3, 400000, "commit after the measurements");
   redo_end("redo_fast_path_bg");
 endtask
 

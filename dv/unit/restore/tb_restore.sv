@@ -1177,9 +1177,9 @@ module tb_restore;
   endtask
 
   // One rule of the levels or counts broken in the newer superblock, which
-  // must then count as not valid
+  // must then count as not valid. One protected page is enough here.
   task automatic case_level_rule(input string name, input int rule);
-    build_world(0, 1'b1, urange(0, 1), 3, 3, 2, urange(10, 40));
+    build_world(2, 1'b1, urange(0, 1), 3, 3, 2, urange(10, 40));
     case (rule)
       0: set_chain(0, 3, six(0, 1, 2, 0, 0, 0), six(0, 0, 0, 0, 0, 0), 2, 0);
       1: set_chain(0, 3, six(0, 1, 2, 0, 0, 0), six(0, 2, 1, 0, 0, 0), 1, 1);

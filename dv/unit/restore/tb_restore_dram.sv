@@ -88,12 +88,14 @@ module tb_restore_dram
   line_t        cp_line [MAX_WR];
   logic [511:0] cp_data [MAX_WR];
   logic         cp_err  [MAX_WR];
+  int           cp_count;
   int           seq;
   int           cyc;
 
   initial begin
     clear_errors();
     for (int k = 0; k < MAX_WR; k++) cp_on[k] = 1'b0;
+    cp_count = 0;
     aq_head = 0;
     aq_count = 0;
     w_beat = 0;
@@ -123,6 +125,7 @@ module tb_restore_dram
       aw_ready <= 1'b0;
       w_ready  <= 1'b0;
       for (int k = 0; k < MAX_WR; k++) cp_on[k] = 1'b0;
+      cp_count = 0;
       aq_count = 0;
       w_beat   = 0;
     end else begin
@@ -159,6 +162,7 @@ module tb_restore_dram
             slot = -1;
             for (int k = 0; k < MAX_WR; k++) if (!cp_on[k] && slot < 0) slot = k;
             cp_on[slot]   = 1'b1;
+            cp_count      = cp_count + 1;
             cp_id[slot]   = aq_id[aq_head];
             cp_due[slot]  = cyc + lat_min + int'(rnd() % 32'(lat_max - lat_min + 1));
             cp_seq[slot]  = seq;
@@ -185,11 +189,15 @@ module tb_restore_dram
         end
       end
 
+      // Only a cycle with some burst open looks for one to complete
       start = int'(rnd() % MAX_WR);
       slot  = -1;
-      for (int k = 0; k < MAX_WR; k++) begin
-        idx = (start + k) % MAX_WR;
-        if (slot < 0 && eligible(idx)) slot = idx;
+      if (cp_count != 0) begin
+        for (int k = 0; k < MAX_WR && slot < 0; k++) begin
+          idx = start + k;
+          if (idx >= MAX_WR) idx = idx - MAX_WR;
+          if (eligible(idx)) slot = idx;
+        end
       end
       if (slot >= 0) begin
         b_valid    <= 1'b1;
@@ -199,6 +207,7 @@ module tb_restore_dram
         land_line  <= cp_line[slot];
         land_data  <= cp_data[slot];
         cp_on[slot] = 1'b0;
+        cp_count = cp_count - 1;
       end
 
       aw_ready <= (rnd() % 100) < 32'(ready_pct);

@@ -240,6 +240,51 @@ that level returns to zero in the final superblock. When it removes the
 older hour while the minutes count has reached ``HOUR_RATIO``, the minutes
 count returns to zero as well, which is the hour roll that would follow.
 
+1.6 Resume after a restore
+--------------------------
+
+A restore writes the same superblock to both slots, with sequence number
+S + 1 to one slot and S + 2 to the other, and then hands the second image
+and its slot to ``i_resume_sb`` and ``i_resume_slot`` with a pulse on
+``i_resume``. The committer takes it in one cycle, from the off state after
+a clear or a reset as well as from the idle state, and needs no start. The
+loaded state is listed below.
+
+.. list-table:: State loaded by a resume
+   :header-rows: 1
+
+   * - Unit
+     - State
+   * - ``fj_commit_sb``
+     - Sequence number S + 2, and the next write goes to the other slot
+   * - ``fj_commit_chain``
+     - Engine chain and image: entries, length, base fields, apply mark and
+       both counts (counts zero without the consolidator). Committed head,
+       head and tail. Both slot records hold the tail and the chain's
+       arenas, with sequence numbers S + 1 and S + 2, so the limit is the
+       restored tail
+   * - ``fj_freelist``
+     - Head reset to the restored head, which drops the prefetched
+       pointers, and the tail loaded with an empty return packer
+   * - ``fj_commit_ctl``
+     - Idle and started, with every checkpoint, fold, capture, drop and
+       abort cleared and the forwarding window closed. A pending apply is
+       set when the image carries the apply mark, or when it holds five
+       entries without the consolidator, and the consolidation steps are
+       pending with the consolidator
+
+The next superblock therefore takes sequence number S + 3 in the slot of
+S + 1, and the next commit appends to the restored chain. No capture
+follows, because the new redo generation starts with an empty current trie
+in DRAM that already holds the restored contents. Lines that only dropped
+entries or later checkpoints referenced are never returned, as interface
+section 10.12 states.
+
+The places before the restored tail in its ring line are not known to the
+return packer, so the first write of that line marks them unused. Up to 14
+free pool lines can be lost this way at each resume, until the next start
+formats the ring.
+
 2 Ports
 =======
 
@@ -276,6 +321,11 @@ and the steps of section 1.5.
    * - ``i_start``, ``o_start_done``, ``o_start_fail``
      - in, out
      - Start job of interface section 10.4
+   * - ``i_resume``, ``i_resume_sb``, ``i_resume_slot``
+     - in
+     - One-cycle pulse while ``i_enable`` and ``o_idle`` are high, with the
+       second superblock
+       written by a restore and its slot (section 1.6)
    * - ``i_redo_boundary``, ``i_gen``, ``i_mid``
      - in
      - Redo boundary into ``i_gen`` and the copy start point
@@ -439,6 +489,9 @@ The modules carry the concurrent assertions below under ``FJ_ASSERT``.
        lines never meet those of the copier or the apply engine
    * - ``a_base_rule``
      - A chain with the base not valid has a full entry 0
+   * - ``a_resume_idle``, ``a_tail_load_idle`` (``fj_freelist``)
+     - A resume is taken only while the unit is idle, and the free-list tail
+       is loaded only with no return or ring write open
    * - ``a_job_done_expected``, ``a_apply_done_expected``,
        ``a_merge_done_expected``
      - Done pulses only while the job runs
@@ -559,6 +612,16 @@ The cases run, each with three seeds, are listed below.
    * - ``consol_err``
      - Error response on the first arena write of a merge: ``REDO_ABORT``
        (detail 1), no superblock after it, boundary holds released
+   * - ``resume``
+     - Three commits, then both slots are written as a restore to the chain
+       of the second commit would write them, and the image of the second
+       slot is passed to ``i_resume``. The status must show it at once. The
+       next superblock must take the next sequence number in the other slot.
+       Without the consolidator it is the commit, whose chain must be the
+       restored one plus the new entry, whose head must continue from the
+       restored head, and whose tail must be the restored tail. Three more
+       commits follow with no abort, and without the consolidator at least
+       one apply. Run in both builds
    * - ``stop_copy``, ``stop_commit``
      - ``i_stop`` during the copy and during the node moves: the status word
        is held for 2000 cycles, no superblock write and no event, busy bits

@@ -20,6 +20,11 @@ module fj_commit
     output logic o_start_done,
     output logic o_start_fail,
 
+    // Resume from a restored superblock, taken while o_idle is high
+    input logic i_resume,
+    input sb_t  i_resume_sb,
+    input logic i_resume_slot,
+
     // Scheduler
     input  logic i_redo_boundary,
     input  gen_t i_gen,
@@ -153,6 +158,7 @@ module fj_commit
   logic                      halted;
   logic                      sub_rst_n;
   logic                      sb_slot;
+  logic                      resume;
 
   // Sub-unit handshakes
   logic                      sb_scan;
@@ -222,6 +228,8 @@ module fj_commit
   logic                      fl_ret_ready;
   mptr_t                     fl_ret_ptr;
 
+  assign resume = i_resume && i_enable && !i_stop && !i_clear;
+
   // ---------------------------------------------------------------------------
   // Controller
   // ---------------------------------------------------------------------------
@@ -236,6 +244,9 @@ module fj_commit
       .i_start          (i_start),
       .o_start_done     (o_start_done),
       .o_start_fail     (o_start_fail),
+      .i_resume         (resume),
+      .i_resume_mark    (i_resume_sb.state.apply_mark),
+      .i_resume_len     (i_resume_sb.state.chain_len),
       .i_redo_boundary  (i_redo_boundary),
       .i_gen            (i_gen),
       .i_mid            (i_mid),
@@ -328,6 +339,9 @@ module fj_commit
       .i_cfg           (i_cfg),
       .i_enable        (i_enable),
       .i_clear         (i_clear),
+      .i_resume        (resume),
+      .i_resume_sb     (i_resume_sb),
+      .i_resume_slot   (i_resume_slot),
       .i_sb_use        (sb_use),
       .i_entry         (new_entry),
       .i_img_load      (img_load),
@@ -525,6 +539,9 @@ module fj_commit
       .i_scan         (sb_scan),
       .o_scan_done    (sb_scan_done),
       .o_scan_seq     (sb_scan_seq),
+      .i_resume       (resume),
+      .i_resume_seq   (i_resume_sb.head.seq),
+      .i_resume_slot  (i_resume_slot),
       .i_write        (sb_write),
       .i_sb           (sb_image),
       .i_both         (sb_both),
@@ -562,8 +579,10 @@ module fj_commit
       .o_alloc_exhausted(o_alloc_exhausted),
       .i_alloc_take     (i_alloc_take),
       .o_head           (fl_head),
-      .i_head_reset     (fl_head_reset),
-      .i_head_value     (fl_head_value),
+      .i_head_reset     (fl_head_reset || resume),
+      .i_head_value     (resume ? i_resume_sb.free.head : fl_head_value),
+      .i_tail_load      (resume),
+      .i_tail_value     (i_resume_sb.free.tail),
       .i_limit          (limit),
       .o_free_places    (fl_free_places),
       .i_ret_valid      (fl_ret_valid),
@@ -691,6 +710,10 @@ module fj_commit
   a_merge_arena_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_start |-> !arenas_used[arena_free])
   else $error("fj_commit: merge into an arena still referenced");
+
+  a_resume_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resume |-> o_idle)
+  else $error("fj_commit: restored superblock taken while busy");
 `endif
 
 endmodule

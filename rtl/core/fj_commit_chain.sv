@@ -15,6 +15,11 @@ module fj_commit_chain
     input logic i_enable,
     input logic i_clear,
 
+    // Restored superblock, the second of the two written by a restore
+    input logic i_resume,
+    input sb_t  i_resume_sb,
+    input logic i_resume_slot,
+
     // Controller
     input sb_use_e    i_sb_use,
     input chain_ent_t i_entry,
@@ -97,6 +102,9 @@ module fj_commit_chain
     if (!i_rst_n) begin
       sb_slot_r <= 1'b0;
       sb_seq_r  <= '0;
+    end else if (i_resume) begin
+      sb_slot_r <= i_resume_slot;
+      sb_seq_r  <= i_resume_sb.head.seq;
     end else begin
       if (i_sb_good || i_sb_bad) sb_slot_r <= i_sb_slot;
       if (i_sb_good) sb_seq_r <= i_sb_seq;
@@ -351,6 +359,28 @@ module fj_commit_chain
   end
 
   // ---------------------------------------------------------------------------
+  // Restored chain
+  // ---------------------------------------------------------------------------
+  chain_state_t              resume_state;
+  logic         [ARENAS-1:0] resume_arenas;
+
+  always_comb begin
+    resume_state            = '0;
+    resume_state.chain      = i_resume_sb.chain;
+    resume_state.len        = i_resume_sb.state.chain_len;
+    resume_state.base_valid = i_resume_sb.state.base_valid;
+    resume_state.base_area  = i_resume_sb.state.base_area;
+    resume_state.base_gen   = i_resume_sb.state.base_gen;
+    resume_state.mark       = i_resume_sb.state.apply_mark;
+    if (CONSOLIDATOR_EN) begin
+      resume_state.seconds = i_resume_sb.state.rsvd1[7:0];
+      resume_state.minutes = i_resume_sb.state.rsvd1[15:8];
+    end
+  end
+
+  assign resume_arenas = chain_arenas(i_resume_sb.chain, i_resume_sb.state.chain_len);
+
+  // ---------------------------------------------------------------------------
   // Chain registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
@@ -388,6 +418,21 @@ module fj_commit_chain
         if (i_sb_use != SB_START) committed_head_r <= img_head_r;
         else if (i_write_ok) committed_head_r <= '0;
       end
+
+      // A restore wrote the same superblock to both slots, the given slot
+      // last, so both slot records hold its tail and arenas
+      if (i_resume) begin
+        eng_r                     <= resume_state;
+        img_r                     <= resume_state;
+        committed_head_r          <= i_resume_sb.free.head;
+        img_head_r                <= i_resume_sb.free.head;
+        img_tail_r                <= i_resume_sb.free.tail;
+        rec_valid_r               <= 2'b11;
+        rec_seq_r[i_resume_slot]  <= i_resume_sb.head.seq;
+        rec_seq_r[!i_resume_slot] <= i_resume_sb.head.seq - 1'b1;
+        rec_tail_r                <= {i_resume_sb.free.tail, i_resume_sb.free.tail};
+        rec_arenas_r              <= {resume_arenas, resume_arenas};
+      end
     end
   end
 
@@ -400,7 +445,7 @@ module fj_commit_chain
   // Fields that this unit does not need
   logic unused_cfg;
 
-  assign unused_cfg = ^i_cfg;
+  assign unused_cfg = ^{i_cfg, i_resume_sb};
 
   // ---------------------------------------------------------------------------
   // Assertions

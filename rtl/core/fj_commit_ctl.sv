@@ -19,6 +19,11 @@ module fj_commit_ctl
     output logic o_start_done,
     output logic o_start_fail,
 
+    // Resume from a restored superblock
+    input logic       i_resume,
+    input logic       i_resume_mark,
+    input logic [2:0] i_resume_len,
+
     // Scheduler
     input  logic i_redo_boundary,
     input  gen_t i_gen,
@@ -198,6 +203,9 @@ module fj_commit_ctl
   logic mark_ok;
   logic job_take;
 
+  logic resume_apply;
+
+  assign resume_apply = i_resume_mark || (!CONSOLIDATOR_EN && (i_resume_len == 3'(CHAIN_APPLY)));
   assign ck_abortable = ck_active_r && !ck_sb_r;
   assign prev_ready = i_prev_valid && i_prev_flushed && (i_prev_gen == ck_gen_r);
   assign fold_ready = fold_latched_r || prev_ready;
@@ -606,6 +614,39 @@ module fj_commit_ctl
           end
         end
       endcase
+
+      // Resume: the restored chain replaces all redo work, and a new
+      // generation starts with an empty current trie, so no capture follows.
+      // An unfinished apply and the consolidation steps run again.
+      if (i_resume) begin
+        ctl_r            <= C_IDLE;
+        started_r        <= 1'b1;
+        halted_r         <= 1'b0;
+        sb_stop_r        <= 1'b0;
+        sb_skip_r        <= 1'b0;
+        ck_active_r      <= 1'b0;
+        ck_mid_r         <= 1'b0;
+        ck_copied_r      <= 1'b0;
+        ck_sb_r          <= 1'b0;
+        ck_latched_r     <= 1'b0;
+        committed_r      <= 1'b0;
+        cur_full_r       <= 1'b0;
+        lost_r           <= 1'b0;
+        abort_pend_r     <= 1'b0;
+        cap_pend_r       <= 1'b0;
+        fold_pend_r      <= 1'b0;
+        fold_free_r      <= 1'b0;
+        fold_wait_rb_r   <= 1'b0;
+        fold_latched_r   <= 1'b0;
+        fold_ran_r       <= 1'b0;
+        rb_pend_r        <= 1'b0;
+        apply_pend_r     <= resume_apply;
+        exh_loop_r       <= 1'b0;
+        exh_apply_r      <= 1'b0;
+        cons_pend_r      <= CONSOLIDATOR_EN;
+        prev_drop_pend_r <= 1'b0;
+        o_fwd_done       <= 1'b1;
+      end
     end
   end
   // ---------------------------------------------------------------------------
@@ -700,6 +741,11 @@ module fj_commit_ctl
   a_sb_halted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ctl_r == C_SB) |-> !halted_r)
   else $error("fj_commit: superblock issued while halted");
+
+  a_resume_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resume |-> ((ctl_r == C_OFF) || (ctl_r == C_IDLE) || (ctl_r == C_HALT)))
+  else $error("fj_commit: resume outside an idle state");
 
   a_drop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

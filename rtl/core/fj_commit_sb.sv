@@ -13,6 +13,11 @@ module fj_commit_sb
     output logic        o_scan_done,
     output logic [63:0] o_scan_seq,
 
+    // Restored superblock: its sequence number and slot
+    input logic        i_resume,
+    input logic [63:0] i_resume_seq,
+    input logic        i_resume_slot,
+
     // Writes
     input  logic        i_write,
     input  sb_t         i_sb,
@@ -227,6 +232,13 @@ module fj_commit_sb
           end
         end
       endcase
+
+      // The next superblock follows the restored one in the other slot
+      if (i_resume) begin
+        seq_r       <= i_resume_seq;
+        next_slot_r <= !i_resume_slot;
+        errors_r    <= '0;
+      end
     end
   end
 
@@ -307,7 +319,7 @@ module fj_commit_sb
   // ---------------------------------------------------------------------------
 `ifdef FJ_ASSERT
   a_request_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_scan || i_write) |-> o_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_scan || i_write || i_resume) |-> o_ready)
   else $error("fj_commit_sb: request while busy");
 
   a_b_expected :

@@ -29,6 +29,8 @@ module fj_freelist
     output fpos_t        o_head,
     input  logic         i_head_reset,
     input  fpos_t        i_head_value,
+    input  logic         i_tail_load,
+    input  fpos_t        i_tail_value,
     input  fpos_t        i_limit,
     output logic  [31:0] o_free_places,
 
@@ -199,6 +201,13 @@ module fj_freelist
       snap_valid_r <= 1'b0;
     end else if (i_format) begin
       tail_r       <= '0;
+      pk_word_r    <= '0;
+      pk_dirty_r   <= 1'b0;
+      flush_pend_r <= 1'b0;
+    end else if (i_tail_load) begin
+      // The places before a loaded tail in its ring line are not known here,
+      // so the next write of that line gives them as unused
+      tail_r       <= i_tail_value;
       pk_word_r    <= '0;
       pk_dirty_r   <= 1'b0;
       flush_pend_r <= 1'b0;
@@ -671,6 +680,10 @@ module fj_freelist
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_ret_valid && o_ret_ready) |-> ((i_ret_ptr != '0) && (i_ret_ptr < i_cfg.mram_pool_lines)))
   else $error("fj_freelist: returned pointer out of range");
+
+  a_tail_load_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tail_load |-> o_ret_idle)
+  else $error("fj_freelist: tail loaded with returns open");
 
   a_tail_not_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

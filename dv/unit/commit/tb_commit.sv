@@ -155,6 +155,9 @@ module tb_commit #(
   logic              start;
   logic              start_done;
   logic              start_fail;
+  logic              resume;
+  sb_t               resume_sb;
+  logic              resume_slot;
   logic              redo_boundary;
   gen_t              gen;
   logic              mid;
@@ -244,6 +247,9 @@ module tb_commit #(
       .i_start           (start),
       .o_start_done      (start_done),
       .o_start_fail      (start_fail),
+      .i_resume          (resume),
+      .i_resume_sb       (resume_sb),
+      .i_resume_slot     (resume_slot),
       .i_redo_boundary   (redo_boundary),
       .i_gen             (gen),
       .i_mid             (mid),
@@ -724,6 +730,10 @@ module tb_commit #(
   int              good_arenas      [2] [$];
   int              sb_writes;
   int              sb_commits;
+  logic  [2047:0]  hist_img         [int];
+  ent_rec_t        hist_chain       [int] [$];
+  int              hist_alloc       [int];
+  int              hist_tail        [int];
   int              sb_applies;
   int              sb_drops;
 
@@ -1129,6 +1139,10 @@ module tb_commit #(
       copy_beats = 0;
       copy_first = -1;
       sb_commits++;
+      for (int k = 0; k < 16; k++) hist_img[sb_commits][128*k+:128] = img[k];
+      hist_chain[sb_commits] = exp_chain;
+      hist_alloc[sb_commits] = alloc_pos;
+      hist_tail[sb_commits]  = tail_pos;
     end else begin
       if (img[1][31:0] != place_fpos(committed_pos))
         fail("superblock head is not the committed head");
@@ -1645,6 +1659,65 @@ module tb_commit #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Resume from a restored superblock
+  // ---------------------------------------------------------------------------
+  // Ring position of place index k, the inverse of place_fpos below one lap
+  function automatic int fpos_place(logic [31:0] pos);
+    return int'(pos[30:4]) * RING_PTRS + int'(pos[3:0]);
+  endfunction
+
+  function automatic logic [127:0] sb_crc_beat(logic [2047:0] img);
+    logic [31:0] c;
+    c = 32'hFFFF_FFFF;
+    for (int k = 0; k < 16; k++) c = crc_beat(c, (k == 15) ? {32'd0, img[128*k+:96]} : img[128*k+:128]);
+    return {c ^ 32'hFFFF_FFFF, img[128*15+:96]};
+  endfunction
+
+  // As a restore writes them: the image of commit n with sequence S + 1 in
+  // slot s and S + 2 in the other slot, where S is the highest in MRAM. The
+  // second is handed to the committer.
+  task automatic restore_to(int n, int s);
+    logic [2047:0] img;
+    longint        seq;
+    int            len;
+    seq = current_seq(len);
+    img = hist_img[n];
+    for (int w = 0; w < 2; w++) begin
+      img[63:0] = 64'(seq + 1 + w);
+      img[128*15+:128] = sb_crc_beat(img);
+      for (int k = 0; k < 16; k++) mram[longint'((w == 0) ? s : 1 - s)*'h100+k] = img[128*k+:128];
+    end
+    resume_sb = sb_t'(img);
+    resume_slot = 1'(1 - s);
+
+    exp_chain = hist_chain[n];
+    exp_secs = int'(img[128*4+32+:8]);
+    exp_mins = int'(img[128*4+40+:8]);
+    cons_pend = CONSOL;
+    exp_mark = 1'b0;
+    exp_commit_valid = 1'b0;
+    alloc_pos = hist_alloc[n];
+    committed_pos = hist_alloc[n];
+    tail_pos = hist_tail[n];
+    sb_last_seq = seq + 2;
+    sb_last_slot = 1 - s;
+    sb_last_err = 1'b0;
+    for (int w = 0; w < 2; w++) begin
+      good_valid[w] = 1'b1;
+      good_seq[w] = (w == s) ? seq + 1 : seq + 2;
+      good_tail[w] = img[128+32+:32];
+      good_arenas[w].delete();
+      for (int i = 0; i < exp_chain.size(); i++) good_arenas[w].push_back(exp_chain[i].arena);
+    end
+
+    if (!idle) fail("committer not idle before the resume");
+    resume = 1'b1;
+    step();
+    resume = 1'b0;
+    step();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
   task automatic expect_ev(event_e code, int detail, int at_least);
@@ -1768,6 +1841,9 @@ module tb_commit #(
     stop = 1'b0;
     clear = 1'b0;
     start = 1'b0;
+    resume = 1'b0;
+    resume_sb = '0;
+    resume_slot = 1'b0;
     redo_boundary = 1'b0;
     gen = '0;
     mid = 1'b0;
@@ -2239,6 +2315,53 @@ module tb_commit #(
         if (sb_writes != err_sb_mark)
           fail($sformatf("%0d superblocks after the merge error", sb_writes - err_sb_mark));
         if (hold_job || hold_commit) fail("halted controller holds the boundary");
+      end
+
+      // Restore to the chain of the second of three commits, then commit on
+      // it: sequence and slot follow the restored superblock, the chain
+      // grows from the restored one and allocation resumes at its head. With
+      // the consolidator the first superblock after the resume is a step on
+      // the restored chain, which the superblock checker follows.
+      "resume": begin
+        logic   [127:0] img  [16];
+        longint         seq;
+        int             slot;
+        int             len;
+        int             commits;
+        run_normal(3, 20);
+        restore_to(2, urand(0, 1));
+        seq = sb_last_seq;
+        slot = sb_last_slot;
+        if (sb_seq != 64'(seq) || redo_status[RST_SB_SLOT] != 1'(slot) ||
+            redo_status[RST_CHAIN_LSB+:3] != 3'(exp_chain.size()))
+          fail("status does not show the restored superblock");
+        commits = sb_commits;
+        run_normal(1, 20);
+        if (sb_commits != commits + 1) fail("no commit after the resume");
+        // The checker has followed the sequence and slot of every superblock
+        // since the resume. Without the consolidator the commit is the only
+        // one, so it is decoded here once more.
+        if (!CONSOL) begin
+          for (int k = 0; k < 16; k++) img[k] = mram_rd(longint'(1 - slot) * 'h1000 + 16 * k);
+          if (longint'(img[0][63:0]) != seq + 1)
+            fail($sformatf("superblock after the resume has sequence %0d in slot %0d, expected %0d",
+                           img[0][63:0], 1 - slot, seq + 1));
+          len = int'(img[4][8:6]);
+          if (len != hist_chain[2].size() + 1 || !chain_equal(img, len))
+            fail("chain after the resume does not extend the restored one");
+          for (int i = 0; i < hist_chain[2].size(); i++) begin
+            ent_rec_t e;
+            e = decode_ent(img[5+i]);
+            if (e.gen != hist_chain[2][i].gen || e.arena != hist_chain[2][i].arena)
+              fail($sformatf("restored entry %0d changed by the commit", i));
+          end
+          if (fpos_place(img[1][31:0]) <= hist_alloc[2] || fpos_place(img[1][31:0]) != alloc_pos)
+            fail("head after the resume does not continue from the restored head");
+          if (img[1][63:32] != hist_img[2][128+32+:32]) fail("tail after the resume moved");
+        end
+        run_normal(3, 20);
+        if (count_ev(EV_REDO_ABORT, -1) != 0) fail("abort after the resume");
+        if (!CONSOL && sb_applies == 0) fail("no apply on the resumed chain");
       end
 
       default: fail($sformatf("unknown test %s", test));

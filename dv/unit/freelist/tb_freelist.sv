@@ -107,6 +107,8 @@ module tb_freelist;
       .o_head           (head),
       .i_head_reset     (head_reset),
       .i_head_value     (head_value),
+      .i_tail_load      (1'b0),
+      .i_tail_value     ('0),
       .i_limit          (limit),
       .o_free_places    (free_places),
       .i_ret_valid      (ret_valid),

@@ -329,11 +329,14 @@ expected DRAM contents and both new superblocks, and compares them. Its
 own level rules decide which superblocks are valid.
 
 Verilator runs every case on nine protected pages in three regions, with six
-random cases after the directed ones. Icarus runs the directed cases, which
-are the rows of the table below other than throughput and the detection
-sweep, with seed 1 on four pages in the same three regions, two of them
-across a level-2 boundary, because it simulates only about 2,500 cycles a
-second here.
+random cases after the directed ones. Icarus simulates about a thousand
+cycles a second here, so it runs 13 directed cases with seed 1 on four pages
+in the same three regions, two of them across a level-2 boundary, with the
+same checks: base and four tries, p = 2 without a base, a corrupt node byte
+and a corrupt tag, a bad superblock CRC, a dropped apply mark, the
+consolidated chain at p = 0 and 2, the corrupt merged hour with a node byte,
+levels out of order, two minutes without a seconds count, a valid chain of
+a previous hour and minute, and the abandon in the apply pass.
 
 .. list-table:: Cases
    :header-rows: 1

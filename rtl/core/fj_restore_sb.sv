@@ -93,20 +93,27 @@ module fj_restore_sb
   logic            wslot_r;
   crc_t            wcrc_r;
   crc_t            w_crc_next;
+  crc_t            r_crc_seed;
+  crc_t            w_crc_seed;
   logic      [3:0] wbeat_r;
   beat_t           wcur;
 
   assign rslot = beat_r[4];
   assign r_clean = (beat_r[3:0] == LAST_BEAT) ? {32'd0, i_r.data[95:0]} : i_r.data;
 
+  // Package names stay out of the port expressions, because Icarus takes a
+  // wildcard-imported name there for an implicit net
+  assign r_crc_seed = (beat_r[3:0] == '0) ? CRC_INIT : rcrc_r;
+  assign w_crc_seed = (wbeat_r == '0) ? CRC_INIT : wcrc_r;
+
   fj_restore_crc u_read_crc (
-      .i_crc ((beat_r[3:0] == '0) ? CRC_INIT : rcrc_r),
+      .i_crc (r_crc_seed),
       .i_data(r_clean),
       .o_crc (r_crc_next)
   );
 
   fj_restore_crc u_write_crc (
-      .i_crc ((wbeat_r == '0) ? CRC_INIT : wcrc_r),
+      .i_crc (w_crc_seed),
       .i_data(wcur),
       .o_crc (w_crc_next)
   );
@@ -120,13 +127,13 @@ module fj_restore_sb
   logic [1:0] regions_ok;
 
   for (genvar s = 0; s < 2; s++) begin : g_fields
-    sb_t                        img;
-    chain_ent_t [CHAIN_MAX-1:0] chain;
-    level_count_t               levels;
-    logic       [          7:0] seconds;
-    logic       [          7:0] minutes;
-    logic                       order_ok;
-    logic                       levels_ok;
+    sb_t                          img;
+    chain_ent_t   [CHAIN_MAX-1:0] chain;
+    level_count_t                 levels;
+    logic         [          7:0] seconds;
+    logic         [          7:0] minutes;
+    logic                         order_ok;
+    logic                         levels_ok;
 
     assign img     = img_r[s];
     assign chain   = img.chain;
@@ -139,7 +146,8 @@ module fj_restore_sb
     always_comb begin
       order_ok = 1'b1;
       for (int unsigned k = 1; k < CHAIN_MAX; k++) begin
-        if (3'(k) < img.state.chain_len) order_ok = order_ok && (chain[k].level <= chain[k-1].level);
+        if (3'(k) < img.state.chain_len)
+          order_ok = order_ok && (chain[k].level <= chain[k-1].level);
       end
     end
 
@@ -150,7 +158,7 @@ module fj_restore_sb
         ((seconds == '0) || (levels.minutes != '0)) && ((levels.minutes != 3'd2) || (seconds != '0)) &&
         ((minutes == '0) || (levels.hours != '0)) && ((levels.hours != 3'd2) || (minutes != '0));
 
-    assign head_ok[s]    = (img.head.magic == SB_MAGIC) && (img.head.version == SB_VERSION);
+    assign head_ok[s] = (img.head.magic == SB_MAGIC) && (img.head.version == SB_VERSION);
     assign regions_ok[s] = ({img.region_hi, img.region_lo} == i_cfg.region);
 
     always_comb begin

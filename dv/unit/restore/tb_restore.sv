@@ -235,14 +235,20 @@ module tb_restore;
   // ---------------------------------------------------------------------------
   // Reference formats, from the interface specification
   // ---------------------------------------------------------------------------
-  function automatic logic [31:0] crc_byte(logic [31:0] c, logic [7:0] d);
-    c = c ^ 32'(d);
-    for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'h82F6_3B78) : (c >> 1);
-    return c;
-  endfunction
+  // Bytewise CRC-32C (reflected polynomial 0x82F63B78) from a 256-entry table
+  logic [31:0] crc_table[256];
+
+  initial begin
+    logic [31:0] c;
+    for (int i = 0; i < 256; i++) begin
+      c = 32'(i);
+      for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'h82F6_3B78) : (c >> 1);
+      crc_table[i] = c;
+    end
+  end
 
   function automatic logic [31:0] crc_beat(logic [31:0] c, logic [127:0] v);
-    for (int i = 0; i < 16; i++) c = crc_byte(c, v[8*i+:8]);
+    for (int i = 0; i < 16; i++) c = (c >> 8) ^ crc_table[c[7:0] ^ v[8*i+:8]];
     return c;
   endfunction
 
@@ -1309,32 +1315,36 @@ module tb_restore;
     end else begin
       // Plain recovery points
       case_basic("base and four tries", 1'b1, 4, 0);
-      case_basic("no base, full first trie", 1'b0, 3, 0);
-      case_basic("base only", 1'b1, 0, 0);
-      case_basic("position 1", 1'b1, 4, 1);
+      if (!quick) case_basic("no base, full first trie", 1'b0, 3, 0);
+      if (!quick) case_basic("base only", 1'b1, 0, 0);
+      if (!quick) case_basic("position 1", 1'b1, 4, 1);
       case_basic("position 2 without base", 1'b0, 4, 2);
-      case_basic("position past the chain", 1'b1, 2, 4);
+      if (!quick) case_basic("position past the chain", 1'b1, 2, 4);
 
       // Corruption, each making the choice fall back
-      case_corrupt("node header of the newest trie", 0, 3, 0);
+      if (!quick) case_corrupt("node header of the newest trie", 0, 3, 0);
       case_corrupt("node byte of the second trie", 1, 1, 0);
-      case_corrupt("pool line of the third trie", 2, 2, 0);
+      if (!quick) case_corrupt("pool line of the third trie", 2, 2, 0);
       case_corrupt("tag of the first trie", 3, 0, 0);
-      case_corrupt("base line", 4, 0, 0);
-      case_corrupt("node byte, position 1", 1, 2, 1);
+      if (!quick) case_corrupt("base line", 4, 0, 0);
+      if (!quick) case_corrupt("node byte, position 1", 1, 2, 1);
 
       // A newer superblock whose last entry is corrupt against an older one
-      build_world(0, 1'b1, 1, 4, 4, 3, 30);
-      corrupt(1, 3);
-      run_restore(0);
-      check_result("newer superblock with a corrupt last entry", 0);
+      if (!quick) begin
+        build_world(0, 1'b1, 1, 4, 4, 3, 30);
+        corrupt(1, 3);
+        run_restore(0);
+        check_result("newer superblock with a corrupt last entry", 0);
+      end
 
       // The older superblock holds the longer intact chain
-      build_world(0, 1'b1, 0, 4, 2, 4, 30);
-      sb_seq[1] = sb_seq[0] - 1;
-      corrupt(0, 1);
-      run_restore(0);
-      check_result("newer superblock corrupt at entry 1, older differs", 0);
+      if (!quick) begin
+        build_world(0, 1'b1, 0, 4, 2, 4, 30);
+        sb_seq[1] = sb_seq[0] - 1;
+        corrupt(0, 1);
+        run_restore(0);
+        check_result("newer superblock corrupt at entry 1, older differs", 0);
+      end
 
       // Superblock CRC, then both
       build_world(0, 1'b1, 0, 3, 3, 2, 30);
@@ -1343,42 +1353,52 @@ module tb_restore;
       run_restore(0);
       check_result("newer superblock CRC", 0);
 
-      build_world(0, 1'b1, 0, 3, 3, 2, 30);
-      flip_sb(0, urange(0, 2047));
-      flip_sb(1, urange(0, 2047));
-      sb_good[0] = 1'b0;
-      sb_good[1] = 1'b0;
-      run_restore(0);
-      check_result("both superblocks bad", 0);
+      if (!quick) begin
+        build_world(0, 1'b1, 0, 3, 3, 2, 30);
+        flip_sb(0, urange(0, 2047));
+        flip_sb(1, urange(0, 2047));
+        sb_good[0] = 1'b0;
+        sb_good[1] = 1'b0;
+        run_restore(0);
+        check_result("both superblocks bad", 0);
+      end
 
       // Regions that differ from the programmed ones
-      build_world(0, 1'b1, 0, 3, 3, 2, 30);
-      sb_regions[0] = 1'b0;
-      build_sb(0);
-      write_sb(0);
-      run_restore(0);
-      check_result("newer superblock with other regions", 0);
+      if (!quick) begin
+        build_world(0, 1'b1, 0, 3, 3, 2, 30);
+        sb_regions[0] = 1'b0;
+        build_sb(0);
+        write_sb(0);
+        run_restore(0);
+        check_result("newer superblock with other regions", 0);
+      end
 
       // No base and no full trie in reach
-      build_world(0, 1'b0, 0, 3, 3, 2, 30);
-      corrupt(2, 0);
-      run_restore(0);
-      check_result("no base, full trie corrupt", 0);
+      if (!quick) begin
+        build_world(0, 1'b0, 0, 3, 3, 2, 30);
+        corrupt(2, 0);
+        run_restore(0);
+        check_result("no base, full trie corrupt", 0);
+      end
 
       // Base corrupt under both superblocks
-      build_world(0, 1'b1, 1, 2, 2, 1, 30);
-      corrupt(4, 1);
-      run_restore(0);
-      check_result("base corrupt, no recovery point", 0);
+      if (!quick) begin
+        build_world(0, 1'b1, 1, 2, 2, 1, 30);
+        corrupt(4, 1);
+        run_restore(0);
+        check_result("base corrupt, no recovery point", 0);
+      end
 
       // An apply mark that stays and one that is dropped
-      build_world(0, 1'b1, 0, 4, 4, 3, 30);
-      sb_mark[0] = 1'b1;
-      sb_mark_idx[0] = 0;
-      build_sb(0);
-      write_sb(0);
-      run_restore(2);
-      check_result("apply mark kept", 2);
+      if (!quick) begin
+        build_world(0, 1'b1, 0, 4, 4, 3, 30);
+        sb_mark[0] = 1'b1;
+        sb_mark_idx[0] = 0;
+        build_sb(0);
+        write_sb(0);
+        run_restore(2);
+        check_result("apply mark kept", 2);
+      end
 
       build_world(0, 1'b1, 0, 4, 4, 3, 30);
       sb_mark[0] = 1'b1;
@@ -1395,21 +1415,21 @@ module tb_restore;
       // Consolidated chains
       case_levels("hours, minutes and a second", 0);
       case_levels("hours, minutes and a second, position 2", 2);
-      case_levels("hours, minutes and a second, position 4", 4);
+      if (!quick) case_levels("hours, minutes and a second, position 4", 4);
       case_merged_hour_corrupt("merged hour with a corrupt node byte", 1);
-      case_merged_hour_corrupt("merged hour with a corrupt node header", 0);
-      case_level_rule("seconds count without a minute", 0);
+      if (!quick) case_merged_hour_corrupt("merged hour with a corrupt node header", 0);
+      if (!quick) case_level_rule("seconds count without a minute", 0);
       case_level_rule("levels out of order", 1);
-      case_level_rule("three hours", 2);
+      if (!quick) case_level_rule("three hours", 2);
       case_level_rule("two minutes with no seconds count", 3);
-      case_level_rule("level 3", 4);
-      case_level_rule("two hours with no minutes count", 5);
-      case_level_rule("minutes count without an hour", 6);
-      case_level_rule("reserved bit above the counts", 7);
+      if (!quick) case_level_rule("level 3", 4);
+      if (!quick) case_level_rule("two hours with no minutes count", 5);
+      if (!quick) case_level_rule("minutes count without an hour", 6);
+      if (!quick) case_level_rule("reserved bit above the counts", 7);
       case_level_rule("previous hour and minute without counts", 8);
 
       // Abandon
-      case_abandon("abandon in the validate pass", 1'b0);
+      if (!quick) case_abandon("abandon in the validate pass", 1'b0);
       case_abandon("abandon in the apply pass", 1'b1);
 
       if (!quick) begin

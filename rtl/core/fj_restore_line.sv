@@ -129,9 +129,9 @@ module fj_restore_line
   logic   buf_wr_en;
 
   assign r_slot = lslot_t'(i_r.id);
-  assign r_tag = (sl_beats_r[r_slot] == 3'd4);
+  assign r_tag  = (sl_beats_r[r_slot] == 3'd4);
   assign r_mtag = mtag_t'(i_r.data);
-  assign r_crc = sl_crc_r[r_slot];
+  assign r_crc  = sl_crc_r[r_slot];
 
   fj_restore_crc u_data_crc (
       .i_crc (r_crc),

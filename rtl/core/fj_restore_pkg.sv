@@ -66,8 +66,7 @@ package fj_restore_pkg;
     logic [2:0] seconds;
   } level_count_t;
 
-  function automatic level_count_t level_counts(chain_ent_t [CHAIN_MAX-1:0] chain,
-                                                logic [2:0] len);
+  function automatic level_count_t level_counts(chain_ent_t [CHAIN_MAX-1:0] chain, logic [2:0] len);
     level_count_t count;
     count = '0;
     for (int unsigned k = 0; k < CHAIN_MAX; k++) begin

@@ -140,8 +140,8 @@ module fj_restore_walk
   logic      [1:0] ld_level_code;
   logic            r_bad_resp;
 
-  assign r_bad_resp   = (i_r.resp == AXI_SLVERR) || (i_r.resp == AXI_DECERR);
-  assign ld_complete  = ld_hdr_in_r && (ld_beats_r == 7'(INT_SECTORS));
+  assign r_bad_resp  = (i_r.resp == AXI_SLVERR) || (i_r.resp == AXI_DECERR);
+  assign ld_complete = ld_hdr_in_r && (ld_beats_r == 7'(INT_SECTORS));
 
   fj_restore_crc u_body_crc (
       .i_crc (ld_crc_r),

@@ -21,9 +21,10 @@ The walk reads sectors well ahead of their use. Each of the four trie levels
 has its own queue of nodes to read, its own sector queue and its own reader,
 and a level passes the children it finds to the next level in order. Because
 every level keeps the order of its input, leaf sectors leave the walk in
-address order without a stack. The copy path then keeps eight lines in flight,
-one per interceptor claim tag, so a line read overlaps the claims of the
-lines behind it.
+address order without a stack. The copy path then keeps eight interceptor
+claims in flight, one per claim tag, and holds each claim only from its
+acceptance until the line data is buffered. The walker's answer, which may
+come later, decides whether the buffered line is written to MRAM.
 
 The unit is split into the modules below.
 
@@ -39,8 +40,8 @@ The unit is split into the modules below.
      - Sector reads of the four levels, sector CRC and child checks, leaf
        sector stream
    * - ``fj_copier_line``
-     - Claim tags, interceptor and walker claims, line reads, line buffer,
-       tag CRC
+     - Line slots, interceptor and walker claims, line reads, line buffer,
+       buffer decision, tag CRC
    * - ``fj_copier_mwr``
      - Pool line and tag writes, write responses
    * - ``fj_copier_pkg``
@@ -67,9 +68,9 @@ The job port is used as follows.
      - Pulse. Stops a ``COPY`` job, which then ends with ``ABORTED``. It is
        ignored in the other modes
    * - ``i_halt``
-     - Level, used for a stop of the engine. Stops the walk and the claims
-       in every mode as in 3.4 and refuses new jobs. The cluster resets the
-       copier once its responses are in
+     - Level, used for a pause or a stop of the engine. Stops the walk and
+       the claims in every mode as in 3.4 and refuses new jobs. The job
+       still ends with ``o_job_done`` once the lines in flight are settled
    * - ``o_idle``
      - High while no job runs
    * - ``o_cnt_copied``
@@ -87,8 +88,8 @@ seen, the first in the table is reported.
      - An MRAM write response other than OKAY
    * - ``COPY_NODE_BAD``
      - A trie sector failed its CRC or came with an error response, a child
-       number was not below the interior or leaf count, or a line read came
-       with an error response
+       number was not below the interior or leaf count, or the read of a
+       line that the walker allocated came with an error response
    * - ``COPY_EXHAUSTED``
      - The walker answered a claim with ``CLAIM_FAIL``
    * - ``COPY_ABORTED``
@@ -170,27 +171,47 @@ data dropped.
 3.2 Copy
 --------
 
-Every valid leaf entry with pointer 0 becomes a line to copy, and it passes
-through the steps below under one of eight claim tags.
+Every valid leaf entry with pointer 0 becomes a line to copy. It takes one
+of 16 line slots, numbered {tag, bank}, and uses the slot's claim tag at the
+interceptor, on its DRAM read and at the walker. The two slots of a tag may
+share it only in different phases, so a slot waits when its sibling holds
+the same tag in the phase it needs. A line passes through the steps below.
 
-1. The line is claimed at the interceptor with the lowest free tag.
-2. Once ``i_claim_granted`` is high for the tag, the line is claimed at the
-   walker with the same tag.
-3. A ``CLAIM_SKIP`` answer drops the interceptor claim. A ``CLAIM_ALLOC``
-   answer starts a 4-beat DRAM read of the line.
-4. Each beat is written to the line buffer and advances the tag's CRC-32C.
-   The claim is dropped in the cycle after the fourth beat is buffered.
-5. One cycle later the tag CRC is finished over the tag beat, with the CRC
-   field zero, and the line joins the MRAM write queue.
-6. The pool line is written at ``MRAM_POOL_BASE`` + p x 64 as one 4-beat burst,
-   then its tag at ``MRAM_TAG_BASE`` + p x 16 as one beat.
+1. The line is claimed at the interceptor with the lowest tag that has no
+   open claim and a free slot.
+2. When ``i_claim_granted`` is high for the tag, the 4-beat DRAM read of the
+   line and the walker claim are both requested. Neither waits for the
+   other, and the walker claim is never sent before the grant.
+3. Each beat is written to the slot in the line buffer and advances the
+   slot's CRC-32C. The interceptor claim is dropped in the cycle after the
+   fourth beat is buffered, whatever the walker has answered.
+4. The walker's answer decides the buffered line. With ``CLAIM_ALLOC`` the
+   tag CRC is finished one cycle later over the tag beat, with the CRC field
+   zero, and the line joins the MRAM write queue. With ``CLAIM_SKIP`` the
+   buffer is discarded, and the slot is free again.
+5. The pool line is written at ``MRAM_POOL_BASE`` + p x 64 as one 4-beat
+   burst, then its tag at ``MRAM_TAG_BASE`` + p x 16 as one beat. The slot is
+   given back after its last data beat has been read for the W channel.
 
-The interceptor claim is therefore held only from its acceptance until the
-line data is buffered, and the MRAM write runs after the tag has been freed.
-Each tag owns two of the 16 line slots in the buffer (``fj_ram_1r1w``,
-64 x 128 bits) and uses them in turn, so a tag can read its next line while
-the previous one is still being written. A slot is given back after its last
-data beat has been read for the W channel.
+The interceptor claim therefore covers the grant, the DRAM latency and the
+four data beats, but not the walker's latency. Answers may lag the data by
+any time. Up to eight walker claims are outstanding, one per tag, and the
+lines waiting for them keep their slots, so eight answers can be
+outstanding while eight other lines are claimed and read. The line buffer
+(``fj_ram_1r1w``) holds 64 x 128 bits. A line answered with ``CLAIM_SKIP``
+or ``CLAIM_FAIL`` before its read was sent is not read, and its claim is
+dropped at once.
+
+Ordering is kept by the grant. A forward of an older write to the line
+decides before that write lands, and so before the grant, and no write
+lands between the grant and the buffered read. Whichever of the copy and a
+later forward takes the pointer therefore carries the line's value at the
+redo boundary.
+
+An error response on a line read marks the slot. It is reported as a line
+read error only if the walker allocates the line, in which case the pool
+line stays unwritten. On a skipped line the error has no effect, because
+the data is discarded.
 
 An uncorrectable error in the line buffer is not reported by the copier.
 The tag CRC is taken from the DRAM beats, so the corrupted copy fails its tag
@@ -218,21 +239,35 @@ actions already started and then runs the same capture. It ends with
 3.4 Stops
 ---------
 
-A ``COPY`` job stops on ``i_abort``, a ``CLAIM_FAIL`` answer, a bad node, a
-line read error or an MRAM write error. After the stop no new interceptor or
-walker claim is issued and no new line read starts. Claims already accepted
-wait for their grant and are then dropped, and a ``CLAIM_ALLOC`` that arrives
-after the stop is dropped without a read. Such a pool line stays unwritten,
-which is safe because the checkpoint is aborted. Line reads already issued
-complete and are written to MRAM. The job ends when every claim is dropped
+A ``COPY`` job stops on ``i_abort``, ``i_halt``, a ``CLAIM_FAIL`` answer, a
+bad node, a line read error on an allocated line or an MRAM write error.
+After the stop no new interceptor or walker claim is issued. Every granted
+claim is allowed to finish, because writes held by the claim would
+otherwise never drain. The rules are listed below.
+
+.. list-table:: Lines in flight at a stop
+   :header-rows: 1
+
+   * - State at the stop
+     - Action
+   * - Claim accepted, not yet granted
+     - Waits for its grant and is then dropped without a read
+   * - Granted, walker claim not yet sent
+     - Finishes a read already sent, then drops and discards the line.
+       Without a read it is dropped at once
+   * - Granted, walker claim sent
+     - Reads the line, drops the claim at the data and waits for the
+       answer. An allocated line is written to MRAM
+
+The job ends when every claim is dropped, every walker claim has its answer
 and every MRAM write has its response.
 
 4 Verification
 ==============
 
-The unit testbench (``dv/unit/copier``) runs on Verilator with seeds 1 to 5.
-It does not build on Icarus, which lacks the associative arrays and queues of
-structures that the models use. The RTL itself compiles on Icarus.
+The unit testbench (``dv/unit/copier``) runs on Verilator with the
+assertions and on Icarus without them, because Icarus does not parse the
+concurrent assertions, with seeds 1 to 5 on each.
 
 A generator in the testbench builds a random trie in a build slot with its
 own bytewise CRC-32C. Pages and lines are drawn at random over three regions,
@@ -247,25 +282,55 @@ The models are listed below.
      - Behaviour and checks
    * - DRAM
      - Random latency and gaps, beats of different IDs interleaved, an
-       error response on a chosen line read. In the late-grant run, reads of
-       different IDs also complete out of order. Checks that a line read has a
-       granted claim with an allocation and that no burst crosses 4 KB
+       error response on a chosen allocated line or on every skipped line.
+       In the out-of-order run, reads of different IDs also complete out of
+       order. Checks that a line read is sent under its open, granted claim
+       and that no burst crosses 4 KB
    * - Interceptor
      - Random ready and grant delay. Checks that a tag is not claimed twice,
-       that a drop follows the grant and the fourth data beat, and that claims
-       come in address order
+       that a drop follows the grant and the fourth data beat, and that
+       claims come in address order
    * - Walker
      - Random ready and answer latency, answers out of order. ``CLAIM_SKIP``
        for lines taken by a simulated forward, ``CLAIM_FAIL`` after a chosen
-       number of allocations, fresh pointers otherwise
+       number of allocations, fresh pointers otherwise. Checks that a walker
+       claim follows the grant of its line, once per line and tag
    * - MRAM
      - Random ready and latency, W only behind its AW, an error response on
-       a chosen write
+       a chosen write. Checks that every write lands on the pool line or tag
+       of a pointer that the walker model allocated
+
+The order of the copy is checked against the model's own event times, as
+listed below. Times are counted from the clock edge at which the copier
+samples the event, and a wait behind other lines' reads or drops in the
+same span is not counted.
+
+.. list-table:: Order checks
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Read at the grant
+     - Without backpressure the line read is accepted at most 2 cycles after
+       the grant
+   * - Drop at the data
+     - The drop comes at most 3 cycles after the fourth beat is driven,
+       whatever the walker has answered
+   * - Read before the answer
+     - With walker answers 60 to 100 cycles late, every line is read before
+       its answer
+   * - Allocated lines read
+     - A line that the walker allocated is never dropped without its read.
+       Without backpressure, no granted line is, unless it was granted less
+       than 8 cycles before a stop
+   * - Skipped lines
+     - No MRAM write for a line answered with ``CLAIM_SKIP``, and a read
+       error on such a line leaves the job at ``COPY_OK``
 
 After each job the testbench checks the status, that the unit is idle, and
-that no claim, read or write is left open. It also checks that no output is
-valid during reset and in the 20 cycles after it. The checks per mode are listed
-below.
+that no claim, read, answer or write is left open. It also checks that no
+output is valid during reset and in the 20 cycles after it. The checks per
+mode are listed below.
 
 .. list-table:: Job checks
    :header-rows: 1
@@ -285,9 +350,10 @@ below.
    * - ``CAPTURE``
      - Every sector of every used region page exactly once, no trie read
    * - Stops
-     - ``EXHAUSTED`` after the set number of allocations, ``ABORTED``,
-       ``MRAM_ERR`` with the failed line not counted, ``NODE_BAD`` on a line
-       read error, a flipped bit in a leaf or interior sector, and an
+     - ``EXHAUSTED`` after the set number of allocations, ``ABORTED`` with
+       random and with prompt timing, a pause by ``i_halt``, ``MRAM_ERR``
+       with the failed line not counted, ``NODE_BAD`` on a read error of an
+       allocated line, a flipped bit in a leaf or interior sector, and an
        interior count below a child, followed by a full capture in the fold
        modes
 
@@ -296,74 +362,97 @@ backpressure, a grant delay of 2 cycles and a walker latency of 3 cycles
 (plusargs ``GRANT_DELAY``, ``WALKER_LAT`` and ``LINE_PCT``). It is job cycles
 divided by lines copied, so it includes the start of the walk. The run fails
 above 8 cycles per line when at least half of the lines of a leaf are valid.
-The figures for seed 1 are given below.
+The figures below are for seed 1 unless a range over seeds 1 to 5 is given,
+before and after the read was moved to the grant.
 
 .. list-table:: Copy rate
    :header-rows: 1
 
    * - Trie
-     - Cycles per line
+     - Grants
+     - Before (cycles per line)
+     - After (cycles per line)
    * - 85 % of lines valid (default)
-     - 7.35 (7.27 to 7.35 over seeds 1 to 5)
+     - 2 cycles
+     - 7.28 (7.27 to 7.34)
+     - 6.72 (6.70 to 6.76)
+   * - 85 % of lines valid
+     - 0 to 40 cycles late
+     - 9.51 (9.51 to 9.61)
+     - 8.97 (8.90 to 8.97)
    * - 50 % of lines valid
+     - 2 cycles
      - 7.66
+     - 7.01
    * - 20 % of lines valid
+     - 2 cycles
      - 8.59
+     - 8.05
    * - 5 % of lines valid
+     - 2 cycles
      - 18.07
-   * - 85 %, walker latency 6
-     - 7.72
+     - 17.08
 
 A sparse trie is bound by the leaf reads, because every leaf costs 32 beats
 of the DRAM read channel however few lines it holds.
 
 Every claim is held from its acceptance until its line data is buffered, and
 eight claims are open at a time, so a dense copy takes about one eighth of
-the mean claim hold per line. The hold is the grant delay, the walker
-latency, the DRAM latency and the four data beats. At a DRAM latency of 40
-the rate of 8 cycles per line is therefore met only while the grant delay
-and the walker latency together stay within about 11 cycles. The figures
-below are for seed 1 at 85 % of lines valid, with the other knobs as above.
+the mean claim hold per line. The hold is the grant delay, the DRAM latency
+and the four data beats. The walker latency no longer adds to it, as the
+figures below show for seed 1 at 85 % of lines valid.
 
 .. list-table:: Copy rate against claim latency
    :header-rows: 1
 
    * - Grant delay
      - Walker latency
-     - Cycles per line
+     - Before (cycles per line)
+     - After (cycles per line)
    * - 2
      - 3
      - 7.28
+     - 6.72
    * - 2
      - 20
      - 9.33
+     - 6.72
    * - 2
      - 50
      - 12.87
+     - 6.73
    * - 20
      - 3
      - 9.44
+     - 8.84
    * - 20
      - 50
      - 15.13
+     - 8.84
 
-A second ``COPY`` job follows the rate run with late grants and line reads
-out of order. Grants come 0 to 40 cycles after the claim, the walker answers
-in 1 to 12 cycles, and every DRAM read has its own latency of 20 to 120
-cycles, so line reads of different tags overtake each other (plusargs
-``LATE_GRANT_MAX`` and ``LATE_DRAM_MAX``). The run fails when fewer than 7.5
-claims are open on average in the cycles in which a line waits for a tag,
-or when the rate exceeds 1.25 times one eighth of the mean claim hold plus
-one cycle. The results are given below.
+Three more ``COPY`` jobs follow the rate run. In the out-of-order run grants
+come 0 to 40 cycles after the claim, the walker answers in 1 to 12 cycles,
+and every DRAM read has its own latency of 20 to 120 cycles, so line reads
+of different tags overtake each other (plusargs ``LATE_GRANT_MAX`` and
+``LATE_DRAM_MAX``). That run fails when fewer than 7.5 claims are open on
+average in the cycles in which a line waits for a tag, or when the rate
+exceeds 1.25 times one eighth of the mean claim hold plus one cycle. In the
+slow-answer run the walker answers 60 to 100 cycles after each claim, so
+the eight walker claims in flight set the rate. The results are given
+below.
 
-.. list-table:: Copy with late grants and out-of-order reads
+.. list-table:: Copy with late grants, out-of-order reads and slow answers
    :header-rows: 1
 
-   * - Seeds
-     - Claims open while lines wait
+   * - Run
      - Mean claim hold (cycles)
      - Cycles per line
-   * - 1 to 5
-     - 7.92 to 7.93
+   * - Out of order, before
      - 106.2 to 107.2
      - 13.63 to 13.77
+   * - Out of order, after
+     - 98.2 to 99.0
+     - 12.59 to 12.72
+   * - Slow answers, after
+     - 50.5 to 50.7
+     - 11.49 to 11.58

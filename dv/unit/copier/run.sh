@@ -41,4 +41,21 @@ for seed in "${seeds[@]}"; do
   fi
 done
 
+# Icarus reads no concurrent assertions, so it builds without FJ_ASSERT. Its
+# runs take a quarter of the trie pages and go side by side.
+iverilog -g2012 -o "$build/tb_copier.vvp" -s tb_copier "${src[@]}" > "$build/icarus_build.log" 2>&1 \
+  || { echo "FAIL: Icarus build (see $build/icarus_build.log)"; exit 1; }
+for seed in "${seeds[@]}"; do
+  vvp -n "$build/tb_copier.vvp" +seed=$seed +quick > "$build/icarus_$seed.log" 2>&1 &
+done
+wait
+for seed in "${seeds[@]}"; do
+  log="$build/icarus_$seed.log"
+  if grep -q "^PASS" "$log"; then
+    echo "icarus: $(grep -E '^PASS|^rate:' "$log" | tr '\n' ' ')"
+  else
+    echo "FAIL: Icarus seed $seed (see $log)"; status=1
+  fi
+done
+
 exit $status

@@ -17,6 +17,66 @@ module tb_copier;
   localparam int MAX_LEAVES = 380;
   localparam int MAX_INTS = 63;
 
+  // Model array sizes: region pages, build slot beats, pool and preset pointers
+  localparam int MAX_PAGES = 512;
+  localparam int MAX_LINES = MAX_PAGES * 64;
+  localparam int SLOT_BEATS = 3 * 64 * 256;
+  localparam int INT_SECS = 72 * 64;
+  localparam int LEAF_SECS = 400 * 32;
+  localparam int MAX_PTR = 32768;
+  localparam mptr_t PRESET_BASE = 24'h08_0000;
+  localparam int PRESET_SPAN = 65536;
+  localparam logic [31:0] SLOT_BEAT0 = {META_BASE, 8'h00};
+  localparam logic [31:0] POOL_BEAT0 = {2'b00, POOL_BASE} >> 4;
+  localparam logic [31:0] TAG_BEAT0 = {2'b00, TAG_BASE} >> 4;
+
+  // ---------------------------------------------------------------------------
+  // Device under test signals
+  // ---------------------------------------------------------------------------
+  logic                           job_valid;
+  logic                           job_ready;
+  copy_job_t                      job;
+  logic                           job_done;
+  copy_stat_e                     job_status;
+  logic                           abort;
+  logic                           halt;
+  logic                           claim_valid;
+  logic                           claim_ready;
+  claim_tag_t                     claim_tag;
+  line_t                          claim_line;
+  logic       [CLAIM_ENTRIES-1:0] claim_granted;
+  logic                           drop_valid;
+  claim_tag_t                     drop_tag;
+  logic                           pclaim_valid;
+  logic                           pclaim_ready;
+  line_t                          pclaim_line;
+  claim_tag_t                     pclaim_tag;
+  logic                           prsp_valid;
+  claim_rsp_t                     prsp;
+  logic                           fold_valid;
+  logic                           fold_ready;
+  fold_req_t                      fold;
+  logic                           ret_valid;
+  logic                           ret_ready;
+  mptr_t                          ret_ptr;
+  logic                           dram_ar_valid;
+  logic                           dram_ar_ready;
+  mem_a_t                         dram_ar;
+  logic                           dram_r_valid;
+  mem_r_t                         dram_r;
+  logic                           mram_aw_valid;
+  logic                           mram_aw_ready;
+  mem_a_t                         mram_aw;
+  logic                           mram_w_valid;
+  logic                           mram_w_ready;
+  mem_w_t                         mram_w;
+  logic                           mram_b_valid;
+  mem_b_t                         mram_b;
+  logic                           mram_ar_valid;
+  mem_a_t                         mram_ar;
+  logic                           idle;
+  logic                           cnt_copied;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and random numbers
   // ---------------------------------------------------------------------------
@@ -116,30 +176,18 @@ module tb_copier;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Memories
+  // Configuration and line numbering
   // ---------------------------------------------------------------------------
-  // Both are kept by 16-byte beat address. DRAM beats not written hold the
-  // line pattern above.
-  logic [127:0] dram[logic [31:0]];
-  logic [127:0] mram[logic [31:0]];
-
-  function automatic logic [127:0] dram_read(input logic [31:0] beat_addr);
-    if (dram.exists(beat_addr)) return dram[beat_addr];
-    return line_beat(beat_addr);
-  endfunction
-
-  function automatic logic [511:0] dram_line(input line_t line);
-    logic [511:0] d;
-    for (int b = 0; b < 4; b++) d[128*b+:128] = dram_read({line, 2'(b)});
-    return d;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Configuration
-  // ---------------------------------------------------------------------------
-  cfg_t cfg;
+  // Model tables are indexed by the position of a page in the regions, so
+  // that they stay plain arrays.
+  cfg_t    cfg;
+  page_t   region_base [NUM_REGIONS];
+  int      region_size [NUM_REGIONS];
+  int      region_pages;
+  page_t page_at     [MAX_PAGES];
 
   task automatic set_cfg();
+    int n;
     cfg = '0;
     cfg.meta_base = META_BASE;
     cfg.meta_slot_pages = SLOT_PAGES;
@@ -147,10 +195,89 @@ module tb_copier;
     cfg.mram_pool_base = POOL_BASE;
     cfg.mram_tag_base = TAG_BASE;
     cfg.mram_pool_lines = 24'h10_0000;
-    cfg.region[0] = {24'h00_40F0, 24'd300};
-    cfg.region[1] = {24'h12_3400, 24'd40};
-    cfg.region[2] = {24'h00_0000, 24'd0};
-    cfg.region[3] = {24'hAB_0007, 24'd3};
+    region_base[0] = 24'h00_40F0;
+    region_size[0] = 300;
+    region_base[1] = 24'h12_3400;
+    region_size[1] = 40;
+    region_base[2] = 24'h00_0000;
+    region_size[2] = 0;
+    region_base[3] = 24'hAB_0007;
+    region_size[3] = 3;
+    cfg.region[0] = {region_base[0], 24'(region_size[0])};
+    cfg.region[1] = {region_base[1], 24'(region_size[1])};
+    cfg.region[2] = {region_base[2], 24'(region_size[2])};
+    cfg.region[3] = {region_base[3], 24'(region_size[3])};
+    n = 0;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      for (int p = 0; p < region_size[r]; p++) begin
+        page_at[n] = region_base[r] + 24'(p);
+        n++;
+      end
+    end
+    region_pages = n;
+  endtask
+
+  function automatic int page_index(input page_t page);
+    int first;
+    first = 0;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (page >= region_base[r] && (page - region_base[r]) < 24'(region_size[r]))
+        return first + int'(page - region_base[r]);
+      first += region_size[r];
+    end
+    return -1;
+  endfunction
+
+  function automatic int line_index(input line_t line);
+    int pi;
+    pi = page_index(line[29:6]);
+    if (pi < 0) return -1;
+    return pi * 64 + int'(line[5:0]);
+  endfunction
+
+  function automatic line_t line_at(input int idx);
+    return {page_at[idx/64], 6'(idx % 64)};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Memories
+  // ---------------------------------------------------------------------------
+  // DRAM beats outside the build slots, and slot beats not written, hold the
+  // line pattern above. MRAM keeps the pool and tag lines of each pointer.
+  logic [127:0] slot_mem [SLOT_BEATS];
+  bit           slot_set [SLOT_BEATS];
+  logic [127:0] pool_mem [MAX_PTR*4];
+  bit           pool_set [MAX_PTR*4];
+  logic [127:0] tag_mem  [  MAX_PTR];
+  bit           tag_set  [  MAX_PTR];
+
+  function automatic logic [127:0] dram_read(input logic [31:0] beat_addr);
+    logic [31:0] off;
+    off = beat_addr - SLOT_BEAT0;
+    if (beat_addr >= SLOT_BEAT0 && off < SLOT_BEATS && slot_set[off]) return slot_mem[off];
+    return line_beat(beat_addr);
+  endfunction
+
+  task automatic dram_write(input logic [31:0] beat_addr, input logic [127:0] data);
+    logic [31:0] off;
+    off = beat_addr - SLOT_BEAT0;
+    if (beat_addr < SLOT_BEAT0 || off >= SLOT_BEATS) begin
+      fail("testbench DRAM write outside the build slots");
+    end else begin
+      slot_mem[off] = data;
+      slot_set[off] = 1;
+    end
+  endtask
+
+  function automatic logic [511:0] dram_line(input line_t line);
+    logic [511:0] d;
+    for (int b = 0; b < 4; b++) d[128*b+:128] = dram_read({line, 2'(b)});
+    return d;
+  endfunction
+
+  task automatic mram_clear();
+    for (int i = 0; i < MAX_PTR * 4; i++) pool_set[i] = 0;
+    for (int i = 0; i < MAX_PTR; i++) tag_set[i] = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -159,20 +286,26 @@ module tb_copier;
   // The trie of the job is kept here per line: valid entries with their
   // stored pointer. Nodes take random numbers so that the walk order differs
   // from the node order.
-  typedef struct packed {
-    bit    valid;
-    mptr_t ptr;
-  } ent_t;
-
-  ent_t  trie_ent                 [line_t];
-  page_t trie_pages               [     $];
-  int    l1_num                   [logic    [ 7:0]];
-  int    l2_num                   [logic    [15:0]];
-  int    leaf_num                 [page_t];
-  int    int_count;
-  int    leaf_count;
-  bit    forwarded                [line_t];
-  mptr_t preset_ptr = 24'h08_0000;
+  bit           ent_has     [MAX_LINES];
+  bit           ent_valid   [MAX_LINES];
+  mptr_t        ent_ptr     [MAX_LINES];
+  bit           forwarded   [MAX_LINES];
+  int           ent_total;
+  page_t        trie_pages  [        $];
+  int           leaf_num    [MAX_PAGES];
+  int           l1_num      [      256];
+  int           l2_num      [    65536];
+  bit           l1_has      [      256];
+  bit           l2_has      [    65536];
+  logic  [ 7:0] l1_keys     [        $];
+  logic  [15:0] l2_keys     [        $];
+  int           int_count;
+  int           leaf_count;
+  mptr_t        preset_ptr = PRESET_BASE;
+  int           numbers     [        $];
+  bit           quick;
+  logic  [95:0] node_sec    [ INT_SECS];
+  logic  [95:0] leaf_sec    [LEAF_SECS];
 
   function automatic logic [31:0] slot_beat(input int slot, input int byte_off);
     logic [35:0] a;
@@ -195,176 +328,151 @@ module tb_copier;
     return {crc_sector(payload, pos), payload};
   endfunction
 
-  task automatic shuffle(inout int arr[$]);
-    for (int i = arr.size() - 1; i > 0; i--) begin
-      int j;
-      int t;
+  task automatic shuffle_numbers();
+    int j;
+    int t;
+    for (int i = numbers.size() - 1; i > 0; i--) begin
       j = rnd_range(0, i);
-      t = arr[i];
-      arr[i] = arr[j];
-      arr[j] = t;
+      t = numbers[i];
+      numbers[i] = numbers[j];
+      numbers[j] = t;
     end
   endtask
 
   // page_pct: chance of a page being in the trie, line_pct: chance of a line
   task automatic build_trie(input int slot, input int page_pct, input int line_pct,
                             input int preset_pct, input int fwd_pct);
-    int numbers[$];
-    int ints_needed;
-    logic [95:0] node_sec[int];
-    logic [95:0] leaf_sec[int];
-    int key;
-    logic [7:0] l1_keys[$];
-    logic [15:0] l2_keys[$];
+    int    ints_needed;
+    int    key;
+    int    pi;
+    int    used;
+    logic  [15:0] key2;
+    int    li;
+    page_t page;
+    logic  [47:0] raw;
 
-    trie_ent.delete();
+    // Quick runs take a quarter of the pages
+    if (quick) page_pct = (page_pct + 3) / 4;
+
+    for (int i = 0; i < MAX_LINES; i++) begin
+      ent_has[i]   = 0;
+      ent_valid[i] = 0;
+      ent_ptr[i]   = '0;
+      forwarded[i] = 0;
+    end
+    for (int i = 0; i < MAX_PAGES; i++) leaf_num[i] = 0;
+    while (l1_keys.size() > 0) begin
+      l1_has[l1_keys[0]] = 0;
+      void'(l1_keys.pop_front());
+    end
+    while (l2_keys.size() > 0) begin
+      l2_has[l2_keys[0]] = 0;
+      void'(l2_keys.pop_front());
+    end
     trie_pages.delete();
-    l1_num.delete();
-    l2_num.delete();
-    leaf_num.delete();
-    forwarded.delete();
+    ent_total = 0;
 
     // Pages and entries
     for (int r = 0; r < NUM_REGIONS; r++) begin
-      for (int p = 0; p < int'(cfg.region[r].pages); p++) begin
-        page_t page;
-        int used;
-        page = cfg.region[r].base + 24'(p);
+      for (int p = 0; p < region_size[r]; p++) begin
+        page = region_base[r] + 24'(p);
+        pi = page_index(page);
         if (rnd_range(0, 99) >= page_pct) continue;
-        if (leaf_num.num() >= MAX_LEAVES) continue;
-        if (!l2_num.exists(page[23:8]) && (l1_num.num() + l2_num.num() + 2 > MAX_INTS)) continue;
+        if (trie_pages.size() >= MAX_LEAVES) continue;
+        if (!l2_has[page[23:8]] && (l1_keys.size() + l2_keys.size() + 2 > MAX_INTS)) continue;
         used = 0;
         for (int k = 0; k < 64; k++) begin
-          line_t line;
-          line = {page, 6'(k)};
+          li = pi * 64 + k;
           if (rnd_range(0, 99) < line_pct) begin
-            ent_t e;
-            e.valid = 1'b1;
-            e.ptr   = '0;
+            ent_has[li]   = 1;
+            ent_valid[li] = 1;
+            ent_ptr[li]   = '0;
             if (rnd_range(0, 99) < preset_pct) begin
-              e.ptr = preset_ptr;
-              preset_ptr = preset_ptr + 1;
+              ent_ptr[li] = preset_ptr;
+              preset_ptr  = preset_ptr + 1;
             end
-            trie_ent[line] = e;
-            if (e.ptr == '0 && rnd_range(0, 99) < fwd_pct) forwarded[line] = 1'b1;
+            if (ent_ptr[li] == '0 && rnd_range(0, 99) < fwd_pct) forwarded[li] = 1;
             used++;
           end else if (rnd_range(0, 99) < 3) begin
             // A stale pointer in an entry that is not valid
-            ent_t e;
-            e.valid = 1'b0;
-            e.ptr = preset_ptr;
-            preset_ptr = preset_ptr + 1;
-            trie_ent[line] = e;
+            ent_has[li] = 1;
+            ent_ptr[li] = preset_ptr;
+            preset_ptr  = preset_ptr + 1;
             used++;
           end
         end
         if (used == 0) continue;
+        ent_total += used;
         trie_pages.push_back(page);
-        leaf_num[page] = 0;
-        l1_num[page[23:16]] = 0;
-        l2_num[page[23:8]] = 0;
+        if (!l1_has[page[23:16]]) begin
+          l1_has[page[23:16]] = 1;
+          l1_keys.push_back(page[23:16]);
+        end
+        if (!l2_has[page[23:8]]) begin
+          l2_has[page[23:8]] = 1;
+          l2_keys.push_back(page[23:8]);
+        end
       end
     end
+    if (preset_ptr - PRESET_BASE >= PRESET_SPAN) fail("testbench preset pointers out of range");
 
     // Node numbers
     numbers.delete();
-    for (int i = 1; i <= leaf_num.num(); i++) numbers.push_back(i);
-    shuffle(numbers);
-    foreach (leaf_num[pg]) leaf_num[pg] = numbers.pop_front();
-    leaf_count  = leaf_num.num() + 1 + rnd_range(0, 3);
+    for (int i = 1; i <= trie_pages.size(); i++) numbers.push_back(i);
+    shuffle_numbers();
+    for (int i = 0; i < trie_pages.size(); i++) leaf_num[page_index(trie_pages[i])] = numbers[i];
+    leaf_count = trie_pages.size() + 1 + rnd_range(0, 3);
 
-    ints_needed = l1_num.num() + l2_num.num();
+    ints_needed = l1_keys.size() + l2_keys.size();
     numbers.delete();
     for (int i = 1; i <= ints_needed; i++) numbers.push_back(i);
-    shuffle(numbers);
-    foreach (l1_num[k]) l1_num[k] = numbers.pop_front();
-    foreach (l2_num[k]) l2_num[k] = numbers.pop_front();
+    shuffle_numbers();
+    for (int i = 0; i < l1_keys.size(); i++) l1_num[l1_keys[i]] = numbers[i];
+    for (int i = 0; i < l2_keys.size(); i++) l2_num[l2_keys[i]] = numbers[l1_keys.size()+i];
     int_count = ints_needed + 1 + rnd_range(0, 2);
 
     // Empty nodes, then entries
-    // Sectors keyed by node * 64 + sector
-    for (int n = 0; n < int_count; n++) for (int s = 0; s < 64; s++) node_sec[n*64+s] = '0;
-    for (int n = 0; n < leaf_count; n++) for (int s = 0; s < 32; s++) leaf_sec[n*64+s] = '0;
+    for (int i = 0; i < INT_SECS; i++) node_sec[i] = '0;
+    for (int i = 0; i < LEAF_SECS; i++) leaf_sec[i] = '0;
 
-    foreach (l1_num[k]) begin
-      key = int'(k) / 4;
-      node_sec[key][24*(int'(k)%4)+:24] = 24'(l1_num[k]);
+    for (int i = 0; i < l1_keys.size(); i++) begin
+      key = int'(l1_keys[i]) / 4;
+      node_sec[key][24*(int'(l1_keys[i])%4)+:24] = 24'(l1_num[l1_keys[i]]);
     end
-    foreach (l2_num[k]) begin
-      key = l1_num[k[15:8]] * 64 + int'(k[7:0]) / 4;
-      node_sec[key][24*(int'(k[7:0])%4)+:24] = 24'(l2_num[k]);
+    for (int i = 0; i < l2_keys.size(); i++) begin
+      key2 = l2_keys[i];
+      key = l1_num[key2[15:8]] * 64 + int'(key2[7:0]) / 4;
+      node_sec[key][24*(int'(key2[7:0])%4)+:24] = 24'(l2_num[key2]);
     end
-    foreach (leaf_num[pg]) begin
-      key = l2_num[pg[23:8]] * 64 + int'(pg[7:0]) / 4;
-      node_sec[key][24*(int'(pg[7:0])%4)+:24] = 24'(leaf_num[pg]);
+    for (int i = 0; i < trie_pages.size(); i++) begin
+      page = trie_pages[i];
+      key = l2_num[page[23:8]] * 64 + int'(page[7:0]) / 4;
+      node_sec[key][24*(int'(page[7:0])%4)+:24] = 24'(leaf_num[page_index(page)]);
     end
 
-    foreach (trie_ent[line]) begin
-      logic [47:0] raw;
+    for (int i = 0; i < region_pages * 64; i++) begin
+      if (!ent_has[i]) continue;
       raw = '0;
-      raw[0] = trie_ent[line].valid;
+      raw[0] = ent_valid[i];
       raw[8:2] = 7'(rnd_range(0, 127));
-      raw[32:9] = trie_ent[line].ptr;
-      key = leaf_num[line[29:6]] * 64 + int'(line[5:1]);
-      leaf_sec[key][48*int'(line[0])+:48] = raw;
+      raw[32:9] = ent_ptr[i];
+      key = leaf_num[i/64] * 32 + (i % 64) / 2;
+      leaf_sec[key][48*(i%2)+:48] = raw;
     end
 
     for (int n = 0; n < int_count; n++) begin
       for (int s = 0; s < 64; s++)
-      dram[int_beat(slot, n, s)] = make_sector(node_sec[n*64+s], 2'd1, n, s);
+      dram_write(int_beat(slot, n, s), make_sector(node_sec[n*64+s], 2'd1, n, s));
     end
     for (int n = 0; n < leaf_count; n++) begin
       for (int s = 0; s < 32; s++)
-      dram[leaf_beat(slot, n, s)] = make_sector(leaf_sec[n*64+s], 2'd0, n, s);
+      dram_write(leaf_beat(slot, n, s), make_sector(leaf_sec[n*32+s], 2'd0, n, s));
     end
   endtask
 
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  logic                           job_valid;
-  logic                           job_ready;
-  copy_job_t                      job;
-  logic                           job_done;
-  copy_stat_e                     job_status;
-  logic                           abort;
-  logic                           claim_valid;
-  logic                           claim_ready;
-  claim_tag_t                     claim_tag;
-  line_t                          claim_line;
-  logic       [CLAIM_ENTRIES-1:0] claim_granted;
-  logic                           drop_valid;
-  claim_tag_t                     drop_tag;
-  logic                           pclaim_valid;
-  logic                           pclaim_ready;
-  line_t                          pclaim_line;
-  claim_tag_t                     pclaim_tag;
-  logic                           prsp_valid;
-  claim_rsp_t                     prsp;
-  logic                           fold_valid;
-  logic                           fold_ready;
-  fold_req_t                      fold;
-  logic                           ret_valid;
-  logic                           ret_ready;
-  mptr_t                          ret_ptr;
-  logic                           dram_ar_valid;
-  logic                           dram_ar_ready;
-  mem_a_t                         dram_ar;
-  logic                           dram_r_valid;
-  mem_r_t                         dram_r;
-  logic                           mram_aw_valid;
-  logic                           mram_aw_ready;
-  mem_a_t                         mram_aw;
-  logic                           mram_w_valid;
-  logic                           mram_w_ready;
-  mem_w_t                         mram_w;
-  logic                           mram_b_valid;
-  mem_b_t                         mram_b;
-  logic                           mram_ar_valid;
-  mem_a_t                         mram_ar;
-  logic                           idle;
-  logic                           cnt_copied;
-
   fj_copier dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -375,7 +483,7 @@ module tb_copier;
       .o_job_done        (job_done),
       .o_job_status      (job_status),
       .i_abort           (abort),
-      .i_halt            (1'b0),
+      .i_halt            (halt),
       .o_claim_valid     (claim_valid),
       .i_claim_ready     (claim_ready),
       .o_claim_tag       (claim_tag),
@@ -417,6 +525,7 @@ module tb_copier;
       .o_cnt_copied      (cnt_copied)
   );
 
+
   // ---------------------------------------------------------------------------
   // Model knobs
   // ---------------------------------------------------------------------------
@@ -432,6 +541,7 @@ module tb_copier;
   int fail_after;
   int mram_err_at;
   int line_err_at;
+  bit skip_err;
   bit dram_ooo;
 
   task automatic knobs_random();
@@ -447,6 +557,7 @@ module tb_copier;
     fail_after = -1;
     mram_err_at = -1;
     line_err_at = -1;
+    skip_err = 0;
     dram_ooo = 0;
   endtask
 
@@ -465,6 +576,7 @@ module tb_copier;
     fail_after  = -1;
     mram_err_at = -1;
     line_err_at = -1;
+    skip_err    = 0;
     dram_ooo    = 0;
   endtask
 
@@ -490,18 +602,31 @@ module tb_copier;
   // ---------------------------------------------------------------------------
   // Interceptor claim model
   // ---------------------------------------------------------------------------
-  bit    cl_open         [CLAIM_ENTRIES];
-  line_t cl_line         [CLAIM_ENTRIES];
-  int    cl_grant_at     [CLAIM_ENTRIES];
-  int    cl_beats        [CLAIM_ENTRIES];
-  bit    cl_read         [CLAIM_ENTRIES];
-  bit    cl_pclaimed     [CLAIM_ENTRIES];
-  int    claim_count     [       line_t];
+  // The cycle numbers kept per tag are those of the clock edge at which the
+  // copier samples the event.
+  bit    cl_open          [CLAIM_ENTRIES];
+  line_t cl_line          [CLAIM_ENTRIES];
+  int    cl_grant_at      [CLAIM_ENTRIES];
+  int    cl_grant_seen    [CLAIM_ENTRIES];
+  int    cl_reads_at_grant[CLAIM_ENTRIES];
+  int    cl_beats         [CLAIM_ENTRIES];
+  bit    cl_read          [CLAIM_ENTRIES];
+  int    cl_data_at       [CLAIM_ENTRIES];
+  int    cl_drops_at_data [CLAIM_ENTRIES];
+  int    claim_count      [    MAX_LINES];
+  bit    line_granted     [    MAX_LINES];
+  bit    line_read        [    MAX_LINES];
+  int    line_pclaims     [    MAX_LINES];
   line_t last_claim_line;
   bit    any_claim;
+  int    drops_total;
+  int    drop_wait_max;
+  int    dram_line_reads;
+  mptr_t alloc_ptr        [    MAX_LINES];
+  int    stop_cyc;
 
   function automatic bit granted_now(input int t);
-    return cl_open[t] && (cyc >= cl_grant_at[t]);
+    return cl_open[t] && (cl_grant_seen[t] >= 0);
   endfunction
 
   always @(posedge clk) begin
@@ -510,26 +635,62 @@ module tb_copier;
       claim_granted <= '0;
       for (int t = 0; t < CLAIM_ENTRIES; t++) cl_open[t] = 0;
     end else begin
+      for (int t = 0; t < CLAIM_ENTRIES; t++) begin
+        if (cl_open[t] && claim_granted[t] && cl_grant_seen[t] < 0) begin
+          cl_grant_seen[t] = cyc;
+          cl_reads_at_grant[t] = dram_line_reads;
+          line_granted[line_index(cl_line[t])] = 1;
+        end
+      end
+
       // Drop first: a tag dropped in this cycle may not be claimed again yet
       if (drop_valid) begin
-        if (!cl_open[drop_tag]) fail($sformatf("drop of tag %0d that is not open", drop_tag));
-        else if (!granted_now(drop_tag))
-          fail($sformatf("drop of tag %0d before its grant", drop_tag));
-        else if (cl_read[drop_tag] && cl_beats[drop_tag] != 4) begin
-          fail($sformatf("drop of tag %0d before its line data is in", drop_tag));
+        int t;
+        int li;
+        int wait_cycles;
+        t = int'(drop_tag);
+        li = line_index(cl_line[t]);
+        if (!cl_open[t]) begin
+          fail($sformatf("drop of tag %0d that is not open", t));
+        end else if (!granted_now(t)) begin
+          fail($sformatf("drop of tag %0d before its grant", t));
+        end else if (cl_read[t] && cl_beats[t] != 4) begin
+          fail($sformatf("drop of tag %0d before its line data is in", t));
+        end else if (cl_read[t]) begin
+          // The drop follows the buffered data whatever the walker has answered
+          wait_cycles = cyc - cl_data_at[t] - (drops_total - cl_drops_at_data[t]);
+          if (wait_cycles > drop_wait_max) drop_wait_max = wait_cycles;
+          if (wait_cycles > 3)
+            fail($sformatf("drop of tag %0d %0d cycles after its line data", t, wait_cycles));
         end
-        cl_open[drop_tag] = 0;
+        if (cl_open[t] && !cl_read[t]) begin
+          if (alloc_ptr[li] != '0)
+            fail($sformatf("line %h allocated and dropped without a read", cl_line[t]));
+          if (ready_pct >= 100 && (stop_cyc < 0 || cl_grant_seen[t] <= stop_cyc - 8))
+            fail($sformatf("line %h granted and dropped without a read", cl_line[t]));
+        end
+        cl_open[t] = 0;
+        drops_total++;
       end
       if (claim_valid && claim_ready) begin
-        if (cl_open[claim_tag]) fail($sformatf("claim on open tag %0d", claim_tag));
-        cl_open[claim_tag] = 1;
-        cl_line[claim_tag] = claim_line;
-        cl_grant_at[claim_tag] = cyc + rnd_range(grant_min, grant_max);
-        cl_beats[claim_tag] = 0;
-        cl_read[claim_tag] = 0;
-        cl_pclaimed[claim_tag] = 0;
-        if (claim_count.exists(claim_line)) claim_count[claim_line]++;
-        else claim_count[claim_line] = 1;
+        int t;
+        int li;
+        t  = int'(claim_tag);
+        li = line_index(claim_line);
+        if (cl_open[t]) fail($sformatf("claim on open tag %0d", t));
+        cl_open[t] = 1;
+        cl_line[t] = claim_line;
+        cl_grant_at[t] = cyc + rnd_range(grant_min, grant_max);
+        cl_grant_seen[t] = -1;
+        cl_beats[t] = 0;
+        cl_read[t] = 0;
+        if (li < 0 || !ent_has[li] || !ent_valid[li] || ent_ptr[li] != '0) begin
+          fail($sformatf("line %h claimed but has no entry to copy", claim_line));
+        end else begin
+          claim_count[li]++;
+          if (claim_count[li] > 1)
+            fail($sformatf("line %h claimed %0d times", claim_line, claim_count[li]));
+        end
         if (any_claim && claim_line <= last_claim_line) begin
           fail($sformatf("claim of line %h out of address order", claim_line));
         end
@@ -545,63 +706,80 @@ module tb_copier;
   // ---------------------------------------------------------------------------
   // Walker claim model
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    int         due;
-    claim_rsp_t rsp;
-  } prsp_t;
-
-  prsp_t prsp_q    [     $];
-  mptr_t next_ptr;
-  mptr_t alloc_ptr [line_t];
-  line_t alloc_line[mptr_t];
-  int    allocs;
+  // Answers leave in due order, so they overtake each other when latencies
+  // differ.
+  int                            prsp_due  [           $];
+  logic  [$bits(claim_rsp_t)-1:0] prsp_rsp  [           $];
+  int                            prsp_line [           $];
+  bit                            pc_out    [CLAIM_ENTRIES];
+  mptr_t                         next_ptr;
+  bit                            ptr_alloc [     MAX_PTR];
+  int                            alloc_lines[          $];
+  int                            allocs;
+  int                            skips;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pclaim_ready <= 1'b0;
       prsp_valid   <= 1'b0;
-      prsp_q.delete();
+      prsp_due.delete();
+      prsp_rsp.delete();
+      prsp_line.delete();
+      for (int t = 0; t < CLAIM_ENTRIES; t++) pc_out[t] = 0;
     end else begin
       if (pclaim_valid && pclaim_ready) begin
-        prsp_t a;
-        if (!cl_open[pclaim_tag] || !granted_now(
-                pclaim_tag
-            ) || cl_line[pclaim_tag] != pclaim_line) begin
-          fail($sformatf("walker claim of line %h without a granted interceptor claim", pclaim_line
-               ));
-        end
-        if (cl_pclaimed[pclaim_tag]) fail("second walker claim under one interceptor claim");
-        cl_pclaimed[pclaim_tag] = 1;
-        a.due = cyc + rnd_range(walker_min, walker_max) - 1;
-        a.rsp.tag = pclaim_tag;
-        a.rsp.ptr = '0;
-        if (!trie_ent.exists(
-                pclaim_line
-            ) || !trie_ent[pclaim_line].valid || trie_ent[pclaim_line].ptr != '0) begin
+        claim_rsp_t a;
+        int li;
+        li = line_index(pclaim_line);
+        a.tag = pclaim_tag;
+        a.ptr = '0;
+        a.rsp = CLAIM_SKIP;
+        if (pc_out[pclaim_tag]) fail($sformatf("walker claim on tag %0d in flight", pclaim_tag));
+        pc_out[pclaim_tag] = 1;
+        if (li < 0 || !ent_has[li] || !ent_valid[li] || ent_ptr[li] != '0) begin
           fail($sformatf("walker claim of line %h that has no entry to copy", pclaim_line));
-          a.rsp.rsp = CLAIM_SKIP;
-        end else if (forwarded.exists(pclaim_line) || alloc_ptr.exists(pclaim_line)) begin
-          a.rsp.rsp = CLAIM_SKIP;
-        end else if (fail_after >= 0 && allocs >= fail_after) begin
-          a.rsp.rsp = CLAIM_FAIL;
+          li = 0;
         end else begin
-          a.rsp.rsp = CLAIM_ALLOC;
-          a.rsp.ptr = next_ptr;
-          alloc_ptr[pclaim_line] = next_ptr;
-          alloc_line[next_ptr] = pclaim_line;
-          next_ptr = next_ptr + 1 + mptr_t'(rnd_range(0, 2));
-          allocs++;
+          if (!line_granted[li])
+            fail($sformatf("walker claim of line %h before its interceptor grant", pclaim_line));
+          line_pclaims[li]++;
+          if (line_pclaims[li] > 1) fail($sformatf("second walker claim of line %h", pclaim_line));
+          if (forwarded[li] || alloc_ptr[li] != '0) begin
+            a.rsp = CLAIM_SKIP;
+            skips++;
+          end else if (fail_after >= 0 && allocs >= fail_after) begin
+            a.rsp = CLAIM_FAIL;
+          end else begin
+            a.rsp = CLAIM_ALLOC;
+            a.ptr = next_ptr;
+            if (int'(next_ptr) >= MAX_PTR) fail("testbench pool pointers out of range");
+            else ptr_alloc[next_ptr] = 1;
+            alloc_ptr[li] = next_ptr;
+            alloc_lines.push_back(li);
+            next_ptr = next_ptr + 1 + mptr_t'(rnd_range(0, 2));
+            allocs++;
+          end
         end
-        prsp_q.push_back(a);
+        prsp_due.push_back(cyc + rnd_range(walker_min, walker_max) - 1);
+        prsp_rsp.push_back(a);
+        prsp_line.push_back(li);
       end
 
       // One answer a cycle, the first one due
       prsp_valid <= 1'b0;
-      for (int i = 0; i < prsp_q.size(); i++) begin
-        if (prsp_q[i].due <= cyc) begin
+      for (int i = 0; i < prsp_due.size(); i++) begin
+        if (prsp_due[i] <= cyc) begin
+          claim_rsp_t a;
+          a = prsp_rsp[i];
+          // With slow answers and no backpressure the line is read first
+          if (walker_min > 20 && ready_pct >= 100 && !line_read[prsp_line[i]])
+            fail($sformatf("line %h read after its walker answer", line_at(prsp_line[i])));
           prsp_valid <= 1'b1;
-          prsp <= prsp_q[i].rsp;
-          prsp_q.delete(i);
+          prsp <= a;
+          pc_out[a.tag] = 0;
+          prsp_due.delete(i);
+          prsp_rsp.delete(i);
+          prsp_line.delete(i);
           break;
         end
       end
@@ -612,45 +790,54 @@ module tb_copier;
   // ---------------------------------------------------------------------------
   // DRAM model
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    int     due;
-    int     beat;
-    mem_a_t a;
-  } dread_t;
-
-  dread_t dr_q              [$];
-  int     pick;
-  int     dram_line_reads;
-  int     dram_sector_beats;
+  int                        dr_due            [$];
+  int                        dr_beat           [$];
+  logic [$bits(mem_a_t)-1:0] dr_a              [$];
+  int                        pick;
+  int                        dram_sector_beats;
+  int                        read_wait_max;
+  int                        skip_errs;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dram_ar_ready <= 1'b0;
       dram_r_valid  <= 1'b0;
-      dr_q.delete();
+      dr_due.delete();
+      dr_beat.delete();
+      dr_a.delete();
     end else begin
       if (dram_ar_valid && dram_ar_ready) begin
-        dread_t d;
         int due;
+        int t;
+        int li;
+        int wait_cycles;
         due = cyc + rnd_range(dram_lat_min, dram_lat_max) - 1;
-        if (!dram_ooo && dr_q.size() > 0 && dr_q[$].due > due) due = dr_q[$].due;
-        d.due  = due;
-        d.beat = 0;
-        d.a    = dram_ar;
+        if (!dram_ooo && dr_due.size() > 0 && dr_due[dr_due.size()-1] > due)
+          due = dr_due[dr_due.size()-1];
         if (dram_ar.id[5:4] != 2'b10) fail($sformatf("DRAM read with IID %h", dram_ar.id));
         if (int'(dram_ar.addr[11:4]) + int'(dram_ar.len) > 255) fail("DRAM read crosses 4 KB");
         if (dram_ar.id[3]) begin
-          int t;
-          t = dram_ar.id[2:0];
-          dram_line_reads++;
+          t  = int'(dram_ar.id[2:0]);
+          li = line_index(dram_ar.addr[35:6]);
           if (dram_ar.len != 3 || dram_ar.addr[5:0] != 0) fail("line read is not one line");
           if (!cl_open[t] || !granted_now(t) || cl_line[t] != dram_ar.addr[35:6]) begin
             fail($sformatf("line %h read without a granted claim", dram_ar.addr[35:6]));
+          end else begin
+            // Without backpressure the read leaves two cycles after the
+            // grant, later only behind reads of other lines
+            wait_cycles = cyc - cl_grant_seen[t] - (dram_line_reads - cl_reads_at_grant[t]);
+            if (wait_cycles > read_wait_max) read_wait_max = wait_cycles;
+            if (ready_pct >= 100 && wait_cycles > 2)
+              fail($sformatf("line %h read %0d cycles after its grant", cl_line[t], wait_cycles));
           end
-          if (!alloc_ptr.exists(dram_ar.addr[35:6])) fail("line read without an allocation");
+          if (cl_read[t]) fail($sformatf("second line read under tag %0d", t));
+          if (li >= 0) line_read[li] = 1;
           cl_read[t] = 1;
+          dram_line_reads++;
         end
-        dr_q.push_back(d);
+        dr_due.push_back(due);
+        dr_beat.push_back(0);
+        dr_a.push_back(dram_ar);
       end
       dram_ar_ready <= coin();
 
@@ -659,15 +846,21 @@ module tb_copier;
       dram_r_valid  <= 1'b0;
       pick = -1;
       if (ready_pct >= 100 && !dram_ooo) begin
-        if (dr_q.size() > 0 && dr_q[0].due <= cyc) pick = 0;
+        if (dr_due.size() > 0 && dr_due[0] <= cyc) pick = 0;
       end else if (dram_ooo || rnd_range(0, 9) != 0) begin
         int eligible[$];
+        bit older_same_id;
+        mem_a_t ai;
+        mem_a_t ak;
         eligible.delete();
-        for (int i = 0; i < dr_q.size(); i++) begin
-          bit older_same_id;
+        for (int i = 0; i < dr_due.size(); i++) begin
           older_same_id = 0;
-          for (int k = 0; k < i; k++) if (dr_q[k].a.id == dr_q[i].a.id) older_same_id = 1;
-          if (dr_q[i].due <= cyc && !older_same_id) eligible.push_back(i);
+          ai = dr_a[i];
+          for (int k = 0; k < i; k++) begin
+            ak = dr_a[k];
+            if (ak.id == ai.id) older_same_id = 1;
+          end
+          if (dr_due[i] <= cyc && !older_same_id) eligible.push_back(i);
         end
         if (eligible.size() > 0) pick = eligible[rnd_range(0, eligible.size()-1)];
       end
@@ -675,8 +868,10 @@ module tb_copier;
         mem_a_t a;
         logic [31:0] beat_addr;
         int beat;
-        a = dr_q[pick].a;
-        beat = dr_q[pick].beat;
+        int t;
+        int li;
+        a = dr_a[pick];
+        beat = dr_beat[pick];
         beat_addr = a.addr[35:4] + 32'(beat);
         dram_r_valid <= 1'b1;
         dram_r.id <= a.id;
@@ -684,16 +879,31 @@ module tb_copier;
         dram_r.resp <= AXI_OKAY;
         dram_r.last <= (beat == int'(a.len));
         if (a.id[3]) begin
-          cl_beats[a.id[2:0]]++;
-          if (line_err_at >= 0 && dram_line_reads > line_err_at && beat == 1) begin
+          t  = int'(a.id[2:0]);
+          li = line_index(a.addr[35:6]);
+          cl_beats[t]++;
+          if (cl_beats[t] == 4) begin
+            cl_data_at[t] = cyc;
+            cl_drops_at_data[t] = drops_total;
+          end
+          if (beat == 1 && li >= 0 && forwarded[li] && skip_err) begin
+            dram_r.resp <= AXI_SLVERR;
+            skip_errs++;
+          end else if (line_err_at >= 0 && dram_line_reads > line_err_at && beat == 1 &&
+                       li >= 0 && !forwarded[li]) begin
             dram_r.resp <= AXI_SLVERR;
             line_err_at = -1;
           end
         end else begin
           dram_sector_beats++;
         end
-        if (beat == int'(a.len)) dr_q.delete(pick);
-        else dr_q[pick].beat = beat + 1;
+        if (beat == int'(a.len)) begin
+          dr_due.delete(pick);
+          dr_beat.delete(pick);
+          dr_a.delete(pick);
+        end else begin
+          dr_beat[pick] = beat + 1;
+        end
       end
     end
   end
@@ -701,19 +911,29 @@ module tb_copier;
   // ---------------------------------------------------------------------------
   // MRAM model
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    int     due;
-    mem_b_t b;
-  } mb_t;
+  // Every write must land on the pool line or tag of a pointer that the
+  // walker model allocated, so a discarded buffer cannot reach MRAM unseen.
+  logic [$bits(mem_a_t)-1:0] mw_q       [$];
+  int                        mb_due     [$];
+  logic [$bits(mem_b_t)-1:0] mb_b       [$];
+  int                        mw_beat;
+  int                        mram_aws;
+  int                        mram_b_ok;
+  int                        first_b_cyc;
+  int                        last_b_cyc;
 
-  mem_a_t mw_q             [$];
-  mb_t    mb_q             [$];
-  int     mw_beat;
-  int     mram_aws;
-  int     mram_b_ok;
-  bit     mram_err_pending;
-  int     first_b_cyc;
-  int     last_b_cyc;
+  task automatic mram_store(input logic [31:0] beat_addr, input logic [127:0] data);
+    logic [31:0] off;
+    if (beat_addr >= POOL_BEAT0 && beat_addr - POOL_BEAT0 < MAX_PTR * 4) begin
+      off = beat_addr - POOL_BEAT0;
+      pool_mem[off] = data;
+      pool_set[off] = 1;
+    end else if (beat_addr >= TAG_BEAT0 && beat_addr - TAG_BEAT0 < MAX_PTR) begin
+      off = beat_addr - TAG_BEAT0;
+      tag_mem[off] = data;
+      tag_set[off] = 1;
+    end
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -721,12 +941,27 @@ module tb_copier;
       mram_w_ready  <= 1'b0;
       mram_b_valid  <= 1'b0;
       mw_q.delete();
-      mb_q.delete();
+      mb_due.delete();
+      mb_b.delete();
       mw_beat = 0;
     end else begin
       if (mram_aw_valid && mram_aw_ready) begin
+        logic [31:0] beat_addr;
+        logic [31:0] p;
+        beat_addr = mram_aw.addr[35:4];
         if (mram_aw.addr[35:30] != 0) fail("MRAM address above 30 bits");
         if (int'(mram_aw.addr[11:4]) + int'(mram_aw.len) > 255) fail("MRAM write crosses 4 KB");
+        if (beat_addr >= POOL_BEAT0 && beat_addr - POOL_BEAT0 < MAX_PTR * 4) begin
+          p = (beat_addr - POOL_BEAT0) >> 2;
+          if (beat_addr[1:0] != 0 || mram_aw.len != 3) fail("pool write is not one line");
+        end else if (beat_addr >= TAG_BEAT0 && beat_addr - TAG_BEAT0 < MAX_PTR) begin
+          p = beat_addr - TAG_BEAT0;
+          if (mram_aw.len != 0) fail("tag write is not one beat");
+        end else begin
+          p = 0;
+          fail($sformatf("MRAM write at %h outside the pool lines and tags", mram_aw.addr));
+        end
+        if (!ptr_alloc[p]) fail($sformatf("MRAM write for pool line %h never allocated", p));
         mw_q.push_back(mram_aw);
         mram_aws++;
       end
@@ -735,21 +970,23 @@ module tb_copier;
           fail("MRAM W beat before its AW");
         end else begin
           mem_a_t a;
+          mem_b_t b;
           a = mw_q[0];
           if (mram_w.strb != '1) fail("MRAM W with partial strobes");
-          mram[a.addr[35:4]+32'(mw_beat)] = mram_w.data;
+          mram_store(a.addr[35:4] + 32'(mw_beat), mram_w.data);
           if (mram_w.last != (mw_beat == int'(a.len))) fail("MRAM W last in the wrong place");
           if (mw_beat == int'(a.len)) begin
-            mb_t b;
-            b.due = cyc + rnd_range(mram_lat_min, mram_lat_max) - 1;
-            if (mb_q.size() > 0 && mb_q[$].due > b.due) b.due = mb_q[$].due;
-            b.b.id   = a.id;
-            b.b.resp = AXI_OKAY;
+            int due;
+            due = cyc + rnd_range(mram_lat_min, mram_lat_max) - 1;
+            if (mb_due.size() > 0 && mb_due[mb_due.size()-1] > due) due = mb_due[mb_due.size()-1];
+            b.id   = a.id;
+            b.resp = AXI_OKAY;
             if (mram_err_at >= 0 && mram_aws > mram_err_at) begin
-              b.b.resp = AXI_SLVERR;
+              b.resp = AXI_SLVERR;
               mram_err_at = -1;
             end
-            mb_q.push_back(b);
+            mb_due.push_back(due);
+            mb_b.push_back(b);
             mw_beat = 0;
             void'(mw_q.pop_front());
           end else begin
@@ -763,13 +1000,16 @@ module tb_copier;
       mram_w_ready  <= coin() && (mw_q.size() > 0);
 
       mram_b_valid  <= 1'b0;
-      if (mb_q.size() > 0 && mb_q[0].due <= cyc) begin
+      if (mb_due.size() > 0 && mb_due[0] <= cyc) begin
+        mem_b_t b;
+        b = mb_b[0];
         mram_b_valid <= 1'b1;
-        mram_b <= mb_q[0].b;
-        if (mb_q[0].b.resp == AXI_OKAY) mram_b_ok++;
+        mram_b <= b;
+        if (b.resp == AXI_OKAY) mram_b_ok++;
         if (first_b_cyc < 0) first_b_cyc = cyc;
         last_b_cyc = cyc;
-        void'(mb_q.pop_front());
+        void'(mb_due.pop_front());
+        void'(mb_b.pop_front());
       end
     end
   end
@@ -777,9 +1017,11 @@ module tb_copier;
   // ---------------------------------------------------------------------------
   // Fold and return sinks
   // ---------------------------------------------------------------------------
-  int           fold_seen     [logic [28:0]];
+  // Folds are kept by page position and sector, with bit 2 marking a repeat
+  int           fold_seen     [MAX_PAGES*32];
+  int           fold_keys;
   int           folds;
-  mptr_t        rets          [$];
+  mptr_t        rets          [           $];
   int           copied;
   logic  [28:0] last_fold;
   bit           fold_order_on;
@@ -791,10 +1033,22 @@ module tb_copier;
     end else begin
       if (fold_valid && fold_ready) begin
         logic [28:0] key;
+        int pi;
+        int k;
         key = {fold.page, fold.sector};
+        pi  = page_index(fold.page);
         if (fold.mask == '0) fail("fold with an empty mask");
-        if (fold_seen.exists(key)) fold_seen[key] = fold_seen[key] | int'(fold.mask) | 4;
-        else fold_seen[key] = int'(fold.mask);
+        if (pi < 0) begin
+          fail($sformatf("fold of page %h outside the regions", fold.page));
+        end else begin
+          k = pi * 32 + int'(fold.sector);
+          if (fold_seen[k] != 0) begin
+            fold_seen[k] = fold_seen[k] | int'(fold.mask) | 4;
+          end else begin
+            fold_seen[k] = int'(fold.mask);
+            fold_keys++;
+          end
+        end
         if (fold_order_on && folds > 0 && key <= last_fold)
           fail($sformatf("fold %h out of order", key));
         last_fold = key;
@@ -813,11 +1067,11 @@ module tb_copier;
   // Open claims are summed over the cycles in which a line to copy waits at
   // the claim stage, and each claim's time from acceptance to drop is kept.
   bit     job_on;
-  longint wait_cycles;
+  longint wait_cycles_sum;
   longint wait_open_sum;
   longint hold_sum;
   int     holds;
-  int     claimed_at    [CLAIM_ENTRIES];
+  int     claimed_at       [CLAIM_ENTRIES];
 
   always @(posedge clk) begin
     if (rst_n && job_on) begin
@@ -825,7 +1079,7 @@ module tb_copier;
       open_now = 0;
       for (int t = 0; t < CLAIM_ENTRIES; t++) open_now += int'(cl_open[t]);
       if (dut.cand_valid) begin
-        wait_cycles++;
+        wait_cycles_sum++;
         wait_open_sum += longint'(open_now);
       end
       if (claim_valid && claim_ready) claimed_at[claim_tag] = cyc;
@@ -841,26 +1095,40 @@ module tb_copier;
   // ---------------------------------------------------------------------------
   int job_cycles;
   bit bad_trie;
+  int halt_at;
 
   task automatic clear_job_state();
-    claim_count.delete();
-    alloc_ptr.delete();
-    alloc_line.delete();
-    fold_seen.delete();
+    for (int i = 0; i < MAX_LINES; i++) begin
+      claim_count[i]  = 0;
+      line_granted[i] = 0;
+      line_read[i]    = 0;
+      line_pclaims[i] = 0;
+      alloc_ptr[i]    = '0;
+    end
+    for (int i = 0; i < MAX_PTR; i++) ptr_alloc[i] = 0;
+    for (int i = 0; i < MAX_PAGES * 32; i++) fold_seen[i] = 0;
+    alloc_lines.delete();
     rets.delete();
-    mram.delete();
+    mram_clear();
     any_claim = 0;
     allocs = 0;
+    skips = 0;
+    fold_keys = 0;
     folds = 0;
     copied = 0;
     mram_aws = 0;
     mram_b_ok = 0;
     dram_line_reads = 0;
     dram_sector_beats = 0;
+    skip_errs = 0;
+    drops_total = 0;
+    drop_wait_max = 0;
+    read_wait_max = 0;
+    stop_cyc = -1;
     first_b_cyc = -1;
     last_b_cyc = -1;
     next_ptr = 24'h00_0101;
-    wait_cycles = 0;
+    wait_cycles_sum = 0;
     wait_open_sum = 0;
     hold_sum = 0;
     holds = 0;
@@ -890,69 +1158,67 @@ module tb_copier;
       if (abort_at >= 0 && !aborted && cyc - start_cyc >= abort_at) begin
         abort   = 1'b1;
         aborted = 1;
+        if (stop_cyc < 0) stop_cyc = cyc;
       end else begin
         abort = 1'b0;
+      end
+      if (halt_at >= 0 && cyc - start_cyc >= halt_at) begin
+        halt = 1'b1;
+        if (stop_cyc < 0) stop_cyc = cyc;
       end
       @(negedge clk);
     end
     abort = 1'b0;
+    halt = 1'b0;
     job_on = 0;
     status = job_status;
     job_cycles = cyc - start_cyc;
     repeat (3) @(negedge clk);
     if (!idle) fail("copier not idle after its job");
     for (int t = 0; t < CLAIM_ENTRIES; t++) if (cl_open[t]) fail($sformatf("tag %0d left open", t));
-    if (prsp_q.size() != 0) fail("walker answers left after the job");
-    if (dr_q.size() != 0 || mb_q.size() != 0 || mw_q.size() != 0)
+    if (prsp_due.size() != 0) fail("walker answers left after the job");
+    if (dr_due.size() != 0 || mb_due.size() != 0 || mw_q.size() != 0)
       fail("memory traffic after the job");
   endtask
 
   // Every pool line written holds the DRAM line and a correct tag
   task automatic check_pool(input bit complete);
-    foreach (alloc_ptr[line]) begin
-      mptr_t p;
-      logic [511:0] data;
-      logic [511:0] got;
-      logic [127:0] tag;
-      logic [127:0] want;
-      logic [31:0] base;
-      p = alloc_ptr[line];
-      base = {2'b00, POOL_BASE} >> 4;
-      base = base + {p, 2'b00};
-      if (!mram.exists(base)) begin
+    int li;
+    mptr_t p;
+    line_t line;
+    logic [511:0] data;
+    logic [511:0] got;
+    logic [127:0] want;
+    for (int i = 0; i < alloc_lines.size(); i++) begin
+      li = alloc_lines[i];
+      p = alloc_ptr[li];
+      line = line_at(li);
+      if (!pool_set[int'(p)*4]) begin
         if (complete) fail($sformatf("line %h not written to pool line %h", line, p));
         continue;
       end
       data = dram_line(line);
-      for (int b = 0; b < 4; b++) got[128*b+:128] = mram.exists(base + b) ? mram[base+b] : 'x;
+      for (int b = 0; b < 4; b++)
+      got[128*b+:128] = pool_set[int'(p)*4+b] ? pool_mem[int'(p)*4+b] : 'x;
       if (got !== data) fail($sformatf("pool line %h holds wrong data for line %h", p, line));
       want = '0;
       want[29:0] = line;
       want[55:32] = p;
       want[127:96] = crc_tag(data, want);
-      base = ({2'b00, TAG_BASE} >> 4) + 32'(p);
-      if (!mram.exists(base)) fail($sformatf("tag of pool line %h missing", p));
-      else if (mram[base] !== want)
-        fail($sformatf("tag of pool line %h is %h, want %h", p, mram[base], want));
+      if (!tag_set[p]) fail($sformatf("tag of pool line %h missing", p));
+      else if (tag_mem[p] !== want)
+        fail($sformatf("tag of pool line %h is %h, want %h", p, tag_mem[p], want));
     end
   endtask
 
   task automatic check_copy_full();
     int expect_lines;
     expect_lines = 0;
-    foreach (trie_ent[line]) begin
-      bit to_copy;
-      to_copy = trie_ent[line].valid && (trie_ent[line].ptr == '0);
-      if (to_copy) begin
-        if (!claim_count.exists(line)) fail($sformatf("line %h never claimed", line));
-        else if (claim_count[line] != 1)
-          fail($sformatf("line %h claimed %0d times", line, claim_count[line]));
-        if (!forwarded.exists(line)) expect_lines++;
-      end
-    end
-    foreach (claim_count[line]) begin
-      if (!trie_ent.exists(line) || !trie_ent[line].valid || trie_ent[line].ptr != '0) begin
-        fail($sformatf("line %h claimed but has no entry to copy", line));
+    for (int i = 0; i < region_pages * 64; i++) begin
+      if (ent_has[i] && ent_valid[i] && ent_ptr[i] == '0) begin
+        if (claim_count[i] != 1)
+          fail($sformatf("line %h claimed %0d times, want once", line_at(i), claim_count[i]));
+        if (!forwarded[i]) expect_lines++;
       end
     end
     if (allocs != expect_lines) fail($sformatf("%0d allocations, want %0d", allocs, expect_lines));
@@ -963,58 +1229,59 @@ module tb_copier;
 
   task automatic check_folds();
     int want;
+    int mask;
+    int base;
+    int key;
     want = 0;
-    foreach (trie_ent[line]) begin
-      logic [28:0] key;
-      int mask;
-      key = {line[29:6], line[5:1]};
-      if (!trie_ent[line].valid) continue;
+    for (int i = 0; i < region_pages * 64; i++) begin
+      if (!ent_has[i] || !ent_valid[i]) continue;
+      base = i - (i % 2);
       mask = 0;
-      for (int b = 0; b < 2; b++) begin
-        line_t l;
-        l = {line[29:1], 1'(b)};
-        if (trie_ent.exists(l) && trie_ent[l].valid) mask |= (1 << b);
-      end
-      if (line[0] && (mask & 1)) continue;
+      if (ent_has[base] && ent_valid[base]) mask |= 1;
+      if (ent_has[base+1] && ent_valid[base+1]) mask |= 2;
+      if ((i % 2 == 1) && (mask & 1)) continue;
       want++;
-      if (!fold_seen.exists(key)) fail($sformatf("no fold for sector %h", key));
+      key = (i / 64) * 32 + (i % 64) / 2;
+      if (fold_seen[key] == 0) fail($sformatf("no fold for sector %h", {line_at(i)} >> 1));
       else if (fold_seen[key] != mask)
-        fail($sformatf("fold of sector %h mask %0d, want %0d", key, fold_seen[key], mask));
+        fail($sformatf("fold of sector %h mask %0d, want %0d", {line_at(i)} >> 1, fold_seen[key],
+                       mask));
     end
-    if (fold_seen.num() != want)
-      fail($sformatf("%0d sectors folded, want %0d", fold_seen.num(), want));
+    if (fold_keys != want) fail($sformatf("%0d sectors folded, want %0d", fold_keys, want));
   endtask
 
+  bit ret_want[PRESET_SPAN];
+
   task automatic check_rets();
-    int want[mptr_t];
-    foreach (trie_ent[line]) if (trie_ent[line].ptr != '0) want[trie_ent[line].ptr] = 1;
-    if (rets.size() != want.num())
-      fail($sformatf("%0d returns, want %0d", rets.size(), want.num()));
-    foreach (rets[i]) begin
-      if (!want.exists(rets[i])) fail($sformatf("return of pointer %h not in the trie", rets[i]));
-      else want.delete(rets[i]);
+    int want;
+    int off;
+    want = 0;
+    for (int i = 0; i < PRESET_SPAN; i++) ret_want[i] = 0;
+    for (int i = 0; i < region_pages * 64; i++) begin
+      if (ent_has[i] && ent_ptr[i] != '0) begin
+        ret_want[int'(ent_ptr[i]-PRESET_BASE)] = 1;
+        want++;
+      end
+    end
+    if (rets.size() != want) fail($sformatf("%0d returns, want %0d", rets.size(), want));
+    for (int i = 0; i < rets.size(); i++) begin
+      off = int'(rets[i] - PRESET_BASE);
+      if (rets[i] < PRESET_BASE || off >= PRESET_SPAN || !ret_want[off])
+        fail($sformatf("return of pointer %h not in the trie", rets[i]));
+      else ret_want[off] = 0;
     end
   endtask
 
   task automatic check_capture(input bit exact);
-    int want;
-    want = 0;
-    for (int r = 0; r < NUM_REGIONS; r++) begin
-      for (int p = 0; p < int'(cfg.region[r].pages); p++) begin
-        for (int s = 0; s < 32; s++) begin
-          logic [28:0] key;
-          key = {cfg.region[r].base + 24'(p), 5'(s)};
-          want++;
-          if (!fold_seen.exists(key) || (fold_seen[key] & 3) != 3) begin
-            fail($sformatf("capture missed sector %h", key));
-          end else if (exact && fold_seen[key] != 3) begin
-            fail($sformatf("sector %h captured twice", key));
-          end
-        end
+    for (int i = 0; i < region_pages * 32; i++) begin
+      if ((fold_seen[i] & 3) != 3) begin
+        fail($sformatf("capture missed sector %h", {page_at[i/32], 5'(i % 32)}));
+      end else if (exact && fold_seen[i] != 3) begin
+        fail($sformatf("sector %h captured twice", {page_at[i/32], 5'(i % 32)}));
       end
     end
-    if (exact && fold_seen.num() != want)
-      fail($sformatf("%0d sectors folded, want %0d", fold_seen.num(), want));
+    if (exact && fold_keys != region_pages * 32)
+      fail($sformatf("%0d sectors folded, want %0d", fold_keys, region_pages * 32));
   endtask
 
   task automatic expect_status(input copy_stat_e got, input copy_stat_e want, input string what);
@@ -1024,12 +1291,23 @@ module tb_copier;
   // Flip one bit of a sector the walk will reach
   task automatic corrupt(input int slot, input bit in_leaf);
     page_t pg;
+    logic [31:0] beat_addr;
     pg = trie_pages[rnd_range(trie_pages.size()/3, trie_pages.size()-1)];
-    if (in_leaf) begin
-      dram[leaf_beat(slot, leaf_num[pg], rnd_range(0, 31))] ^= 128'(1) << rnd_range(0, 127);
-    end else begin
-      dram[int_beat(slot, l2_num[pg[23:8]], pg[7:0]/4)] ^= 128'(1) << rnd_range(0, 127);
-    end
+    if (in_leaf) beat_addr = leaf_beat(slot, leaf_num[page_index(pg)], rnd_range(0, 31));
+    else beat_addr = int_beat(slot, l2_num[pg[23:8]], int'(pg[7:0]) / 4);
+    dram_write(beat_addr, dram_read(beat_addr) ^ (128'(1) << rnd_range(0, 127)));
+  endtask
+
+  task automatic report_rate(input string name);
+    real rate;
+    real hold_avg;
+    rate = real'(job_cycles) / real'(allocs);
+    hold_avg = real'(hold_sum) / real'(holds);
+    $display("rate: %s %0.2f cycles per line, %0.1f cycles claim hold", name, rate, hold_avg);
+    $display(
+        "%s run: %0d lines, %0d cycles, grant delay %0d to %0d, walker latency %0d to %0d, DRAM latency %0d to %0d, read wait %0d, drop wait %0d",
+        name, allocs, job_cycles, grant_min, grant_max, walker_min, walker_max, dram_lat_min,
+        dram_lat_max, read_wait_max, drop_wait_max);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1038,20 +1316,26 @@ module tb_copier;
   initial begin
     copy_stat_e st;
     int seed;
-    int valid_lines;
     int line_pct;
     real rate;
+    real open_avg;
+    real hold_avg;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    quick = $test$plusargs("quick");
     rng_state = 32'h1234_5677 ^ (32'(seed) * 32'h9E37_79B9);
     if (rng_state == 0) rng_state = 1;
     errors = 0;
     bad_trie = 0;
+    halt_at = -1;
     cyc = 0;
     rst_n = 1'b0;
     job_valid = 1'b0;
     job = '0;
     abort = 1'b0;
+    halt = 1'b0;
+    job_on = 0;
+    for (int i = 0; i < SLOT_BEATS; i++) slot_set[i] = 0;
     set_cfg();
     knobs_random();
 
@@ -1070,17 +1354,17 @@ module tb_copier;
     // Copy with random latencies and backpressure
     build_trie(0, 35, 30, 10, 15);
     $display("trie: %0d pages, %0d entries, int_count %0d, leaf_count %0d", trie_pages.size(),
-             trie_ent.num(), int_count, leaf_count);
+             ent_total, int_count, leaf_count);
     run_job(JOB_COPY, 0, -1, st);
     expect_status(st, COPY_OK, "copy");
     check_copy_full();
-    $display("copy: %0d lines in %0d cycles", allocs, job_cycles);
+    $display("copy: %0d lines in %0d cycles, %0d skipped", allocs, job_cycles, skips);
 
     // Fold and fold-free of the same trie
     run_job(JOB_FOLD, 0, -1, st);
     expect_status(st, COPY_OK, "fold");
     check_folds();
-    if (rets.size() != 0 || claim_count.num() != 0) fail("fold made returns or claims");
+    if (rets.size() != 0 || any_claim) fail("fold made returns or claims");
     run_job(JOB_FOLD_FREE, 0, -1, st);
     expect_status(st, COPY_OK, "fold_free");
     check_folds();
@@ -1098,7 +1382,6 @@ module tb_copier;
     run_job(JOB_COPY, 1, -1, st);
     expect_status(st, COPY_EXHAUSTED, "exhaustion");
     if (allocs != 20) fail($sformatf("%0d allocations before exhaustion", allocs));
-    foreach (claim_count[line]) if (claim_count[line] != 1) fail("line claimed twice");
     check_pool(0);
     fail_after = -1;
 
@@ -1114,11 +1397,22 @@ module tb_copier;
     if (copied >= allocs) fail("line with an MRAM error counted as copied");
     check_pool(0);
 
-    // Line read error
+    // Line read error on an allocated line
     line_err_at = 5;
     run_job(JOB_COPY, 1, -1, st);
     expect_status(st, COPY_NODE_BAD, "line read error");
+    if (line_err_at >= 0) fail("no line read error given");
     line_err_at = -1;
+
+    // Read errors on lines that a forward took first change nothing
+    build_trie(1, 30, 40, 5, 30);
+    skip_err = 1;
+    run_job(JOB_COPY, 1, -1, st);
+    expect_status(st, COPY_OK, "read errors on skipped lines");
+    check_copy_full();
+    if (skip_errs == 0) fail("no read error given on a skipped line");
+    $display("skip errors: %0d read errors on %0d skipped lines", skip_errs, skips);
+    skip_err = 0;
 
     // Corrupt sectors
     build_trie(2, 30, 20, 10, 0);
@@ -1139,56 +1433,81 @@ module tb_copier;
 
     // Interior count that leaves out the highest child
     build_trie(1, 20, 20, 0, 0);
-    int_count = l1_num.num() + l2_num.num();
+    int_count = l1_keys.size() + l2_keys.size();
     run_job(JOB_FOLD, 1, -1, st);
     expect_status(st, COPY_NODE_BAD, "interior count below a child");
     check_capture(0);
     bad_trie = 0;
 
-    // Throughput with fixed latencies and no backpressure
+    // Throughput with fixed latencies, no backpressure, prompt grants and
+    // prompt walker answers
     knobs_budget();
     line_pct = 85;
     void'($value$plusargs("LINE_PCT=%d", line_pct));
     build_trie(0, 20, line_pct, 0, 0);
-    valid_lines = 0;
-    foreach (trie_ent[line]) if (trie_ent[line].valid) valid_lines++;
     run_job(JOB_COPY, 0, -1, st);
     expect_status(st, COPY_OK, "budget copy");
     check_copy_full();
+    report_rate("prompt");
     rate = real'(job_cycles) / real'(allocs);
-    $display("rate: %0.2f cycles per line, %0.3f lines per cycle", rate, 1.0 / rate);
-    $display("budget run: %0d lines, %0d cycles, %0d leaves, grant delay %0d, walker latency %0d",
-             allocs, job_cycles, leaf_num.num(), grant_min, walker_min);
     if (line_pct >= 50 && rate > 8.0)
       fail($sformatf("copy rate %0.2f cycles per line above 8", rate));
 
-    // Late grants and out-of-order line reads: all eight claims must stay
-    // open while lines wait, so the rate follows the claim hold time
-    knobs_late();
+    // The same with grants 0 to 40 cycles late
+    knobs_budget();
+    grant_min = 0;
+    grant_max = 40;
     build_trie(1, 20, line_pct, 0, 0);
     run_job(JOB_COPY, 1, -1, st);
     expect_status(st, COPY_OK, "late-grant copy");
     check_copy_full();
-    begin
-      real open_avg;
-      real hold_avg;
-      open_avg = real'(wait_open_sum) / real'(wait_cycles);
-      hold_avg = real'(hold_sum) / real'(holds);
-      rate = real'(job_cycles) / real'(allocs);
-      $display(
-          "rate: late grants %0.2f cycles per line, %0.2f claims open while lines wait, %0.1f cycles claim hold, %0.2f hold per 8",
-          rate, open_avg, hold_avg, hold_avg / 8.0);
-      $display(
-          "late run: %0d lines, %0d cycles, grant delay 0 to %0d, DRAM latency %0d to %0d out of order",
-          allocs, job_cycles, grant_max, dram_lat_min, dram_lat_max);
-      if (open_avg < 7.5)
-        fail($sformatf("%0.2f claims open on average while lines wait, want 8", open_avg));
-      if (rate > 1.25 * hold_avg / 8.0 + 1.0)
-        fail(
-            $sformatf(
-            "rate %0.2f cycles per line well above the claim hold bound %0.2f", rate, hold_avg / 8.0
-            ));
-    end
+    report_rate("late grants");
+
+    // Late grants and out-of-order line reads: all eight claims must stay
+    // open while lines wait, so the rate follows the claim hold time
+    knobs_late();
+    build_trie(2, 20, line_pct, 0, 0);
+    run_job(JOB_COPY, 2, -1, st);
+    expect_status(st, COPY_OK, "out-of-order copy");
+    check_copy_full();
+    report_rate("out of order");
+    open_avg = real'(wait_open_sum) / real'(wait_cycles_sum);
+    hold_avg = real'(hold_sum) / real'(holds);
+    rate = real'(job_cycles) / real'(allocs);
+    $display("out of order run: %0.2f claims open while lines wait, %0.2f hold per 8", open_avg,
+             hold_avg / 8.0);
+    if (open_avg < 7.5)
+      fail($sformatf("%0.2f claims open on average while lines wait, want 8", open_avg));
+    if (rate > 1.25 * hold_avg / 8.0 + 1.0)
+      fail($sformatf("rate %0.2f cycles per line well above the claim hold bound %0.2f", rate,
+                     hold_avg / 8.0));
+
+    // Walker answers that lag the line data: claims drop at the data and the
+    // buffers wait for their answers
+    knobs_budget();
+    walker_min = 60;
+    walker_max = 100;
+    build_trie(0, 20, line_pct, 0, 10);
+    run_job(JOB_COPY, 0, -1, st);
+    expect_status(st, COPY_OK, "slow-answer copy");
+    check_copy_full();
+    report_rate("slow answers");
+
+    // Abort and pause with prompt timing: every granted claim is read and
+    // dropped
+    knobs_budget();
+    grant_max = 20;
+    build_trie(1, 20, line_pct, 0, 10);
+    run_job(JOB_COPY, 1, 3000, st);
+    expect_status(st, COPY_ABORTED, "prompt abort");
+    check_pool(0);
+    if (allocs == 0) fail("abort before any line was copied");
+    halt_at = 3000;
+    run_job(JOB_COPY, 1, -1, st);
+    halt_at = -1;
+    check_pool(0);
+    if (allocs == 0) fail("pause before any line was copied");
+    $display("stops: %0d lines allocated before the pause", allocs);
 
     if (errors == 0) $display("PASS seed %0d", seed);
     else $display("FAIL: %0d errors, seed %0d", errors, seed);

@@ -1060,7 +1060,7 @@ contents at that boundary, and it proceeds as follows:
 Every pool line of a committed checkpoint of T(g) holds the contents of its
 line at the boundary into g+1, and no other pool line carries that line in
 that checkpoint. A line written again in g+1 before being copied or
-forwarded is forwarded with its old contents, so the copier never reads a
+forwarded is forwarded with its old contents, so the copier never copies a
 line that has changed since the boundary.
 
 The chain in the newest superblock is the base image followed by up to four

@@ -189,6 +189,7 @@ module fj_copier_line
   // After a stop a granted line is still read if its walker claim has gone
   // out, so that an allocated pointer always gets its data. A line answered
   // with a skip or a failure before its read went out is not read.
+  ent_vec_t  offered;
   ent_vec_t  granted;
   ent_vec_t  rd_need;
   ent_vec_t  no_read;
@@ -206,6 +207,7 @@ module fj_copier_line
   for (genvar e = 0; e < BUF_SLOTS; e++) begin : g_issue
     localparam int unsigned TAG = e / 2;
 
+    assign offered[e] = is_offer[e] && claim_fire && (claim_tag_r == claim_tag_t'(TAG));
     assign granted[e] = is_claim[e] && held[e] && i_claim_granted[TAG];
     assign rd_need[e] = is_live[e] && !ar_sent_r[e] &&
         (pc_sent_r[e] ? !(answer_r[e] && (rsp_r[e] != CLAIM_ALLOC)) : !i_stop);
@@ -474,8 +476,6 @@ module fj_copier_line
   end
 
   for (genvar e = 0; e < BUF_SLOTS; e++) begin : g_ent
-    localparam int unsigned TAG = e / 2;
-
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         state_r[e]   <= ENT_FREE;
@@ -487,8 +487,7 @@ module fj_copier_line
       end else begin
         case (state_r[e])
           ENT_FREE: if (take_vec[e]) state_r[e] <= ENT_OFFER;
-          ENT_OFFER:
-          if (claim_fire && (claim_tag_r == claim_tag_t'(TAG)) && held[e]) state_r[e] <= ENT_CLAIM;
+          ENT_OFFER: if (offered[e]) state_r[e] <= ENT_CLAIM;
           ENT_CLAIM: if (granted[e]) state_r[e] <= ENT_LIVE;
           ENT_LIVE: begin
             if (wr_pick[e]) state_r[e] <= ENT_WRITE;
@@ -542,7 +541,7 @@ module fj_copier_line
 
   // Read only by the assertions
   logic unused_flags;
-  assign unused_flags = ^{done_room, rin_r.last, is_offer, is_write};
+  assign unused_flags = ^{done_room, rin_r.last, is_write};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -13,9 +13,9 @@ Memory Master Port
 port uses ``ADDR_W`` = 36 and the MRAM port ``ADDR_W`` = 30. Every request
 belongs to the write path or to the background. AW and AR serve the write
 path first, round robin among its clients, and background requests take what
-is left within the limits of section 3. The master ID is ``{client, iid}``, with the
-client index in the top ``SRC_W`` (2) bits and the client's own 6-bit ID
-below, so ``M_ID_W`` is 8. Every burst is INCR with 16-byte beats
+is left within the limits of section 3. The master ID is ``{client, iid}``,
+with the client index in the top ``SRC_W`` (2) bits and the client's own
+6-bit ID below, so ``M_ID_W`` is 8. Every burst is INCR with 16-byte beats
 (``AWSIZE`` = ``ARSIZE`` = 3'd4).
 
 The client on each master channel is chosen one cycle ahead and held in a
@@ -185,18 +185,21 @@ the following all hold:
 * ``i_bg_aw_hold`` is low, and was low in the cycle before (``bg_hold_r``).
 
 Background bursts can therefore follow each other every two cycles while
-the L2 is quiet, and the data of each leaves in the two cycles after its AW
-when the client sends it without a gap. Once selected, a background AW is
-presented in the next cycle only if ``i_bg_aw_hold`` is still low. This gate is the one combinational path from ``i_bg_aw_hold`` to
-``o_m_awvalid``. An AW that has been shown stays until taken, as AXI4
-requires. Under a saturated write channel, background writes therefore wait.
+the L2 is quiet. Once selected, a background AW is presented in the next
+cycle only if ``i_bg_aw_hold`` is still low. This gate is the one
+combinational path from ``i_bg_aw_hold`` to ``o_m_awvalid``. An AW that has
+been shown stays until taken, as AXI4 requires. Under a saturated write
+channel, background writes therefore wait.
 
 On the DRAM port the hold is the OR of the slave AW valid and the DRAM AW and
-W valids of the interceptor. An L2 AW taken at the slave in cycle *t* sends
+W valids of the interceptor, and the only background writer is the slot
+formatter of the trie walker. An L2 AW taken at the slave in cycle *t* sends
 its DRAM AW and first W beat in cycle *t* + 2 at the earliest. A background
 AW presented in cycle *t* saw the hold low in *t*, *t* - 1 and *t* - 2, so no
-L2 AW was taken at the slave before *t* + 1 and the two background beats leave ahead of
-the first L2 beat when the client sends them without a gap.
+L2 write is on its way to DRAM and the next L2 AW is taken at the slave in
+*t* + 1 at the earliest. Its first DRAM W beat then comes in *t* + 3, after
+the two background beats of *t* + 1 and *t* + 2, provided the client sends
+them without a gap.
 
 4 Region Guard
 ==============

@@ -144,6 +144,7 @@ module tb_trie;
   logic       aw_valid;
   logic       aw_ready;
   mem_a_t     aw;
+  logic       aw_bg;
   logic       w_valid;
   logic       w_ready;
   mem_w_t     w;
@@ -214,6 +215,8 @@ module tb_trie;
       .o_dram_aw_valid   (aw_valid),
       .i_dram_aw_ready   (aw_ready),
       .o_dram_aw         (aw),
+      .o_dram_aw_bg      (aw_bg),
+      .i_dram_bg_hold    (1'b0),
       .o_dram_w_valid    (w_valid),
       .i_dram_w_ready    (w_ready),
       .o_dram_w          (w),
@@ -363,6 +366,7 @@ module tb_trie;
       // Address write
       if (aw_valid && aw_ready) begin
         addr = longint'(aw.addr);
+        if (aw_bg != (aw.id[IID_W-1:IID_W-2] == fj_trie_pkg::IID_FMT)) fail("formatter AW class wrong");
         if (!in_meta(
                 addr
             ) || addr[3:0] != 0 || aw.len > 15 ||

@@ -146,10 +146,12 @@ line, made no one-copy check or made no pool account. Its checks are listed belo
    * - Superblock
      - CRC, magic and version decide validity, and the higher valid
        sequence number is current. A valid superblock must also have zero
-       reserved bits, the programmed regions, at most five entries, valid
-       bits below the chain length only, second-level entries with equal
-       first and last generation, node counts within the slot, and entry 0
-       full whenever the base image is not valid
+       reserved bits, the programmed regions, valid bits below the chain
+       length only, node counts within the slot, and entry 0 full whenever
+       the base image is not valid. The chain follows 10.13: hours, minutes
+       and seconds in that order, at most two of each level, generations
+       rising from entry to entry, equal first and last generation for a
+       second, and merge counts that agree with the minute and hour entries
    * - Arena
      - Every node from the root to the counts has a good header CRC, node
        number and generation and good sector CRCs. The walk from the root
@@ -518,8 +520,8 @@ source 3 with ID bit 5 set to a protected line.
      - One error response given, a trie hit, no new record and no skipped
        record position, ``STATUS.ABORTED`` low, ``RETAINED`` as modelled,
        no ``REDO_ABORT`` or ``TRIE_LOST``, no interrupt but
-       ``REDO_COMMIT``, the generation committed. ``UNDO_AXI_ERR`` is
-       printed when logged
+       ``REDO_COMMIT``, the generation committed, one ``UNDO_AXI_ERR``
+       with detail 2 and the address of the line read
    * - redo_rollback_claims
      - Copier on a T(g) of 512 lines with copier line reads at 400 cycles,
        L2 writes to lines whose claim reads are open, then a depth-1

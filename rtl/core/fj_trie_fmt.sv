@@ -37,7 +37,6 @@ module fj_trie_fmt
   localparam int unsigned PAGE_BURSTS_LOG2 = $clog2(4096 / (BURST_BEATS * 16));
   localparam int unsigned MAX_OPEN = 16;
   localparam int unsigned OPEN_W = $clog2(MAX_OPEN + 1);
-  localparam logic [1:0] MAX_OWED = 2'd1;
 
   typedef enum logic [1:0] {
     F_IDLE,
@@ -78,9 +77,11 @@ module fj_trie_fmt
   // Slot sequencing
   // ---------------------------------------------------------------------------
   // Bursts are short, so that the DRAM port can fit each one between L2
-  // writes. The next AW is raised only once the data of the last burst has
-  // gone, which leaves the write channel of the trie free for a write-back
-  // between bursts.
+  // writes. While write-backs are in flight the next AW is raised only once
+  // the data of the last burst has gone, which leaves the write channel of
+  // the trie free for a write-back between bursts. Otherwise it is raised
+  // with the data of one burst still owed, so that bursts follow each other
+  // every two cycles.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= F_IDLE;
@@ -120,7 +121,8 @@ module fj_trie_fmt
       aw_up_r <= 1'b0;
     end else if (aw_take) begin
       aw_up_r <= 1'b0;
-    end else if (state_r == F_RUN && bursts_left_r != '0 && !i_hold && (owed_r < MAX_OWED) &&
+    end else if (state_r == F_RUN && bursts_left_r != '0 && !i_hold &&
+                 (owed_r == '0 || (owed_r == 2'd1 && i_wb_idle)) &&
                  (open_r < OPEN_W'(MAX_OPEN)) && burst_q_ready) begin
       aw_up_r <= 1'b1;
     end

@@ -351,10 +351,12 @@ one between L2 writes, and ``o_dram_aw_bg`` marks the AW of the trie as the
 formatter's. The formatter starts only when no write-back is outstanding. It
 raises no burst while a fill or a write-back is waiting or while
 ``i_dram_bg_hold`` reports an L2 write on its way to DRAM, because a raised
-AW keeps the write channel of the trie until the port takes it. It raises
-the next AW only once the data of the last burst has gone, so that a
-write-back can take the channel between bursts, and keeps up to 16 bursts
-open.
+AW keeps the write channel of the trie until the port takes it. While
+write-backs are in flight it raises the next AW only once the data of the
+last burst has gone, so that a write-back can take the channel between
+bursts. Otherwise it raises the next AW with the data of one burst still
+owed, so that bursts can follow each other every two cycles. Up to 16 bursts
+are open.
 
 5 Node Cache
 ============

@@ -314,6 +314,13 @@ differ from the released sources, and section 6 names those cases.
      - -16.233
      - -16,789.656
      - 3,259
+   * - ``fj_regs``, second change
+     - ``make pnr-fj_regs``
+     - Timing repair
+     - 53,461
+     - -2.353
+     - -1,077.896
+     - 1,489
    * - ``fj_recov``
      - ``make pnr-fj_recov``
      - Timing repair
@@ -403,11 +410,11 @@ The worst path of each failing unit is given below.
      - Macro access of 6.68 ns, SECDED syndrome, tag compare and hit, then
        the output budget of 3.125 ns
    * - ``fj_regs``
-     - ``i_apb_paddr[3]``
-     - ``u_log.q_slot_r[0][71]``
-     - -21.66
-     - APB address decode into the enable of the error-log queue, 49
-       cells, 21 of them buffers, before timing repair
+     - ``u_log.u_ram`` macro, ``A_DOUT``
+     - ``u_log.u_ram.wb_word_r[111]``
+     - -2.35
+     - Macro access, the SECDED decoder and encoder of the scrubber in
+       ``fj_ram_sp``, then its write-back register
    * - ``fj_apply``
      - ``u_copy.u_line_ram`` macro output
      - ``u_copy.o_lost_line``
@@ -582,13 +589,60 @@ new queue room. It reached -16.23 ns before repair (3,259 endpoints), the
 worst paths running from ``u_log.q_count_r`` (799 endpoints) and from the
 registered event valids (709 endpoints) through the rank of each event into
 ``u_log.q_slot_r``, and it was stopped in timing repair. The second run added
-the packing, the read in the setup phase and the registered start, and its
-figures are given in section 5.
+the packing, the read in the setup phase and the registered start. Its timing
+repair took 20 minutes and left the 1,489 endpoints of section 5, whose
+groups are listed below.
 
-The paths left start at the log macro and run through the SECDED decoder of
-``fj_ram_sp`` into the write-back register of its scrubber
-(``u_log.u_ram.wb_word_r``) and into ``log_entry_r``. They lie in the shared
-RAM wrapper and need the register on the macro output proposed in 6.2.
+.. list-table:: Remaining failing paths of fj_regs
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Endpoints
+     - Worst slack (ns)
+     - Proposed change
+   * - Log macro
+     - ``u_log.u_ram.wb_word_r``, ``log_entry_r``
+     - 174
+     - -2.35
+     - Register on the macro output in ``fj_ram_sp``, as proposed for
+       ``fj_ram_1r1w`` in 6.2
+   * - ``i_apb_paddr``
+     - ``read_r``, ``mapped_r``, ``rw_star_r``
+     - 34
+     - -2.01
+     - Read data selected in the access cycle from the registered word
+       selects, so that the setup phase only registers the decode
+   * - ``i_ev_valid``, ``i_apb_pwdata``
+     - ``u_log.ev_r``, ``u_log.ev_count_r``
+     - 826
+     - -1.57
+     - Events registered as they arrive and packed from the register, one
+       cycle more from an event to the log
+   * - ``u_log.q_tail_r``
+     - ``u_log.q_slot_r``
+     - 300
+     - -1.48
+     - Offset of every slot from the tail kept as a one-hot register
+   * - ``i_apb_psel``, a flop renamed in synthesis
+     - Log macro pins
+     - 100
+     - -1.58
+     - The queue head and the read request pass the SECDED encoder and
+       the port multiplexer of ``fj_ram_sp``. The head entry can be
+       registered one cycle ahead of its RAM write.
+   * - ``i_apb_pstrb``, ``i_apb_penable``, ``i_rst_n`` and others
+     - Configuration registers, ``o_apb_pready``, ``o_apb_pslverr``,
+       pair compare of ``fj_regs_check``, scrub counter
+     - 55
+     - -0.91
+     - Not examined
+
+No third run was made, because a run took over an hour on the shared
+machine. The paths left start at the log macro and run through the SECDED
+decoder of ``fj_ram_sp`` into the write-back register of its scrubber and
+into ``log_entry_r``. They lie in the shared RAM wrapper and need the
+register on the macro output proposed in 6.2.
 
 6.4 Recovery
 ------------

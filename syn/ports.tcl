@@ -11,7 +11,6 @@ foreach assignment $::env(PARAMS) {
   lappend params -G $assignment
 }
 set scratch $out_dir/select.txt
-set flops   {t:$_*DFF*}
 
 # Objects of a selection, names only
 proc selected {args} {
@@ -26,6 +25,19 @@ proc selected {args} {
   }
   close $fh
   return $names
+}
+
+# Longest path of a selection in generic gates, flops excluded
+proc depth {args} {
+  global scratch
+  tee -q -o $scratch ltp -noff {*}$args
+  set fh [open $scratch]
+  set text [read $fh]
+  close $fh
+  if {[regexp {length=([0-9]+)} $text -> length]} {
+    return $length
+  }
+  return 0
 }
 
 # -----------------------------------------------------------------------------
@@ -67,8 +79,10 @@ dict for {instance module} $instances {
 # -----------------------------------------------------------------------------
 # Port kinds
 # -----------------------------------------------------------------------------
-# An output is a flop when every cell driving it is a flop, an input when
-# every cell reading it is a flop through its D pin. Anything else is logic.
+# An output is a flop when no combinational cell lies between it and the
+# flops that drive it, an input when none lies between it and the flops it
+# feeds. Enables and resets count as logic, as opt_dff is not run. Otherwise
+# the port is logic, with the depth of its cone in generic gates.
 set kinds {}
 foreach instance [dict keys $instances] {
   set module [dict get $instances $instance]
@@ -77,37 +91,26 @@ foreach instance [dict keys $instances] {
   flatten
   hierarchy -top $module
   memory -nomap
-  opt -fast
+  opt -fast -nodffe -nosdff
   techmap
-  opt -fast -purge
+  opt -fast -nodffe -nosdff -purge
 
-  # Cells on the port or on a wire joined to it
-  foreach port [dict keys [dict get $net_out $instance]] {
-    set wire    [list $module/w:$port %ci1 w:* %i]
-    set drivers [selected {*}$wire %ci1 c:* %i]
-    set logic   [selected {*}$wire %ci1 c:* %i $flops %d]
-    if {[llength $drivers] == 0} {
-      set kind none
-    } elseif {[llength $logic] == 0} {
-      set kind flop
-    } else {
-      set kind logic
+  foreach dir {out in} cone_step {%cie* %coe*} edge_step {%ci1 %co1} {
+    set table [expr {$dir eq "out" ? $net_out : $net_in}]
+    foreach port [dict keys [dict get $table $instance]] {
+      set wire $module/w:$port
+      set cone [list $wire $cone_step]
+      if {$port eq "i_clk"} {
+        set kind clock
+      } elseif {[llength [selected {*}$cone w:* %d]] > 0} {
+        set kind "logic [depth {*}$cone]"
+      } elseif {[llength [selected $wire %a $edge_step w:* %d]] > 0} {
+        set kind flop
+      } else {
+        set kind none
+      }
+      dict set kinds $instance $port $kind
     }
-    dict set kinds $instance $port $kind
-  }
-  foreach port [dict keys [dict get $net_in $instance]] {
-    set wire    [list $module/w:$port %co1 w:* %i]
-    set readers [selected {*}$wire %co1 c:* %i]
-    set data    [selected {*}$wire %co1:+\[D\] c:* %i $flops %i]
-    set logic   [selected {*}$wire %co1 c:* %i {*}$wire %co1:+\[D\] c:* %i $flops %i %d]
-    if {[llength $readers] == 0} {
-      set kind none
-    } elseif {[llength $logic] == 0 && [llength $data] > 0} {
-      set kind flop
-    } else {
-      set kind logic
-    }
-    dict set kinds $instance $port $kind
   }
   design -load whole
 }

@@ -117,7 +117,7 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | First writes on a new page miss the target | 12.63 cycles per line in steady state and 13.02 from the first AW over 512 lines against 12 (`first_write_page`, known-fail). The walker handles a new page per write in 4.02 cycles at unit level, so the limit lies elsewhere. |
 | Forwarding-window rate of the walker | The walker needs 8.00 cycles per first write inside the forwarding window on Verilator and 8.29 on Icarus, against its budget of 8, after a second attempt (unit test `trie`, known-fail). Leaf frames and the write-back cleaner, busy 78 % of the time, now set the limit. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
-| Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns, `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, `fj_regs` -21.664 ns before timing repair. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply and register file use the read word in the same cycle. `fj_icpt`, `fj_copier`, `fj_commit`, `fj_restore` and `fj_trie` are not measured yet. |
+| Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns, `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, `fj_regs` -2.353 ns. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply and register file use the read word in the same cycle. `fj_icpt`, `fj_copier`, `fj_commit`, `fj_restore` and `fj_trie` are not measured yet. |
 | Files over the size rule | `fj_undo_wr.sv` has 679 lines of logic after its timing changes, and `fj_cpr_top.sv` 1,273, most of them instance connections, against the house limit of about 600. |
 | Coverage target not built | `make coverage` is not written yet. `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a depth of 10 only. |
 | Surviving mutant rows | M02 survives and is waived with an eqy proof. The other rows are killed (`make mutants`). |

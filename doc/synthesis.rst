@@ -37,7 +37,7 @@ The scripts are listed below.
    * - ``syn/sta.tcl``
      - OpenSTA setup analysis and path reports
    * - ``syn/constraints.sdc``
-     - Clock and I/O constraints
+     - Clock and I/O constraints, shares of the crossings between units
    * - ``syn/fj_ram_macro_sp.sv``
      - Macro tiling behind ``fj_ram_sp``
    * - ``syn/fj_ram_macro_1r1w.sv``
@@ -50,8 +50,11 @@ The scripts are listed below.
      - SRAM macros fixed in columns along the left core edge
    * - ``syn/pnr_report.tcl``
      - Slow-corner timing report of a placed unit
+   * - ``syn/ports.tcl``
+     - Unit ports next to a flop, and the crossings between units (3.1)
    * - ``syn/Makefile.synth``
-     - ``synth``, ``synth-<build>``, ``pnr`` and ``pnr-<unit>`` targets
+     - ``synth``, ``synth-<build>``, ``pnr``, ``pnr-<unit>`` and ``ports``
+       targets
 
 Note that ``make elab`` defines ``SYNTHESIS`` but not ``FJ_SRAM_MACRO``, so
 it keeps checking the behavioural arrays without the macro libraries. A layout
@@ -209,6 +212,551 @@ its neighbour.
 The reset net has no buffer tree before placement, so ``make synth`` sets a
 false path from ``i_rst_n`` and times data pins only. ``make pnr`` times the
 reset like any other input after ``repair_design`` has buffered it.
+
+3.1 Crossings between units
+---------------------------
+
+A unit placed by ``make pnr`` sees the budgets of the top at every port, 3.125
+ns in and out. A path that leaves one unit through logic and enters another
+through logic is therefore checked as two halves of about 7.3 ns, and can take
+about 14.6 ns in the block, so units that pass do not show that the block
+meets 96 MHz. A crossing is covered by the unit runs when one of its ends is a
+flop with no logic on the way, because the budget of that port then holds the
+clock-to-output delay or the setup time of the flop, the wire and any logic of
+the top.
+
+``make ports`` (``syn/ports.tcl``) finds these ends in the RTL. It elaborates
+the full build with Yosys, flattens each unit instantiated by ``fj_cpr_top``,
+merges synchronous resets into the flops but not enables, and classes every
+port. An output is a flop when no combinational cell lies between it and the
+flops that drive it, and an input is a flop when none lies between it and the
+flops it feeds, so a port that reaches a flop only through an enable counts as
+logic. The depth of a logic port is the longest path of its cone in RTL cells
+(``ltp``), in which an adder or a compare counts as one cell. The ports are
+then joined through the nets of the top. A net from a
+port of the top counts as a flop end, because the SoC meets the budget of the
+top, and a net from logic in the top itself counts as logic.
+``$(BUILD)/ports/full/ports.txt`` lists every unit port and
+``crossings.txt`` every net from a source port to a sink port, marked ``no``
+where both ends are logic.
+
+In the full build ``make ports`` finds 290 crossings between unit ports, 182
+of them covered and 108 with logic at both ends. Of these, the 81 below run
+from one unit to another, and most are handshakes that are combinational on
+both sides, in particular the ready and valid signals between the memory
+ports and their clients. Each gets a share of the period in
+``constraints.sdc``, taken from the ``budgets.txt`` of the run. The period is
+split in proportion to the two depths but at least a quarter period goes to
+each side, and a port on several crossings keeps its largest delay. The depth
+in RTL cells only ranks the two sides, so the shares are a first split to be
+corrected from the placed paths.
+
+.. list-table:: Open crossings between units
+   :header-rows: 1
+
+   * - Net
+     - Source (depth)
+     - Sink (depth)
+     - Output delay (ns)
+     - Input delay (ns)
+   * - ``dec``
+     - ``u_icpt.o_dec`` (32)
+     - ``u_filter.i_dec`` (25)
+     - 4.57
+     - 5.85
+   * - ``dec_valid``
+     - ``u_icpt.o_dec_valid`` (32)
+     - ``u_filter.i_dec_valid`` (25)
+     - 4.57
+     - 5.85
+   * - ``miss_ready``
+     - ``u_trie.o_op_ready`` (72)
+     - ``u_filter.i_miss_ready`` (7)
+     - 2.60
+     - 7.81
+   * - ``block``
+     - ``u_recov.o_block`` (2)
+     - ``u_icpt.i_block`` (30)
+     - 7.81
+     - 2.60
+   * - ``d_ar_ready``
+     - ``u_dram_port.o_c_ar_ready`` (4)
+     - ``u_icpt.i_dram_ar_ready`` (2)
+     - 3.47
+     - 6.94
+   * - ``d_aw_ready``
+     - ``u_dram_port.o_c_aw_ready`` (6)
+     - ``u_icpt.i_dram_aw_ready`` (2)
+     - 2.60
+     - 7.81
+   * - ``d_b``
+     - ``u_dram_port.o_c_b`` (1)
+     - ``u_icpt.i_dram_b`` (10)
+     - 7.81
+     - 2.60
+   * - ``d_b_valid``
+     - ``u_dram_port.o_c_b_valid`` (5)
+     - ``u_icpt.i_dram_b_valid`` (10)
+     - 6.94
+     - 3.47
+   * - ``d_r_valid``
+     - ``u_dram_port.o_c_r_valid`` (2)
+     - ``u_icpt.i_dram_r_valid`` (13)
+     - 7.81
+     - 2.60
+   * - ``d_w_ready``
+     - ``u_dram_port.o_c_w_ready`` (10)
+     - ``u_icpt.i_dram_w_ready`` (32)
+     - 7.81
+     - 2.60
+   * - ``enable``
+     - ``u_regs.o_enable`` (1)
+     - ``u_icpt.i_enable`` (30)
+     - 7.81
+     - 2.60
+   * - ``g_redo.rs_m_ar``
+     - ``g_redo.u_restore.o_mram_ar`` (9)
+     - ``g_redo.u_mram_port.i_c_ar`` (1)
+     - 2.60
+     - 7.81
+   * - ``g_redo.rs_m_ar_valid``
+     - ``g_redo.u_restore.o_mram_ar_valid`` (8)
+     - ``g_redo.u_mram_port.i_c_ar_valid`` (12)
+     - 6.25
+     - 4.17
+   * - ``g_redo.rs_m_aw``
+     - ``g_redo.u_restore.o_mram_aw`` (1)
+     - ``g_redo.u_mram_port.i_c_aw`` (16)
+     - 7.81
+     - 2.60
+   * - ``g_redo.rs_m_aw_valid``
+     - ``g_redo.u_restore.o_mram_aw_valid`` (1)
+     - ``g_redo.u_mram_port.i_c_aw_valid`` (22)
+     - 7.81
+     - 2.60
+   * - ``g_redo.rs_m_w``
+     - ``g_redo.u_restore.o_mram_w`` (1)
+     - ``g_redo.u_mram_port.i_c_w`` (13)
+     - 7.81
+     - 2.60
+   * - ``g_redo.rs_m_w_valid``
+     - ``g_redo.u_restore.o_mram_w_valid`` (1)
+     - ``g_redo.u_mram_port.i_c_w_valid`` (15)
+     - 7.81
+     - 2.60
+   * - ``d_ar``
+     - ``u_icpt.o_dram_ar`` (45)
+     - ``u_dram_port.i_c_ar`` (1)
+     - 2.60
+     - 7.81
+   * - ``d_ar_valid``
+     - ``u_icpt.o_dram_ar_valid`` (6)
+     - ``u_dram_port.i_c_ar_valid`` (12)
+     - 6.94
+     - 3.47
+   * - ``d_ar_valid``
+     - ``u_trie.o_dram_ar_valid`` (1)
+     - ``u_dram_port.i_c_ar_valid`` (12)
+     - 7.81
+     - 2.60
+   * - ``d_aw``
+     - ``u_icpt.o_dram_aw`` (35)
+     - ``u_dram_port.i_c_aw`` (16)
+     - 3.27
+     - 7.15
+   * - ``d_aw``
+     - ``u_recov.o_dram_aw`` (2)
+     - ``u_dram_port.i_c_aw`` (16)
+     - 7.81
+     - 2.60
+   * - ``d_aw``
+     - ``u_trie.o_dram_aw`` (12)
+     - ``u_dram_port.i_c_aw`` (16)
+     - 5.95
+     - 4.46
+   * - ``d_aw_valid``
+     - ``u_icpt.o_dram_aw_valid`` (12)
+     - ``u_dram_port.i_c_aw_valid`` (22)
+     - 6.74
+     - 3.68
+   * - ``d_aw_valid``
+     - ``u_recov.o_dram_aw_valid`` (2)
+     - ``u_dram_port.i_c_aw_valid`` (22)
+     - 7.81
+     - 2.60
+   * - ``d_aw_valid``
+     - ``u_trie.o_dram_aw_valid`` (13)
+     - ``u_dram_port.i_c_aw_valid`` (22)
+     - 6.55
+     - 3.87
+   * - ``d_w``
+     - ``u_icpt.o_dram_w`` (10)
+     - ``u_dram_port.i_c_w`` (13)
+     - 5.89
+     - 4.53
+   * - ``d_w``
+     - ``u_recov.o_dram_w`` (2)
+     - ``u_dram_port.i_c_w`` (13)
+     - 7.81
+     - 2.60
+   * - ``d_w``
+     - ``u_trie.o_dram_w`` (5)
+     - ``u_dram_port.i_c_w`` (13)
+     - 7.52
+     - 2.89
+   * - ``d_w_valid``
+     - ``u_icpt.o_dram_w_valid`` (38)
+     - ``u_dram_port.i_c_w_valid`` (15)
+     - 2.95
+     - 7.47
+   * - ``d_w_valid``
+     - ``u_recov.o_dram_w_valid`` (2)
+     - ``u_dram_port.i_c_w_valid`` (15)
+     - 7.81
+     - 2.60
+   * - ``d_w_valid``
+     - ``u_trie.o_dram_w_valid`` (4)
+     - ``u_dram_port.i_c_w_valid`` (15)
+     - 7.81
+     - 2.60
+   * - ``d_aw_ready``
+     - ``u_dram_port.o_c_aw_ready`` (6)
+     - ``u_recov.i_dram_aw_ready`` (11)
+     - 6.74
+     - 3.68
+   * - ``d_b``
+     - ``u_dram_port.o_c_b`` (1)
+     - ``u_recov.i_dram_b`` (6)
+     - 7.81
+     - 2.60
+   * - ``d_b_valid``
+     - ``u_dram_port.o_c_b_valid`` (5)
+     - ``u_recov.i_dram_b_valid`` (8)
+     - 6.41
+     - 4.01
+   * - ``d_w_ready``
+     - ``u_dram_port.o_c_w_ready`` (10)
+     - ``u_recov.i_dram_w_ready`` (8)
+     - 4.63
+     - 5.79
+   * - ``enable``
+     - ``u_regs.o_enable`` (1)
+     - ``u_recov.i_enable`` (17)
+     - 7.81
+     - 2.60
+   * - ``rs_busy``
+     - ``g_redo.u_restore.o_busy`` (2)
+     - ``u_recov.i_rs_busy`` (8)
+     - 7.81
+     - 2.60
+   * - ``rs_w_valid``
+     - ``g_redo.u_restore.o_dram_w_valid`` (2)
+     - ``u_recov.i_rs_dram_w_valid`` (1)
+     - 3.47
+     - 6.94
+   * - ``trie_idle``
+     - ``u_trie.o_idle`` (103)
+     - ``u_recov.i_trie_idle`` (6)
+     - 2.60
+     - 7.81
+   * - ``cnt_hit``
+     - ``u_filter.o_cnt_hit`` (14)
+     - ``u_regs.i_cnt`` (9)
+     - 4.08
+     - 6.34
+   * - ``cnt_restored``
+     - ``u_recov.o_cnt_restored`` (4)
+     - ``u_regs.i_cnt`` (9)
+     - 7.21
+     - 3.21
+   * - ``flt_ecc_uncorr``
+     - ``u_filter.o_ecc_uncorr`` (1)
+     - ``u_regs.i_ev`` (12)
+     - 7.81
+     - 2.60
+   * - ``rs_ev_valid``
+     - ``g_redo.u_restore.o_ev_valid`` (1)
+     - ``u_regs.i_ev_valid`` (14)
+     - 7.81
+     - 2.60
+   * - ``quiesce_req``
+     - ``u_sched.o_quiesce_req`` (2)
+     - ``u_regs.i_quiesce_req`` (6)
+     - 7.81
+     - 2.60
+   * - ``quiescing``
+     - ``u_sched.o_quiescing`` (3)
+     - ``u_regs.i_quiescing`` (12)
+     - 7.81
+     - 2.60
+   * - ``restore_active``
+     - ``u_recov.o_restore`` (2)
+     - ``u_regs.i_restore`` (28)
+     - 7.81
+     - 2.60
+   * - ``recov_active``
+     - ``u_recov.o_active`` (1)
+     - ``u_regs.i_rollback`` (64)
+     - 7.81
+     - 2.60
+   * - ``rs_aw_ready``
+     - ``u_recov.o_rs_dram_aw_ready`` (2)
+     - ``g_redo.u_restore.i_dram_aw_ready`` (16)
+     - 7.81
+     - 2.60
+   * - ``d_b``
+     - ``u_dram_port.o_c_b`` (1)
+     - ``g_redo.u_restore.i_dram_b`` (8)
+     - 7.81
+     - 2.60
+   * - ``rs_b_valid``
+     - ``u_recov.o_rs_dram_b_valid`` (2)
+     - ``g_redo.u_restore.i_dram_b_valid`` (6)
+     - 7.81
+     - 2.60
+   * - ``rs_w_ready``
+     - ``u_recov.o_rs_dram_w_ready`` (2)
+     - ``g_redo.u_restore.i_dram_w_ready`` (8)
+     - 7.81
+     - 2.60
+   * - ``m_ar_ready``
+     - ``g_redo.u_mram_port.o_c_ar_ready`` (4)
+     - ``g_redo.u_restore.i_mram_ar_ready`` (49)
+     - 7.81
+     - 2.60
+   * - ``m_aw_ready``
+     - ``g_redo.u_mram_port.o_c_aw_ready`` (6)
+     - ``g_redo.u_restore.i_mram_aw_ready`` (5)
+     - 4.74
+     - 5.68
+   * - ``m_b``
+     - ``g_redo.u_mram_port.o_c_b`` (1)
+     - ``g_redo.u_restore.i_mram_b`` (5)
+     - 7.81
+     - 2.60
+   * - ``m_b_valid``
+     - ``g_redo.u_mram_port.o_c_b_valid`` (5)
+     - ``g_redo.u_restore.i_mram_b_valid`` (5)
+     - 5.21
+     - 5.21
+   * - ``m_r_valid``
+     - ``g_redo.u_mram_port.o_c_r_valid`` (2)
+     - ``g_redo.u_restore.i_mram_r_valid`` (15)
+     - 7.81
+     - 2.60
+   * - ``m_w_ready``
+     - ``g_redo.u_mram_port.o_c_w_ready`` (10)
+     - ``g_redo.u_restore.i_mram_w_ready`` (8)
+     - 4.63
+     - 5.79
+   * - ``enable``
+     - ``u_regs.o_enable`` (1)
+     - ``u_sched.i_enable`` (27)
+     - 7.81
+     - 2.60
+   * - ``rb_req``
+     - ``u_recov.o_rb_req`` (2)
+     - ``u_sched.i_rb_req`` (24)
+     - 7.81
+     - 2.60
+   * - ``slot_ready``
+     - ``u_trie.o_slot_ready`` (1)
+     - ``u_sched.i_slot_ready`` (28)
+     - 7.81
+     - 2.60
+   * - ``d_ar_ready``
+     - ``u_dram_port.o_c_ar_ready`` (4)
+     - ``u_trie.i_dram_ar_ready`` (7)
+     - 6.63
+     - 3.79
+   * - ``d_aw_ready``
+     - ``u_dram_port.o_c_aw_ready`` (6)
+     - ``u_trie.i_dram_aw_ready`` (10)
+     - 6.51
+     - 3.91
+   * - ``d_b``
+     - ``u_dram_port.o_c_b`` (1)
+     - ``u_trie.i_dram_b`` (20)
+     - 7.81
+     - 2.60
+   * - ``d_b_valid``
+     - ``u_dram_port.o_c_b_valid`` (5)
+     - ``u_trie.i_dram_b_valid`` (19)
+     - 7.81
+     - 2.60
+   * - ``d_r_valid``
+     - ``u_dram_port.o_c_r_valid`` (2)
+     - ``u_trie.i_dram_r_valid`` (3)
+     - 6.25
+     - 4.17
+   * - ``d_w_ready``
+     - ``u_dram_port.o_c_w_ready`` (10)
+     - ``u_trie.i_dram_w_ready`` (14)
+     - 6.08
+     - 4.34
+   * - ``enable``
+     - ``u_regs.o_enable`` (1)
+     - ``u_trie.i_enable`` (125)
+     - 7.81
+     - 2.60
+   * - ``miss_valid``
+     - ``u_filter.o_miss_valid`` (1)
+     - ``u_trie.i_op_valid`` (57)
+     - 7.81
+     - 2.60
+   * - ``d_ar_ready``
+     - ``u_dram_port.o_c_ar_ready`` (4)
+     - ``u_undo_wr.i_dram_ar_ready`` (7)
+     - 6.63
+     - 3.79
+   * - ``d_aw_ready``
+     - ``u_dram_port.o_c_aw_ready`` (6)
+     - ``u_undo_wr.i_dram_aw_ready`` (11)
+     - 6.74
+     - 3.68
+   * - ``d_b``
+     - ``u_dram_port.o_c_b`` (1)
+     - ``u_undo_wr.i_dram_b`` (1)
+     - 5.21
+     - 5.21
+   * - ``d_b_valid``
+     - ``u_dram_port.o_c_b_valid`` (5)
+     - ``u_undo_wr.i_dram_b_valid`` (1)
+     - 2.60
+     - 7.81
+   * - ``d_r_valid``
+     - ``u_dram_port.o_c_r_valid`` (2)
+     - ``u_undo_wr.i_dram_r_valid`` (1)
+     - 3.47
+     - 6.94
+   * - ``d_w_ready``
+     - ``u_dram_port.o_c_w_ready`` (10)
+     - ``u_undo_wr.i_dram_w_ready`` (10)
+     - 5.21
+     - 5.21
+   * - ``enable``
+     - ``u_regs.o_enable`` (1)
+     - ``u_undo_wr.i_enable`` (44)
+     - 7.81
+     - 2.60
+   * - ``line_free``
+     - ``u_icpt.o_line_free`` (4)
+     - ``u_undo_wr.i_line_free`` (30)
+     - 7.81
+     - 2.60
+   * - ``m_aw_ready``
+     - ``g_redo.u_mram_port.o_c_aw_ready`` (6)
+     - ``u_undo_wr.i_mram_aw_ready`` (6)
+     - 5.21
+     - 5.21
+   * - ``m_b``
+     - ``g_redo.u_mram_port.o_c_b`` (1)
+     - ``u_undo_wr.i_mram_b`` (4)
+     - 7.81
+     - 2.60
+   * - ``m_b_valid``
+     - ``g_redo.u_mram_port.o_c_b_valid`` (5)
+     - ``u_undo_wr.i_mram_b_valid`` (3)
+     - 3.91
+     - 6.51
+   * - ``m_w_ready``
+     - ``g_redo.u_mram_port.o_c_w_ready`` (10)
+     - ``u_undo_wr.i_mram_w_ready`` (11)
+     - 5.46
+     - 4.96
+
+The other 27 enter a unit from logic of the top itself, which no unit run
+contains, and are listed below. Their paths are not covered by ``make pnr``
+and are checked only by ``make synth``.
+
+.. list-table:: Unit inputs driven by logic of the top
+   :header-rows: 1
+
+   * - Net
+     - Sink (depth)
+   * - Unnamed
+     - ``u_filter.i_clear`` (23)
+   * - ``g_redo.base_tag_addr``
+     - ``g_redo.u_mram_port.i_guard_win`` (16)
+   * - ``g_redo.prot_pages_r``
+     - ``g_redo.u_mram_port.i_guard_win`` (16)
+   * - ``g_redo.m_guard_win``
+     - ``g_redo.u_mram_port.i_guard_win`` (16)
+   * - ``d_guard_win``
+     - ``u_dram_port.i_guard_win`` (16)
+   * - ``recov_ar_ready``
+     - ``u_recov.i_dram_ar_ready`` (11)
+   * - Unnamed
+     - ``u_recov.i_dram_r_valid`` (1)
+   * - ``gen_gin_r``
+     - ``u_recov.i_gen_gin`` (15)
+   * - ``rs_clear_done``
+     - ``u_recov.i_rs_clear_done`` (5)
+   * - Unnamed
+     - ``u_recov.i_seg_count`` (22)
+   * - Unnamed
+     - ``u_regs.i_aborted`` (12)
+   * - ``ecc_uncorr``
+     - ``u_regs.i_cnt`` (9)
+   * - ``cnt``
+     - ``u_regs.i_cnt`` (9)
+   * - ``ev``
+     - ``u_regs.i_ev`` (12)
+   * - ``ecc_uncorr``
+     - ``u_regs.i_ev_valid`` (14)
+   * - ``ev_valid``
+     - ``u_regs.i_ev_valid`` (14)
+   * - ``irq_set``
+     - ``u_regs.i_irq_set`` (3)
+   * - ``start_done_sw``
+     - ``u_regs.i_start_done`` (11)
+   * - ``tracking_lost_r``
+     - ``u_regs.i_tracking_lost`` (12)
+   * - ``start_done_sw``
+     - ``u_sched.i_start_done`` (5)
+   * - ``d_bg_hold``
+     - ``u_trie.i_dram_bg_hold`` (10)
+   * - Unnamed
+     - ``u_trie.i_log_ready`` (8)
+   * - ``unit_start``
+     - ``u_trie.i_start`` (20)
+   * - ``log_valid_free``
+     - ``u_undo_wr.i_log_valid`` (7)
+   * - Unnamed
+     - ``u_undo_wr.i_miss_valid`` (3)
+   * - ``unit_start``
+     - ``u_undo_wr.i_start`` (41)
+   * - ``start_epoch``
+     - ``u_undo_wr.i_start_epoch`` (7)
+
+Budgets also err the other way. The worst path of ``fj_filter`` (-3.95 ns,
+section 6) ends at ``o_rel_valid``, which the interceptor registers at once.
+In the block that path is the macro access, the compare and the setup of one
+flop, about 9 ns, so the output budget of 3.125 ns makes the unit fail by a
+margin that the block does not have. ``constraints.sdc`` gives
+``o_rel_valid`` and ``o_rel_ent`` the setup margin of those flops instead
+(0.5 ns). ``make pnr-fj_filter`` has not been run again with these budgets,
+and the figures of section 5 were all measured with the budget of the top at
+every port.
+
+The paths of the block are covered as listed below.
+
+.. list-table:: Coverage of paths by method
+   :header-rows: 1
+
+   * - Paths
+     - Method
+   * - Inside a unit
+     - ``make pnr-<unit>``
+   * - Between units, a flop at one end
+     - ``make pnr-<unit>`` of the logic end, with the budget of the top
+   * - Between units, logic at both ends
+     - ``make pnr-<unit>`` of both ends, with the shares of
+       ``constraints.sdc``
+   * - Through logic of ``fj_cpr_top`` itself
+     - ``make synth`` only, with a wire-load model and no placement
+   * - In units without a ``make pnr`` figure (section 5)
+     - ``make synth`` only
 
 4 Synthesis results
 ===================

@@ -27,7 +27,7 @@ proc selected {args} {
   return $names
 }
 
-# Longest path of a selection in generic gates, flops excluded
+# Longest path of a selection in RTL cells, flops excluded
 proc depth {args} {
   global scratch
   tee -q -o $scratch ltp -noff {*}$args
@@ -81,8 +81,9 @@ dict for {instance module} $instances {
 # -----------------------------------------------------------------------------
 # An output is a flop when no combinational cell lies between it and the
 # flops that drive it, an input when none lies between it and the flops it
-# feeds. Enables and resets count as logic, as opt_dff is not run. Otherwise
-# the port is logic, with the depth of its cone in generic gates.
+# feeds. Synchronous resets are merged into the flops, enables are not, so
+# an enable counts as logic. Otherwise the port is logic, with the depth of
+# its cone in RTL cells.
 set kinds {}
 foreach instance [dict keys $instances] {
   set module [dict get $instances $instance]
@@ -91,9 +92,7 @@ foreach instance [dict keys $instances] {
   flatten
   hierarchy -top $module
   memory -nomap
-  opt -fast -nodffe -nosdff
-  techmap
-  opt -fast -nodffe -nosdff -purge
+  opt -fast -nodffe -purge
 
   foreach dir {out in} cone_step {%cie* %coe*} edge_step {%ci1 %co1} {
     set table [expr {$dir eq "out" ? $net_out : $net_in}]
@@ -132,33 +131,79 @@ close $fh
 
 # A crossing is open when logic drives it and logic reads it. A net from a
 # port of the top counts as a flop, as the SoC meets its budget. A net from
-# logic in the top itself is listed with source "top" and counts as logic.
+# the top itself is listed with source "top" and counts as a flop only when
+# a register of the top drives it without logic.
+# Each open crossing between units splits one period between the output
+# delay of its source and the input delay of its sink, in proportion to the
+# depth on each side but at least a quarter period each, and a port keeps
+# its largest delay.
+set period  10.417
+set floor   [expr {$period / 4.0}]
+set budgets [dict create]
+proc keep_budget {module port dir delay} {
+  global budgets
+  set unit [lindex [split $module \$] 0]
+  set key  [list $unit $port $dir]
+  if {![dict exists $budgets $key] || [dict get $budgets $key] < $delay} {
+    dict set budgets $key $delay
+  }
+}
+
 set fh [open $out_dir/crossings.txt w]
-puts $fh [format "%-28s %-34s %-34s %s" net source sink covered]
+puts $fh [format "%-28s %-30s %-9s %-34s %-9s %s" net source kind sink kind covered]
 foreach sink [dict keys $instances] {
   foreach in_port [lsort [dict keys [dict get $net_in $sink]]] {
-    if {$in_port eq "i_clk"} continue
     set in_kind [dict get $kinds $sink $in_port]
+    if {$in_kind eq "clock"} continue
     foreach net [dict get $net_in $sink $in_port] {
       set sources {}
       foreach source [dict keys $instances] {
         dict for {out_port nets} [dict get $net_out $source] {
           if {[lsearch -exact $nets $net] >= 0} {
-            lappend sources $source.$out_port [dict get $kinds $source $out_port]
+            lappend sources $source $out_port [dict get $kinds $source $out_port]
           }
         }
       }
       if {[llength $sources] == 0 && [llength [selected fj_cpr_top/i:$net]] > 0} {
-        lappend sources port flop
+        lappend sources port $net flop
       } elseif {[llength $sources] == 0} {
-        lappend sources top logic
+        set top_wire fj_cpr_top/w:$net
+        set top_kind logic
+        if {[llength [selected $top_wire %cie* w:* %d]] == 0 &&
+            [llength [selected $top_wire %a %ci1 w:* %d t:\$*dff* %i]] > 0} {
+          set top_kind flop
+        }
+        lappend sources top $net $top_kind
       }
-      foreach {source out_kind} $sources {
-        set covered [expr {($out_kind eq "flop" || $in_kind eq "flop") ? "yes" : "no"}]
-        puts $fh [format "%-28s %-34s %-34s %s" $net $source $sink.$in_port $covered]
+      foreach {source out_port out_kind} $sources {
+        set open [expr {[lindex $out_kind 0] eq "logic" && [lindex $in_kind 0] eq "logic"}]
+        puts $fh [format "%-28s %-30s %-9s %-34s %-9s %s" $net $source.$out_port $out_kind \
+          $sink.$in_port $in_kind [expr {$open ? "no" : "yes"}]]
+        if {$open && [llength $out_kind] == 2 && [llength $in_kind] == 2} {
+          set source_depth [lindex $out_kind 1]
+          set sink_depth   [lindex $in_kind 1]
+          set share [expr {$period * $source_depth / double($source_depth + $sink_depth)}]
+          set share [expr {min(max($share, $floor), $period - $floor)}]
+          keep_budget [dict get $instances $source] $out_port out \
+            [format %.2f [expr {$period - $share}]]
+          keep_budget [dict get $instances $sink] $in_port in [format %.2f $share]
+        }
       }
     }
   }
+}
+close $fh
+
+# Shares by unit, in the form of the table in constraints.sdc
+set fh [open $out_dir/budgets.txt w]
+foreach unit [lsort -unique [lmap key [dict keys $budgets] {lindex $key 0}]] {
+  puts $fh "  $unit \{"
+  dict for {key delay} $budgets {
+    if {[lindex $key 0] eq $unit} {
+      puts $fh [format "    %-24s %-3s %s" [lindex $key 1] [lindex $key 2] $delay]
+    }
+  }
+  puts $fh "  \}"
 }
 close $fh
 file delete $scratch

@@ -3,7 +3,7 @@
 // =============================================================================
 
 task automatic t_hint_reset();
-  int n, accepted, reads;
+  int n, accepted, reads, rec0;
   basic_start(16, 32);
   set_dram_random(1);
 
@@ -18,6 +18,9 @@ task automatic t_hint_reset();
   wait_cycles(8);
   check(reset_checks > 4, "reset outputs not checked");
   u_ref.reset_state();
+
+  // Records of the first phase may land before the reset, so count from here
+  rec0 = u_mon.records;
 
   // A hint is presented from the first cycle after reset
   u_hint.keep_in_reset = 1;
@@ -37,7 +40,7 @@ task automatic t_hint_reset();
   check(n <= 257, $sformatf("hint accepted %0d cycles after reset", n));
   u_ref.resync();
   wait_cycles(200);
-  check(u_dram.n_ar[1] == reads && u_mon.records == 0, "hint after reset was logged");
+  check(u_dram.n_ar[1] == reads && u_mon.records == rec0, "hint after reset was logged");
   reg_expect(R_STATUS, 0, 32'hFFFF_FFFF, "STATUS after reset");
 
   // After a restart a hint is logged once, and the write behind it is not logged again
@@ -45,10 +48,10 @@ task automatic t_hint_reset();
   for (int i = 0; i < 8; i++) u_hint.push(DATA_BASE + 36'(i * 64));
   l2_idle();
   wait_cycles(300);
-  check(u_mon.records == 8, $sformatf("%0d records for 8 hints after restart", u_mon.records));
+  check(u_mon.records - rec0 == 8, $sformatf("%0d records for 8 hints after restart", u_mon.records - rec0));
   for (int i = 0; i < 8; i++) write_rand_line(i, DATA_BASE + 36'(i * 64));
   l2_idle();
-  check(u_mon.records == 8, "writes behind hints logged again");
+  check(u_mon.records - rec0 == 8, "writes behind hints logged again");
   rollback(1, 1);
   compare_dram("hint after reset");
   end_checks();

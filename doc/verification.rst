@@ -729,6 +729,41 @@ and redo_boundary did not take its second boundary because the next build
 slot was still being formatted when the test asked for it; the test now
 waits for the trie port to go quiet after the forwarding window closes.
 
+The tests of the connected path (redo_cr4_order to redo_corrupt_sample)
+were also run on a version with the checkpoint path connected. The figures
+below were measured there with ``python3 dv/run_tests.py --sim verilator
+--filter '^<test>$' -j 2 --no-unit`` and are not results of this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Outcome
+   * - redo_first_write_capture
+     - Sequential 9.95 cycles per line (10.23 from the first AW), new page
+       12.91 (13.19), against 12
+   * - redo_first_write_copier
+     - Sequential 10.10 (10.50), new page 14.74 (15.06), against 12. The
+       next commit wrote a chain with the base image not valid and entry 0
+       not full, which the checker and the design's own assertion reported
+   * - redo_fast_path_bg
+     - 2 added cycles and 4.00 cycles per line with the copier running.
+       During slot formatting 4.00 cycles per line, but up to 33 added
+       cycles (5.72 on average) against 2
+   * - redo_abort_claims
+     - ``REDO_ABORT`` (1) as expected, but no redo boundary at the next
+       advance
+   * - redo_rollback_claims
+     - The first rollback with six writes held behind claims completed
+       with the expected memory, after which the copier issued no further
+       line read
+   * - redo_cr8_spec_err
+     - No old-line read was issued for the evicted, logged line, so the
+       case was not reached
+   * - redo_cr4_order, redo_corrupt_sample
+     - Watchdog, and a restore that found no recovery point in a
+       consolidated chain
+
 7 Cases for recovery from MRAM
 ==============================
 

@@ -240,8 +240,8 @@ top, and a net from logic in the top itself counts as logic.
 ``crossings.txt`` every net from a source port to a sink port, marked ``no``
 where both ends are logic.
 
-In the full build ``make ports`` finds 290 crossings between unit ports, 182
-of them covered and 108 with logic at both ends. Of these, the 81 below run
+In the full build ``make ports`` finds 290 crossings between unit ports, 185
+of them covered and 105 with logic at both ends. Of these, the 81 below run
 from one unit to another, and most are handshakes that are combinational on
 both sides, in particular the ready and valid signals between the memory
 ports and their clients. Each gets a share of the period in
@@ -665,9 +665,11 @@ corrected from the placed paths.
      - 5.46
      - 4.96
 
-The other 27 enter a unit from logic of the top itself, which no unit run
+The other 24 enter a unit from logic of the top itself, which no unit run
 contains, and are listed below. Their paths are not covered by ``make pnr``
-and are checked only by ``make synth``.
+and are checked only by ``make synth``. Some of them only gather unit outputs
+into one vector (``ev``, ``cnt``, ``irq_set``), which the script cannot trace
+through the top, so their sources may still be flops.
 
 .. list-table:: Unit inputs driven by logic of the top
    :header-rows: 1
@@ -678,8 +680,6 @@ and are checked only by ``make synth``.
      - ``u_filter.i_clear`` (23)
    * - ``g_redo.base_tag_addr``
      - ``g_redo.u_mram_port.i_guard_win`` (16)
-   * - ``g_redo.prot_pages_r``
-     - ``g_redo.u_mram_port.i_guard_win`` (16)
    * - ``g_redo.m_guard_win``
      - ``g_redo.u_mram_port.i_guard_win`` (16)
    * - ``d_guard_win``
@@ -688,8 +688,6 @@ and are checked only by ``make synth``.
      - ``u_recov.i_dram_ar_ready`` (11)
    * - Unnamed
      - ``u_recov.i_dram_r_valid`` (1)
-   * - ``gen_gin_r``
-     - ``u_recov.i_gen_gin`` (15)
    * - ``rs_clear_done``
      - ``u_recov.i_rs_clear_done`` (5)
    * - Unnamed
@@ -710,8 +708,6 @@ and are checked only by ``make synth``.
      - ``u_regs.i_irq_set`` (3)
    * - ``start_done_sw``
      - ``u_regs.i_start_done`` (11)
-   * - ``tracking_lost_r``
-     - ``u_regs.i_tracking_lost`` (12)
    * - ``start_done_sw``
      - ``u_sched.i_start_done`` (5)
    * - ``d_bg_hold``

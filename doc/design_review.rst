@@ -228,7 +228,7 @@ found with the fix taken out again and passes with it in.
      - Minor
      - The filter drops fills whose tag is older than the last decision
      - Unit test ``filter``; top-level ``filter_fill_advance``
-   * - CR-1 to CR-7
+   * - MC-1 to MC-7
      - Replay before the crossed trie is dropped, a fall-back superblock still
        offering a dropped trie, resume before the chain cut lands, an abort
        with MRAM writes in flight, a corrupt source line in a base apply, a
@@ -237,6 +237,18 @@ found with the fix taken out again and passes with it in.
      - Critical to minor
      - Rules in section 10 of the interface specification
      - Top-level ``redo_cr_drop_first``, ``redo_cr_drop_both``, ``redo_cr_cut_wait``, ``redo_cr_drain``, ``redo_cr_src_check``, ``redo_cr_ring_room``, ``redo_cr_mark_base``; model ``commit_recovery``
+
+5 Review of the redo path
+=========================
+
+A reviewer with only the requirements, the plan and the redo-path rules of
+the specification worked cases through the redo path before it was built.
+The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
    * - ID
      - Failing case
      - Severity

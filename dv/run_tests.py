@@ -32,6 +32,7 @@ TB_FILES = [
 # Design builds: name, top-level parameters
 VARIANTS = {
     "full": {},
+    "noconsol": {"CONSOLIDATOR_EN": 0},
     "undo": {"REDO_EN": 0},
 }
 
@@ -44,9 +45,9 @@ PRIO_BUILD, PRIO_UNIT, PRIO_LONG, PRIO_TEST = 0, 1, 2, 3
 DEFAULT_WATCHDOG = 400000
 
 # C++ optimization of the files that evaluate the model every cycle, per
-# Verilator build. The full build carries the long redo and random tests, so
-# it pays for -O2. The undo-only build runs a few short tests.
-MODEL_OPT = {"full": "-O2", "undo": "-O0"}
+# Verilator build. The two redo builds carry the long redo and random tests,
+# so they pay for -O2. The undo-only build runs a few short tests.
+MODEL_OPT = {"full": "-O2", "noconsol": "-O2", "undo": "-O0"}
 
 
 # -----------------------------------------------------------------------------

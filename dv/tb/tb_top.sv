@@ -5,7 +5,8 @@
 `timescale 1ns / 1ps
 
 module tb_top #(
-    parameter int REDO_EN = 1
+    parameter int REDO_EN         = 1,
+    parameter int CONSOLIDATOR_EN = 1
 );
   import fj_tb_pkg::*;
 
@@ -342,7 +343,7 @@ module tb_top #(
 `else
   fj_cpr_top #(
       .REDO_EN        (REDO_EN),
-      .CONSOLIDATOR_EN(REDO_EN),
+      .CONSOLIDATOR_EN(REDO_EN != 0 && CONSOLIDATOR_EN != 0),
       .S_ID_W         (6)
   ) u_dut (
       .i_clk               (clk),

@@ -393,6 +393,6 @@ no backpressure.
      - Every injected error detected: 31 of 31 superblock bursts, 70 of 70
        leaf bits and 31 of 31 leaf bursts, 137 of 137 root bits and 31 of
        31 root bursts
-   * - Icarus Verilog 13, seed 1, directed cases (``+quick``)
-     - The first two cases pass; the run did not finish within the time
-       available on a loaded machine
+   * - Icarus Verilog 13, seed 1, 13 directed cases on four pages
+       (``+quick``)
+     - Pass, 139,881 cycles in 167 s of processor time (``vvp``)

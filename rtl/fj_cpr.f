@@ -75,4 +75,5 @@ rtl/core/fj_restore_line.sv
 rtl/core/fj_restore_ar.sv
 rtl/core/fj_restore_choice.sv
 rtl/core/fj_restore.sv
+rtl/top/fj_cpr_redo.sv
 rtl/top/fj_cpr_top.sv

@@ -168,6 +168,8 @@ module fj_commit_cons
     logic unused_inputs;
 
     assign unused_inputs = ^{
+      i_clk,
+      i_rst_n,
       i_cfg,
       i_start,
       i_entry_a,

@@ -251,6 +251,8 @@ module fj_cpr_top
   logic cnt_fwd;
   logic undo_idle;
   epoch_t start_epoch;
+  logic mark_fly_r;
+  logic walk_abort;
 
   // Recovery
   logic rb_req;
@@ -291,8 +293,6 @@ module fj_cpr_top
   logic rs_b_valid;
   logic rs_ev_valid;
   log_ent_t rs_ev;
-  sb_t rs_new_sb;
-  logic rs_new_slot;
 
   // Events, counters and interrupts
   logic [N_EV-1:0] ev_valid;
@@ -315,6 +315,8 @@ module fj_cpr_top
   logic cnt_ring_bad;
   logic cnt_copied;
   logic redo_idle;
+  logic redo_busy;
+  logic redo_start;
   logic [15:0] redo_status;
   logic [63:0] sb_seq;
   logic [31:0] redo_gen;
@@ -369,19 +371,19 @@ module fj_cpr_top
   logic [SRC_W-1:0] d_guard_client;
   pa_t d_guard_addr;
 
-  // MRAM clients: 0 forwarded old lines, 1..3 redo path (not built)
-  logic [N_DCLI-1:0] m_aw_valid;
-  logic [N_DCLI-1:0] m_aw_ready;
-  mem_a_t [N_DCLI-1:0] m_aw;
-  logic [N_DCLI-1:0] m_w_valid;
-  logic [N_DCLI-1:0] m_w_ready;
-  mem_w_t [N_DCLI-1:0] m_w;
-  logic [N_DCLI-1:0] m_b_valid;
+  // MRAM client of the forwards, on the redo cluster's master port
+  logic fwd_aw_valid;
+  logic fwd_aw_ready;
+  mem_a_t fwd_aw;
+  logic fwd_w_valid;
+  logic fwd_w_ready;
+  mem_w_t fwd_w;
+  logic fwd_b_valid;
+  logic fwd_ar_valid;
+  logic fwd_ar_ready;
+  mem_a_t fwd_ar;
+  logic fwd_r_valid;
   mem_b_t m_b;
-  logic [N_DCLI-1:0] m_ar_valid;
-  logic [N_DCLI-1:0] m_ar_ready;
-  mem_a_t [N_DCLI-1:0] m_ar;
-  logic [N_DCLI-1:0] m_r_valid;
   mem_r_t m_r;
   logic m_guard_hit;
   logic [SRC_W-1:0] m_guard_client;
@@ -437,7 +439,7 @@ module fj_cpr_top
       .i_sb_seq       (sb_seq),
       .i_redo_gen     (redo_gen),
       .i_free_places  (free_places),
-      .i_redo_busy    (1'b0),
+      .i_redo_busy    (redo_busy),
       .o_sw_restore   (sw_restore),
       .o_sw_position  (sw_position),
       .o_start_restore(start_restore),
@@ -625,7 +627,7 @@ module fj_cpr_top
       .o_log_valid       (log_valid),
       .i_log_ready       (log_ready && log_free),
       .o_log             (log_req),
-      .i_abort           (1'b0),
+      .i_abort           (walk_abort),
       .o_fwd_valid       (fwd_dec_valid),
       .o_fwd_ent         (fwd_dec_ent),
       .o_fwd             (fwd_dec),
@@ -694,6 +696,24 @@ module fj_cpr_top
     start_epoch.gen   = epoch.gen + 1'b1;
   end
 
+  // The walker releases the writes of an aborted interval without a log
+  // request. The writer's flag belongs to its current segment, which lags
+  // the walker by the marks in between, so it is used only while no mark is
+  // on its way from the interceptor to the writer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_fly_r <= 1'b0;
+    end else if (unit_start) begin
+      mark_fly_r <= 1'b0;
+    end else if (dec_valid && dec_ready && (dec.kind == DEC_MARK)) begin
+      mark_fly_r <= 1'b1;
+    end else if (log_valid_free && log_ready && (log_req.kind == DEC_MARK)) begin
+      mark_fly_r <= 1'b0;
+    end
+  end
+
+  assign walk_abort = undo_aborted && !mark_fly_r && !(dec_valid && (dec.kind == DEC_MARK));
+
   fj_undo_wr u_undo_wr (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -719,18 +739,18 @@ module fj_cpr_top
       .o_dram_ar       (d_ar[DSRC_UNDO]),
       .i_dram_r_valid  (d_r_valid[DSRC_UNDO]),
       .i_dram_r        (d_r),
-      .o_mram_aw_valid (m_aw_valid[MSRC_FWD]),
-      .i_mram_aw_ready (m_aw_ready[MSRC_FWD]),
-      .o_mram_aw       (m_aw[MSRC_FWD]),
-      .o_mram_w_valid  (m_w_valid[MSRC_FWD]),
-      .i_mram_w_ready  (m_w_ready[MSRC_FWD]),
-      .o_mram_w        (m_w[MSRC_FWD]),
-      .i_mram_b_valid  (m_b_valid[MSRC_FWD]),
+      .o_mram_aw_valid (fwd_aw_valid),
+      .i_mram_aw_ready (fwd_aw_ready),
+      .o_mram_aw       (fwd_aw),
+      .o_mram_w_valid  (fwd_w_valid),
+      .i_mram_w_ready  (fwd_w_ready),
+      .o_mram_w        (fwd_w),
+      .i_mram_b_valid  (fwd_b_valid),
       .i_mram_b        (m_b),
-      .o_mram_ar_valid (m_ar_valid[MSRC_FWD]),
-      .i_mram_ar_ready (m_ar_ready[MSRC_FWD]),
-      .o_mram_ar       (m_ar[MSRC_FWD]),
-      .i_mram_r_valid  (m_r_valid[MSRC_FWD]),
+      .o_mram_ar_valid (fwd_ar_valid),
+      .i_mram_ar_ready (fwd_ar_ready),
+      .o_mram_ar       (fwd_ar),
+      .i_mram_r_valid  (fwd_r_valid),
       .i_mram_r        (m_r),
       .i_fwd_valid     (fwd_dec_valid),
       .i_fwd_ent       (fwd_dec_ent),
@@ -944,10 +964,6 @@ module fj_cpr_top
   assign recov_ar_ready         = d_ar_ready[DSRC_RECOV] && !grant_redo;
   assign redo_ar_ready          = d_ar_ready[DSRC_RECOV] && grant_redo;
 
-  // Start finishes when the build slots are formatted, the filter is
-  // cleared and, in redo builds, the superblocks and the free-list ring are
-  // written, so that the first decisions after it are not held by the
-  // filter's clear.
   // Restore clear
   // After a restore has written DRAM, the build slots are formatted and the
   // filter and the undo ring are cleared by the start sequence of those units,
@@ -973,6 +989,13 @@ module fj_cpr_top
   assign start_done_sw = start_done && !rs_clear_pend_r;
   assign rs_clear_done = start_done && rs_clear_pend_r;
 
+  // Start finishes when the build slots are formatted, the filter is
+  // cleared and, in redo builds, the superblocks and the free-list ring are
+  // written, so that the first decisions after it are not held by the
+  // filter's clear. A start asked for by a restore leaves MRAM as it is, so
+  // the committer is not started.
+  assign redo_start = REDO_EN && start && !start_restore;
+
   logic trie_start_pend_r;
   logic redo_start_pend_r;
   logic flt_start_pend_r;
@@ -991,7 +1014,7 @@ module fj_cpr_top
       start_q <= unit_start;
       if (unit_start) begin
         trie_start_pend_r <= 1'b1;
-        redo_start_pend_r <= REDO_EN;
+        redo_start_pend_r <= redo_start;
         flt_start_pend_r  <= 1'b1;
       end else if (start_fail) begin
         trie_start_pend_r <= 1'b0;
@@ -1015,234 +1038,148 @@ module fj_cpr_top
 
   assign redo_on = enable || start || trie_start_pend_r || redo_start_pend_r || flt_start_pend_r;
 
-  // A forward that found the allocator exhausted leaves its line to a copy
-  // that would see the new data, so the checkpoint must be aborted.
-  logic fwd_exhausted;
-
-  assign fwd_exhausted = fwd_dec_valid && !fwd_dec && alloc_exhausted;
-
   if (REDO_EN) begin : g_redo
-    logic   rs_m_ar_valid;
-    mem_a_t rs_m_ar;
-    logic   rs_m_aw_valid;
-    mem_a_t rs_m_aw;
-    logic   rs_m_w_valid;
-    mem_w_t rs_m_w;
-
-    // Redo cluster not connected: its walker, interceptor, scheduler and
-    // recovery signals are left without a load
-    logic   unused_redo;
-    assign unused_redo = ^{pclaim_ready, pclaim_rsp_valid, pclaim_rsp, fold_ready, alloc_take,
-                           prev_slot, prev_valid, prev_gen, prev_int_count, prev_leaf_count,
-                           prev_synced, prev_flushed, fwd_exhausted_walk, claim_ready, claim_granted, undo_fwd_idle,
-                           undo_fwd_error, fwd_exhausted, rb_folded, sched_mid, sched_overrun,
-                           redo_ar_ready, redo_on, rs_new_sb, rs_new_slot, start_restore};
-
-    assign redo_start_done = 1'b1;
-    assign start_fail = 1'b0;
-    assign redo_hold_commit = 1'b0;
-    assign redo_hold_job = 1'b0;
-    assign redo_force = 1'b0;
-    assign fwd_done = 1'b1;
-    assign prev_drop = 1'b0;
-    assign alloc_valid = 1'b0;
-    assign alloc_ptr = '0;
-    assign alloc_exhausted = 1'b1;
-    assign pclaim_valid = 1'b0;
-    assign pclaim_line = '0;
-    assign pclaim_tag = '0;
-    assign fold_valid = 1'b0;
-    assign fold = '0;
-    assign claim_valid = 1'b0;
-    assign claim_tag = '0;
-    assign claim_line = '0;
-    assign claim_drop_valid = 1'b0;
-    assign claim_drop_tag = '0;
-    assign rb_cross_done = rb_cross;
-    assign redo_status = '0;
-    assign sb_seq = '0;
-    assign redo_gen = '0;
-    assign free_places = '0;
-    assign redo_ev_valid = 1'b0;
-    assign redo_ev = '0;
-    assign redo_irq_commit = 1'b0;
-    assign redo_irq_abort = 1'b0;
-    assign redo_irq_point_lost = 1'b0;
-    assign cnt_commit = 1'b0;
-    assign cnt_redo_abort = 1'b0;
-    assign cnt_ring_bad = 1'b0;
-    assign cnt_copied = 1'b0;
-    assign redo_ar_valid = 1'b0;
-    assign redo_ar = '0;
-    assign redo_idle = 1'b1;
-
-    // Restore from MRAM. The engine uses the committer's client, whose guard
-    // window holds the superblock slots.
-    assign m_aw_valid[MSRC_COMMIT] = rs_m_aw_valid;
-    assign m_aw[MSRC_COMMIT] = rs_m_aw;
-    assign m_w_valid[MSRC_COMMIT] = rs_m_w_valid;
-    assign m_w[MSRC_COMMIT] = rs_m_w;
-    assign m_ar_valid[MSRC_COMMIT] = rs_m_ar_valid;
-    assign m_ar[MSRC_COMMIT] = rs_m_ar;
-
-    for (genvar c = 1; c < N_DCLI; c++) begin : g_mram_idle
-      if (c != int'(MSRC_COMMIT)) begin : g_tie
-        assign m_aw_valid[c] = 1'b0;
-        assign m_aw[c]       = '0;
-        assign m_w_valid[c]  = 1'b0;
-        assign m_w[c]        = '0;
-        assign m_ar_valid[c] = 1'b0;
-        assign m_ar[c]       = '0;
-      end
-    end
-
-    // Line and cycle counts are read by the unit testbench only
-    /* verilator lint_off PINCONNECTEMPTY */
-    fj_restore u_restore (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_cfg           (cfg),
-        .i_start         (rs_start),
-        .i_position      (rs_position),
-        .i_abandon       (rs_abandon),
-        .o_busy          (rs_busy),
-        .o_done          (rs_done),
-        .o_result        (rs_result),
-        .o_new_sb        (rs_new_sb),
-        .o_new_slot      (rs_new_slot),
-        .o_lines_restored(),
-        .o_apply_cycles  (),
-        .o_ev_valid      (rs_ev_valid),
-        .i_ev_ready      (1'b1),
-        .o_ev            (rs_ev),
-        .o_mram_ar_valid (rs_m_ar_valid),
-        .i_mram_ar_ready (m_ar_ready[MSRC_COMMIT]),
-        .o_mram_ar       (rs_m_ar),
-        .i_mram_r_valid  (m_r_valid[MSRC_COMMIT]),
-        .i_mram_r        (m_r),
-        .o_mram_aw_valid (rs_m_aw_valid),
-        .i_mram_aw_ready (m_aw_ready[MSRC_COMMIT]),
-        .o_mram_aw       (rs_m_aw),
-        .o_mram_w_valid  (rs_m_w_valid),
-        .i_mram_w_ready  (m_w_ready[MSRC_COMMIT]),
-        .o_mram_w        (rs_m_w),
-        .i_mram_b_valid  (m_b_valid[MSRC_COMMIT]),
-        .i_mram_b        (m_b),
-        .o_dram_aw_valid (rs_aw_valid),
-        .i_dram_aw_ready (rs_aw_ready),
-        .o_dram_aw       (rs_aw),
-        .o_dram_w_valid  (rs_w_valid),
-        .i_dram_w_ready  (rs_w_ready),
-        .o_dram_w        (rs_w),
-        .i_dram_b_valid  (rs_b_valid),
-        .i_dram_b        (d_b)
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-
-    // Guard windows: pool and tags for forwards and copies, superblocks,
-    // arenas and the ring for the committer, base images and tags for the
-    // base apply.
-    region_t [N_DCLI-1:0][NUM_REGIONS-1:0] m_guard_win;
-    logic    [      23:0]                  prot_pages_r;
-    ma_t                                   base_tag_addr;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        prot_pages_r <= '0;
-      end else begin
-        prot_pages_r <= cfg.region[0].pages + cfg.region[1].pages + cfg.region[2].pages +
-            cfg.region[3].pages;
-      end
-    end
-
-    // Base-image tags follow the pool tags: 2P tags of 16 bytes, that is
-    // half a page per protected page, plus a page for the unaligned start
-    assign base_tag_addr = cfg.mram_tag_base + MA_W'({cfg.mram_pool_lines, 4'd0});
-
-    logic unused_tag_offset;
-    assign unused_tag_offset = ^base_tag_addr[11:0];
-
-    always_comb begin
-      m_guard_win                       = '0;
-      m_guard_win[MSRC_FWD][0].base     = page_t'(cfg.mram_pool_base[MA_W-1:12]);
-      m_guard_win[MSRC_FWD][0].pages    = (cfg.mram_pool_lines + 24'd63) >> 6;
-      m_guard_win[MSRC_FWD][1].base     = page_t'(cfg.mram_tag_base[MA_W-1:12]);
-      m_guard_win[MSRC_FWD][1].pages    = (cfg.mram_pool_lines + 24'd255) >> 8;
-      m_guard_win[MSRC_COPY]            = m_guard_win[MSRC_FWD];
-      m_guard_win[MSRC_COMMIT][0].base  = '0;
-      m_guard_win[MSRC_COMMIT][0].pages = 24'(SB_AREA_END >> 12);
-      m_guard_win[MSRC_COMMIT][1].base  = page_t'(cfg.mram_arena_base[MA_W-1:12]);
-      m_guard_win[MSRC_COMMIT][1].pages = 24'(cfg.mram_arena_pages) << 3;
-      m_guard_win[MSRC_COMMIT][2].base  = page_t'(cfg.mram_ring_base[MA_W-1:12]);
-      m_guard_win[MSRC_COMMIT][2].pages = 24'(cfg.mram_ring_pages);
-      m_guard_win[MSRC_BASE][0].base    = page_t'(cfg.mram_base_image[MA_W-1:12]);
-      m_guard_win[MSRC_BASE][0].pages   = prot_pages_r << 1;
-      m_guard_win[MSRC_BASE][1].base    = page_t'(base_tag_addr[MA_W-1:12]);
-      m_guard_win[MSRC_BASE][1].pages   = (prot_pages_r >> 1) + 24'd2;
-    end
-
-    fj_mem_port #(
-        .N_CLIENTS(N_DCLI),
-        .ADDR_W   (MA_W)
-    ) u_mram_port (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_c_aw_valid  (m_aw_valid),
-        .o_c_aw_ready  (m_aw_ready),
-        .i_c_aw        (m_aw),
-        .i_c_w_valid   (m_w_valid),
-        .o_c_w_ready   (m_w_ready),
-        .i_c_w         (m_w),
-        .o_c_b_valid   (m_b_valid),
-        .o_c_b         (m_b),
-        .i_c_ar_valid  (m_ar_valid),
-        .o_c_ar_ready  (m_ar_ready),
-        .i_c_ar        (m_ar),
-        .o_c_r_valid   (m_r_valid),
-        .o_c_r         (m_r),
-        .o_m_awvalid   (o_m_mram_axi_awvalid),
-        .i_m_awready   (i_m_mram_axi_awready),
-        .o_m_awid      (o_m_mram_axi_awid),
-        .o_m_awaddr    (o_m_mram_axi_awaddr),
-        .o_m_awlen     (o_m_mram_axi_awlen),
-        .o_m_awsize    (o_m_mram_axi_awsize),
-        .o_m_awburst   (o_m_mram_axi_awburst),
-        .o_m_wvalid    (o_m_mram_axi_wvalid),
-        .i_m_wready    (i_m_mram_axi_wready),
-        .o_m_wdata     (o_m_mram_axi_wdata),
-        .o_m_wstrb     (o_m_mram_axi_wstrb),
-        .o_m_wlast     (o_m_mram_axi_wlast),
-        .i_m_bvalid    (i_m_mram_axi_bvalid),
-        .o_m_bready    (o_m_mram_axi_bready),
-        .i_m_bid       (i_m_mram_axi_bid),
-        .i_m_bresp     (i_m_mram_axi_bresp),
-        .o_m_arvalid   (o_m_mram_axi_arvalid),
-        .i_m_arready   (i_m_mram_axi_arready),
-        .o_m_arid      (o_m_mram_axi_arid),
-        .o_m_araddr    (o_m_mram_axi_araddr),
-        .o_m_arlen     (o_m_mram_axi_arlen),
-        .o_m_arsize    (o_m_mram_axi_arsize),
-        .o_m_arburst   (o_m_mram_axi_arburst),
-        .i_m_rvalid    (i_m_mram_axi_rvalid),
-        .o_m_rready    (o_m_mram_axi_rready),
-        .i_m_rid       (i_m_mram_axi_rid),
-        .i_m_rdata     (i_m_mram_axi_rdata),
-        .i_m_rresp     (i_m_mram_axi_rresp),
-        .i_m_rlast     (i_m_mram_axi_rlast),
-        .i_guard_en    ('1),
-        .i_guard_win   (m_guard_win),
-        .o_guard_hit   (m_guard_hit),
-        .o_guard_client(m_guard_client),
-        .o_guard_addr  (m_guard_addr)
+    fj_cpr_redo #(
+        .CONSOLIDATOR_EN(CONSOLIDATOR_EN)
+    ) u_redo (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_cfg               (cfg),
+        .i_enable            (redo_on),
+        .i_start             (redo_start),
+        .o_start_done        (redo_start_done),
+        .o_start_fail        (start_fail),
+        .i_restore           (restore_active),
+        .o_busy              (redo_busy),
+        .o_mram_idle         (redo_idle),
+        .i_redo_boundary     (redo_boundary),
+        .i_gen               (epoch.gen),
+        .i_mid               (sched_mid),
+        .i_overrun           (sched_overrun),
+        .o_hold_commit       (redo_hold_commit),
+        .o_hold_job          (redo_hold_job),
+        .o_force_redo        (redo_force),
+        .i_prev_valid        (prev_valid),
+        .i_prev_slot         (prev_slot),
+        .i_prev_gen          (prev_gen),
+        .i_prev_int_count    (prev_int_count),
+        .i_prev_leaf_count   (prev_leaf_count),
+        .i_prev_synced       (prev_synced),
+        .i_prev_flushed      (prev_flushed),
+        .o_fwd_done          (fwd_done),
+        .o_prev_drop         (prev_drop),
+        .i_trie_lost         (trie_lost),
+        .o_alloc_valid       (alloc_valid),
+        .o_alloc_ptr         (alloc_ptr),
+        .o_alloc_exhausted   (alloc_exhausted),
+        .i_alloc_take        (alloc_take),
+        .o_pclaim_valid      (pclaim_valid),
+        .i_pclaim_ready      (pclaim_ready),
+        .o_pclaim_line       (pclaim_line),
+        .o_pclaim_tag        (pclaim_tag),
+        .i_pclaim_rsp_valid  (pclaim_rsp_valid),
+        .i_pclaim_rsp        (pclaim_rsp),
+        .o_fold_valid        (fold_valid),
+        .i_fold_ready        (fold_ready),
+        .o_fold              (fold),
+        .o_claim_valid       (claim_valid),
+        .i_claim_ready       (claim_ready),
+        .o_claim_tag         (claim_tag),
+        .o_claim_line        (claim_line),
+        .i_claim_granted     (claim_granted),
+        .o_claim_drop_valid  (claim_drop_valid),
+        .o_claim_drop_tag    (claim_drop_tag),
+        .i_fwd_idle          (undo_fwd_idle),
+        .i_fwd_err           (undo_fwd_error),
+        .i_fwd_exhausted     (fwd_exhausted_walk),
+        .i_fwd_aw_valid      (fwd_aw_valid),
+        .o_fwd_aw_ready      (fwd_aw_ready),
+        .i_fwd_aw            (fwd_aw),
+        .i_fwd_w_valid       (fwd_w_valid),
+        .o_fwd_w_ready       (fwd_w_ready),
+        .i_fwd_w             (fwd_w),
+        .o_fwd_b_valid       (fwd_b_valid),
+        .i_fwd_ar_valid      (fwd_ar_valid),
+        .o_fwd_ar_ready      (fwd_ar_ready),
+        .i_fwd_ar            (fwd_ar),
+        .o_fwd_r_valid       (fwd_r_valid),
+        .o_mram_b            (m_b),
+        .o_mram_r            (m_r),
+        .i_rb_cross          (rb_cross),
+        .o_rb_cross_done     (rb_cross_done),
+        .i_rb_folded         (rb_folded),
+        .i_rs_start          (rs_start),
+        .i_rs_position       (rs_position),
+        .i_rs_abandon        (rs_abandon),
+        .o_rs_busy           (rs_busy),
+        .o_rs_done           (rs_done),
+        .o_rs_result         (rs_result),
+        .o_rs_aw_valid       (rs_aw_valid),
+        .i_rs_aw_ready       (rs_aw_ready),
+        .o_rs_aw             (rs_aw),
+        .o_rs_w_valid        (rs_w_valid),
+        .i_rs_w_ready        (rs_w_ready),
+        .o_rs_w              (rs_w),
+        .i_rs_b_valid        (rs_b_valid),
+        .i_rs_b              (d_b),
+        .o_redo_status       (redo_status),
+        .o_sb_seq            (sb_seq),
+        .o_redo_gen          (redo_gen),
+        .o_free_places       (free_places),
+        .o_ev_valid          (redo_ev_valid),
+        .o_ev                (redo_ev),
+        .o_rs_ev_valid       (rs_ev_valid),
+        .o_rs_ev             (rs_ev),
+        .o_irq_commit        (redo_irq_commit),
+        .o_irq_abort         (redo_irq_abort),
+        .o_irq_point_lost    (redo_irq_point_lost),
+        .o_cnt_commit        (cnt_commit),
+        .o_cnt_abort         (cnt_redo_abort),
+        .o_cnt_ring_bad      (cnt_ring_bad),
+        .o_cnt_copied        (cnt_copied),
+        .o_guard_hit         (m_guard_hit),
+        .o_guard_client      (m_guard_client),
+        .o_guard_addr        (m_guard_addr),
+        .o_dram_ar_valid     (redo_ar_valid),
+        .i_dram_ar_ready     (redo_ar_ready),
+        .o_dram_ar           (redo_ar),
+        .i_dram_r_valid      (d_r_valid[DSRC_RECOV] && d_r.id[IID_W-1]),
+        .i_dram_r            (d_r),
+        .o_m_mram_axi_awvalid(o_m_mram_axi_awvalid),
+        .i_m_mram_axi_awready(i_m_mram_axi_awready),
+        .o_m_mram_axi_awid   (o_m_mram_axi_awid),
+        .o_m_mram_axi_awaddr (o_m_mram_axi_awaddr),
+        .o_m_mram_axi_awlen  (o_m_mram_axi_awlen),
+        .o_m_mram_axi_awsize (o_m_mram_axi_awsize),
+        .o_m_mram_axi_awburst(o_m_mram_axi_awburst),
+        .o_m_mram_axi_wvalid (o_m_mram_axi_wvalid),
+        .i_m_mram_axi_wready (i_m_mram_axi_wready),
+        .o_m_mram_axi_wdata  (o_m_mram_axi_wdata),
+        .o_m_mram_axi_wstrb  (o_m_mram_axi_wstrb),
+        .o_m_mram_axi_wlast  (o_m_mram_axi_wlast),
+        .i_m_mram_axi_bvalid (i_m_mram_axi_bvalid),
+        .o_m_mram_axi_bready (o_m_mram_axi_bready),
+        .i_m_mram_axi_bid    (i_m_mram_axi_bid),
+        .i_m_mram_axi_bresp  (i_m_mram_axi_bresp),
+        .o_m_mram_axi_arvalid(o_m_mram_axi_arvalid),
+        .i_m_mram_axi_arready(i_m_mram_axi_arready),
+        .o_m_mram_axi_arid   (o_m_mram_axi_arid),
+        .o_m_mram_axi_araddr (o_m_mram_axi_araddr),
+        .o_m_mram_axi_arlen  (o_m_mram_axi_arlen),
+        .o_m_mram_axi_arsize (o_m_mram_axi_arsize),
+        .o_m_mram_axi_arburst(o_m_mram_axi_arburst),
+        .i_m_mram_axi_rvalid (i_m_mram_axi_rvalid),
+        .o_m_mram_axi_rready (o_m_mram_axi_rready),
+        .i_m_mram_axi_rid    (i_m_mram_axi_rid),
+        .i_m_mram_axi_rdata  (i_m_mram_axi_rdata),
+        .i_m_mram_axi_rresp  (i_m_mram_axi_rresp),
+        .i_m_mram_axi_rlast  (i_m_mram_axi_rlast)
     );
   end else begin : g_no_redo
     // Undo-only part: no redo cluster and no MRAM traffic
     assign rs_busy     = 1'b0;
     assign rs_done     = 1'b0;
     assign rs_result   = '0;
-    assign rs_new_sb   = '0;
-    assign rs_new_slot = 1'b0;
     assign rs_ev_valid = 1'b0;
     assign rs_ev       = '0;
     assign rs_aw_valid = 1'b0;
@@ -1252,9 +1189,11 @@ module fj_cpr_top
 
     logic unused_restore_control;
     assign unused_restore_control = ^{rs_start, rs_position, rs_abandon, rs_aw_ready, rs_w_ready,
-        rs_b_valid, start_restore, rs_new_sb, rs_new_slot};
+                                      rs_b_valid};
     assign redo_start_done = 1'b0;
     assign start_fail = 1'b0;
+    assign redo_busy = 1'b0;
+    assign redo_idle = 1'b1;
     assign redo_hold_commit = 1'b0;
     assign redo_hold_job = 1'b0;
     assign redo_force = 1'b0;
@@ -1289,20 +1228,13 @@ module fj_cpr_top
     assign cnt_copied = 1'b0;
     assign redo_ar_valid = 1'b0;
     assign redo_ar = '0;
-    assign redo_idle = 1'b1;
 
-    assign m_aw_valid[N_DCLI-1:1] = '0;
-    assign m_aw[N_DCLI-1:1] = '0;
-    assign m_w_valid[N_DCLI-1:1] = '0;
-    assign m_w[N_DCLI-1:1] = '0;
-    assign m_ar_valid[N_DCLI-1:1] = '0;
-    assign m_ar[N_DCLI-1:1] = '0;
-    assign m_aw_ready = '0;
-    assign m_w_ready = '0;
-    assign m_b_valid = '0;
+    assign fwd_aw_ready = 1'b0;
+    assign fwd_w_ready = 1'b0;
+    assign fwd_b_valid = 1'b0;
+    assign fwd_ar_ready = 1'b0;
+    assign fwd_r_valid = 1'b0;
     assign m_b = '0;
-    assign m_ar_ready = '0;
-    assign m_r_valid = '0;
     assign m_r = '0;
     assign m_guard_hit = 1'b0;
     assign m_guard_client = '0;
@@ -1331,20 +1263,20 @@ module fj_cpr_top
     assign unused_mram = ^{i_m_mram_axi_awready, i_m_mram_axi_wready, i_m_mram_axi_bvalid,
                            i_m_mram_axi_bid, i_m_mram_axi_bresp, i_m_mram_axi_arready,
                            i_m_mram_axi_rvalid, i_m_mram_axi_rid, i_m_mram_axi_rdata,
-                           i_m_mram_axi_rresp, i_m_mram_axi_rlast, m_aw_valid, m_aw,
-                           m_w_valid, m_w, m_ar_valid, m_ar, redo_ar_ready, pclaim_ready,
+                           i_m_mram_axi_rresp, i_m_mram_axi_rlast, fwd_aw_valid, fwd_aw,
+                           fwd_w_valid, fwd_w, fwd_ar_valid, fwd_ar, redo_ar_ready, pclaim_ready,
                            pclaim_rsp_valid, pclaim_rsp, fold_ready, alloc_take, prev_valid,
-                           prev_slot, prev_gen, prev_int_count, prev_leaf_count, prev_synced, prev_flushed, fwd_exhausted_walk,
-                           claim_ready, claim_granted, undo_fwd_idle, undo_fwd_error,
-                           fwd_exhausted, rb_folded, sched_mid, sched_overrun, cnt_fwd,
-                           redo_on};
+                           prev_slot, prev_gen, prev_int_count, prev_leaf_count, prev_synced,
+                           prev_flushed, fwd_exhausted_walk, claim_ready, claim_granted,
+                           undo_fwd_idle, undo_fwd_error, rb_folded, sched_mid, sched_overrun,
+                           redo_on, redo_start, restore_active};
   end
 
   // The filter is not cleared after a rollback: the next interval takes a
   // new number, so no older entry can hit, and a blocking clear would stall
   // the L2 for a whole walk after every rollback.
   logic unused;
-  assign unused = ^{filter_clear, cur_slot, redo_idle};
+  assign unused = ^{filter_clear, cur_slot};
 
   // ===========================================================================
   // Tracking state

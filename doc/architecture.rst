@@ -50,16 +50,18 @@ The figure below shows the units and the main paths.
                                       v  AXI4 to the DRAM controller
      fj_sched: timers, quiesce handshake, interval advance, redo boundary
 
-     redo cluster (units built, not yet connected)
+     fj_cpr_redo: redo cluster
      +------------+  jobs  +-----------------------------+  +----------+
      | fj_copier  |<-------| fj_commit: controller, node |->| fj_apply |
      | copy, fold,|        | mover, superblocks,         |  | base     |
-     | capture    |        | fj_freelist                 |  | apply    |
+     | capture    |        | fj_freelist, fj_consol      |  | apply    |
      +------------+        +-----------------------------+  +----------+
-       claims to fj_icpt and fj_trie, folds to fj_trie, reads on DRAM
-       source 3
+       claims to fj_icpt and fj_trie, folds to fj_trie,  +------------+
+       reads on DRAM source 3                            | fj_restore |
+                                                         +------------+
      +-----------------------------------------------------------------+
-     | fj_mem_port (MRAM): forwards, copier, committer, base apply     |
+     | fj_mem_port (MRAM): forwards, copier, committer or restore,     |
+     | base apply                                                      |
      +-----------------------------------------------------------------+
 
 2 Decision pipeline
@@ -492,16 +494,16 @@ through a small event queue into the error log RAM.
 3.10 Redo cluster
 -----------------
 
-The redo cluster is the redo copier, the commit cluster (controller, node
-mover, superblock writer and the free-list manager) and the base apply
-engine. In this release its units are built and tested on their own and the
-top level ties their ports off. The controller is the only sequencer of redo jobs. It starts a copy
-of the previous trie at the scheduler's ``o_mid`` pulse, closes the
+``fj_cpr_redo`` holds the redo copier, the commit cluster (controller, node
+mover, superblock writer, free-list manager and, with ``CONSOLIDATOR_EN`` =
+1, the consolidator), the base apply engine, the restore engine and the MRAM
+master port. The controller is the only sequencer of redo jobs. It starts a
+copy of the previous trie at the scheduler's ``o_mid`` pulse, closes the
 forwarding window when the copier finishes, waits for every forward and copy
 write to have its MRAM B response and for the walker's ``o_prev_synced``, and
 then copies the trie to an arena and writes the superblock. Folds, full
-captures and base applies are jobs of the same controller, and one job runs
-at a time. The scheduler postpones a redo boundary while
+captures, merges and base applies are jobs of the same controller, and one
+job runs at a time. The scheduler postpones a redo boundary while
 ``o_hold_commit`` or ``o_hold_job`` is high.
 
 The trie walker orders every forward and every copier claim on a line, and
@@ -510,11 +512,71 @@ granted and the line is not yet read. Forward decisions reach the undo-log
 writer on their own channel (``o_fwd_valid``, ``o_fwd_ent``) because the
 previous-trie lookup runs in parallel with the current-trie walk.
 
+The MRAM clients of the cluster's master port are listed below. Each client
+has guard windows for the areas it may write.
+
+.. list-table:: MRAM clients
+   :header-rows: 1
+
+   * - Source
+     - Client
+     - Guard windows
+   * - 0
+     - Forwards of the undo-log writer
+     - Pool lines, pool tags
+   * - 1
+     - Copier
+     - Pool lines, pool tags
+   * - 2
+     - Committer with the free list and the consolidator, or the restore
+       engine while it runs
+     - Superblock slots, arenas, free-list ring
+   * - 3
+     - Base apply engine
+     - Both base-image areas, base-image tags
+
 The copier and the committer share DRAM source 3 with recovery. They only
-read, and the merge in the top level sets IID[5:4] to 2'b10 and 2'b11, while
-recovery keeps IID[5] clear. On the MRAM port the forwards (undo-log writer),
-the copier, the committer with the free list, and the base apply engine are
-clients 0 to 3, each with guard windows for the areas it may write.
+read. The copier sets IID[5:4] to 2'b10 and the committer to 2'b11, the
+cluster merges the two with a grant that is held while an address waits,
+and the top level merges the result with recovery, which keeps IID[5] clear.
+
+The committer runs from its start job to the next stop. A start asked for by
+``CMD.RESTORE`` while the engine is off leaves MRAM as it is, so the
+committer is not started and the forwarding window stays closed. While the
+committer does not run, the walker is given a closed window and an exhausted
+allocator, and a rollback across a redo boundary is answered at once.
+
+A stop of the engine, or a restore request, stops the cluster as listed
+below. The restore engine starts only after the clear, with no MRAM burst
+open, so client 2 changes hands while idle.
+
+.. list-table:: Stop of the redo cluster
+   :header-rows: 1
+
+   * - Step
+     - Action
+   * - Stop
+     - The controller is frozen with ``i_stop`` and the copier is halted.
+       AW and AR requests that the copier, committer and apply engine raise
+       after the stop cycle are held back from the MRAM port, and so are
+       their DRAM reads. Requests already raised are issued.
+   * - Drain
+     - The cluster waits until every MRAM burst and DRAM read it has issued
+       has its response and every interceptor and walker claim is closed.
+       ``REDO_STATUS`` keeps its busy bits, and ``o_busy`` makes the
+       registers refuse a start.
+   * - Clear
+     - ``i_clear`` resets the controller and its sub-units, and the copier
+       and the apply engine are reset with it.
+
+The walker's ``i_abort`` follows ``o_aborted`` of the undo-log writer, so
+the writes of an aborted undo interval are released by the walker. That flag
+belongs to the writer's current segment, which lags the walker by the mark in
+between and by the two cycles the writer takes to open a segment, so it is
+passed on only while no mark is on its way from the interceptor to the
+writer and for three cycles after the writer has taken one. It is also held
+low while the forwarding window is open, because the writer still reads the
+old line of a forwarded write in an aborted interval.
 
 4 Storage formats
 =================

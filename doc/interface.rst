@@ -1065,14 +1065,8 @@ line that has changed since the boundary.
 
 The chain in the newest superblock is the base image followed by up to four
 committed checkpoints, oldest first. When a commit makes it five, the oldest
-is applied to the base image (10.7). In this release the units of the
-checkpoint path (copier, free list, committer, base apply and consolidator)
-are built and tested on their own but are not yet connected at the top
-level, so the forwarding window closes at once and no superblock is written.
-Builds with ``CONSOLIDATOR_EN`` = 1 therefore behave as builds without it.
-The restore engine of 10.12 is connected, so ``CMD.RESTORE``, the REDO
-policy and a failing record in an undo rollback start a restore, which
-finds a recovery point only if MRAM already holds one.
+is applied to the base image (10.7). In builds with ``CONSOLIDATOR_EN`` = 1
+the chain is kept short by the steps of 10.13 instead.
 
 10.2 MRAM map
 -------------

@@ -698,21 +698,31 @@ module fj_cpr_top
 
   // The walker releases the writes of an aborted interval without a log
   // request. The writer's flag belongs to its current segment, which lags
-  // the walker by the marks in between, so it is used only while no mark is
-  // on its way from the interceptor to the writer.
+  // the walker by the marks in between and by the two cycles the writer
+  // takes to open a segment, so it is used only while no mark is on its way.
+  // In the forwarding window every write needs its log request, because the
+  // writer reads the old line for a forward even in an aborted interval.
+  logic [1:0] mark_tail_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mark_fly_r <= 1'b0;
-    end else if (unit_start) begin
-      mark_fly_r <= 1'b0;
-    end else if (dec_valid && dec_ready && (dec.kind == DEC_MARK)) begin
-      mark_fly_r <= 1'b1;
-    end else if (log_valid_free && log_ready && (log_req.kind == DEC_MARK)) begin
-      mark_fly_r <= 1'b0;
+      mark_fly_r  <= 1'b0;
+      mark_tail_r <= '0;
+    end else begin
+      if (mark_tail_r != '0) mark_tail_r <= mark_tail_r - 1'b1;
+      if (unit_start) begin
+        mark_fly_r <= 1'b0;
+      end else if (dec_valid && dec_ready && (dec.kind == DEC_MARK)) begin
+        mark_fly_r <= 1'b1;
+      end else if (log_valid_free && log_ready && (log_req.kind == DEC_MARK)) begin
+        mark_fly_r  <= 1'b0;
+        mark_tail_r <= 2'd3;
+      end
     end
   end
 
-  assign walk_abort = undo_aborted && !mark_fly_r && !(dec_valid && (dec.kind == DEC_MARK));
+  assign walk_abort = undo_aborted && fwd_done && !mark_fly_r && (mark_tail_r == '0) &&
+      !(dec_valid && (dec.kind == DEC_MARK));
 
   fj_undo_wr u_undo_wr (
       .i_clk           (i_clk),

@@ -569,14 +569,10 @@ open, so client 2 changes hands while idle.
      - ``i_clear`` resets the controller and its sub-units, and the copier
        and the apply engine are reset with it.
 
-The walker's ``i_abort`` follows ``o_aborted`` of the undo-log writer, so
-the writes of an aborted undo interval are released by the walker. That flag
-belongs to the writer's current segment, which lags the walker by the mark in
-between and by the two cycles the writer takes to open a segment, so it is
-passed on only while no mark is on its way from the interceptor to the
-writer and for three cycles after the writer has taken one. It is also held
-low while the forwarding window is open, because the writer still reads the
-old line of a forwarded write in an aborted interval.
+The committer resets the free-list head to the committed head at the end of
+a checkpoint abort (``o_alloc_reset``). The same pulse drives the walker's
+``i_abort``, so that claims still in the walker are refused instead of taking
+pointers that the reset has given back.
 
 4 Storage formats
 =================

@@ -299,6 +299,10 @@ and the steps of section 1.5.
    * - ``o_alloc_*``, ``i_alloc_take``
      - out, in
      - Allocator head of the free list, passed to the walker
+   * - ``o_alloc_reset``
+     - out
+     - Pulse when the free-list head is reset, at the start scan and at the
+       end of an abort. Refuses the claims still in the walker
    * - ``o_cjob_*``, ``i_cjob_*``, ``o_cabort``
      - both
      - Copier job port

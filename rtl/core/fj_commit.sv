@@ -46,6 +46,7 @@ module fj_commit
     output mptr_t o_alloc_ptr,
     output logic  o_alloc_exhausted,
     input  logic  i_alloc_take,
+    output logic  o_alloc_reset,
 
     // Copier jobs
     output logic       o_cjob_valid,
@@ -367,6 +368,7 @@ module fj_commit
   assign o_apply_base_area = eng.base_area;
 
   assign o_free_places = fl_free_places;
+  assign o_alloc_reset = fl_head_reset;
 
   // ---------------------------------------------------------------------------
   // Abort causes, first one wins

@@ -208,6 +208,7 @@ module fj_cpr_top
   mptr_t alloc_ptr;
   logic alloc_exhausted;
   logic alloc_take;
+  logic alloc_reset;
   slot_t prev_slot;
   logic prev_valid;
   gen_t prev_gen;
@@ -251,8 +252,6 @@ module fj_cpr_top
   logic cnt_fwd;
   logic undo_idle;
   epoch_t start_epoch;
-  logic mark_fly_r;
-  logic walk_abort;
 
   // Recovery
   logic rb_req;
@@ -629,7 +628,7 @@ module fj_cpr_top
       .o_log_valid       (log_valid),
       .i_log_ready       (log_ready && log_free),
       .o_log             (log_req),
-      .i_abort           (walk_abort),
+      .i_abort           (alloc_reset),
       .o_fwd_valid       (fwd_dec_valid),
       .o_fwd_ent         (fwd_dec_ent),
       .o_fwd             (fwd_dec),
@@ -699,34 +698,6 @@ module fj_cpr_top
     start_epoch.stamp = '0;
     start_epoch.gen   = epoch.gen + 1'b1;
   end
-
-  // The walker releases the writes of an aborted interval without a log
-  // request. The writer's flag belongs to its current segment, which lags
-  // the walker by the marks in between and by the two cycles the writer
-  // takes to open a segment, so it is used only while no mark is on its way.
-  // In the forwarding window every write needs its log request, because the
-  // writer reads the old line for a forward even in an aborted interval.
-  logic [1:0] mark_tail_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mark_fly_r  <= 1'b0;
-      mark_tail_r <= '0;
-    end else begin
-      if (mark_tail_r != '0) mark_tail_r <= mark_tail_r - 1'b1;
-      if (unit_start) begin
-        mark_fly_r <= 1'b0;
-      end else if (dec_valid && dec_ready && (dec.kind == DEC_MARK)) begin
-        mark_fly_r <= 1'b1;
-      end else if (log_valid_free && log_ready && (log_req.kind == DEC_MARK)) begin
-        mark_fly_r  <= 1'b0;
-        mark_tail_r <= 2'd3;
-      end
-    end
-  end
-
-  assign walk_abort = undo_aborted && fwd_done && !mark_fly_r && (mark_tail_r == '0) &&
-      !(dec_valid && (dec.kind == DEC_MARK));
 
   fj_undo_wr u_undo_wr (
       .i_clk           (i_clk),
@@ -1090,6 +1061,7 @@ module fj_cpr_top
         .o_alloc_ptr         (alloc_ptr),
         .o_alloc_exhausted   (alloc_exhausted),
         .i_alloc_take        (alloc_take),
+        .o_alloc_reset       (alloc_reset),
         .o_pclaim_valid      (pclaim_valid),
         .i_pclaim_ready      (pclaim_ready),
         .o_pclaim_line       (pclaim_line),
@@ -1219,6 +1191,7 @@ module fj_cpr_top
     assign alloc_valid = 1'b0;
     assign alloc_ptr = '0;
     assign alloc_exhausted = 1'b1;
+    assign alloc_reset = 1'b0;
     assign pclaim_valid = 1'b0;
     assign pclaim_line = '0;
     assign pclaim_tag = '0;

@@ -55,6 +55,7 @@ module fj_cpr_redo
     output logic       o_fold_valid,
     input  logic       i_fold_ready,
     output fold_req_t  o_fold,
+    input  logic       i_write_busy,
 
     // Interceptor claims
     output logic                     o_claim_valid,
@@ -166,6 +167,8 @@ module fj_cpr_redo
   localparam int unsigned N_MCLI = 4;
   localparam int unsigned OPEN_W = 8;
   localparam int unsigned CLAIMS = 2 ** CLAIM_TAG_W;
+  localparam int unsigned FOLD_GAP = 16;
+  localparam int unsigned GAP_W = $clog2(FOLD_GAP);
 
   // ===========================================================================
   // Declarations
@@ -575,16 +578,41 @@ module fj_cpr_redo
   // ===========================================================================
   // One job runs at a time, so the three sources never fold together. The
   // fixed order only settles the case the assertions rule out.
+  logic      fold_any;
+  fold_req_t fold_pick;
+  logic      fold_open;
+  logic      fold_shown_r;
+  logic [GAP_W-1:0] fold_gap_r;
+
   always_comb begin
-    o_fold_valid = copy_fold_valid || apply_fold_valid || commit_fold_valid;
-    if (copy_fold_valid) o_fold = copy_fold;
-    else if (apply_fold_valid) o_fold = apply_fold;
-    else o_fold = commit_fold;
+    fold_any = copy_fold_valid || apply_fold_valid || commit_fold_valid;
+    if (copy_fold_valid) fold_pick = copy_fold;
+    else if (apply_fold_valid) fold_pick = apply_fold;
+    else fold_pick = commit_fold;
   end
 
-  assign copy_fold_ready   = i_fold_ready;
-  assign apply_fold_ready  = i_fold_ready && !copy_fold_valid;
-  assign commit_fold_ready = i_fold_ready && !copy_fold_valid && !apply_fold_valid;
+  // Every fold dirties a leaf sector whose write-back shares the DRAM write
+  // channel with first writes. While the interceptor holds writes, a fold is
+  // let through once every FOLD_GAP cycles, so that a full capture cannot
+  // take the channel from the write path. A fold once offered stays offered.
+  assign fold_open = !i_write_busy || (fold_gap_r == '0) || fold_shown_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fold_shown_r <= 1'b0;
+      fold_gap_r   <= '0;
+    end else begin
+      fold_shown_r <= o_fold_valid && !i_fold_ready;
+      if (o_fold_valid && i_fold_ready) fold_gap_r <= GAP_W'(FOLD_GAP - 1);
+      else if (fold_gap_r != '0) fold_gap_r <= fold_gap_r - 1'b1;
+    end
+  end
+
+  assign o_fold_valid      = fold_any && fold_open;
+  assign o_fold            = fold_pick;
+  assign copy_fold_ready   = i_fold_ready && fold_open;
+  assign apply_fold_ready  = i_fold_ready && fold_open && !copy_fold_valid;
+  assign commit_fold_ready = i_fold_ready && fold_open && !copy_fold_valid && !apply_fold_valid;
 
   // ===========================================================================
   // Restore engine

@@ -1071,6 +1071,7 @@ module fj_cpr_top
         .o_fold_valid        (fold_valid),
         .i_fold_ready        (fold_ready),
         .o_fold              (fold),
+        .i_write_busy        (!icpt_idle),
         .o_claim_valid       (claim_valid),
         .i_claim_ready       (claim_ready),
         .o_claim_tag         (claim_tag),

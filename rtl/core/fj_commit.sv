@@ -402,7 +402,8 @@ module fj_commit
   // Holds and status word
   // ---------------------------------------------------------------------------
   assign job_running = (ctl_view.state == C_JOB_ISSUE) || (ctl_view.state == C_JOB);
-  assign sb_step = (ctl_view.state == C_SB_WAIT) || (ctl_view.state == C_FLUSH_WAIT);
+  assign sb_step = (ctl_view.state == C_FLUSH) || (ctl_view.state == C_FLUSH_WAIT) ||
+      (ctl_view.state == C_SB) || (ctl_view.state == C_SB_WAIT);
 
   assign o_hold_commit = ctl_view.ck_active;
 
@@ -421,12 +422,21 @@ module fj_commit
     o_redo_status[RST_APPLY_MARK] = eng.mark;
     o_redo_status[RST_WINDOW] = ctl_view.ck_active && !ctl_view.fwd_done;
     o_redo_status[RST_COPYING] = job_running && (ctl_view.job_mode == JOB_COPY);
-    o_redo_status[RST_COMMITTING] = ctl_view.ck_active && ((ctl_view.state == C_NODES) || ctl_view.ck_sb);
+    // Every state that holds the next boundary shows a busy bit: committing
+    // covers the wait for the last copy and forward responses after the
+    // window closes and the consolidation steps, and a pending job shows the
+    // bit of the job.
+    o_redo_status[RST_COMMITTING] = (ctl_view.ck_active && (ctl_view.fwd_done ||
+        (ctl_view.state == C_NODES) || ctl_view.ck_sb)) || (ctl_view.state == C_MERGE) ||
+        (!ctl_view.halted && ctl_view.cons_pend) || ((ctl_view.sb_use == SB_STEP) && sb_step);
     o_redo_status[RST_APPLYING] = (ctl_view.state == C_APPLY) ||
+        (!ctl_view.halted && !ctl_view.sb_stop && ctl_view.apply_pend) ||
         (((ctl_view.sb_use == SB_MARK) || (ctl_view.sb_use == SB_FINAL)) && sb_step);
-    o_redo_status[RST_FOLDING] = job_running &&
-        ((ctl_view.job_mode == JOB_FOLD) || (ctl_view.job_mode == JOB_FOLD_FREE));
-    o_redo_status[RST_CAPTURE] = job_running && (ctl_view.job_mode == JOB_CAPTURE);
+    o_redo_status[RST_FOLDING] = (job_running &&
+        ((ctl_view.job_mode == JOB_FOLD) || (ctl_view.job_mode == JOB_FOLD_FREE))) ||
+        (!ctl_view.halted && ctl_view.fold_pend);
+    o_redo_status[RST_CAPTURE] = (job_running && (ctl_view.job_mode == JOB_CAPTURE)) ||
+        (!ctl_view.halted && ctl_view.cap_pend);
     o_redo_status[RST_SB_SLOT] = sb_slot;
   end
 

@@ -178,6 +178,7 @@ module fj_cpr_redo
   logic starting_r;
   logic stop_r;
   logic stop_go;
+  logic stop_now;
   logic clear;
   logic drained;
   logic commit_en;
@@ -235,6 +236,8 @@ module fj_cpr_redo
   logic commit_ar_valid;
   logic commit_ar_ready;
   mem_a_t commit_ar;
+  logic copy_ar_go;
+  logic commit_ar_go;
 
   // MRAM clients before and after the stop gate
   logic [N_MCLI-1:0] c_aw_valid;
@@ -317,21 +320,19 @@ module fj_cpr_redo
     end
   end
 
-  // Requests already raised at the stop may still go
+  // A request that the port has already seen must be held until it is
+  // taken, so only those go on after the stop.
+  assign stop_now = stop_r || stop_go;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_pass_r  <= '0;
       ar_pass_r  <= '0;
       dar_pass_r <= '0;
-    end else if (!stop_r) begin
-      aw_pass_r  <= c_aw_valid;
-      ar_pass_r  <= c_ar_valid;
-      dar_pass_r <= {commit_ar_valid, copy_ar_valid};
     end else begin
-      aw_pass_r  <= aw_pass_r & ~(m_aw_valid & m_aw_ready);
-      ar_pass_r  <= ar_pass_r & ~(m_ar_valid & m_ar_ready);
-      dar_pass_r <= dar_pass_r & ~{commit_ar_valid && commit_ar_ready,
-                                   copy_ar_valid && copy_ar_ready};
+      aw_pass_r  <= m_aw_valid & ~m_aw_ready;
+      ar_pass_r  <= m_ar_valid & ~m_ar_ready;
+      dar_pass_r <= {commit_ar_go && !commit_ar_ready, copy_ar_go && !copy_ar_ready};
     end
   end
 
@@ -387,7 +388,7 @@ module fj_cpr_redo
       .o_job_done        (cjob_done),
       .o_job_status      (cjob_status),
       .i_abort           (cabort),
-      .i_halt            (stop_r),
+      .i_halt            (stop_now),
       .o_claim_valid     (o_claim_valid),
       .i_claim_ready     (i_claim_ready),
       .o_claim_tag       (o_claim_tag),
@@ -439,7 +440,7 @@ module fj_cpr_redo
       .i_rst_n           (i_rst_n),
       .i_cfg             (i_cfg),
       .i_enable          (commit_en),
-      .i_stop            (stop_r),
+      .i_stop            (stop_now),
       .i_clear           (clear),
       .i_start           (i_start),
       .o_start_done      (commit_start_done),
@@ -683,11 +684,9 @@ module fj_cpr_redo
   logic grant_commit_r;
   logic grant_commit;
   logic ar_wait_r;
-  logic copy_ar_go;
-  logic commit_ar_go;
 
-  assign copy_ar_go   = copy_ar_valid && (!stop_r || dar_pass_r[0]);
-  assign commit_ar_go = commit_ar_valid && (!stop_r || dar_pass_r[1]);
+  assign copy_ar_go   = copy_ar_valid && (!stop_now || dar_pass_r[0]);
+  assign commit_ar_go = commit_ar_valid && (!stop_now || dar_pass_r[1]);
 
   always_comb begin
     if (ar_wait_r) grant_commit = grant_commit_r;
@@ -733,8 +732,8 @@ module fj_cpr_redo
     m_aw_valid = c_aw_valid;
     m_ar_valid = c_ar_valid;
     for (int c = 1; c < N_MCLI; c++) begin
-      if (stop_r && !aw_pass_r[c]) m_aw_valid[c] = 1'b0;
-      if (stop_r && !ar_pass_r[c]) m_ar_valid[c] = 1'b0;
+      if (stop_now && !aw_pass_r[c]) m_aw_valid[c] = 1'b0;
+      if (stop_now && !ar_pass_r[c]) m_ar_valid[c] = 1'b0;
     end
   end
 
@@ -834,6 +833,16 @@ module fj_cpr_redo
       .o_guard_client(o_guard_client),
       .o_guard_addr  (o_guard_addr)
   );
+
+`ifndef FJ_NO_DEBUG_REDO
+  always @(posedge i_clk) begin
+    if (stop_r && ($time % 20000) == 0)
+      $display("[%0t] REDO DBG stop mram %0d dram %0d pclaim %0d claims %b run %b", $time, mram_open_r,
+               dram_open_r, pclaim_open_r, claim_open_r, run_r);
+    if (stop_go) $display("[%0t] REDO DBG stop_go", $time);
+    if (clear) $display("[%0t] REDO DBG clear", $time);
+  end
+`endif
 
   // Status that only the assertions use
   logic unused;

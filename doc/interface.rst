@@ -147,6 +147,9 @@ reads the old line from DRAM and writes an undo record (section 5.1). The
 write is issued to DRAM only after that record's B response. The B response
 to the L2 follows the DRAM's B response. At most one record is written for a
 line in one interval, however many writes and hints that interval makes.
+The old line can be read before the engine knows whether the line was
+already logged in the interval. The data of such a read is then discarded,
+and the write is issued to DRAM only after that data has returned.
 
 Legal bursts have ``AWSIZE`` of 16 bytes and stay inside one 64-byte line:
 INCR of one to four beats, or WRAP of two or four beats with the usual AXI
@@ -522,6 +525,12 @@ write while ``CTRL.ENABLE`` is 1 or the start is running is ignored and sets
      - RW
      - 1024
      - Cycles between scrub steps of every internal RAM, 0 = off
+   * - 0x03C
+     - CONSOL_RATIO
+     - RW*
+     - 0x0202
+     - [7:0] MINUTE_RATIO, seconds per minute, and [15:8] HOUR_RATIO,
+       minutes per hour, each 1 to 255 (10.13)
    * - 0x040 + 4c
      - POLICY0 to POLICY3
      - RW
@@ -685,7 +694,8 @@ interrupt ``PROG_ERR``.
      - ``UNDO_PERIOD`` below 1024
    * - 6
      - RATIO_RANGE
-     - ``REDO_RATIO`` of 0 or above 127
+     - ``REDO_RATIO`` of 0 or above 127, or in builds with the
+       consolidator a ``MINUTE_RATIO`` or ``HOUR_RATIO`` of 0
    * - 7
      - DEPTH_RANGE
      - A policy with action UNDO and a depth of 0, above 8 or above
@@ -814,7 +824,8 @@ The event codes are listed below.
      - Source = line, class
    * - 0x02
      - UNDO_AXI_ERR
-     - 0 old-line read, 1 record write; line address
+     - 0 old-line read, 1 record write, 2 old-line read whose data was
+       discarded; line address
    * - 0x03
      - RING_OVERFLOW
      - 
@@ -982,6 +993,11 @@ interrupt.
        start or earlier unavailable, a checkpoint is forced. Writes continue
        and are released unlogged. After a read error the record's position
        and sequence number stay unused. Event ``UNDO_AXI_ERR``
+   * - Error response on an old-line read whose data is discarded (the line
+       was already logged, or the write is released with no record)
+     - Nothing is aborted, no ring position or sequence number is used or
+       skipped, and no interrupt is raised. Event ``UNDO_AXI_ERR`` with
+       detail 2 and the line address
    * - Ring overflow (the current interval alone fills the ring)
      - As above, event ``RING_OVERFLOW``
    * - Ring wrap into the oldest retained interval
@@ -1512,8 +1528,12 @@ policy while ``CTRL.ENABLE`` is 0 is refused with ``ROLLBACK_REFUSED``
 ``NOT_BUILT`` and the REDO policy is refused with detail 4.
 
 The validate pass writes nothing. Both slots are read, and a superblock is
-taken further only when it is valid (10.3.4) and its regions equal the
-programmed regions. Its chain entries are then checked oldest first. An
+taken further only when it is valid (10.3.4), its levels and counts can
+occur under 10.13 and its regions equal the programmed regions. Levels and
+counts can occur when the levels do not rise from the oldest entry to the
+newest, there are at most two hour and two minute entries, a count that is
+not zero has an entry of its level, and a level with two entries has a
+count that is not zero. Its chain entries are then checked oldest first. An
 entry passes when every node reachable from its root has a header whose
 CRC matches and whose level, prefix and generation agree with its place in
 the trie and the entry (generation from the entry's first to its last), every
@@ -1538,6 +1558,10 @@ its tag again, and a failure there ends the restore with
 superblock holding the chosen prefix and the chosen superblock's free list,
 with the next sequence number, is written to the slot of the chosen
 superblock and then, with the sequence number after it, to the other slot.
+Its seconds count is the chosen superblock's when the prefix holds every
+minute entry of the chosen chain, and its minutes count when the prefix
+holds every hour entry. Otherwise the count is 0, because a remaining entry
+of that level is a previous one.
 ``RESTORE_DONE`` (detail: prefix length, address: chosen sequence number)
 is logged when the second write has completed. The build slots are then
 formatted, the undo ring and the filter are cleared, and a new redo
@@ -1580,9 +1604,12 @@ minute (level 1), a previous second and the newest second (level 0), so it
 never has more than ``CHAIN_MAX`` = 6 entries. Of two entries of one level
 the newer is the current one. A level has a current entry exactly when its
 count in superblock beat 4 is not zero. ``MINUTE_RATIO`` and
-``HOUR_RATIO`` give the seconds in a minute and the minutes in an hour,
-each from 1 to 255. In this release they are not yet in the register map,
-because the checkpoint path that uses them is not connected (10.1).
+``HOUR_RATIO``, the two fields of ``CONSOL_RATIO`` (6.2), give the seconds
+in a minute and the minutes in an hour, each from 1 to 255. Both reset to 2,
+so that every step below is reached within a few commits of a short test.
+In builds without the consolidator the register still holds and reads back
+what was written, as the MRAM layout registers do in builds with
+``REDO_EN`` = 0, and its fields are not checked at the start.
 
 After the superblock of each commit has completed, the committer takes the
 first step below that applies, runs it and writes one superblock that

@@ -834,16 +834,6 @@ module fj_cpr_redo
       .o_guard_addr  (o_guard_addr)
   );
 
-`ifndef FJ_NO_DEBUG_REDO
-  always @(posedge i_clk) begin
-    if (stop_r && ($time % 20000) == 0)
-      $display("[%0t] REDO DBG stop mram %0d dram %0d pclaim %0d claims %b run %b", $time, mram_open_r,
-               dram_open_r, pclaim_open_r, claim_open_r, run_r);
-    if (stop_go) $display("[%0t] REDO DBG stop_go", $time);
-    if (clear) $display("[%0t] REDO DBG clear", $time);
-  end
-`endif
-
   // Status that only the assertions use
   logic unused;
   assign unused = ^{base_tag_addr[11:0], rs_new_sb, rs_new_slot, commit_idle, copy_idle, apply_idle, mram_issue, mram_end,

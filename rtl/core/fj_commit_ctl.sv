@@ -419,6 +419,10 @@ module fj_commit_ctl
             if (job_mode_r == JOB_CAPTURE) cur_full_r <= 1'b1;
             if ((job_mode_r != JOB_COPY) && (i_cjob_status == COPY_NODE_BAD)) cur_full_r <= 1'b1;
             if (job_mode_r == JOB_FOLD) fold_ran_r <= 1'b1;
+            // A full trie folded back leaves every protected line in the
+            // current one, which the base rule may need as a full entry 0
+            if (((job_mode_r == JOB_FOLD) || (job_mode_r == JOB_FOLD_FREE)) && ck_full_r)
+              cur_full_r <= 1'b1;
             if ((job_mode_r == JOB_COPY) && (i_cjob_status == COPY_OK) && !abort_pend_r &&
                 !i_abort_trig && !halted_r) begin
               o_fwd_done <= 1'b1;

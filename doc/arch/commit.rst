@@ -397,8 +397,16 @@ one that already ran in this generation, is run after ``i_rb_done``. A
 halted controller answers once ``i_fwd_idle`` is high.
 
 A capture runs after the start and after the boundary that follows a lost
-trie. A capture, or a FOLD that ends in ``NODE_BAD``, marks the current trie
-full, and its checkpoint carries the full flag.
+trie. A capture, a FOLD that ends in ``NODE_BAD``, and a FOLD or FOLD_FREE
+of a full trie mark the current trie full, and its checkpoint carries the
+full flag. The last case keeps the base rule when the aborted or dropped
+trie was the only full one.
+
+The busy bits [11:6] of the status word are high whenever the controller
+holds the next boundary. Committing covers the time from the end of the copy
+to the commit superblock, the consolidation steps and a pending step, and a
+pending capture, fold or apply shows the bit of its job. A halted controller
+shows no pending job.
 
 An apply whose engine reports an MRAM error leaves the marked superblock
 current. An error response on a ring write is handled the same way at any

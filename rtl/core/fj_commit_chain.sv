@@ -198,13 +198,13 @@ module fj_commit_chain
     step_drop    = '0;
     o_step_level = CKLVL_MINUTE;
     if (second_count >= 3'd2) begin
-      step         = minute_open ? STEP_SECOND_MERGE : STEP_SECOND_MOVE;
+      step         = step_e'(minute_open ? STEP_SECOND_MERGE : STEP_SECOND_MOVE);
       step_keep    = minute_open ? first_second - 1'b1 : first_second;
       step_drop    = first_second;
       o_step_level = CKLVL_MINUTE;
     end else if (minute_open && (eng_r.seconds >= i_cfg.minute_ratio)) begin
       if (minute_count >= 3'd2) begin
-        step         = hour_open ? STEP_MINUTE_MERGE : STEP_MINUTE_MOVE;
+        step         = step_e'(hour_open ? STEP_MINUTE_MERGE : STEP_MINUTE_MOVE);
         step_keep    = hour_open ? first_minute - 1'b1 : first_minute;
         step_drop    = first_minute;
         o_step_level = CKLVL_HOUR;
@@ -212,7 +212,7 @@ module fj_commit_chain
         step = STEP_MINUTE_ROLL;
       end
     end else if (hour_open && (eng_r.minutes >= i_cfg.hour_ratio)) begin
-      step = (hour_count >= 3'd2) ? STEP_HOUR_APPLY : STEP_HOUR_ROLL;
+      step = step_e'((hour_count >= 3'd2) ? STEP_HOUR_APPLY : STEP_HOUR_ROLL);
     end
     if (!CONSOLIDATOR_EN) step = STEP_NONE;
   end
@@ -228,8 +228,10 @@ module fj_commit_chain
   logic       [          2:0] step_len;
   logic       [          7:0] step_seconds;
   logic       [          7:0] step_minutes;
+  chain_ent_t                 moved;
 
   always_comb begin
+    moved        = '0;
     step_chain   = eng_chain;
     step_len     = eng_r.len;
     step_seconds = eng_r.seconds;
@@ -245,7 +247,9 @@ module fj_commit_chain
       end
       STEP_SECOND_MOVE, STEP_MINUTE_MOVE: begin
         for (int i = 0; i < CHAIN_MAX; i++) begin
-          if (3'(i) == step_drop) step_chain[i].level = o_step_level;
+          moved = step_chain[i];
+          moved.level = o_step_level;
+          if (3'(i) == step_drop) step_chain[i] = moved;
         end
       end
       default: ;

@@ -87,7 +87,7 @@ module fj_commit_cons
       end
       STEP_HOUR_APPLY: o_step_use = SB_MARK;
       STEP_SECOND_MERGE, STEP_MINUTE_MERGE: begin
-        o_step_next = (i_arena_found && merge_idle) ? C_MERGE : C_IDLE;
+        o_step_next = ctl_e'((i_arena_found && merge_idle) ? C_MERGE : C_IDLE);
       end
       default: ;
     endcase

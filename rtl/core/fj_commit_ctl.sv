@@ -546,7 +546,7 @@ module fj_commit_ctl
         // A write error halts the controller with the current superblock kept
         C_APPLY, C_MERGE: begin
           if (i_apply_done || i_merge_done) begin
-            sb_use_r <= (ctl_r == C_MERGE) ? SB_STEP : SB_FINAL;
+            sb_use_r <= sb_use_e'((ctl_r == C_MERGE) ? SB_STEP : SB_FINAL);
             ctl_r    <= C_FLUSH;
             if (i_apply_mram_err || i_merge_mram_err || halted_r || ring_fail) begin
               halted_r         <= 1'b1;

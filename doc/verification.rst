@@ -146,10 +146,12 @@ line, made no one-copy check or made no pool account. Its checks are listed belo
    * - Superblock
      - CRC, magic and version decide validity, and the higher valid
        sequence number is current. A valid superblock must also have zero
-       reserved bits, the programmed regions, at most five entries, valid
-       bits below the chain length only, second-level entries with equal
-       first and last generation, node counts within the slot, and entry 0
-       full whenever the base image is not valid
+       reserved bits, the programmed regions, valid bits below the chain
+       length only, node counts within the slot, and entry 0 full whenever
+       the base image is not valid. The chain follows 10.13: hours, minutes
+       and seconds in that order, at most two of each level, generations
+       rising from entry to entry, equal first and last generation for a
+       second, and merge counts that agree with the minute and hour entries
    * - Arena
      - Every node from the root to the counts has a good header CRC, node
        number and generation and good sector CRCs. The walk from the root
@@ -532,8 +534,11 @@ source 3 with ID bit 5 set to a protected line.
        DRAM contents, boundary forced at the next advance, the next
        checkpoint commits
    * - redo_first_write_copier
-     - 512 sequential first writes, then 512 to a new page each, while the
-       copier copies the full capture of 64 pages, DRAM and MRAM latency 40
+     - 512 sequential first writes in pages 56 to 63, then 512 to a new
+       page each over pages 24 to 55, while the copier copies the full
+       capture of 64 pages from page 0, DRAM and MRAM latency 40. The
+       writes stay off the lines the copier claims, because a write to a
+       claimed line waits for the claim's read (10.10)
      - One line every 12 cycles in steady state and from the first AW,
        copier running through all 512 writes, 512 records each
    * - redo_first_write_capture
@@ -542,7 +547,8 @@ source 3 with ID bit 5 set to a protected line.
      - As above, with the capture running through all 512 writes
    * - redo_fast_path_bg
      - The measurements of fast_path on logged lines while the copier runs,
-       then while the build slot of the committed trie is formatted
+       then, after the next boundary and copy, while the retired build slot
+       is formatted
      - At most 2 added cycles and one line every 4 cycles, copier running at
        the end, empty sectors written during the measurement, no records
    * - redo_corrupt_sample

@@ -548,7 +548,11 @@ allocator, and a rollback across a redo boundary is answered at once.
 
 A stop of the engine, or a restore request, stops the cluster as listed
 below. The restore engine starts only after the clear, with no MRAM burst
-open, so client 2 changes hands while idle.
+open, so client 2 changes hands while idle. A restore that ends well leaves
+its second superblock (``o_new_sb``, ``o_new_slot``) to the committer, which
+takes it through ``i_resume`` once it is idle and then runs on the restored
+chain, free list and sequence. A restore request stops the cluster only
+once, so the resumed committer runs on while the request is still high.
 
 .. list-table:: Stop of the redo cluster
    :header-rows: 1

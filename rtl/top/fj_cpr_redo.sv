@@ -184,6 +184,8 @@ module fj_cpr_redo
   logic commit_en;
   logic live;
   logic unit_rst_n;
+  logic resume_pend_r;
+  logic resume;
 
   // Copier jobs and apply
   logic cjob_valid;
@@ -288,7 +290,17 @@ module fj_cpr_redo
   logic [N_MCLI-1:0] ar_pass_r;
   logic [1:0] dar_pass_r;
 
-  assign stop_go = (run_r || starting_r) && !stop_r && (!i_enable || i_restore);
+  // A restore stops the cluster once. The committer resumed by the restore
+  // runs on while the restore request is still high.
+  logic restore_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_restore) restore_seen_r <= 1'b0;
+    else if (stop_go || resume) restore_seen_r <= 1'b1;
+  end
+
+  assign stop_go = (run_r || starting_r) && !stop_r &&
+      (!i_enable || (i_restore && !restore_seen_r));
   assign drained = (mram_open_r == '0) && (dram_open_r == '0) && (pclaim_open_r == '0) &&
       (claim_open_r == '0);
   assign clear = stop_r && drained;
@@ -308,6 +320,8 @@ module fj_cpr_redo
       if (clear || !commit_en) begin
         run_r      <= 1'b0;
         starting_r <= 1'b0;
+      end else if (resume) begin
+        run_r <= 1'b1;
       end else if (i_start) begin
         run_r      <= 1'b0;
         starting_r <= 1'b1;
@@ -319,6 +333,16 @@ module fj_cpr_redo
       end
     end
   end
+
+  // A restore that ended well leaves its superblock to the committer, which
+  // takes it once idle and then runs on the restored chain and free list
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) resume_pend_r <= 1'b0;
+    else if (i_start || i_rs_start || resume) resume_pend_r <= 1'b0;
+    else if (o_rs_done && o_rs_result.ok) resume_pend_r <= 1'b1;
+  end
+
+  assign resume = resume_pend_r && commit_idle && commit_en && !stop_now && !run_r && !starting_r;
 
   // A request that the port has already seen must be held until it is
   // taken, so only those go on after the stop.
@@ -443,6 +467,9 @@ module fj_cpr_redo
       .i_stop            (stop_now),
       .i_clear           (clear),
       .i_start           (i_start),
+      .i_resume          (resume),
+      .i_resume_sb       (rs_new_sb),
+      .i_resume_slot     (rs_new_slot),
       .o_start_done      (commit_start_done),
       .o_start_fail      (commit_start_fail),
       .i_redo_boundary   (i_redo_boundary),
@@ -836,7 +863,7 @@ module fj_cpr_redo
 
   // Status that only the assertions use
   logic unused;
-  assign unused = ^{base_tag_addr[11:0], rs_new_sb, rs_new_slot, commit_idle, copy_idle, apply_idle, mram_issue, mram_end,
+  assign unused = ^{base_tag_addr[11:0], copy_idle, apply_idle, mram_issue, mram_end,
                     dram_issue, dram_end};
 
   // ===========================================================================

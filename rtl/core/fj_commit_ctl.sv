@@ -427,6 +427,10 @@ module fj_commit_ctl
             if (job_mode_r == JOB_CAPTURE) cur_full_r <= 1'b1;
             if ((job_mode_r != JOB_COPY) && (i_cjob_status == COPY_NODE_BAD)) cur_full_r <= 1'b1;
             if (job_mode_r == JOB_FOLD) fold_ran_r <= 1'b1;
+            // A full trie folded back leaves every protected line in the
+            // current one, which the base rule may need as a full entry 0
+            if (((job_mode_r == JOB_FOLD) || (job_mode_r == JOB_FOLD_FREE)) && ck_full_r)
+              cur_full_r <= 1'b1;
             if ((job_mode_r == JOB_COPY) && (i_cjob_status == COPY_OK) && !abort_pend_r &&
                 !i_abort_trig && !halted_r) begin
               o_fwd_done <= 1'b1;
@@ -550,7 +554,7 @@ module fj_commit_ctl
         // A write error halts the controller with the current superblock kept
         C_APPLY, C_MERGE: begin
           if (i_apply_done || i_merge_done) begin
-            sb_use_r <= (ctl_r == C_MERGE) ? SB_STEP : SB_FINAL;
+            sb_use_r <= sb_use_e'((ctl_r == C_MERGE) ? SB_STEP : SB_FINAL);
             ctl_r    <= C_FLUSH;
             if (i_apply_mram_err || i_merge_mram_err || halted_r || ring_fail) begin
               halted_r         <= 1'b1;

@@ -552,7 +552,9 @@ open, so client 2 changes hands while idle. A restore that ends well leaves
 its second superblock (``o_new_sb``, ``o_new_slot``) to the committer, which
 takes it through ``i_resume`` once it is idle and then runs on the restored
 chain, free list and sequence. A restore request stops the cluster only
-once, so the resumed committer runs on while the request is still high.
+once, so the resumed committer runs on while the request is still high. The
+restore clear also forces a redo boundary at the scheduler, so the advance
+that releases the restore starts the new redo generation.
 
 .. list-table:: Stop of the redo cluster
    :header-rows: 1

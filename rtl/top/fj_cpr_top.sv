@@ -284,6 +284,9 @@ module fj_cpr_top
   logic rs_busy;
   logic rs_done;
   logic rs_clear;
+  logic rs_clear_q_r;
+  logic rs_clear_pend_r;
+  logic rs_clear_go;
   logic rs_clear_done;
   logic rs_aw_valid;
   logic rs_aw_ready;
@@ -451,6 +454,8 @@ module fj_cpr_top
   // ===========================================================================
   // Interval scheduler
   // ===========================================================================
+  // A restore that cleared the build slots forces a redo boundary, so its
+  // release advance starts the new generation.
   fj_sched u_sched (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -473,7 +478,7 @@ module fj_cpr_top
       .i_slot_ready   (slot_ready),
       .i_redo_hold    (redo_hold_job),
       .i_hold_commit  (redo_hold_commit),
-      .i_force_redo   (redo_force),
+      .i_force_redo   (redo_force || rs_clear_go),
       .i_force_lost   (trie_lost),
       .o_redo_boundary(redo_boundary),
       .o_mid          (sched_mid),
@@ -986,10 +991,6 @@ module fj_cpr_top
   // After a restore has written DRAM, the build slots are formatted and the
   // filter and the undo ring are cleared by the start sequence of those units,
   // which software does not see as a start.
-  logic rs_clear_q_r;
-  logic rs_clear_pend_r;
-  logic rs_clear_go;
-
   assign rs_clear_go = rs_clear && !rs_clear_q_r && !rs_clear_pend_r;
   assign unit_start  = start || rs_clear_go;
 

@@ -711,6 +711,7 @@ module tb_copier;
   int                            prsp_due  [           $];
   logic  [$bits(claim_rsp_t)-1:0] prsp_rsp  [           $];
   int                            prsp_line [           $];
+  int                            prsp_pick;
   bit                            pc_out    [CLAIM_ENTRIES];
   mptr_t                         next_ptr;
   bit                            ptr_alloc [     MAX_PTR];
@@ -765,23 +766,26 @@ module tb_copier;
         prsp_line.push_back(li);
       end
 
-      // One answer a cycle, the first one due
+      // One answer a cycle, the first one due. The search sets an index
+      // instead of using break, because Icarus does not leave the loop on a
+      // break from a block that declares variables and would send two.
       prsp_valid <= 1'b0;
+      prsp_pick = -1;
       for (int i = 0; i < prsp_due.size(); i++) begin
-        if (prsp_due[i] <= cyc) begin
-          claim_rsp_t a;
-          a = prsp_rsp[i];
-          // With slow answers and no backpressure the line is read first
-          if (walker_min > 20 && ready_pct >= 100 && !line_read[prsp_line[i]])
-            fail($sformatf("line %h read after its walker answer", line_at(prsp_line[i])));
-          prsp_valid <= 1'b1;
-          prsp <= a;
-          pc_out[a.tag] = 0;
-          prsp_due.delete(i);
-          prsp_rsp.delete(i);
-          prsp_line.delete(i);
-          break;
-        end
+        if (prsp_pick < 0 && prsp_due[i] <= cyc) prsp_pick = i;
+      end
+      if (prsp_pick >= 0) begin
+        claim_rsp_t a;
+        a = prsp_rsp[prsp_pick];
+        // With slow answers and no backpressure the line is read first
+        if (walker_min > 20 && ready_pct >= 100 && !line_read[prsp_line[prsp_pick]])
+          fail($sformatf("line %h read after its walker answer", line_at(prsp_line[prsp_pick])));
+        prsp_valid <= 1'b1;
+        prsp <= a;
+        pc_out[a.tag] = 0;
+        prsp_due.delete(prsp_pick);
+        prsp_rsp.delete(prsp_pick);
+        prsp_line.delete(prsp_pick);
       end
       pclaim_ready <= coin();
     end

@@ -267,7 +267,9 @@ and every MRAM write has its response.
 
 The unit testbench (``dv/unit/copier``) runs on Verilator with the
 assertions and on Icarus without them, because Icarus does not parse the
-concurrent assertions, with seeds 1 to 5 on each.
+concurrent assertions. Verilator runs the full sequence with seeds 1 to 5.
+Icarus runs the quick sequence, with a quarter of the trie pages, for seeds 1
+and 2, because one quick run takes over 200 s of CPU time on Icarus.
 
 A generator in the testbench builds a random trie in a build slot with its
 own bytewise CRC-32C. Pages and lines are drawn at random over three regions,

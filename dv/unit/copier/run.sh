@@ -41,15 +41,17 @@ for seed in "${seeds[@]}"; do
   fi
 done
 
-# Icarus reads no concurrent assertions, so it builds without FJ_ASSERT. Its
-# runs take a quarter of the trie pages and go side by side.
+# Icarus reads no concurrent assertions, so it builds without FJ_ASSERT. A
+# quick run with a quarter of the trie pages still takes over 200 s of CPU
+# on Icarus, so it runs the first two seeds only, side by side.
+icarus_seeds=(1 2)
 iverilog -g2012 -o "$build/tb_copier.vvp" -s tb_copier "${src[@]}" > "$build/icarus_build.log" 2>&1 \
   || { echo "FAIL: Icarus build (see $build/icarus_build.log)"; exit 1; }
-for seed in "${seeds[@]}"; do
+for seed in "${icarus_seeds[@]}"; do
   vvp -n "$build/tb_copier.vvp" +seed=$seed +quick > "$build/icarus_$seed.log" 2>&1 &
 done
 wait
-for seed in "${seeds[@]}"; do
+for seed in "${icarus_seeds[@]}"; do
   log="$build/icarus_$seed.log"
   if grep -q "^PASS" "$log"; then
     echo "icarus: $(grep -E '^PASS|^rate:' "$log" | tr '\n' ' ')"

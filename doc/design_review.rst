@@ -420,3 +420,93 @@ level.
        version outside this release; a read-ahead of the next sectors is
        needed
      - ``redo_copier_rate`` (known-fail while the path is not connected)
+
+7 Review of the copy path and port sharing
+==========================================
+
+The connected redo cluster missed its budgets at the top level, and the
+plan was amended for the copy path and for sharing the DRAM port (CR-1 to
+CR-3). A reviewer with only the requirements and the amended plan worked
+cases through the amendment and found CR-4 to CR-8. The findings are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - CR-1
+     - The copier's claim hold included the walker's latency, and the walker
+       chained each claim of a page behind its predecessor's one-beat sector
+       fill, so the copy ran at 25.9 cycles per line
+     - Budget
+     - The copier issues the line read and the walker claim side by side at
+       the interceptor grant, drops the claim once the data is buffered and
+       lets the walker's answer decide the buffer. A claim that misses its
+       leaf fills the rest of the leaf in one burst
+     - Unit tests ``copier`` (read at the grant, drop after the data, 6.70
+       to 6.76 cycles per line) and ``trie`` (3.26 cycles per claim on
+       leaves that are not resident); top-level ``redo_copier_rate``
+   * - CR-2
+     - A first write to a new page held its entry for a sector fill, an
+       old-line read, a record write and the data write in series
+     - Budget
+     - The old-line read is issued at the filter miss once the write's
+       hazards have cleared, beside the trie walks, and is dropped if the
+       trie finds the line logged
+     - Unit test ``undo_wr`` (early reads, drops before, during and after
+       the read); top-level ``first_write_page``
+   * - CR-3
+     - Background traffic (capture, copier, fold) took the DRAM write
+       channel, and first writes fell to 17 cycles per line
+     - Budget
+     - The DRAM port serves the write path first, with the limits of CR-5
+       and CR-7
+     - Unit test ``mem_port``; top-level ``first_write_seq``,
+       ``redo_first_write_capture``, ``redo_first_write_copier``
+   * - CR-4
+     - A copier claim found a resident leaf sector and took the pointer
+       ahead of an older forward lookup of its line that waited on an
+       interior fill, so the copy carried data from after the boundary
+     - Critical
+     - Lookups and claims of one page take their leaf steps in arrival
+       order, and the walker claim is sent only after the interceptor grant
+     - Assertion ``a_claim_order``; unit test ``trie`` (claim during a
+       slow interior fill); top-level ``redo_cr4_order``
+   * - CR-5
+     - Write-path reads waited 40 to 100 beats behind background reads that
+       the DRAM returns in order, and each T(n) leaf was read twice
+     - Major
+     - At most 8 background read beats are outstanding while a write-path
+       read waits or is outstanding, and background gets 2 of every 12 read
+       beats when both wait. The copier still reads T(n)'s leaves itself
+       rather than from the walker's leaf frame
+     - Unit test ``mem_port`` (limit and share); ``make formal`` (limit)
+   * - CR-6
+     - Write beats inside the forwarding window were undercounted
+     - Budget
+     - Write-backs carry no separate header beats, and several write bursts
+       are kept outstanding
+     - Top-level ``redo_first_write_page``, ``redo_first_write_seq``
+   * - CR-7
+     - A background write burst blocked the fast path, because AXI4 does not
+       interleave write data
+     - Major
+     - Background write bursts are at most two beats and start only while
+       no L2 write is in the fast-path pipeline. A redo boundary waits for
+       its formatted slot
+     - Unit test ``mem_port`` (hold and two-beat limit); ``make formal``
+       (hold); top-level ``redo_fast_path_bg``
+   * - CR-8
+     - An error response on a speculative old-line read of a line already
+       logged aborted an interval that nothing had damaged
+     - Minor
+     - An error acts where its data is used. On discarded data it is logged
+       (``UNDO_AXI_ERR``, detail 2) and aborts nothing. The copier treats a
+       read error on a skipped line the same way
+     - Unit tests ``undo_wr`` and ``copier``; top-level
+       ``redo_cr8_spec_err``

@@ -307,8 +307,8 @@ The findings are listed below.
 
 The redo RTL was read by a reviewer who worked cases through it before the
 top-level redo tests ran. The findings are listed below. The redo cluster is
-not connected at the top level in this release, so the coverage is at unit
-level.
+now connected at the top level, and the top-level tests named below run
+with it.
 
 .. list-table::
    :header-rows: 1
@@ -416,10 +416,9 @@ level.
      - Previous-trie claims of one page read their leaf sectors one at a
        time, so the copy at the top ran at 25.94 cycles per line
      - Major
-     - Open: letting a chained claim read its sector early gave 13.32 in a
-       version outside this release; a read-ahead of the next sectors is
-       needed
-     - ``redo_copier_rate`` (known-fail while the path is not connected)
+     - Claims of one page follow each other at the leaf step only, and a
+       claim that misses fills the rest of its leaf in one burst (CR-1)
+     - Top-level ``redo_copier_rate`` (7.59 cycles per line)
 
 7 Review of the copy path and port sharing
 ==========================================

@@ -5,12 +5,13 @@ It sits between a shared L2 cache and the DRAM controller of a spacecraft SoC.
 Before the first write to a protected 64-byte line in each undo interval lands,
 the engine logs the old line as a CRC-checked record in a DRAM ring. A rollback
 replays the ring backwards, checking every record, and returns the protected
-regions to the start of a chosen interval. The restore engine, which rolls
-memory back from MRAM checkpoints, is connected to the recovery sequencer.
-The units that write those checkpoints (copier, free-list manager, committer
-with its node mover and superblock writer, base apply, consolidator) are
-built and tested on their own, but are not yet connected at the top level,
-so in this release MRAM is only read, by the restore engine.
+regions to the start of a chosen interval. Every redo interval the lines
+modified in it are copied to MRAM, first by forwarding old lines as they are
+logged and then by the redo copier, and a committer writes the trie of their
+metadata and a superblock after them. A restore rebuilds the protected regions
+from the base image and the chain of tries in MRAM. The whole redo cluster is
+connected at the top level in this release, but several of its top-level tests
+still fail (see the known issues).
 
 ```
         L2 (AXI4 slave)   hint        APB4      err[15:0]
@@ -19,16 +20,24 @@ so in this release MRAM is only read, by the restore engine.
         | write interceptor     |  | regs,   |  | recovery |
         | hazard CAM, buffers   |  | err log |  | sequencer|
         +--+---------------^----+  +---------+  +----+-----+
-           | decisions     | release                 | replay
-        +--v-----+  miss +-+-------+  log  +---------+  |
-        | filter |------>| trie    |------>| undo-log |  |
-        | 512x4  |<-fill-| walker, |       | writer   |  |
-        +--------+       | cache   |       +----+-----+  |
-                         +----+----+            |        |
-        +---------------------v-----------------v--------v--+
-        | DRAM master port: arbitration, region guard       |
-        +-----------------------------+---------------------+
-                                      v  AXI4 to DRAM
+           | decisions     | release                 | replay, restore
+        +--v-----+  miss +-+-------+  log  +----------+ |
+        | filter |------>| trie    |------>| undo-log | |
+        | 512x4  |<-fill-| walker, |       | writer   | |
+        +--------+       | cache   |       +--+----+--+ |
+                         +--+---^--+          |    |    |
+                            |   | claims      |    | forwards
+                            |   |        +----|----v----v---------+
+                            |   +--------+ redo cluster: copier,  |
+                            |            | committer, free list,  +--> AXI4 to MRAM
+                            |            | consolidator, apply,   |
+                            |            | restore, MRAM port     |
+                            |            +--+---------------------+
+        +-------------------v---------------v-----v---------------+
+        | DRAM master port: write path first, background after,  |
+        | region guard on every engine write                     |
+        +---------------------------+-----------------------------+
+                                    v  AXI4 to DRAM
         interval scheduler: timers, quiesce handshake, advance
 ```
 
@@ -40,16 +49,16 @@ so in this release MRAM is only read, by the restore engine.
 | First-write filter (512 sets of 4 ways) and a trie of per-line stamps as second filter | Built |
 | Sectored node cache (32 leaf and 64 interior frames), each 16-byte sector with its own CRC-32C | Built |
 | Three trie build slots, formatted at start and in the background | Built |
-| Undo log in a DRAM ring, 80-byte records with CRC-32C, 8 retained intervals | Built |
+| Undo log in a DRAM ring, 80-byte records with CRC-32C, 8 retained intervals, old-line read issued at the filter miss | Built |
 | Quiesce handshake, periodic, software and forced checkpoints, redo generations | Built |
 | Undo rollback with every record checked, error intake with per-class policy | Built |
 | APB4 registers, programming checks, error log, counters, interrupts, C header | Built |
 | SECDED on every internal RAM over 4,096 bits, with background scrubbing | Built |
-| Region guard on every engine write | Built |
-| Trie walker with eight pipelined previous-trie claims, forward lookup in parallel with the current-trie walk, folds and a recoverable lost trie | Built |
-| Redo copier, MRAM free-list manager, metadata committer (post-order node copy, superblocks, drain on stop), base apply engine | Built and tested as units; not connected at the top level |
-| Consolidator (merge of two tries into a free arena, newer pointer wins, lost lines folded back), started by the committer after each commit | Built and tested as units; not connected at the top level |
-| Restore engine (validate and apply passes from MRAM, choice between the two superblocks), `CMD.RESTORE`, REDO policy and escalation from a failing undo record | Built and connected; with the checkpoint path unconnected, a restore finds a recovery point only if MRAM already holds one |
+| Region guard on every engine write; DRAM port serves the write path first and limits background reads and writes | Built |
+| Trie walker with eight pipelined previous-trie claims kept in arrival order per page, burst fills of a claimed leaf, forward lookup in parallel with the current-trie walk, folds and a recoverable lost trie | Built |
+| Forwarding window, redo copier (line read at the interceptor grant, eight claims), MRAM free-list manager, metadata committer (post-order node copy, superblocks, drain on stop), base apply engine | Built and connected; some top-level redo tests fail (known issues) |
+| Consolidator (merge of two tries into a free arena, newer pointer wins, lost lines folded back), started by the committer after each commit, ratios in `CONSOL_RATIO` | Built and connected in the full build |
+| Restore engine (validate and apply passes from MRAM, choice between the two superblocks, consolidated chains), `CMD.RESTORE`, REDO policy and escalation from a failing undo record; the committer resumes on the restored chain | Built and connected; the top-level restore tests fail (known issues) |
 
 ## Layout
 

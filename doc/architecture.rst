@@ -552,9 +552,15 @@ open, so client 2 changes hands while idle. A restore that ends well leaves
 its second superblock (``o_new_sb``, ``o_new_slot``) to the committer, which
 takes it through ``i_resume`` once it is idle and then runs on the restored
 chain, free list and sequence. A restore request stops the cluster only
-once, so the resumed committer runs on while the request is still high. The
-restore clear also forces a redo boundary at the scheduler, so the advance
-that releases the restore starts the new redo generation.
+once, so the resumed committer runs on while the request is still high.
+
+The restore clear is a start of the trie walker, the filter and the undo-log
+writer that software does not see. The writer opens its segment with the
+interval number, stamp 0 and generation that the release advance will take.
+The clear also pulses the scheduler's ``i_restart``, so the release advance
+starts the new redo generation at stamp 0 without a redo boundary. The
+committer then runs on the restored chain and first checkpoints the trie of
+the new generation at the next redo boundary.
 
 .. list-table:: Stop of the redo cluster
    :header-rows: 1

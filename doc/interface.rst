@@ -1566,9 +1566,11 @@ of that level is a previous one.
 is logged when the second write has completed. The build slots are then
 formatted, the undo ring and the filter are cleared, and a new redo
 generation starts with an empty current trie. Interrupt ``RESTORE_DONE``
-ends the restore, and the quiesce is released. Lines referenced only by
-entries beyond the chosen prefix stay out of the free list until the next
-start. Every line written counts in counter 6.
+ends the restore, and the quiesce is released. The advance of that release
+begins the new generation, so after it ``STATUS.STAMP`` reads 0 and
+``STATUS.RETAINED`` reads 1. Lines referenced only by entries beyond the
+chosen prefix stay out of the free list until the next start. Every line
+written counts in counter 6.
 
 A restore that fails raises ``RESTORE_FAILED`` and releases the quiesce.
 The undo ring, the build slots and the filter are then left as they were,

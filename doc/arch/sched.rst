@@ -66,6 +66,12 @@ is postponed one undo interval at a time while the stamp keeps counting. At
 stamp 127 no checkpoint starts, from the period or from a request, until the
 boundary is allowed, so the undo interval is lengthened instead.
 
+After an ``i_restart`` pulse the next advance of either kind starts a new
+generation whatever the boundary conditions, and ``o_redo_boundary`` stays
+low. The restore that pulses it has started the trie walker, the filter and
+the undo-log writer again, so the committer has no previous trie to take.
+That advance also clears the forced and lost boundary requests.
+
 2 Ports
 =======
 
@@ -104,6 +110,9 @@ The scheduler has the ports below, besides ``i_clk`` and ``i_rst_n``.
    * - ``i_slot_ready``, ``i_redo_hold``
      - in
      - Redo boundary allowed
+   * - ``i_restart``
+     - in
+     - The units were started again by a restore
    * - ``o_redo_boundary``
      - out
      - New generation, with ``o_advance``
@@ -171,6 +180,8 @@ The module carries the concurrent assertions below under ``FJ_ASSERT``.
      - An advance from stamp 127 starts a new generation
    * - ``a_boundary_with_advance``
      - ``o_redo_boundary`` only with ``o_advance``
+   * - ``a_restart_generation``
+     - The advance after ``i_restart`` takes stamp 0 and no boundary
    * - ``a_mode_stable``
      - Mode stable while the acknowledge is high
    * - ``a_epoch_change``

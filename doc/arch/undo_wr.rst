@@ -246,7 +246,10 @@ architecture document.
 The segment table holds up to eight ``seg_t`` entries, newest first. A
 ``DEC_MARK`` opens a new segment at the next position and sequence number,
 with the mark's ``epoch.gin``. When the table is full the oldest entry is
-retired with no event.
+retired with no event. A mark whose ``gin`` equals that of the current
+segment opens nothing. This happens only after the start that follows a
+restore, which opens segment 0 with the interval of the release advance
+before that advance is taken.
 
 A retained segment other than the current one is dropped just before a
 record would be placed on its start one full lap later, that is when the

@@ -36,6 +36,7 @@ module fj_sched
     input  logic i_hold_commit,
     input  logic i_force_redo,
     input  logic i_force_lost,
+    input  logic i_restart,
     output logic o_redo_boundary,
     output logic o_mid,
     output logic o_overrun,
@@ -71,6 +72,7 @@ module fj_sched
   logic          pend_r;
   logic          force_redo_r;
   logic          lost_r;
+  logic          restart_r;
   logic          mid_r;
   logic          overrun_r;
   logic          overrun_sent_r;
@@ -200,8 +202,8 @@ module fj_sched
       epoch_nxt.gen   = epoch_r.gen + 1'b1;
     end else if (do_ckpt_adv || do_rb_adv) begin
       epoch_nxt.gin = epoch_r.gin + 1'b1;
-      boundary_nxt  = (boundary_due && boundary_ok) || (do_rb_adv && stamp_full);
-      if (boundary_nxt) begin
+      boundary_nxt  = !restart_r && ((boundary_due && boundary_ok) || (do_rb_adv && stamp_full));
+      if (restart_r || boundary_nxt) begin
         epoch_nxt.stamp = '0;
         epoch_nxt.gen   = epoch_r.gen + 1'b1;
       end else begin
@@ -215,7 +217,9 @@ module fj_sched
   // ---------------------------------------------------------------------------
   logic req_rise;
   logic waiting;
+  logic restart_adv;
 
+  assign restart_adv = restart_r && (do_ckpt_adv || do_rb_adv);
   assign req_rise = (state_r == S_IDLE) && (state_nxt != S_IDLE);
   assign waiting  = (state_r == S_CK_WAIT || state_r == S_RB_WAIT || state_r == S_FZ_WAIT) &&
       !i_quiesce_ack;
@@ -229,6 +233,7 @@ module fj_sched
       boundary_r      <= 1'b0;
       force_redo_r    <= 1'b0;
       lost_r          <= 1'b0;
+      restart_r       <= 1'b0;
       mid_r           <= 1'b0;
       overrun_r       <= 1'b0;
       overrun_sent_r  <= 1'b0;
@@ -249,7 +254,7 @@ module fj_sched
       mid_r <= (do_ckpt_adv || do_rb_adv) && (epoch_nxt.stamp == stamp_t'(i_cfg.redo_ratio >> 1));
 
       // Forced redo boundaries
-      if (i_start || boundary_nxt) begin
+      if (i_start || boundary_nxt || restart_adv) begin
         force_redo_r <= 1'b0;
         lost_r       <= 1'b0;
       end else begin
@@ -257,10 +262,16 @@ module fj_sched
         if (i_force_lost) lost_r <= 1'b1;
       end
 
+      // A restore starts the units again, so its release advance opens the
+      // new generation without a boundary for the committer.
+      if (i_start) restart_r <= 1'b0;
+      else if (i_restart) restart_r <= 1'b1;
+      else if (restart_adv) restart_r <= 1'b0;
+
       // Overrun: the boundary is due at the last stamp with the previous
       // checkpoint still open
       overrun_r <= 1'b0;
-      if (i_start || boundary_nxt) begin
+      if (i_start || boundary_nxt || restart_adv) begin
         overrun_sent_r <= 1'b0;
       end else if (running && stamp_full && i_hold_commit && !overrun_sent_r) begin
         overrun_r      <= 1'b1;
@@ -358,6 +369,12 @@ module fj_sched
   a_boundary_with_advance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_redo_boundary |-> o_advance)
   else $error("fj_sched: redo boundary without an advance");
+
+  a_restart_generation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_advance && $past(
+      restart_r
+  )) |-> ((o_epoch.stamp == '0) && !o_redo_boundary))
+  else $error("fj_sched: release of a restore without a new generation");
 
   a_mode_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

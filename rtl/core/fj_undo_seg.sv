@@ -110,6 +110,11 @@ module fj_undo_seg
   seg_t                 open_seg;
   seg_t                 trunc_seg;
   logic [SEG_IDX_W-1:0] trunc_idx;
+  logic                 mark_open;
+
+  // A start after a restore opens the segment of the interval that the
+  // release advance begins, so the mark of that advance finds it open.
+  assign mark_open = (seg_count_r != '0) && (i_mark_gin == seg_r[0].gin);
 
   assign trunc_idx = SEG_IDX_W'(i_truncate_depth - 4'd1);
   assign trunc_seg = seg_r[trunc_idx];
@@ -143,7 +148,7 @@ module fj_undo_seg
         end
       end
       seg_count_nxt = seg_count_r - SEG_CNT_W'(i_truncate_depth);
-    end else if (i_mark) begin
+    end else if (i_mark && !mark_open) begin
       for (int i = RETAINED - 1; i > 0; i--) seg_nxt[i] = seg_nxt[i-1];
       seg_nxt[0] = open_seg;
       if (seg_count_r != SEG_FULL) seg_count_nxt = seg_count_r + 1'b1;

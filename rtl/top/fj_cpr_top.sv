@@ -454,8 +454,8 @@ module fj_cpr_top
   // ===========================================================================
   // Interval scheduler
   // ===========================================================================
-  // A restore that cleared the build slots forces a redo boundary, so its
-  // release advance starts the new generation.
+  // A restore that cleared the build slots restarts the scheduler, so its
+  // release advance takes stamp 0 of a new generation.
   fj_sched u_sched (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -478,8 +478,9 @@ module fj_cpr_top
       .i_slot_ready   (slot_ready),
       .i_redo_hold    (redo_hold_job),
       .i_hold_commit  (redo_hold_commit),
-      .i_force_redo   (redo_force || rs_clear_go),
+      .i_force_redo   (redo_force),
       .i_force_lost   (trie_lost),
+      .i_restart      (rs_clear_go),
       .o_redo_boundary(redo_boundary),
       .o_mid          (sched_mid),
       .o_overrun      (sched_overrun),
@@ -1315,7 +1316,7 @@ module fj_cpr_top
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tracking_lost_r <= 1'b0;
-    end else if (start) begin
+    end else if (unit_start) begin
       tracking_lost_r <= 1'b0;
     end else if (trie_lost) begin
       tracking_lost_r <= 1'b1;

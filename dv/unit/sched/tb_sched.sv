@@ -72,6 +72,7 @@ module tb_sched;
   logic   hold_commit;
   logic   force_redo;
   logic   force_lost;
+  logic   restart;
   logic   mid;
   logic   overrun;
   logic   boundary;
@@ -103,6 +104,7 @@ module tb_sched;
       .i_hold_commit  (hold_commit),
       .i_force_redo   (force_redo),
       .i_force_lost   (force_lost),
+      .i_restart      (restart),
       .o_redo_boundary(boundary),
       .o_mid          (mid),
       .o_overrun      (overrun),
@@ -170,6 +172,7 @@ module tb_sched;
   logic   prev_hold_commit;
   logic   ref_force;
   logic   ref_lost;
+  logic   ref_restart;
   logic   ref_overrun_sent;
   logic   mid_due;
   int     mids;
@@ -191,6 +194,7 @@ module tb_sched;
     logic due;
     logic allowed;
     logic new_gen;
+    logic restart_adv;
     if (!rst_n) begin
       ref_epoch       = '0;
       prev_slot_ready = 1'b0;
@@ -198,6 +202,7 @@ module tb_sched;
       prev_hold_commit = 1'b0;
       ref_force       = 1'b0;
       ref_lost        = 1'b0;
+      ref_restart     = 1'b0;
       ref_overrun_sent = 1'b0;
       mid_due         = 1'b0;
       prev_start      = 1'b0;
@@ -227,15 +232,19 @@ module tb_sched;
           rb_advances = rb_advances + 1;
         end else begin
           new_gen = due && allowed;
-          if (ref_epoch.stamp == 7'd127 && !new_gen) fail("checkpoint advanced past stamp 127");
+          if (ref_epoch.stamp == 7'd127 && !new_gen && !ref_restart)
+            fail("checkpoint advanced past stamp 127");
           ck_advances = ck_advances + 1;
         end
+        restart_adv = ref_restart;
+        if (ref_restart) new_gen = 1'b1;
         ref_epoch.gin = ref_epoch.gin + 1;
         if (new_gen) begin
           ref_epoch.stamp = '0;
           ref_epoch.gen   = ref_epoch.gen + 1;
           ref_force       = 1'b0;
           ref_lost        = 1'b0;
+          ref_restart     = 1'b0;
           ref_overrun_sent = 1'b0;
         end else begin
           ref_epoch.stamp = ref_epoch.stamp + 1;
@@ -243,11 +252,11 @@ module tb_sched;
         mid_due = (ref_epoch.stamp == 7'(cfg.redo_ratio >> 1));
         if (mid != mid_due) fail("o_mid differs from the reference");
         if (mid_due) mids = mids + 1;
-        if (boundary != new_gen) fail("redo boundary pulse differs from the reference");
+        if (boundary != (new_gen && !restart_adv)) fail("redo boundary pulse differs from the reference");
         if (!qreq || !qack) fail("advance outside an acknowledged quiesce");
         last_adv = cyc;
         advances = advances + 1;
-        if (new_gen) boundaries = boundaries + 1;
+        if (new_gen && !restart_adv) boundaries = boundaries + 1;
         adv_in_quiesce = adv_in_quiesce + 1;
         if (adv_in_quiesce > 1) fail("two advances in one quiesce");
       end else if (boundary) begin
@@ -285,10 +294,12 @@ module tb_sched;
       prev_redo_hold  = redo_hold;
       prev_hold_commit = hold_commit;
       if (force_redo) ref_force = 1'b1;
+      if (restart) ref_restart = 1'b1;
       if (force_lost) ref_lost = 1'b1;
       if (prev_start) begin
         ref_force        = 1'b0;
         ref_lost         = 1'b0;
+        ref_restart      = 1'b0;
         ref_overrun_sent = 1'b0;
       end
       prev_start      = start;
@@ -350,6 +361,7 @@ module tb_sched;
     int n;
     int r0;
     int gap;
+    epoch_t g0;
     rng_state           = 32'hCAFE_0001;
     cyc                 = 0;
     errors              = 0;
@@ -366,6 +378,7 @@ module tb_sched;
     hold_commit         = 1'b0;
     force_redo          = 1'b0;
     force_lost          = 1'b0;
+    restart             = 1'b0;
     mids                = 0;
     overruns            = 0;
     rb_req              = 1'b0;
@@ -696,6 +709,49 @@ module tb_sched;
     if (last_adv - a0 <= 400) fail($sformatf("advance %0d cycles after the previous one", last_adv - a0));
     mark_hold = 0;
     cfg.undo_period <= PERIOD;
+    wait_quiet();
+
+    // Release advance after a restart, with the boundary held off
+    $display("[12] restart");
+    cfg.undo_period <= 32'd100_000;
+    cfg.redo_ratio  <= 7'd6;
+    wait_quiet();
+    sw_ckpt <= 1'b1;
+    @(posedge clk);
+    sw_ckpt <= 1'b0;
+    wait_advances(1, 1000);
+    wait_quiet();
+    if (epoch.stamp == '0) fail("restart phase began at stamp 0");
+    hold_commit <= 1'b1;
+    force_redo  <= 1'b1;
+    @(posedge clk);
+    force_redo <= 1'b0;
+    a0 = boundaries;
+    n  = advances;
+    g0 = epoch;
+    rb_req <= 1'b1;
+    while (!rb_quiesced) @(posedge clk);
+    restart <= 1'b1;
+    @(posedge clk);
+    restart <= 1'b0;
+    cycles(10);
+    rb_done <= 1'b1;
+    rb_req  <= 1'b0;
+    @(posedge clk);
+    rb_done <= 1'b0;
+    wait_quiet();
+    if (advances != n + 1 || boundaries != a0) fail("restart advance not taken alone");
+    if (epoch.gin != g0.gin + 1'b1 || epoch.stamp != '0 || epoch.gen != g0.gen + 1'b1)
+      fail($sformatf("epoch %0d/%0d/%0d after the restart", epoch.gin, epoch.stamp, epoch.gen));
+    hold_commit <= 1'b0;
+    sw_ckpt <= 1'b1;
+    @(posedge clk);
+    sw_ckpt <= 1'b0;
+    wait_advances(1, 4 * PERIOD);
+    if (boundaries != a0 || epoch.stamp != 7'd1) fail("forced boundary kept past the restart");
+    wait_quiet();
+    cfg.undo_period <= PERIOD;
+    cfg.redo_ratio  <= 7'd3;
     wait_quiet();
 
     $display("advances %0d (checkpoint %0d, rollback %0d), boundaries %0d, timeouts %0d, mids %0d, overruns %0d",

@@ -907,6 +907,27 @@ differ from the released sources, and section 6 names those cases.
      - +0.336
      - 0
      - 0
+   * - ``fj_copier``
+     - ``make pnr-fj_copier``
+     - Timing repair
+     - 97,993
+     - -0.867
+     - -194.109
+     - 459
+   * - ``fj_commit``
+     - ``make pnr-fj_commit``, stopped, then ``make pnr-report-fj_commit PNR_ODB=3_5_place_dp.odb``
+     - Detailed placement, before timing repair
+     - 96,317
+     - -21.755
+     - -55,267.641
+     - 8,022
+   * - ``fj_icpt``
+     - ``make pnr-fj_icpt``, stopped, then ``make pnr-report-fj_icpt PNR_ODB=3_5_place_dp.odb``
+     - Detailed placement, before timing repair
+     - 67,103
+     - -13.703
+     - -51,057.415
+     - 6,480
 
 ``fj_regs`` and ``fj_recov`` first stopped in synthesis, because the shared
 file list did not yet name their new modules, and were then run with
@@ -917,11 +938,22 @@ measured again on the current sources. The first ``fj_mem_port`` row is
 carried over from the earlier release and the second is the released unit
 (6.5).
 
-``fj_icpt``, ``fj_copier``, ``fj_commit``, ``fj_restore`` and ``fj_trie``
-(whole or in parts) have no figures yet, because the runs above took the
-time available. They are run
-in the same way with ``make pnr-<unit>``, adding ``FJ_RTL_F`` where the
-shared list lacks a new file.
+The ``fj_copier``, ``fj_commit`` and ``fj_icpt`` rows were run with two
+cores each on a shared machine, on the sources of that day before the
+changes of the copy path (section 7 of the design review), so they describe
+the earlier copier and interceptor. ``fj_commit`` and ``fj_icpt`` were
+stopped in timing repair and are reported from detailed placement. The worst
+``fj_copier`` paths (256 endpoints) run from the line-buffer macro through
+the SECDED decoder of ``fj_ram_1r1w`` into the W queue, the class of 6.2. The
+worst ``fj_commit`` path runs from the node list through the 256-way scan
+for the lowest child in ``fj_commit_node``, which synthesis maps as a ripple
+chain of about 250 gates; it must be rebuilt as a tree or pipelined. The
+worst ``fj_icpt`` paths run from the read-buffer macro through its SECDED
+decoder into the scrubber's write-back register, and from
+``i_s_axi_awaddr`` through the unit to ``o_dec``, which spends both port
+budgets. ``fj_restore`` was stopped in global placement with its nets still
+unbuffered, so it has no meaningful figure, and ``fj_trie`` has not been
+run.
 
 The clock-to-output delay of the SRAM macros at the slow corner is 6.56 ns
 for 512 x 32, 6.42 ns for the single-port 512 x 64 and 7.41 ns for

@@ -95,11 +95,16 @@ task automatic t_redo_intervals();
     for (int i = 0; i < 64; i++) early[i] = urand(mr_p);
     for (int i = 0; i < 64; i++) write_rand_line(i % 16, {prot_line(early[i]), 6'd0});
     redo_traffic(96, 8);
+
+    // Let the previous checkpoint commit before the next boundary is pushed,
+    // because back-to-back checkpoints reach stamp 127 within a full-trie commit
+    if (round > 0) wait_commits(round, 300000, $sformatf("redo intervals round %0d", round));
     next_boundary($sformatf("round %0d", round), g);
     for (int i = 0; i < 32; i++) write_rand_line(i % 16, {prot_line(early[i]), 6'd0});
     redo_traffic(32, 4);
     l2_idle();
   end
+  wait_commits(5, 300000, "redo intervals last round");
   next_boundary("last round", g);
   wait_commits(5, 300000, "redo intervals");
   cnt_read(CNT_FORWARDED, fwd);

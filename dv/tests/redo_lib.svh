@@ -380,8 +380,10 @@ task automatic sb_decode(input int s);
         extra = $sformatf("entry %0d (%h) out of order after %h", e, en, sb_ent[s][e-1]);
     end
   end
+  // Without the consolidator the chain holds up to four seconds (10.7)
   for (int l = 0; l < 3; l++)
-  if (levels[l] > 2) extra = $sformatf("%0d entries of level %0d", levels[l], l);
+  if (levels[l] > ((l == 0 && CONSOLIDATOR_EN == 0) ? 4 : 2))
+    extra = $sformatf("%0d entries of level %0d", levels[l], l);
   if ((b[4][39:32] != 0 && levels[1] == 0) || (b[4][39:32] == 0 && levels[1] == 2) ||
       (b[4][47:40] != 0 && levels[2] == 0) || (b[4][47:40] == 0 && levels[2] == 2))
     extra = $sformatf("counts %0d, %0d with %0d minute and %0d hour entries", b[4][39:32], b[4][47:40],
@@ -1443,12 +1445,17 @@ task automatic cnt_read(input int n, output int v);
   v = int'(d);
 endtask
 
-// The copier of T(g) starts floor(REDO_RATIO / 2) undo advances into g+1 (10.1)
+// The copier of T(g) starts floor(REDO_RATIO / 2) undo advances into g+1 (10.1).
+// The count follows STATUS.STAMP, because a postponed boundary keeps the stamp
+// running past REDO_RATIO.
 task automatic copy_start();
+  logic [31:0] st;
   int n;
   n = 0;
-  while (u_ref.stamp < u_ref.cfg_ratio / 2 && n < 128) begin
+  reg_read(R_STATUS, st);
+  while (int'(st[22:16]) < u_ref.cfg_ratio / 2 && n < 128) begin
     checkpoint();
+    reg_read(R_STATUS, st);
     n++;
   end
 endtask

@@ -97,22 +97,30 @@ random backpressure off, except where a unit test is named.
 |---|---|---|---|
 | Added write latency, line already logged | at most 2 cycles | 2 cycles | `fast_path`, `stream_latency` |
 | Logged-write throughput | one line every 4 cycles | 4.00 cycles per line | `fast_path` |
-| First writes, sequential lines, DRAM latency 40, 512 lines | one line every 12 cycles | 9.84 in steady state, 10.24 from the first AW | `first_write_seq` |
-| First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 12.63 in steady state, 13.02 from the first AW (missed) | `first_write_page` |
-| First ownership hint after a start, and under load, DRAM latency 40 | at most 440 cycles to its record | 118 cycles alone, 69 under load | `hint_bound` |
+| Fast path with the copier running | 2 cycles, one line every 4 cycles | 2 cycles, 4.00 cycles per line | `redo_fast_path_bg` |
+| Fast path while a build slot is formatted | 2 cycles, one line every 4 cycles | 2.56 cycles on average, 11 at worst (missed), 4.00 cycles per line | `redo_fast_path_bg` |
+| First writes, sequential lines, DRAM latency 40, 512 lines | one line every 12 cycles | 10.01 in steady state, 10.29 from the first AW | `first_write_seq` |
+| First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 10.47 in steady state, 10.81 from the first AW | `first_write_page` |
+| First writes inside the forwarding window, sequential | one line every 12 cycles | 12.38 in steady state, 12.73 from the first AW (missed) | `redo_first_write_seq` |
+| First writes inside the forwarding window, a new page per write | one line every 12 cycles | 11.57 in steady state, 12.04 from the first AW (missed) | `redo_first_write_page` |
+| First writes while the copier runs | one line every 12 cycles | sequential 9.89 and 10.29, new page 12.83 and 13.32 (missed) | `redo_first_write_copier` |
+| First writes during the start's full capture | one line every 12 cycles | sequential 10.01 and 10.29, new page 10.84 and 11.12 | `redo_first_write_capture` |
+| First ownership hint after a start, and under load, DRAM latency 40 | at most 440 cycles to its record | 60 cycles alone, 75 under load | `hint_bound` |
 | Undo replay, full build | one line every 10 cycles | 5.33 cycles per line | `rollback_basic` |
 | Undo replay, undo-only build | one line every 10 cycles | 10.54 cycles per line (missed) | `rollback_basic` (undo-only) |
-| Walker inside the forwarding window | 8 cycles per first write (unit budget) | 8.00 on Verilator, 8.29 on Icarus (missed) | unit test `trie` |
-| Redo copy, 8 claims, DRAM and MRAM latency 40 | one line every 8 cycles | 7.27 to 7.34 cycles per line; 13.6 with claim grants 0 to 40 cycles late and DRAM latency 20 to 120 | unit test `copier` |
+| Redo copy at the top level, L2 idle, DRAM and MRAM latency 40 | one line every 8 cycles | 7.59 cycles per line | `redo_copier_rate` |
+| Redo copy, 8 claims, DRAM and MRAM latency 40 | one line every 8 cycles | 6.70 to 6.76 cycles per line; 8.90 to 8.97 with claim grants 0 to 40 cycles late | unit test `copier`, Verilator |
+| Walker inside the forwarding window | 8 cycles per first write (unit budget) | 8.34 on Verilator (missed) | unit test `trie` |
+| Trie claims, 8 in flight | a claim every 4 cycles | 2.17 cycles per claim on a resident leaf, 3.26 on leaves that are not resident | unit test `trie` |
 | Restore apply pass, MRAM and DRAM latency 40 | several MRAM reads outstanding | 6.55 cycles per line (base and trie), 6.63 (trie only) | unit test `restore`, Verilator, seed 1 |
 | Consolidator merge, MRAM latency 40 | background | 6.72 to 6.75 cycles per line | unit test `consol` |
 | Base apply, MRAM latency 40 | background | 6.1 cycles per line (7.6 with the pointer returns) | unit test `apply` |
-| Trie claims, 8 in flight, resident leaf | a claim every 4 to 6 cycles | 3.05 cycles per claim | unit test `trie` |
 
 Corruption detection, sampled at the restore engine's own testbench (unit
 test `restore`, Verilator): single-bit errors in a leaf and its header 70 of
 70 and in the root and its header 137 of 137, bursts of 2 to 32 bits 31 of 31
-each on a superblock, a leaf and the root.
+each on a superblock, a leaf and the root. The top-level sample
+(`redo_corrupt_sample`) does not yet run to its count (known issues).
 
 Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 
@@ -120,15 +128,17 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 
 | Issue | Reason |
 |---|---|
-| Checkpoint path not connected at the top level | The copier, free list, committer, base apply and consolidator pass their unit tests, but the top level ties them off: the forwarding window closes at once and no superblock is written. With them connected (a version not in this release) the copy ran at 25.94 cycles per line against 8 (`redo_copier_rate`), because the walker chains the claims of one page and so reads their leaf sectors from DRAM one at a time. A change that lets a chained claim read its sector early reached 13.32. In that version `first_write_seq` fell to 17.14 cycles per line while the start's full capture ran (14.08 with the change), with the DRAM write channel 82 to 93 % busy, and `redo_intervals` ended with overrun aborts and no commit. The 22 redo tests and the 12 full-build restore tests in `dv/tests.list` are known-fail for this reason. |
-| Restore at the top level | The restore engine is connected and runs for `CMD.RESTORE`, the REDO policy and a failing undo record, but nothing in this release writes a superblock, so at the top level it finds a recovery point only if MRAM already holds one. The steps after a successful restore (build slots formatted, filter and ring cleared by the start sequence of those units) have not been run at the top level, and the new redo generation that the engine reports is not taken by anything. The engine's unit test passes on Verilator; its Icarus run does not finish within the runner's 600 s limit (unit test `restore`, known-fail). |
-| Consolidation not in use | The committer starts the consolidator and writes the step superblocks of the specification in its unit test, but the checkpoint path is not connected, so builds with `CONSOLIDATOR_EN` = 1 behave as builds without it and the ratios in `CONSOL_RATIO` have no effect yet. The path of a merged node that fails its check is not tested. |
-| First writes on a new page miss the target | 12.63 cycles per line in steady state and 13.02 from the first AW over 512 lines against 12 (`first_write_page`, known-fail). The walker handles a new page per write in 4.02 cycles at unit level, so the limit lies elsewhere. |
-| Forwarding-window rate of the walker | The walker needs 8.00 cycles per first write inside the forwarding window on Verilator and 8.29 on Icarus, against its budget of 8, after a second attempt (unit test `trie`, known-fail). Leaf frames and the write-back cleaner, busy 78 % of the time, now set the limit. |
+| Top-level redo tests that fail | With the cluster connected, `redo_copier_rate`, `redo_copier_page_race`, `redo_reset_before_sb`, `redo_exhaustion`, `redo_boundary`, `redo_cr4_order` and `redo_cr8_spec_err` pass. The other redo lines of `dv/tests.list` are known-fail, each with the first failure it shows. They include checkpoints that do not commit after an abort or a stop (`redo_cr_drain`, `redo_stop`, `redo_sb_err`, `redo_start_twice`, `redo_abort_claims`, `redo_mram_err_commit`), a rollback across a redo boundary that does not drop the crossed trie (`redo_rollback_cross`, `redo_cr_drop_first`, `redo_cr_drop_both`), a copier that issues no further line read after a rollback with claims held (`redo_rollback_claims`, a possible hang), no `POINT_LOST` for a bad source line (`redo_cr_src_check`), a base apply that does not finish (`redo_cr_mark_base`), pool lines neither free nor referenced after a corrupt ring line (`redo_ring_corrupt`), a lost trie whose checkpoint does not complete (`redo_lost_trie`) and records in intervals the reference model owes none (`redo_cr_ring_room`). These are open faults of the redo path, not yet diagnosed one by one. |
+| Restore at the top level | Every full-build restore test fails after the restore has written DRAM and STATUS. After a power loss the generation count starts again from 0, so the restart after a restore takes a generation at or below the restored chain's last one (`restore_power_loss` and others). The restore writes its second superblock to the chosen slot with the next sequence number, which the testbench's checker rejects against the committer's alternation, and the three cases of that kind are not resolved against the specification yet. A resume loses up to 14 free pool lines in the restored tail's ring line until the next start. |
+| Redo intervals with back-to-back checkpoints | `redo_intervals` issues software checkpoints every 47 cycles, so a full-trie commit of about 7,000 cycles meets stamp 127 and is aborted by an overrun, as the specification requires. The test now waits for each commit, and its copy start follows `STATUS.STAMP`. |
+| Forward lookup after a head reset | The committer resets the free-list head at the end of an abort while a forward lookup may still be in the walker and take a pointer after the reset. Claims are refused at the reset, but this case is not covered and may hand out a line twice. |
+| First writes inside the forwarding window | 12.38 cycles per line sequential and 12.04 from the first AW on a new page per write (`redo_first_write_seq`, `redo_first_write_page`), and 12.83 on a new page while the copier runs (`redo_first_write_copier`), against 12. The copier still reads T(n)'s leaves itself instead of taking them from the walker's leaf frame, so each leaf is read twice. Measured once with the connected cluster; no second attempt yet. |
+| Fast path during slot formatting | Two-beat background bursts and the hold on L2 writes keep the throughput at 4.00 cycles per line, but single writes wait up to 11 cycles (2.56 on average) against 2 (`redo_fast_path_bg`). The DRAM port's hold reaches `o_m_awvalid` through one gate from the L2 slave's AW valid, which is not yet timed. |
+| Walker figures | The forwarding-window rate is 8.34 cycles per first write on Verilator against the unit budget of 8 (unit test `trie`, known-fail). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus part never runs in CI, because the script stops at the Verilator failure, and it takes about 1,300 s of processor time on its own. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
-| Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns, `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, `fj_regs` -2.353 ns. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply and register file use the read word in the same cycle. `fj_icpt`, `fj_copier`, `fj_commit`, `fj_restore` and `fj_trie` are not measured yet. |
-| Files over the size rule | `fj_undo_wr.sv` has 679 lines of logic after its timing changes, and `fj_cpr_top.sv` 1,273, most of them instance connections, against the house limit of about 600. |
-| Coverage target not built | `make coverage` is not written yet. `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a depth of 10 only. |
-| Surviving mutant rows | M02 survives and is waived with an eqy proof. The other rows are killed (`make mutants`). |
-| CI time over the limit on 2 cores | A clean-clone run of `.ci/run` under `taskset -c 0,1` with `JOBS` = 2 took 2,678 s on a loaded machine, against the limit of 30 minutes and the aim of 10. It was not measured again after the APB driver of the testbench was rewritten, which made a long top-level test run 3.4 times faster. The clean-clone run of this release took 1,003 s on 8 cores (785 s of tests, 166 s of mutants). |
-| Icarus and assertions | Icarus does not run the concurrent assertions, and the hint-bound test runs on Verilator only. |
+| Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, and before timing repair `fj_icpt` -13.703 ns and `fj_commit` -21.755 ns. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply, copier, interceptor and register file decode the read word in the same cycle. `fj_commit_node` scans 256 children for the lowest one in one cycle, which synthesis maps as a chain of about 250 gates. `fj_restore` was stopped in global placement and `fj_trie` has not been run. Of 290 signals between units, 105 are not registered at both ends (`make ports`); 81 of them have split budgets in the SDC and 24 are covered only by `make synth`. |
+| Files over the size rule | `fj_cpr_top.sv` has 1,243 lines of logic and `fj_cpr_redo.sv` 748, most of them instance connections, and `fj_regs.sv` 684, `fj_commit_ctl.sv` 629, `fj_commit.sv` 626 and `fj_mem_port.sv` 615, against the house limit of about 600. |
+| Coverage target not built | `make coverage` is not written yet. `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
+| Mutant rows | M02 survives and is waived with an eqy proof. The other rows are killed (`make mutants`). Rows M26, M27, M29, M30 and M44 run the trie unit test, which fails its window-rate check on the unmutated design, so their kills decide nothing. |
+| CI time | TIMING_PLACEHOLDER |
+| Icarus and assertions | Icarus does not run the concurrent assertions. The hint-bound test and the top-level redo and restore tests run on Verilator only, the commit unit test has no Icarus run, and the copier unit test runs two short seeds on Icarus. |

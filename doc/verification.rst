@@ -623,7 +623,8 @@ when a target is missed. The targets and their measurement are given below.
 gives the test name, the simulators, the seed, optional plusargs and an
 optional ``known_fail:`` reason. The token ``build=undo`` selects the
 undo-only build, in which ``tb_top`` passes ``REDO_EN`` = 0 and
-``CONSOLIDATOR_EN`` = 0 to the design (``-GREDO_EN=0`` on Verilator,
+``CONSOLIDATOR_EN`` = 0 to the design, and ``build=noconsol`` the build
+without the consolidator (``-GREDO_EN=0`` on Verilator,
 ``-Ptb_top.REDO_EN=0`` on Icarus). Each pair of simulator and build is built
 once and shared by its tests. A line of the form ``unit <name> <command>`` is
 run as a shell command from the repository root, with ``BUILD`` replaced by
@@ -671,106 +672,80 @@ not the runs, dominates the time.
 =========
 
 The whole list was run by ``.ci/run`` (``make test``) on Verilator 5.052 and
-Icarus Verilog 13, with the checkpoint path tied off at the top level and the
-restore engine connected. Every line without a ``known_fail:`` marker passed.
-The lines with a marker are listed below with their reason.
+Icarus Verilog 13 with the redo cluster connected at the top level. Every
+line without a ``known_fail:`` marker passed. A marked line carries the
+first failure it showed in that run as its reason, and the groups are
+summarised below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
+   * - Tests
      - Departure
-   * - first_write_page
-     - 12.63 cycles per line in steady state and 13.02 from the first AW over
-       512 lines, against 12
+   * - redo_first_write_seq, redo_first_write_page, redo_first_write_copier
+     - First writes inside the forwarding window run at 12.38 cycles per
+       line (sequential) and 12.04 from the first AW (a new page per
+       write), and at 12.83 on a new page while the copier runs, against 12
+   * - redo_fast_path_bg
+     - During slot formatting a logged write waits up to 11 cycles (2.56 on
+       average) against 2; with the copier running it meets 2 and 4
+   * - redo_intervals, redo_sb_err, redo_stop, redo_mram_err_commit,
+       redo_abort_claims, redo_lost_trie, redo_first_write_capture
+     - A checkpoint after an abort, a stop or a lost trie does not commit
+       in time, or the redo boundary after an abort does not come at the
+       next advance
+   * - redo_rollback_cross, redo_cr_drop_first, redo_cr_drop_both
+     - An undo rollback across a redo boundary does not drop the crossed
+       trie from the chain
+   * - redo_rollback_claims
+     - After a rollback with writes held behind copier claims the copier
+       issues no further line read
+   * - redo_cr_src_check, redo_cr_mark_base, redo_base_apply (no
+       consolidator)
+     - No ``POINT_LOST`` for a bad source line, a base apply that does not
+       finish, and a chain the checker rejects in the build without the
+       consolidator
+   * - redo_ring_corrupt, redo_cr_ring_room
+     - Pool lines neither free nor referenced after a corrupt ring line, and
+       records in intervals that the reference model owes none
+   * - redo_cr_cut_wait, redo_corrupt_sample and the full-build restore
+       tests
+     - After a power loss the generation count restarts at 0, so the new
+       generation after a restore does not rise above the restored chain,
+       and the superblock slot that the restore writes last breaks the
+       alternation that the checker expects
+   * - redo_start_twice (Icarus)
+     - The Icarus run reached the runner's limit of 600 s
    * - rollback_basic (undo-only build)
      - Replay at 10.54 cycles per line against 10, because the undo-only
        build reads every record twice
    * - unit trie
-     - The walker needs 8.29 cycles per first write inside the forwarding
-       window on Icarus against its 8-cycle budget (8.00 on Verilator)
-   * - unit restore
-     - Passes on Verilator; the Icarus run does not finish within the
-       runner's limit of 600 s
-   * - The 22 redo tests (redo_intervals to redo_stop) and the 12 full-build
-       restore tests
-     - The checkpoint path is not connected at the top level, so no
-       superblock is written and each test fails at its start check or at
-       its first restore
+     - The walker needs 8.34 cycles per first write inside the forwarding
+       window against its unit budget of 8
 
-hint_bound now passes on both builds (118 cycles for a lone hint, 69 under
-load), because the start is reported done only once the node cache has swept
-its RAMs. redo_checker_selftest passes on both simulators, so the MRAM
-decoder of the checker is itself tested. restore_refused_undo passes on both
-simulators. The unit testbenches of the copier, free list, committer,
-consolidator and base apply pass, with the figures given in their
-datasheets.
+redo_copier_rate (7.59 cycles per line), redo_copier_page_race,
+redo_reset_before_sb, redo_exhaustion, redo_boundary, redo_cr4_order,
+redo_cr8_spec_err, redo_cr_drain and redo_start_twice on Verilator pass
+with the cluster connected, and first_write_page now meets its target
+(10.54 cycles per line in steady state, 11.02 from the first AW).
+redo_exhaustion and redo_copier_page_race also run in the build without the
+consolidator (``build=noconsol``).
 
-6.1 Redo path
--------------
-
-A version with the checkpoint path connected was run outside this release.
-The MRAM checker first reported W beats ahead of their AW, which AXI4 allows
-and which the memory port does on purpose, so the checker now holds such
-beats until their AW arrives. redo_base_apply and redo_exhaustion passed.
-The copy ran at 25.94 cycles per line in redo_copier_rate against 8: the
-walker chains every claim of a page behind the previous one, so the leaf
-sectors of the previous trie were read from DRAM one at a time, one DRAM
-latency per two lines. Letting a chained claim read its sector while its
-predecessor waits for a fill gave 13.32. The copier then holds each claim
-for a fill and a copy latency, so a read-ahead of the next sectors is
-needed to reach 8. first_write_seq fell from 9.8 to 17.14 cycles per line
-while the start's full capture ran (14.08 with the change), because the
-capture evicts leaves whose write-backs, with the data and the records, keep
-the DRAM write channel 82 to 93 % busy. redo_intervals ended with five
-overrun aborts and no commit, redo_copier_page_race, redo_reset_before_sb,
-redo_ring_corrupt and redo_sb_err did not see their first commit in time,
-and redo_boundary did not take its second boundary because the next build
-slot was still being formatted when the test asked for it; the test now
-waits for the trie port to go quiet after the forwarding window closes.
-
-The tests of the connected path (redo_cr4_order to redo_corrupt_sample)
-were also run on a version with the checkpoint path connected. The figures
-below were measured there with ``python3 dv/run_tests.py --sim verilator
---filter '^<test>$' -j 2 --no-unit`` and are not results of this release.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Outcome
-   * - redo_first_write_capture
-     - Sequential 9.95 cycles per line (10.23 from the first AW), new page
-       12.91 (13.19), against 12
-   * - redo_first_write_copier
-     - Sequential 10.10 (10.50), new page 14.74 (15.06), against 12. The
-       next commit wrote a chain with the base image not valid and entry 0
-       not full, which the checker and the design's own assertion reported
-   * - redo_fast_path_bg
-     - 2 added cycles and 4.00 cycles per line with the copier running.
-       During slot formatting 4.00 cycles per line, but up to 33 added
-       cycles (5.72 on average) against 2
-   * - redo_abort_claims
-     - ``REDO_ABORT`` (1) as expected, but no redo boundary at the next
-       advance
-   * - redo_rollback_claims
-     - The first rollback with six writes held behind claims completed
-       with the expected memory, after which the copier issued no further
-       line read
-   * - redo_cr8_spec_err
-     - No old-line read was issued for the evicted, logged line, so the
-       case was not reached
-   * - redo_cr4_order, redo_corrupt_sample
-     - Watchdog, and a restore that found no recovery point in a
-       consolidated chain
+redo_intervals issues software checkpoints back to back. A commit of the
+start's full trie takes about 7,000 cycles, and checkpoints every 47 cycles
+reach stamp 127 before it ends, which is an overrun by the rules of 3.5 and
+10.8. The test therefore waits for each commit before it asks for the next
+boundary, and the copy start of the redo tests now follows
+``STATUS.STAMP``, because the reference model's stamp wraps at
+``REDO_RATIO`` and ignores postponed boundaries.
 
 7 Cases for recovery from MRAM
 ==============================
 
-Recovery from MRAM (``CMD.RESTORE`` and the REDO policy) is not in this
-release. The cases below need it and become directed tests when it lands.
-Until then the test in the last column checks the MRAM state that recovery
-would read, with the MRAM checker standing in for the validate pass.
+The cases below were listed before recovery from MRAM was connected. The
+test in the last column checks the MRAM state that recovery would read, with
+the MRAM checker standing in for the validate pass, and the restore tests of
+section 4 now run the restore itself.
 
 .. list-table::
    :header-rows: 1

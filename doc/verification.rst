@@ -744,8 +744,9 @@ boundary, and the copy start of the redo tests now follows
 
 The cases below were listed before recovery from MRAM was connected. The
 test in the last column checks the MRAM state that recovery would read, with
-the MRAM checker standing in for the validate pass, and the restore tests of
-section 4 now run the restore itself.
+the MRAM checker standing in for the validate pass. The restore tests
+(``restore_power_loss`` and the others of ``dv/tests/restore.svh``) now run
+the restore itself.
 
 .. list-table::
    :header-rows: 1

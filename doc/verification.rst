@@ -650,7 +650,10 @@ The options are listed below.
    * - ``--list``
      - Test list
    * - ``--timeout``
-     - Seconds per test or unit line (default 600)
+     - Seconds per top-level test (default 600)
+   * - ``--unit-timeout``
+     - Seconds per unit line (default 1500), because a unit script builds
+       and runs both simulators
    * - ``--no-unit``
      - Skip the unit lines
    * - ``--no-dut``

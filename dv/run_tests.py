@@ -344,7 +344,9 @@ def main():
     parser.add_argument("-j", type=int, default=2)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "dv"))
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per top-level test")
+    parser.add_argument("--unit-timeout", type=int, default=1500,
+                        help="seconds per unit script, which builds and runs both simulators")
     parser.add_argument("--no-unit", action="store_true", help="skip the unit-test lines")
     parser.add_argument("--no-dut", action="store_true", help="wire the L2 master straight to DRAM")
     args = parser.parse_args()
@@ -413,7 +415,7 @@ def main():
         pool.add(PRIO_BUILD, build_job(sim, variant, chosen))
     for test in tests:
         if test["kind"] == "unit":
-            pool.add(PRIO_UNIT, lambda t=test: record(t, run_unit(t, build_dir, args.timeout)))
+            pool.add(PRIO_UNIT, lambda t=test: record(t, run_unit(t, build_dir, args.unit_timeout)))
     pool.run()
 
     # Summary

@@ -83,6 +83,7 @@ still fail (see the known issues).
 | `make model` | Murphi models with rumur, outside CI (`apt-get install rumur`) |
 | `make synth` | Synthesis and static timing on IHP SG13G2, outside CI |
 | `make pnr` | OpenROAD flow on IHP SG13G2 through global placement with repair, unit by unit, outside CI |
+| `make ports` | Yosys report of which unit ports leave or enter a flop directly, for the per-port budgets of the SDC |
 
 CI (`.ci/run`) installs ccache, runs `make lint`, `make elab`, `make formal`,
 `make test` and `make mutants` with one compiler cache, and prints the wall

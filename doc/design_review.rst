@@ -149,7 +149,7 @@ plan as written.
      - Critical
      - A tag per line (CRC-32C and line address) checked by the validate pass
        before DRAM is written
-     - Unit tests ``undo_wr`` and ``copier`` (tags written), ``apply`` (tags checked); the validate pass of recovery from MRAM is not built
+     - Unit tests ``undo_wr`` and ``copier`` (tags written), ``apply`` (tags checked), ``restore`` (tags checked by the validate pass)
    * - R2-2
      - A build slot had to stay intact for a rollback across a boundary and
        already be zeroed for the next trie at the same boundary
@@ -275,7 +275,8 @@ The findings are listed below.
      - Rules in the interface specification (10.11, 10.12), built in the
        restore engine
      - Unit test ``restore`` (a newer superblock with a corrupt entry against
-       an intact older one); the engine is not connected at the top level
+       an intact older one, and a corrupt merged hour); the top-level restore
+       tests fail for other reasons (README known issues)
    * - RR-4
      - One error response on a node sector fill stopped all checkpointing
        until a new start

@@ -274,8 +274,9 @@ class's policy then applies:
    * - UNDO
      - Interrupt ``ERR_EVENT`` and an undo rollback of the policy's depth
    * - REDO
-     - Recovery from MRAM is not in this release: event
-       ``ROLLBACK_REFUSED`` (detail 4) and interrupt ``ROLLBACK_FAILED``
+     - A restore from MRAM (10.12) with ``DEPTH`` as the position. In
+       builds with ``REDO_EN`` = 0, event ``ROLLBACK_REFUSED`` (detail 4)
+       and interrupt ``ROLLBACK_FAILED``
    * - FREEZE
      - The quiesce is raised in ``CHECKPOINT`` mode and held with no advance
        until ``CMD.UNFREEZE``. ``STATUS.FROZEN``, event ``FREEZE`` and
@@ -379,8 +380,8 @@ had an OKAY response. The first record that fails stops the rollback:
   ``RECORD_BAD`` (detail bit 0 CRC, 1 sequence, 2 interval, 3 address,
   4 AXI error; address = record address) and event ``ROLLBACK_ESCALATE`` are
   logged with interrupt ``ROLLBACK_FAILED``, and the quiesce ends with an
-  advance. The ring is not truncated. Redo recovery, to which this failure
-  escalates, is not in this release.
+  advance. The ring is not truncated. In builds with ``REDO_EN`` = 1 the
+  restore of 10.12 with p = 0 follows before the quiesce is released.
 * In the undo-only build every record of the target intervals is read and
   checked before any line is written. A failure logs ``RECORD_BAD`` and
   ``ROLLBACK_REFUSED`` (detail 2) with interrupt ``ROLLBACK_FAILED``, and

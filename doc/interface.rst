@@ -1556,9 +1556,12 @@ trie, oldest first, from its pool line to its line. Several MRAM reads are
 outstanding at any time. A line read again in this pass is checked against
 its tag again, and a failure there ends the restore with
 ``RESTORE_FAILED`` (detail 2) after the lines written so far. Then a
-superblock holding the chosen prefix and the chosen superblock's free list,
-with the next sequence number, is written to the slot of the chosen
-superblock and then, with the sequence number after it, to the other slot.
+superblock holding the chosen prefix and the chosen superblock's free list is
+written twice, first with sequence number S + 1 to the slot that does not
+hold the chosen superblock and then with S + 2 to the chosen superblock's
+slot, where S is the higher sequence number of the valid superblocks. The
+chosen superblock stays intact until a copy of the prefix is written, and
+superblock writes keep alternating between the two slots.
 Its seconds count is the chosen superblock's when the prefix holds every
 minute entry of the chosen chain, and its minutes count when the prefix
 holds every hour entry. Otherwise the count is 0, because a remaining entry
@@ -1569,7 +1572,10 @@ formatted, the undo ring and the filter are cleared, and a new redo
 generation starts with an empty current trie. Interrupt ``RESTORE_DONE``
 ends the restore, and the quiesce is released. The advance of that release
 begins the new generation, so after it ``STATUS.STAMP`` reads 0 and
-``STATUS.RETAINED`` reads 1. Lines referenced only by entries beyond the
+``STATUS.RETAINED`` reads 1. The new ``GEN`` is one more than the larger of
+``GEN`` before the release and the last generation of the chosen prefix (its
+base generation for prefix 0), so generations in MRAM keep rising across a
+power loss. Lines referenced only by entries beyond the
 chosen prefix stay out of the free list until the next start. Every line
 written counts in counter 6.
 

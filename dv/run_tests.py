@@ -199,7 +199,8 @@ def build(sim, variant, build_dir, no_dut, jobs):
         # sequences can stay at -O0 and the compiler cache serves the files a
         # mutant leaves alone. Grouped files compile faster at -O0.
         obj = os.path.join(out, "obj")
-        level = MODEL_OPT[variant]
+        # FJ_MODEL_OPT overrides the level for a quicker debugging build
+        level = os.environ.get("FJ_MODEL_OPT", MODEL_OPT[variant])
         split = level != "-O0"
         cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--assert", "-fno-life", "-fno-life-post", "-Irtl/common", "-Idv/tests", "--top-module", "tb_top",

@@ -8,6 +8,7 @@ import heapq
 import os
 import re
 import resource
+import shutil
 import signal
 import subprocess
 import sys
@@ -185,7 +186,47 @@ def sequences_as_cold(obj):
         handle.write(text)
 
 
-def build(sim, variant, build_dir, no_dut, jobs):
+# A dispatch block starts one test by name; the bodies it calls are left alone
+DISPATCH = re.compile(r'^initial begin(?: : \w+)?\n'
+                      r'  wait \(tests_go\);\n'
+                      r'  if \(test_name == "(\w+)"\) begin\n'
+                      r'(?:    .*\n)*?'
+                      r'  end\n'
+                      r'end\n', re.MULTILINE)
+TEST_NAME = re.compile(r'^(?:initial )?\s*test_names\.push_back\("(\w+)"\);\n', re.MULTILINE)
+
+
+def test_subset(names, folder):
+    """Copy the test files with the dispatch blocks of the named tests only.
+
+    Every test body inlines the library tasks it calls, so the test sequences
+    are most of the C++ of the model. A build that runs a few tests compiles
+    only those. Returns the include folder, or the full one when a named test
+    has no dispatch block of the expected form.
+    """
+    source = os.path.join(ROOT, "dv", "tests")
+    texts, found = {}, set()
+    for entry in sorted(os.listdir(source)):
+        with open(os.path.join(source, entry)) as handle:
+            text = handle.read()
+
+        def keep(match):
+            found.add(match.group(1))
+            return match.group(0) if match.group(1) in names else ""
+        text = DISPATCH.sub(keep, text)
+        texts[entry] = TEST_NAME.sub(lambda match: match.group(0) if match.group(1) in names else "", text)
+    if not names <= found:
+        print(f"no dispatch block for {' '.join(sorted(names - found))}, building every test", flush=True)
+        return "dv/tests"
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    for entry, text in texts.items():
+        with open(os.path.join(folder, entry), "w") as handle:
+            handle.write(text)
+    return folder
+
+
+def build(sim, variant, build_dir, no_dut, jobs, names):
     out = os.path.join(build_dir, sim if variant == "full" else f"{sim}-{variant}")
     os.makedirs(out, exist_ok=True)
     sources = TB_FILES if no_dut else rtl_files() + TB_FILES
@@ -199,11 +240,12 @@ def build(sim, variant, build_dir, no_dut, jobs):
         # sequences can stay at -O0 and the compiler cache serves the files a
         # mutant leaves alone. Grouped files compile faster at -O0.
         obj = os.path.join(out, "obj")
+        tests = test_subset(set(names), os.path.join(out, "tests"))
         # FJ_MODEL_OPT overrides the level for a quicker debugging build
         level = os.environ.get("FJ_MODEL_OPT", MODEL_OPT[variant])
         split = level != "-O0"
         cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--assert", "-fno-life", "-fno-life-post", "-Irtl/common", "-Idv/tests", "--top-module", "tb_top",
+               "--assert", "-fno-life", "-fno-life-post", "-Irtl/common", f"-I{tests}", "--top-module", "tb_top",
                "-Mdir", obj, "-o", "tb", "-j", str(jobs), "--output-split", "20000"]
         cmd += ["--output-groups", "0"] if split else []
         cmd += [f"-G{name}={value}" for name, value in params.items()]
@@ -394,7 +436,8 @@ def main():
 
     def build_job(sim, variant, chosen):
         def job():
-            binary, seconds, cpu = build(sim, variant, build_dir, args.no_dut, max(1, args.j))
+            binary, seconds, cpu = build(sim, variant, build_dir, args.no_dut, max(1, args.j),
+                                         [test["name"] for test in chosen])
             with lock:
                 timings.append((f"build {sim}-{variant}", seconds, cpu))
                 if binary is None:
@@ -439,6 +482,12 @@ def main():
         print(line)
     for name, seconds, cpu in timings:
         print(f"{name:30s} {seconds:6.0f} s, processor {cpu:6.0f} s")
+    # The costliest jobs, the first place to look when the run grows
+    jobs = [(cpu, seconds, name) for name, seconds, cpu in timings]
+    jobs += [(outcome[5], outcome[3], outcome[0]) for _, outcome in results]
+    print("costliest jobs by processor time:")
+    for cpu, seconds, name in sorted(jobs, reverse=True)[:15]:
+        print(f"  {name:44s} {seconds:6.0f} s, processor {cpu:6.0f} s")
     for name, (seconds, cpu) in spent.items():
         print(f"{name:30s} {seconds:6.0f} s, processor {cpu:6.0f} s")
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)

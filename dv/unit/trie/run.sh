@@ -32,18 +32,44 @@ rtl=(
 )
 tb="dv/unit/trie/tb_trie.sv"
 
+status=0
+summary=()
+
+# Each part is run and reported on its own, so that a failure on one
+# simulator does not hide the other
+part() {
+  local name=$1 log=$2
+  shift 2
+  if "$@" > "$log" 2>&1 && grep -q "^PASS" "$log"; then
+    echo "$name: $(grep -E '^PASS' "$log")"
+    summary+=("$name pass")
+  else
+    grep -E '^(FAIL|ERROR)' "$log" | head -5 || true
+    echo "FAIL: $name (see $log)"
+    summary+=("$name FAIL")
+    status=1
+    [ -z "${FJ_STOP_AT_FAIL:-}" ] || exit 1
+  fi
+}
+
+# Verilator runs the full sweep of 24 intervals. Icarus runs the first 4
+# intervals, which hold a fold, a claim window and the abort, because its
+# run of all 24 takes over 20 minutes.
 for redo in on off; do
   defs=()
   if [ "$redo" = off ]; then defs=(-DTB_REDO_OFF); fi
   obj="$build/obj_vl_$redo"
   verilator --binary --timing -j 2 -Wno-fatal -DFJ_ASSERT --assert "${defs[@]}" \
     --top-module tb_trie --Mdir "$obj" "${rtl[@]}" "$tb" > "$build/verilator_build_$redo.log" 2>&1 ||
-    { cat "$build/verilator_build_$redo.log"; exit 1; }
-  "$obj/Vtb_trie" | tee "$build/verilator_run_$redo.log"
-  grep -q "^PASS" "$build/verilator_run_$redo.log"
+    { cat "$build/verilator_build_$redo.log"; echo "FAIL: Verilator build, redo $redo"; exit 1; }
+  part "verilator redo $redo" "$build/verilator_run_$redo.log" "$obj/Vtb_trie"
 
   iverilog -g2012 "${defs[@]}" -o "$build/tb_trie_$redo.vvp" -s tb_trie "${rtl[@]}" "$tb" \
-    2> "$build/icarus_build_$redo.log" || { cat "$build/icarus_build_$redo.log"; exit 1; }
-  vvp -n "$build/tb_trie_$redo.vvp" +intervals=6 | tee "$build/icarus_run_$redo.log"
-  grep -q "^PASS" "$build/icarus_run_$redo.log"
+    2> "$build/icarus_build_$redo.log" ||
+    { cat "$build/icarus_build_$redo.log"; echo "FAIL: Icarus build, redo $redo"; exit 1; }
+  part "icarus redo $redo" "$build/icarus_run_$redo.log" vvp -n "$build/tb_trie_$redo.vvp" +intervals=6
 done
+
+# One line for the runner, which reports the last line of a failing script
+(IFS=,; echo "parts: ${summary[*]}")
+exit $status

@@ -622,15 +622,21 @@ when a target is missed. The targets and their measurement are given below.
 ``dv/run_tests.py`` runs every line of ``dv/tests.list``. A top-level line
 gives the test name, the simulators, the seed, optional plusargs and an
 optional ``known_fail:`` reason. The token ``build=undo`` selects the
-undo-only build, in which ``tb_top`` passes ``REDO_EN`` = 0 and
-``CONSOLIDATOR_EN`` = 0 to the design, and ``build=noconsol`` the build
-without the consolidator (``-GREDO_EN=0`` on Verilator,
-``-Ptb_top.REDO_EN=0`` on Icarus). Each pair of simulator and build is built
+undo-only build (``-GREDO_EN=0`` on Verilator, ``-Ptb_top.REDO_EN=0`` on
+Icarus), in which ``tb_top`` passes ``REDO_EN`` = 0 and ``CONSOLIDATOR_EN`` =
+0 to the design, and ``build=noconsol`` the build without the consolidator
+(``CONSOLIDATOR_EN`` = 0). Each pair of simulator and build is built
 once and shared by its tests. A line of the form ``unit <name> <command>`` is
 run as a shell command from the repository root, with ``BUILD`` replaced by
 a folder of its own. It passes when the command exits with 0 and counts in the
-same totals. Unit lines run in parallel with the builds and the top-level
-tests, which take precedence once their build is ready.
+same totals. The trie unit test has three lines, one for its two Verilator
+runs and one for each Icarus run, so that each simulator is reported and the
+long Icarus runs can be scheduled apart.
+
+The builds start first, the optimized one first. Every other job then starts
+in order of its expected processor time, longest first, so that the short
+Verilator runs fill the end of the run. The expected times are a fixed table
+in ``dv/run_tests.py`` and only decide the order.
 
 The options are listed below.
 
@@ -652,8 +658,9 @@ The options are listed below.
    * - ``--timeout``
      - Seconds per top-level test (default 600)
    * - ``--unit-timeout``
-     - Seconds per unit line (default 1500), because a unit script builds
-       and runs both simulators
+     - Seconds per unit line (default 3600), because a unit script builds
+       and runs both simulators, and an Icarus run of the trie unit test
+       takes about 15 minutes of processor time
    * - ``--no-unit``
      - Skip the unit lines
    * - ``--no-dut``
@@ -668,8 +675,35 @@ Icarus builds the design without ``FJ_ASSERT`` because it rejects the
 design's concurrent assertions, and runs a smaller subset of the list because
 it is slow on the full design. Each test body runs from its own ``initial``
 block, so Verilator generates one coroutine per test and can split the C++
-into many files. The C++ is compiled without optimization because the build,
-not the runs, dominates the time.
+into many files. The test sequences inline every library task they call and
+make up 138 of the 159 MB of C++ of the full build, so a Verilator build
+compiles only the dispatch blocks of the tests it runs. The runner copies
+``dv/tests`` into the build folder without the other dispatch blocks and
+names that copy as the include folder. A test body is never changed, and a
+test whose dispatch block is not found makes the runner fall back to the
+complete folder.
+
+The C++ levels of the Verilator builds are given in the table below. The
+test sequences are compiled at ``-O0`` in every build, because they take
+little of the run time. ``FJ_MODEL_OPT`` overrides the model level for a
+quicker debugging build, and ``make mutants`` sets it to ``-O0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Model files
+     - Reason
+   * - ``full``
+     - ``-O2``
+     - Carries the long redo and random tests
+   * - ``noconsol``
+     - ``-O0``
+     - Three tests of a few seconds each, and ``-O2`` adds about 300 s of
+       compile time
+   * - ``undo``
+     - ``-O0``
+     - Five short tests
 
 6 Results
 =========

@@ -37,18 +37,27 @@ VARIANTS = {
     "undo": {"REDO_EN": 0},
 }
 
-# Builds gate every top-level test, so they go first. The unit scripts and
-# Icarus runs are the long jobs after them and start before the short
-# Verilator runs, which then fill the gaps at the end. Verilator tests given a
-# larger cycle watchdog run longest and rank with the unit scripts, and within
-# a priority the larger watchdog starts first.
-PRIO_BUILD, PRIO_UNIT, PRIO_LONG, PRIO_TEST = 0, 1, 2, 3
+# Builds gate every top-level test, so they go first, the longest first.
+# After them the longest jobs start first, so that the short Verilator runs
+# fill the gaps at the end. The figures are rough processor seconds, measured
+# on the loaded development machine, and only decide the order.
+PRIO_BUILD, PRIO_RUN = 0, 1
+UNIT_COST = {
+    "trie_icarus_on":  900, "trie_icarus_off": 800, "copier":   540, "restore": 420,
+    "consol":          320, "commit":          310, "regs":     185, "apply":   180,
+    "undo_wr":         180, "recov":           170, "trie":     250, "freelist": 65,
+    "filter":           50, "icpt":             45, "common":    40, "mem_port": 25,
+    "regmap":           15, "sched":             5,
+}
+ICARUS_RUN_COST = 120
+VERILATOR_CYCLES_PER_SECOND = 100000
 DEFAULT_WATCHDOG = 400000
 
 # C++ optimization of the files that evaluate the model every cycle, per
-# Verilator build. The two redo builds carry the long redo and random tests,
-# so they pay for -O2. The undo-only build runs a few short tests.
-MODEL_OPT = {"full": "-O2", "noconsol": "-O2", "undo": "-O0"}
+# Verilator build. The full build carries the long redo and random tests, so
+# it pays for -O2. The other two run a few tests of a few seconds each, and
+# -O2 would add about 300 s of compile time to each.
+MODEL_OPT = {"full": "-O2", "noconsol": "-O0", "undo": "-O0"}
 
 
 # -----------------------------------------------------------------------------
@@ -388,7 +397,7 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "dv"))
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--timeout", type=int, default=600, help="seconds per top-level test")
-    parser.add_argument("--unit-timeout", type=int, default=1500,
+    parser.add_argument("--unit-timeout", type=int, default=3600,
                         help="seconds per unit script, which builds and runs both simulators")
     parser.add_argument("--no-unit", action="store_true", help="skip the unit-test lines")
     parser.add_argument("--no-dut", action="store_true", help="wire the L2 master straight to DRAM")
@@ -446,20 +455,22 @@ def main():
                 if binary is None:
                     record(test, (tag_of(test, sim), "FAIL", "build failed", 0.0, [], 0.0))
                 else:
-                    watchdog = watchdog_of(test)
                     if sim == "icarus":
-                        priority = PRIO_LONG
+                        cost = ICARUS_RUN_COST
                     else:
-                        priority = PRIO_UNIT if watchdog > DEFAULT_WATCHDOG else PRIO_TEST
-                    pool.add(priority, lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)),
-                             watchdog)
+                        cost = watchdog_of(test) / VERILATOR_CYCLES_PER_SECOND
+                    pool.add(PRIO_RUN, lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)),
+                             cost)
         return job
 
-    for (sim, variant), chosen in sorted(groups.items(), key=lambda item: item[0][0] != "verilator"):
-        pool.add(PRIO_BUILD, build_job(sim, variant, chosen))
+    for (sim, variant), chosen in groups.items():
+        # Icarus builds take seconds, so their long runs join the queue at once
+        cost = 3 if sim == "icarus" else 2 if MODEL_OPT[variant] != "-O0" else 1
+        pool.add(PRIO_BUILD, build_job(sim, variant, chosen), cost)
     for test in tests:
         if test["kind"] == "unit":
-            pool.add(PRIO_UNIT, lambda t=test: record(t, run_unit(t, build_dir, args.unit_timeout)))
+            pool.add(PRIO_RUN, lambda t=test: record(t, run_unit(t, build_dir, args.unit_timeout)),
+                     UNIT_COST.get(test["name"], 60))
     pool.run()
 
     # Summary

@@ -182,6 +182,9 @@ def main():
     os.environ.setdefault("OBJCACHE", f"{sys.executable} {ROOT}/dv/model_compile.py")
     os.environ.setdefault("FJ_COMPILE_OPT", "-O0")
     os.environ.setdefault("FJ_COMPILE_CACHE", os.path.join(build, "runtime"))
+    # A top-level row builds only its test, and at -O0, because that test
+    # runs for seconds and the optimized model takes minutes to compile
+    os.environ.setdefault("FJ_MODEL_OPT", "-O0")
     # The unit scripts stop at the first failing check, which decides the row
     os.environ["FJ_STOP_AT_FAIL"] = "1"
     use_ccache(build)

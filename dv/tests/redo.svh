@@ -615,10 +615,14 @@ endtask
 // -----------------------------------------------------------------------------
 // redo_start_twice
 // -----------------------------------------------------------------------------
+// Icarus runs it on fewer pages (+REDO_PAGES), because the MRAM checker's
+// passes over the pool take most of its run time there
 task automatic t_redo_start_twice();
   int g;
+  int pages;
   longint s_old;
-  redo_start_or_stop(16, 2, 0, 0);
+  if (!$value$plusargs("REDO_PAGES=%d", pages)) pages = 16;
+  redo_start_or_stop(pages, 2, 0, 0);
   next_boundary("first", g);
   wait_commits(1, 200000, "first commit");
   for (int i = 0; i < 32; i++) write_rand_line(i % 16, {prot_line(i), 6'd0});
@@ -631,7 +635,7 @@ task automatic t_redo_start_twice();
   wait_redo_quiet(100000, "stop");
 
   // Second start over a populated MRAM
-  redo_start_or_stop(16, 2, 0, 0);
+  redo_start_or_stop(pages, 2, 0, 0);
   check(sb_seq[0] > s_old && sb_seq[1] > s_old, "second start reused a sequence number");
 
   // Third start with the newer slot corrupt: numbering follows the valid one
@@ -641,7 +645,7 @@ task automatic t_redo_start_twice();
   sb_decode_both();
   s_old = sb_max_valid();
   u_mram.flip_bits(36'(s_old % 2) * 36'h1000 + 36'h20, 5, 1);
-  redo_start_or_stop(16, 2, 0, 0);
+  redo_start_or_stop(pages, 2, 0, 0);
   for (int i = 0; i < 32; i++) write_rand_line(i % 16, {prot_line(i * 3), 6'd0});
   next_boundary("after the third start", g);
   wait_commits(1, 200000, "commit after the third start");

@@ -4,6 +4,9 @@ set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 build="${1:-$root/build/unit/trie}"
+# Parts to run, a comma list of verilator-on, verilator-off, icarus-on and
+# icarus-off (on and off give the redo setting), every part by default
+parts=",${2:-verilator-on,verilator-off,icarus-on,icarus-off},"
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 
@@ -52,24 +55,34 @@ part() {
   fi
 }
 
-# Verilator runs the full sweep of 24 intervals. Icarus runs the first 4
-# intervals, which hold a fold, a claim window and the abort, because its
-# run of all 24 takes over 20 minutes.
+# Verilator runs the full sweep of 24 intervals. Icarus runs the first 6,
+# which hold a fold, a claim window, the abort and a new generation, because
+# the fixed part of its run alone takes over ten minutes.
 for redo in on off; do
   defs=()
   if [ "$redo" = off ]; then defs=(-DTB_REDO_OFF); fi
-  obj="$build/obj_vl_$redo"
-  verilator --binary --timing -j 2 -Wno-fatal -DFJ_ASSERT --assert "${defs[@]}" \
-    --top-module tb_trie --Mdir "$obj" "${rtl[@]}" "$tb" > "$build/verilator_build_$redo.log" 2>&1 ||
-    { cat "$build/verilator_build_$redo.log"; echo "FAIL: Verilator build, redo $redo"; exit 1; }
-  part "verilator redo $redo" "$build/verilator_run_$redo.log" "$obj/Vtb_trie"
 
-  iverilog -g2012 "${defs[@]}" -o "$build/tb_trie_$redo.vvp" -s tb_trie "${rtl[@]}" "$tb" \
-    2> "$build/icarus_build_$redo.log" ||
-    { cat "$build/icarus_build_$redo.log"; echo "FAIL: Icarus build, redo $redo"; exit 1; }
-  part "icarus redo $redo" "$build/icarus_run_$redo.log" vvp -n "$build/tb_trie_$redo.vvp" +intervals=6
+  if [[ "$parts" == *",verilator-$redo,"* ]]; then
+    obj="$build/obj_vl_$redo"
+    verilator --binary --timing -j 2 -Wno-fatal -DFJ_ASSERT --assert "${defs[@]}" \
+      --top-module tb_trie --Mdir "$obj" "${rtl[@]}" "$tb" > "$build/verilator_build_$redo.log" 2>&1 ||
+      { cat "$build/verilator_build_$redo.log"; echo "FAIL: Verilator build, redo $redo"; exit 1; }
+    part "verilator redo $redo" "$build/verilator_run_$redo.log" "$obj/Vtb_trie"
+  fi
+
+  if [[ "$parts" == *",icarus-$redo,"* ]]; then
+    iverilog -g2012 "${defs[@]}" -o "$build/tb_trie_$redo.vvp" -s tb_trie "${rtl[@]}" "$tb" \
+      2> "$build/icarus_build_$redo.log" ||
+      { cat "$build/icarus_build_$redo.log"; echo "FAIL: Icarus build, redo $redo"; exit 1; }
+    part "icarus redo $redo" "$build/icarus_run_$redo.log" vvp -n "$build/tb_trie_$redo.vvp" +intervals=6
+  fi
 done
 
+if [ ${#summary[@]} -eq 0 ]; then
+  echo "FAIL: no part named in ${2:-}"
+  exit 1
+fi
+
 # One line for the runner, which reports the last line of a failing script
-(IFS=,; echo "parts: ${summary[*]}")
+echo "parts: $(printf '%s, ' "${summary[@]}" | sed 's/, $//')"
 exit $status

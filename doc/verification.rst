@@ -656,7 +656,9 @@ The options are listed below.
    * - ``--list``
      - Test list
    * - ``--timeout``
-     - Seconds per top-level test (default 600)
+     - Processor seconds per top-level run (default 600), so that a loaded
+       machine does not cut a run short. Four times as many wall seconds
+       stop a stalled run.
    * - ``--unit-timeout``
      - Seconds per unit line (default 3600), because a unit script builds
        and runs both simulators, and an Icarus run of the trie unit test

@@ -125,14 +125,20 @@ def tag_of(test, sim=None):
 # -----------------------------------------------------------------------------
 # Processes
 # -----------------------------------------------------------------------------
-def run_process(args, timeout, shell=False, env=None):
+def run_process(args, timeout, shell=False, env=None, cpu_limit=None):
     """Run a command in its own process group and measure it.
 
     Returns the exit status (None on a time-out), the output and the processor
-    seconds of the command and every process it waited for.
+    seconds of the command and every process it waited for. With cpu_limit the
+    command is stopped after that many processor seconds, and the wall limit
+    is only a backstop.
     """
+    def limit():
+        resource.setrlimit(resource.RLIMIT_CPU, (cpu_limit, cpu_limit + 5))
+
     proc = subprocess.Popen(args, shell=shell, cwd=ROOT, env=env, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, start_new_session=True)
+                            stderr=subprocess.STDOUT, start_new_session=True,
+                            preexec_fn=limit if cpu_limit else None)
     expired = threading.Event()
 
     def expire():
@@ -151,6 +157,8 @@ def run_process(args, timeout, shell=False, env=None):
         timer.cancel()
     proc.returncode = os.waitstatus_to_exitcode(status)
     cpu = usage.ru_utime + usage.ru_stime
+    if cpu_limit and proc.returncode in (-signal.SIGXCPU, -signal.SIGKILL) and cpu >= cpu_limit - 1:
+        expired.set()
     return (None if expired.is_set() else proc.returncode), output, cpu
 
 
@@ -304,10 +312,12 @@ def run_top(test, sim, binary, build_dir, timeout):
     tag = tag_of(test, sim)
     log_path = os.path.join(build_dir, "logs", tag + ".log")
     start = time.time()
-    status, output, cpu = run_process(args, timeout)
+    # The limit counts processor time, so that a run on a loaded machine is
+    # not cut short; four times the limit in wall time stops a stalled run
+    status, output, cpu = run_process(args, 4 * timeout, cpu_limit=timeout)
     crashed = status
     if status is None:
-        output += f"\nrunner: timeout after {timeout} s\n"
+        output += f"\nrunner: stopped at the limit of {timeout} s ({cpu:.0f} s of processor time)\n"
         crashed = "timeout"
     with open(log_path, "w") as log:
         log.write(" ".join(args) + "\n" + output)
@@ -317,7 +327,7 @@ def run_top(test, sim, binary, build_dir, timeout):
         if match and match.group(1) == test["name"]:
             verdict, reason = match.group(2), match.group(3) or ""
     if crashed == "timeout":
-        verdict, reason = "FAIL", f"timeout after {timeout} s"
+        verdict, reason = "FAIL", f"timeout at the limit of {timeout} s"
     elif verdict == "PASS" and crashed != 0:
         verdict, reason = "FAIL", f"exit code {crashed}"
     figures = [line for line in output.splitlines() if line.startswith("FIGURE")]

@@ -24,7 +24,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 # Processor seconds of one row's test on the unmodified tree, measured on the
 # 2-core CI machine, used only to start the longest rows first
 UNIT_COST = {
-    "top": 400,
+    "top": 120,
     "apply": 180,
     "recov": 156,
     "restore": 153,

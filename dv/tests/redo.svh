@@ -615,8 +615,8 @@ endtask
 // -----------------------------------------------------------------------------
 // redo_start_twice
 // -----------------------------------------------------------------------------
-// Icarus runs it on fewer pages (+REDO_PAGES), because the MRAM checker's
-// passes over the pool take most of its run time there
+// The Icarus line shrinks the protected region with +REDO_PAGES, because each
+// start copies every protected line to MRAM and 16 pages take 36,000 cycles
 task automatic t_redo_start_twice();
   int g;
   int pages;

@@ -86,8 +86,8 @@ still fail (see the known issues).
 | `make ports` | Yosys report of which unit ports leave or enter a flop directly, for the per-port budgets of the SDC |
 
 CI (`.ci/run`) installs ccache, runs `make lint`, `make elab`, `make formal`,
-`make test` and `make mutants` with one compiler cache, and prints the wall
-and processor time of each phase.
+`make test` and `make mutants` with one compiler cache, and prints the load,
+the wall and processor time of each phase and the costliest test jobs.
 
 ## Measured results
 
@@ -129,13 +129,13 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 
 | Issue | Reason |
 |---|---|
-| Top-level redo tests that fail | With the cluster connected, `redo_copier_rate`, `redo_copier_page_race`, `redo_reset_before_sb`, `redo_exhaustion`, `redo_boundary`, `redo_cr4_order`, `redo_cr8_spec_err`, `redo_cr_drain` and `redo_start_twice` (Verilator) pass. The other redo lines of `dv/tests.list` are known-fail, each with the first failure it shows. They include a redo boundary that does not follow an abort at the next advance (`redo_mram_err_commit`, `redo_abort_claims`), a second commit that does not come after a superblock error (`redo_sb_err`), a base apply that does not start or finish (`redo_stop`, `redo_cr_mark_base`), a rollback across a redo boundary that does not drop the crossed trie (`redo_rollback_cross`, `redo_cr_drop_first`, `redo_cr_drop_both`), a copier that issues no further line read after a rollback with claims held (`redo_rollback_claims`, a possible hang), no `POINT_LOST` for a bad source line (`redo_cr_src_check`), pool lines neither free nor referenced after a corrupt ring line (`redo_ring_corrupt`), checkpoints that do not complete after a lost trie or during the start's capture (`redo_lost_trie`, `redo_first_write_capture`), records in intervals that the reference model owes none (`redo_cr_ring_room`, and two DRAM monitor errors in `redo_intervals`) and a chain of five seconds in the build without the consolidator, where the specification allows four (`redo_base_apply`). These are open faults of the redo path or its tests, not yet diagnosed one by one. |
+| Top-level redo tests that fail | With the cluster connected, `redo_copier_rate`, `redo_copier_page_race`, `redo_reset_before_sb`, `redo_exhaustion`, `redo_boundary`, `redo_cr4_order`, `redo_cr8_spec_err`, `redo_cr_drain` and `redo_start_twice` pass (the last on Icarus too, over 4 pages with `+REDO_PAGES=4`). The other redo lines of `dv/tests.list` are known-fail, each with the first failure it shows. They include a redo boundary that does not follow an abort at the next advance (`redo_mram_err_commit`, `redo_abort_claims`), a second commit that does not come after a superblock error (`redo_sb_err`), a base apply that does not start or finish (`redo_stop`, `redo_cr_mark_base`), a rollback across a redo boundary that does not drop the crossed trie (`redo_rollback_cross`, `redo_cr_drop_first`, `redo_cr_drop_both`), a copier that issues no further line read after a rollback with claims held (`redo_rollback_claims`, a possible hang), no `POINT_LOST` for a bad source line (`redo_cr_src_check`), pool lines neither free nor referenced after a corrupt ring line (`redo_ring_corrupt`), checkpoints that do not complete after a lost trie or during the start's capture (`redo_lost_trie`, `redo_first_write_capture`), records in intervals that the reference model owes none (`redo_cr_ring_room`, and two DRAM monitor errors in `redo_intervals`) and a chain of five seconds in the build without the consolidator, where the specification allows four (`redo_base_apply`). These are open faults of the redo path or its tests, not yet diagnosed one by one. |
 | Restore at the top level | Every full-build restore test fails after the restore has written DRAM and STATUS, and so do `redo_cr_cut_wait` and `redo_corrupt_sample`. After a power loss the generation count starts again from 0, so the new generation after a restore does not rise above the restored chain's last one. The restore writes its second superblock to the chosen slot with the next sequence number, which breaks the alternation of slots that the testbench's checker expects, and that case is not yet settled against the specification. The top-level detection sample found 7 of 8 injected corruptions in its last complete run. A resume loses up to 14 free pool lines in the restored tail's ring line until the next start. |
 | Redo intervals with back-to-back checkpoints | A commit of the start's full trie takes about 7,000 cycles, and software checkpoints every 47 cycles reach stamp 127 before it ends, which is an overrun by the specification. `redo_intervals` now waits for each commit before the next boundary, and the copy start of the redo tests follows `STATUS.STAMP`. The scheduler raises the overrun as soon as the stamp reaches 127 while the commit is held, rather than when an advance at 127 is wanted. |
 | Forward lookup after a head reset | The committer resets the free-list head at the end of an abort while a forward lookup may still be in the walker and take a pointer after the reset. Claims are refused at the reset, but this case is not covered and may hand out a line twice. |
 | First writes inside the forwarding window | 12.38 cycles per line sequential and 12.04 from the first AW on a new page per write (`redo_first_write_seq`, `redo_first_write_page`), and 12.83 on a new page while the copier runs (`redo_first_write_copier`), against 12. The copier still reads T(n)'s leaves itself instead of taking them from the walker's leaf frame, so each leaf is read twice. Measured once with the connected cluster; no second attempt yet. |
 | Fast path during slot formatting | Two-beat background bursts and the hold on L2 writes keep the throughput at 4.00 cycles per line, but single writes wait up to 11 cycles (2.56 on average) against 2 (`redo_fast_path_bg`). The DRAM port's hold reaches `o_m_awvalid` through one gate from the L2 slave's AW valid, which is not yet timed. |
-| Walker figures | The forwarding-window rate is 8.34 cycles per first write on Verilator against the unit budget of 8 (unit test `trie`, known-fail). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus part never runs in CI, because the script stops at the Verilator failure, and it takes about 1,300 s of processor time on its own. |
+| Walker figures | The forwarding-window rate is 8.34 cycles per first write on Verilator against the unit budget of 8 (unit test `trie`, known-fail). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's two Icarus runs have lines of their own (`trie_icarus_on`, `trie_icarus_off`), cover 6 of the 24 intervals and take about 15 minutes of processor time each on the loaded development machine, most of it outside the intervals. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
 | Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, and before timing repair `fj_icpt` -13.703 ns and `fj_commit` -21.755 ns. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply, copier, interceptor and register file decode the read word in the same cycle. `fj_commit_node` scans 256 children for the lowest one in one cycle, which synthesis maps as a chain of about 250 gates. `fj_restore` was stopped in global placement and `fj_trie` has not been run. Of 290 signals between units, 105 are not registered at both ends (`make ports`); 81 of them have split budgets in the SDC and 24 are covered only by `make synth`. |
 | Files over the size rule | `fj_cpr_top.sv` has 1,243 lines of logic and `fj_cpr_redo.sv` 748, most of them instance connections, and `fj_regs.sv` 684, `fj_commit_ctl.sv` 629, `fj_commit.sv` 626 and `fj_mem_port.sv` 615, against the house limit of about 600. |

@@ -109,9 +109,11 @@ transaction by the top two ID bits and checks the invariants below.
      - Five-beat INCR burst on a slot of the ring, CRC-32C correct, line
        inside a region, interval owed, sequence one above the previous,
        position next after the previous, at most one per line and interval.
-       Each old-line read that got an error response allows one skipped
-       position and sequence number. After a rollback both continue from the
-       end of the retained part.
+       An old-line read error allows one skipped position and sequence
+       number only when the model has its interval aborted, and only one
+       in that interval. An error on a read whose data is discarded allows
+       none. After a rollback both continue from the end of the retained
+       part.
    * - Record count
      - At test end every unaborted interval since the start has exactly the
        records the model owes it
@@ -190,10 +192,14 @@ line, made no one-copy check or made no pool account. Its checks are listed belo
        its previous write, and no ring-line write changes a place that a
        valid slot lists as free
    * - Superblock writes
-     - Sixteen-beat bursts to 0x0000 or 0x1000 by the committer, one at a
-       time. Superblock k goes to slot k mod 2 with a higher number than the
-       one before, and after an error response the next one has the next
-       number, the same slot and the same contents
+     - Sixteen-beat bursts to 0x0000 or 0x1000 by the committer, each after
+       the B of the one before. Every write has the number after the previous
+       write's and goes to the other slot. After an error response it goes
+       to the same slot, with the same contents unless three errors in a row
+       ended the retries. The first write of a restore goes to the slot that
+       does not hold the chosen superblock with S + 1 (S the higher valid
+       sequence number before the restore), and the second to the chosen
+       slot with S + 2
    * - Start (10.4)
      - Both slots valid with sequence numbers S + 1 and S + 2 in that order,
        empty chains, base not valid, head at (0, 0), tail and limit after
@@ -559,6 +565,108 @@ source 3 with ID bit 5 set to a protected line.
      - The testbench decoder sees each fault, ``RESTORE_STATUS`` shows the
        fall-back (other slot, or a valid prefix one shorter), the checks of
        the restore tests pass, and detected over injected is printed
+
+The restore tests run ``CMD.RESTORE``, a REDO policy or an escalated undo
+rollback against MRAM built by the engine itself. Before each restore the
+testbench decodes both slots with its own validate pass (10.12) and chooses
+the recovery point, so the expected values come from the decoder and the
+reference model's image at the chosen boundary. Every restore that finds a
+point is checked as follows:
+
+* ``RESTORE_DONE`` with the prefix length and the chosen sequence number,
+  ``RESTORE_OTHER`` exactly when the other slot gives a point, interrupt 14
+  and ``STATUS.RESTORE`` seen during the restore.
+* Every protected line equal to the image at the chosen boundary, every
+  other line of the data window unchanged, the three build slots formatted.
+* Exactly two superblock writes, the first with S + 1 to the slot that does
+  not hold the chosen superblock and the second with S + 2 to the chosen
+  slot, both holding the chosen prefix and the chosen free list. ``SB_SEQ``
+  of S + 2 and ``REDO_STATUS`` naming the chosen slot.
+* ``GEN`` one more than the larger of ``GEN`` before the release (one after
+  a restore written while disabled, because of its start) and the last
+  generation of the chosen prefix.
+* No pool line of a dropped entry free in either slot, the full MRAM check,
+  and a commit of new traffic after the restore.
+
+A restore without a point must log ``RESTORE_FAILED`` (detail 1), write no
+superblock and leave DRAM unchanged. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - restore_power_loss
+     - Random traffic and commits with random DRAM, L2 and MRAM timing, then
+       a power loss in traffic, after a boundary or in the arena writes of a
+       commit (seeds 1 to 3 take each kind once), then ``CMD.RESTORE`` while
+       disabled
+     - Newest point taken, restore checks, commit after it
+   * - restore_loss_rounds
+     - Five rounds of one or two commits, a power loss of a random kind and
+       a restore while disabled, each round going on from the restored
+       memory (seeds 1 to 3)
+     - Restore checks in every round
+   * - restore_loss_before_sb
+     - Superblock AW held after the arena writes of a commit, power loss
+     - The superblock before the lost one is current and chosen
+   * - restore_corrupt_node, restore_corrupt_tag, restore_corrupt_sb,
+       restore_corrupt_ring
+     - One bit flipped in a leaf or a line tag of the newest entry, in the
+       current superblock or in a free-ring line after the head, with a
+       power loss for the node and the ring line
+     - Valid prefix one shorter and the point before it chosen, or the older
+       slot chosen. A bad ring line changes no choice and is skipped with
+       ``RING_LINE_BAD`` and counter 15 after the restore. With both slots
+       corrupt the restore fails
+   * - restore_corrupt_hour
+     - One second per minute and three minutes per hour, commits until the
+       last step of a commit merges the previous minute into the current
+       hour, then one bit flipped in a leaf of the merged hour
+     - Valid prefix ending before the hour, the intact older slot chosen
+       with its whole chain
+   * - restore_position
+     - Position 1, then position 15
+     - The point one entry shorter, then no point
+   * - restore_escalate
+     - One record of the newest interval corrupted, depth-1 rollback
+     - ``RECORD_BAD``, ``ROLLBACK_ESCALATE``, no ``ROLLBACK_DONE``, restore
+       of position 0 under the same quiesce
+   * - restore_policy_redo
+     - Class 1 event with policy REDO and depth 1
+     - ``ERR_INTAKE``, no refusal, restore of position 1
+   * - restore_error_during
+     - A class 2 REDO request of depth 1 during a restore of position 0, and
+       a class 0 IRQ event during another restore
+     - The deeper restore taken, then ``ERR_EVENT`` with the restore
+       finished normally
+   * - restore_during_rollback
+     - Class 1 event with policy REDO while a depth-1 rollback of 192 lines
+       replays at DRAM latency 200
+     - ``ROLLBACK_ABANDON`` (1), no ``ROLLBACK_DONE``, restore of position 0
+       under the same quiesce
+   * - restore_apply_cut
+     - Power loss after 32 base-line writes of the first apply (fourth commit
+       at one second per minute and one minute per hour, fifth without the
+       consolidator), then a restore while disabled
+     - Marked superblock current, restore checks
+   * - restore_apply_bad_src
+     - One bit flipped in the pool line of entry 0 that the first apply
+       reads, one more commit, then a restore
+     - ``BASE_APPLIED``, ``POINT_LOST`` (1) with the line address, the line
+       in the next checkpoint, restore checks against the choice of the
+       decoder
+   * - redo_consol_many
+     - ``REDO_RATIO`` 1 with one second per minute and two minutes per hour,
+       14 commits, then restores of positions 1 and 0 (also without the
+       consolidator, where the fifth commit applies)
+     - Checker after every superblock, registers after every commit, a base
+       apply, restore checks
+   * - restore_refused_undo
+     - Undo-only build: ``CMD.RESTORE`` while enabled and disabled, policy
+       REDO
+     - ``NOT_BUILT``, ``ROLLBACK_REFUSED`` (4), no quiesce
 
 Of the binding decisions of the same model, ``DEC_LINE_CRC`` is covered by
 redo_cr_src_check, ``DEC_FOLD_ALL`` by redo_lost_trie and ``DEC_LATE_FREE``

@@ -80,7 +80,7 @@ module fj_dram_monitor
   int             log_gin_b          [SNAP_LINES];
   bit             was_enabled;
   int             seen_rb;
-  int             skips_owed;
+  int             skips_seen;
   logic   [ 35:0] trace_line;
 
   // Sectors written by the trie walker
@@ -126,6 +126,17 @@ module fj_dram_monitor
   int           r_src     [        AQ];
   bit           r_cnt     [        AQ];
   int           r_next;
+  int           r_gin     [        AQ];
+
+  // Old-line reads answered with an error. Only one that aborts its interval
+  // may leave a record position unused, and only one per interval (section 8).
+  localparam int BAD_RD = 64;
+  int           bad_gin_ar[    BAD_RD];
+  int           bad_gin_r [    BAD_RD];
+  logic [ 35:0] bad_addr  [    BAD_RD];
+  bit           bad_used  [    BAD_RD];
+  longint       bad_due   [    BAD_RD];
+  int           bad_n;
   int           out_w     [DATA_LINES];
   int           out_r     [DATA_LINES];
   int           out_w_src0[DATA_LINES];
@@ -242,7 +253,8 @@ module fj_dram_monitor
     h_n = 0;
     pos_known = 0;
     seq_known = 0;
-    skips_owed = 0;
+    skips_seen = 0;
+    bad_n = 0;
     pend_n = 0;
     for (int i = 0; i < 256; i++) rec_seen[i] = 0;
     for (int i = 0; i < SNAP_LINES; i++) begin
@@ -252,8 +264,27 @@ module fj_dram_monitor
     end
   endtask
 
+  // A skipped record position needs an old-line read error that aborted its
+  // interval, and no other skip in that interval
+  function automatic int skip_gin(input int i);
+    return tb_top.u_ref.gin_aborted(bad_gin_ar[i]) ? bad_gin_ar[i] : bad_gin_r[i];
+  endfunction
+
+  task automatic skip_check(input int i);
+    int g;
+    bad_due[i] = -1;
+    g = skip_gin(i);
+    if (!tb_top.u_ref.gin_aborted(g))
+      fail($sformatf(
+           "record position skipped after an old-line read error at %h in interval %0d, which is not aborted",
+           bad_addr[i], g));
+    for (int j = 0; j < i; j++)
+    if (bad_used[j] && skip_gin(j) == g) fail($sformatf("second record position skipped in interval %0d", g));
+  endtask
+
   // Every owed record of a finished, unaborted interval was written once
   task automatic final_check(input int first_gin, input int last_gin);
+    for (int i = 0; i < bad_n; i++) if (bad_used[i] && bad_due[i] >= 0) skip_check(i);
     for (int g = first_gin; g <= last_gin; g++) begin
       if (!tb_top.u_ref.gin_aborted(g) && rec_seen[g%256] != tb_top.u_ref.rec_pred[g%256])
         fail($sformatf(
@@ -319,14 +350,19 @@ module fj_dram_monitor
           rec[639:128]
       );
 
-    // A failed old-line read leaves its slot and sequence number unused
-    skip = 0;
-    while (skip < skips_owed && pos_known && seq_known && addr != exp_pos && seq != exp_seq) begin
+    // A failed old-line read leaves its slot and sequence number unused. The
+    // read is matched here and its interval checked once the test has marked
+    // the abort.
+    while (pos_known && seq_known && addr != exp_pos && seq != exp_seq) begin
+      skip = -1;
+      for (int i = 0; i < bad_n; i++) if (!bad_used[i] && (skip < 0 || tb_top.u_ref.gin_aborted(skip_gin(i)))) skip = i;
+      if (skip < 0) break;
+      bad_used[skip] = 1;
+      bad_due[skip] = cycle + 200;
+      skips_seen++;
       exp_pos = next_pos(exp_pos);
       exp_seq = exp_seq + 1;
-      skip++;
     end
-    skips_owed -= skip;
     if (seq_known && seq != exp_seq)
       fail($sformatf("record at %h: sequence %0d, expected %0d", addr, seq, exp_seq));
     if (pos_known && addr != exp_pos)
@@ -411,6 +447,8 @@ module fj_dram_monitor
         end
       end
       pend_n = k;
+
+      for (int i = 0; i < bad_n; i++) if (bad_used[i] && bad_due[i] >= 0 && cycle >= bad_due[i]) skip_check(i);
 
       if (ready_checks >= 0) ready_checks++;
       if (ready_checks >= 0 && (!bready || !rready) && !(ready_grace > 0 && !rst_prev))
@@ -553,6 +591,7 @@ module fj_dram_monitor
         r_next++;
         r_addr[k] = araddr;
         r_src[k] = src;
+        r_gin[k] = tb_top.u_ref.cur_gin;
         id = int'(arid);
         rqi[id][rq_tail[id]%64] = k;
         rq_tail[id]++;
@@ -597,7 +636,14 @@ module fj_dram_monitor
         end else begin
           k = rqi[id][rq_head[id]%64];
           rq_head[id]++;
-          if (r_src[k] == SRC_UNDO && rresp != 2'b00) skips_owed++;
+          if (r_src[k] == SRC_UNDO && rresp != 2'b00 && bad_n < BAD_RD) begin
+            bad_gin_ar[bad_n] = r_gin[k];
+            bad_gin_r[bad_n] = tb_top.u_ref.cur_gin;
+            bad_addr[bad_n] = r_addr[k];
+            bad_used[bad_n] = 0;
+            bad_due[bad_n] = -1;
+            bad_n++;
+          end
           if (r_cnt[k] && out_r[r_addr[k][19:6]] > 0) out_r[r_addr[k][19:6]]--;
         end
       end

@@ -1048,6 +1048,67 @@ task automatic st_superblock(input int s, input longint seq, input logic [31:0] 
   for (int i = 0; i < 16; i++) u_mram.poke_beat(36'(s * 4096 + i * 16), b[i]);
 endtask
 
+// One superblock write as the port monitor records it, then its rules
+task automatic st_sbw(input int n, input int slot, input longint seq, input int resp, input logic [127:0] fill,
+                      input bit fault, input string what);
+  int e0;
+  for (int b = 0; b < 16; b++) sbw_beat[n%MCK_SBLOG][b] = fill;
+  sbw_beat[n%MCK_SBLOG][0][63:0] = 64'(seq);
+  sbw_slot[n%MCK_SBLOG] = slot;
+  sbw_seq[n%MCK_SBLOG] = seq;
+  sbw_resp[n%MCK_SBLOG] = resp;
+  e0 = mck_errors;
+  sbw_rules(n);
+  if (fault) check(mck_errors > e0, $sformatf("superblock rules: %s not seen", what));
+  else check(mck_errors == e0, $sformatf("superblock rules: %s reported", what));
+endtask
+
+task automatic st_sbw_rules();
+  int e0;
+  sbw_start = -1;
+  sbw_rs_first = -1;
+  st_sbw(0, 1, 3, 0, 128'h1, 0, "first write");
+  st_sbw(1, 0, 4, 0, 128'h1, 0, "alternating write");
+  st_sbw(2, 0, 5, 0, 128'h2, 1, "a write to the slot of the previous one");
+  st_sbw(2, 1, 6, 0, 128'h2, 1, "a skipped sequence number");
+  st_sbw(2, 1, 4, 0, 128'h2, 1, "a repeated sequence number");
+
+  // Retry after an error response
+  st_sbw(2, 1, 5, 2, 128'h2, 0, "failed write");
+  st_sbw(3, 1, 6, 0, 128'h2, 0, "retry");
+  st_sbw(3, 0, 6, 0, 128'h2, 1, "a retry to the other slot");
+  st_sbw(3, 1, 6, 0, 128'h3, 1, "a retry with other contents");
+
+  // Three errors end the retries, and the next commit uses the same slot
+  st_sbw(3, 1, 6, 2, 128'h2, 0, "second error");
+  st_sbw(4, 1, 7, 2, 128'h2, 0, "third error");
+  st_sbw(5, 1, 8, 0, 128'h4, 0, "commit after three errors");
+  st_sbw(5, 0, 8, 0, 128'h4, 1, "a commit after three errors to the other slot");
+
+  // Restore: S + 1 to the slot not chosen, then S + 2 to the chosen slot
+  sbw_rs_first = 6;
+  sbw_rs_slot = 0;
+  sbw_rs_seq = 21;
+  st_sbw(6, 1, 21, 0, 128'h5, 1, "a first restore write to the chosen slot");
+  st_sbw(6, 0, 9, 0, 128'h5, 1, "a first restore write numbered after the previous write, not S + 1");
+  st_sbw(6, 0, 21, 0, 128'h5, 0, "first restore write");
+  st_sbw(7, 0, 22, 0, 128'h5, 1, "a second restore write to the slot of the first");
+  st_sbw(7, 1, 22, 0, 128'h5, 0, "second restore write");
+
+  // One at a time
+  sbw_n = 8;
+  sbw_resp[7] = -1;
+  e0 = mck_errors;
+  sbw_aw_rule(30'h1000);
+  check(mck_errors > e0, "superblock rules: a write before the B of the previous one not seen");
+  sbw_resp[7] = 0;
+  e0 = mck_errors;
+  sbw_aw_rule(30'h0);
+  check(mck_errors == e0, "superblock rules: a write after the B of the previous one reported");
+  sbw_n = 0;
+  sbw_rs_first = -1;
+endtask
+
 // The decoder against an image built here from section 10.3, then against faults
 task automatic t_redo_checker_selftest();
   logic [511:0] d, saved;
@@ -1199,6 +1260,9 @@ task automatic t_redo_checker_selftest();
   e0 = mck_errors;
   one_copy_check(1, 0, "self-test, no copy");
   check(mck_errors > e0, "lines with no copy since the boundary were not seen");
+
+  // Superblock write order
+  st_sbw_rules();
 
   // The faults above were planted, so they do not count against the test
   mck_errors = 0;

@@ -9,6 +9,7 @@ localparam int MCK_POOL = 16384;
 localparam int MCK_NODES = 8192;
 localparam int MCK_RING = 4096;
 localparam int MCK_FLIP_LOG = 16;
+localparam logic [11:0] R_CONSOL_RATIO = 12'h03C;
 
 // -----------------------------------------------------------------------------
 // Layout as programmed
@@ -35,6 +36,10 @@ int          mck_watch_seen;
 int          mck_lost_line;
 int          mck_bad_pool;
 int          sbw_start;
+int          mck_consol;
+int          sbw_rs_first;
+int          sbw_rs_slot;
+longint      sbw_rs_seq;
 
 // Check requests, served by one process
 bit    ck_req;
@@ -380,9 +385,10 @@ task automatic sb_decode(input int s);
         extra = $sformatf("entry %0d (%h) out of order after %h", e, en, sb_ent[s][e-1]);
     end
   end
-  // Without the consolidator the chain holds up to four seconds (10.7)
+  // Without the consolidator the chain holds four seconds, and five from the
+  // commit that makes it five until its apply ends (10.7)
   for (int l = 0; l < 3; l++)
-  if (levels[l] > ((l == 0 && CONSOLIDATOR_EN == 0) ? 4 : 2))
+  if (levels[l] > ((l == 0 && CONSOLIDATOR_EN == 0) ? 5 : 2))
     extra = $sformatf("%0d entries of level %0d", levels[l], l);
   if ((b[4][39:32] != 0 && levels[1] == 0) || (b[4][39:32] == 0 && levels[1] == 2) ||
       (b[4][47:40] != 0 && levels[2] == 0) || (b[4][47:40] == 0 && levels[2] == 2))
@@ -992,6 +998,10 @@ initial begin
     bnd_gen[i] = -1;
   end
   sbw_start = -1;
+  mck_consol = 0;
+  sbw_rs_first = -1;
+  sbw_rs_slot = -1;
+  sbw_rs_seq = -1;
   mr_p = 0;
   sbw_n = 0;
   sbw_done = 0;
@@ -1085,24 +1095,43 @@ function automatic bit sb_is_start(input logic [127:0] b1, input logic [127:0] b
       b1[95:64] == after_last;
 endfunction
 
-// Superblock write rules of 10.4 and 10.5
+// Superblock write rules of 10.4, 10.5 and 10.12. A write goes to the slot
+// other than the previous write's with the next sequence number. After an
+// error response it goes to the same slot, with the same contents unless three
+// errors in a row ended the retries. The first write of a restore is placed by
+// the chosen superblock instead, because the previous write can be older than
+// a power loss or a corrupted slot.
 task automatic sbw_rules(input int n);
-  int cur, prev;
+  int cur, prev, errs;
+  cur = n % MCK_SBLOG;
+  if (n == sbw_rs_first) begin
+    if (sbw_slot[cur] != sbw_rs_slot || sbw_seq[cur] != sbw_rs_seq)
+      mck_fail($sformatf("first restore superblock: seq %0d slot %0d, expected %0d slot %0d", sbw_seq[cur],
+                         sbw_slot[cur], sbw_rs_seq, sbw_rs_slot));
+    return;
+  end
   if (n == 0 || n == sbw_start || n == sbw_start + 1) return;
-  cur  = n % MCK_SBLOG;
   prev = (n - 1) % MCK_SBLOG;
-  if (sbw_seq[cur] <= sbw_seq[prev])
-    mck_fail($sformatf("superblock sequence %0d after %0d", sbw_seq[cur], sbw_seq[prev]));
   if (sbw_resp[prev] > 0) begin
     if (sbw_slot[cur] != sbw_slot[prev] || sbw_seq[cur] != sbw_seq[prev] + 1)
       mck_fail($sformatf("superblock after an error: seq %0d slot %0d, expected %0d slot %0d",
                          sbw_seq[cur], sbw_slot[cur], sbw_seq[prev] + 1, sbw_slot[prev]));
-    for (int b = 1; b < 15; b++)
-    if (sbw_beat[cur][b] != sbw_beat[prev][b])
-      mck_fail($sformatf("superblock retry differs from the failed write in beat %0d", b));
-  end else if (sbw_slot[cur] != int'(sbw_seq[cur] % 2)) begin
-    mck_fail($sformatf("superblock %0d written to slot %0d", sbw_seq[cur], sbw_slot[cur]));
+    errs = 0;
+    for (int i = n - 1; i >= 0 && i > n - MCK_SBLOG && errs < 3 && sbw_resp[i%MCK_SBLOG] > 0; i--) errs++;
+    if (errs < 3)
+      for (int b = 1; b < 15; b++)
+      if (sbw_beat[cur][b] != sbw_beat[prev][b])
+        mck_fail($sformatf("superblock retry differs from the failed write in beat %0d", b));
+  end else if (sbw_slot[cur] == sbw_slot[prev] || sbw_seq[cur] != sbw_seq[prev] + 1) begin
+    mck_fail($sformatf("superblock %0d written to slot %0d after %0d to slot %0d", sbw_seq[cur], sbw_slot[cur],
+                       sbw_seq[prev], sbw_slot[prev]));
   end
+endtask
+
+// Superblocks are written one at a time (10.10)
+task automatic sbw_aw_rule(input logic [29:0] addr);
+  if (sbw_n > 0 && sbw_resp[(sbw_n-1)%MCK_SBLOG] == -1)
+    mck_fail($sformatf("superblock write to %h before the B of the previous one", addr));
 endtask
 
 // One W beat of the oldest burst whose data is not complete
@@ -1141,6 +1170,7 @@ endtask
 always @(posedge clk) begin
   int k, src;
   if (!rst_n) begin
+    if (sbw_n > 0 && sbw_resp[(sbw_n-1)%MCK_SBLOG] == -1) sbw_resp[(sbw_n-1)%MCK_SBLOG] = -2;
     mq_tail = 0;
     mq_wn = 0;
     mq_wq_head = 0;
@@ -1169,6 +1199,7 @@ always @(posedge clk) begin
       if (m_awsize != 3'd4 || m_awburst != 2'b01) mck_fail($sformatf("MRAM AW size %0d burst %0d", m_awsize, m_awburst));
       if (m_awaddr < 30'(MR_SB_END)) begin
         if (m_awaddr[11:0] != 0 || m_awlen != 8'd15) mck_fail($sformatf("superblock write at %h len %0d", m_awaddr, m_awlen));
+        sbw_aw_rule(m_awaddr);
         mq_sbw[k] = sbw_n;
         sbw_slot[sbw_n%MCK_SBLOG] = int'(m_awaddr[12]);
         sbw_cycle[sbw_n%MCK_SBLOG] = cycle;
@@ -1419,6 +1450,7 @@ task automatic redo_start(input int pages, input int ratio, input int pool, inpu
   logic [31:0] g;
   prog_layout(pages, 32);
   prog_ratio(ratio);
+  if (mck_consol != 0) reg_write(R_CONSOL_RATIO, 32'(mck_consol));
   prog_mram_sized(pool, ring_places, 0);
   mck_on = 1;
 

@@ -203,7 +203,7 @@ task automatic t_redo_cr8_spec_err();
   cnt_read(3, hits0);
   recs = u_mon.records;
   errs0 = u_dram.n_err_resp;
-  owed = u_mon.skips_owed;
+  owed = u_mon.skips_seen;
 
   // Written again: the first old-line read of the undo writer gets SLVERR
   u_dram.add_err_range(0, 1, DATA_BASE, DATA_BASE + 36'(SNAP_LINES * 64), 0, 1, 0);
@@ -220,7 +220,8 @@ task automatic t_redo_cr8_spec_err();
   u_dram.clear_rules();
 
   // Discarded data: no record position is given up
-  u_mon.skips_owed = owed;
+  check(u_mon.skips_seen == owed, $sformatf("%0d record positions skipped after a discarded read",
+        u_mon.skips_seen - owed));
 
   // Nothing aborted: status, interrupts, log and counters
   reg_read(R_STATUS, st);

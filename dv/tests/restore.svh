@@ -20,6 +20,7 @@ localparam int RS_WAIT = 300000;
 // -----------------------------------------------------------------------------
 // Index 0 and 1 hold the slots before a restore, 2 and 3 after it.
 bit           rs_ok        [4];
+bit           rs_valid     [4];
 string        rs_why       [4];
 longint       rs_seq       [4];
 logic [ 31:0] rs_head      [4];
@@ -55,6 +56,8 @@ int           rs_ptr_cnt;
 bit           rs_running;
 int           rs_gin0;
 int           rs_gen0;
+int           rs_gen_before;
+longint       rs_seq_top;
 int           rs_sbw0;
 int           rs_recov0;
 bit           rs_seen_status;
@@ -96,7 +99,9 @@ task automatic rs_sb_read(input int k, input int s);
     rs_why[k] = "magic or version";
   end else if (rs_len[k] > 6 || !pos_ok(rs_head[k]) || !pos_ok(rs_tail[k]) || !pos_ok(rs_limit[k])) begin
     rs_why[k] = "field out of range";
-  end else begin
+  end
+  rs_valid[k] = rs_why[k] == "";
+  if (rs_valid[k]) begin
     for (int r = 0; r < 4; r++) begin
       rf = r < 2 ? b[2][48*r+:48] : b[3][48*(r-2)+:48];
       if (int'(rf[23:0]) != u_ref.cfg_pages[r] ||
@@ -384,6 +389,7 @@ endtask
 task automatic rs_program(input int pages, input int ratio);
   prog_layout(pages, 32);
   prog_ratio(ratio);
+  if (mck_consol != 0) reg_write(R_CONSOL_RATIO, 32'(mck_consol));
   prog_mram_sized(0, 0, 0);
 endtask
 
@@ -410,21 +416,27 @@ task automatic rs_prepare(input int p, input bit running, input string what);
   rs_quiet(what);
   rs_running = running;
   rs_gin0 = -1;
-  rs_gen0 = -1;
   if (running) begin
     reg_read(R_GIN, d);
     rs_gin0 = int'(d);
-    reg_read(R_GEN, d);
-    rs_gen0 = int'(d[15:0]);
   end
+
+  // A restore written while disabled starts first, and the start adds one to GEN
+  reg_read(R_GEN, d);
+  rs_gen0 = int'(d[15:0]);
+  rs_gen_before = running ? rs_gen0 : rs_gen0 + 1;
   rs_call(RS_DO_EVAL, p, 0, what);
   for (int i = 0; i < DATA_LINES; i++) rs_before[i] = u_dram.peek_line(DATA_BASE + 36'(i * 64));
   rs_sbw0 = sbw_n;
   rs_recov0 = u_mon.recov_writes;
   rs_seen_status = 0;
 
-  // The two superblocks of a restore are outside the slot rule of a commit
-  sbw_start = sbw_n;
+  // The first restore superblock goes to the slot not chosen with S + 1
+  rs_seq_top = 0;
+  for (int s = 0; s < 2; s++) if (rs_valid[s] && rs_seq[s] > rs_seq_top) rs_seq_top = rs_seq[s];
+  sbw_rs_first = rs_chosen >= 0 ? sbw_n : -1;
+  sbw_rs_slot  = 1 - rs_chosen;
+  sbw_rs_seq   = rs_seq_top + 1;
   irq_clear_all();
   reg_write(R_ERRLOG_CLEAR, 0);
   reg_write(R_PROG_ERR, 0);
@@ -535,8 +547,7 @@ endtask
 // Checks after the restore
 task automatic rs_finish(input string what, input int gin_step);
   logic [31:0] d, iq;
-  int other, bad;
-  longint seq_max;
+  int other, bad, gen_want;
   bit prot;
   rs_wait_end(what);
   rs_log_read();
@@ -592,17 +603,15 @@ task automatic rs_finish(input string what, input int gin_step);
     check(int'(d) == rs_gin0 + gin_step, $sformatf("%s: GIN %0d, expected %0d", what, d, rs_gin0 + gin_step));
   else check(d != 0, {what, ": GIN 0 after the restore"});
   reg_read(R_GEN, d);
-  check(int'(d[15:0]) > rs_point_gen[rs_chosen], $sformatf(
-        "%s: GEN %0d after a restore to the end of generation %0d", what, d[15:0], rs_point_gen[rs_chosen]));
-  if (rs_running)
-    check(int'(d[15:0]) == rs_gen0 + 1, $sformatf("%s: GEN %0d, expected %0d", what, d[15:0], rs_gen0 + 1));
+  gen_want = 1 + (rs_gen_before > rs_point_gen[rs_chosen] ? rs_gen_before : rs_point_gen[rs_chosen]);
+  check(int'(d[15:0]) == gen_want, $sformatf(
+        "%s: GEN %0d after a restore to the end of generation %0d from GEN %0d, expected %0d", what, d[15:0],
+        rs_point_gen[rs_chosen], rs_gen_before, gen_want));
 
-  // Superblocks of the restore
-  seq_max = 0;
-  for (int s = 0; s < 2; s++) if (rs_ok[s] && rs_seq[s] > seq_max) seq_max = rs_seq[s];
+  // Superblocks of the restore, the slot not chosen first
   check(sbw_n - rs_sbw0 == 2, $sformatf("%s: %0d superblock writes, expected two", what, sbw_n - rs_sbw0));
   if (sbw_n - rs_sbw0 >= 2)
-    check(sbw_slot[rs_sbw0%MCK_SBLOG] == rs_chosen && sbw_slot[(rs_sbw0+1)%MCK_SBLOG] == other &&
+    check(sbw_slot[rs_sbw0%MCK_SBLOG] == other && sbw_slot[(rs_sbw0+1)%MCK_SBLOG] == rs_chosen &&
           sbw_resp[rs_sbw0%MCK_SBLOG] == 0 && sbw_resp[(rs_sbw0+1)%MCK_SBLOG] == 0, $sformatf(
           "%s: superblocks to slots %0d, %0d (responses %0d, %0d), chosen slot %0d", what,
           sbw_slot[rs_sbw0%MCK_SBLOG], sbw_slot[(rs_sbw0+1)%MCK_SBLOG], sbw_resp[rs_sbw0%MCK_SBLOG],
@@ -625,15 +634,14 @@ task automatic rs_finish(input string what, input int gin_step);
           rs_head[rs_chosen], rs_tail[rs_chosen]));
   end
   if (rs_ok[2] && rs_ok[3])
-    check(rs_seq[2+other] == rs_seq[2+rs_chosen] + 1 && rs_seq[2+rs_chosen] > rs_seq[rs_chosen] &&
-          rs_seq[2+other] > seq_max, $sformatf(
-          "%s: sequences %0d (chosen slot) and %0d after %0d chosen, %0d highest", what, rs_seq[2+rs_chosen],
-          rs_seq[2+other], rs_seq[rs_chosen], seq_max));
-  reg_expect(R_SB_SEQ_LO, 32'(rs_seq[2+other]), 32'hFFFF_FFFF, {what, ": SB_SEQ"});
+    check(rs_seq[2+other] == rs_seq_top + 1 && rs_seq[2+rs_chosen] == rs_seq_top + 2, $sformatf(
+          "%s: sequences %0d (slot not chosen) and %0d (chosen slot), expected %0d and %0d", what,
+          rs_seq[2+other], rs_seq[2+rs_chosen], rs_seq_top + 1, rs_seq_top + 2));
+  reg_expect(R_SB_SEQ_LO, 32'(rs_seq_top + 2), 32'hFFFF_FFFF, {what, ": SB_SEQ"});
   reg_read(R_REDO_STATUS, d);
-  check(int'(d[2:0]) == rs_pick[rs_chosen] && d[3] == rs_bvalid[rs_chosen] && d[12] == 1'(other), $sformatf(
+  check(int'(d[2:0]) == rs_pick[rs_chosen] && d[3] == rs_bvalid[rs_chosen] && d[12] == 1'(rs_chosen), $sformatf(
         "%s: REDO_STATUS %h, expected chain %0d base %0b slot %0d", what, d, rs_pick[rs_chosen],
-        rs_bvalid[rs_chosen], other));
+        rs_bvalid[rs_chosen], rs_chosen));
 
   // Dropped pool lines not free
   sb_decode_both();
@@ -644,6 +652,8 @@ task automatic rs_finish(input string what, input int gin_step);
     for (int q = 1; q < mr_pool_lines; q++) if (free_mark[q] && rs_drop[q] && !rs_keep[q]) bad++;
   end
   check(bad == 0, $sformatf("%s: %0d pool lines of dropped entries are free", what, bad));
+
+  sbw_rs_first = -1;
 
   // Full MRAM check
   mck_check_older = 1;
@@ -685,10 +695,10 @@ task automatic rs_chain(input int commits, input int writes);
   mram_check("before the restore", 1);
 endtask
 
-// Power loss at a random point, seeds 1 to 3 taking each kind once
-task automatic rs_loss_at_random(input string what);
-  int kind, g;
-  kind = seed % 3;
+// Power loss of one kind at a random point: in traffic, after a boundary, or
+// in the arena writes of a commit
+task automatic rs_loss_kind(input int kind, input string what);
+  int g;
   redo_traffic(48 + urand(64), 4);
   if (kind > 0) begin
     next_boundary({what, ": boundary before the loss"}, g);
@@ -699,6 +709,11 @@ task automatic rs_loss_at_random(input string what);
   wait_cycles(kind == 1 ? urand(3000) : urand(300));
   $display("%s: power loss of kind %0d at cycle %0d", what, kind, cycle);
   power_loss(10);
+endtask
+
+// Seeds 1 to 3 take each kind once
+task automatic rs_loss_at_random(input string what);
+  rs_loss_kind(seed % 3, what);
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1056,6 +1071,313 @@ task automatic t_restore_error_during();
 endtask
 
 // -----------------------------------------------------------------------------
+// restore_loss_rounds
+// -----------------------------------------------------------------------------
+// Rounds of random traffic, a power loss at a random point and a restore from
+// the disabled state, each round starting from the memory the last one restored
+localparam int RS_LOSS_ROUNDS = 5;
+
+task automatic t_restore_loss_rounds();
+  int c, n, g;
+  string name;
+  redo_start_or_stop(RS_PAGES, RS_RATIO, 0, 0);
+  set_dram_random(1);
+  set_l2_random(1);
+  u_mram.set_timing(4, 40, 20, 1);
+  for (int r = 0; r < RS_LOSS_ROUNDS; r++) begin
+    name = $sformatf("round %0d", r);
+    cnt_read(CNT_COMMITS, c);
+    n = 1 + urand(2);
+    for (int k = 0; k < n; k++) begin
+      redo_traffic(48 + urand(128), urand(8));
+      rs_boundary($sformatf("%s boundary %0d", name, k), g);
+      wait_commits(c + k + 1, 400000, $sformatf("%s commit %0d", name, k));
+    end
+    rs_loss_kind(urand(3), name);
+    mram_check({name, ": after the power loss"}, 1);
+    rs_program(RS_PAGES, RS_RATIO);
+    rs_prepare(0, 0, name);
+    check(rs_chosen >= 0, {name, ": no recovery point after the power loss"});
+    rs_command(0, name);
+    rs_finish(name, -1);
+    if (errors != 0) break;
+  end
+  rs_resume("last round");
+  set_dram_random(0);
+  set_l2_random(0);
+  u_mram.set_timing(10, 10, 0, 0);
+  redo_end("restore_loss_rounds");
+endtask
+
+// -----------------------------------------------------------------------------
+// restore_corrupt_hour
+// -----------------------------------------------------------------------------
+// A commit whose last step merges the previous minute into the current hour,
+// then a bad leaf in the merged hour. The older slot still lists the inputs
+// of the merge and ends at the same redo boundary, so the restore takes it.
+localparam int RS_HOUR_COMMITS = 10;
+
+// Hour entry of the current slot made by a merge since the older slot, or -1
+function automatic int rs_merged_hour(input int cur);
+  int old;
+  bit same, input_seen;
+  old = 1 - cur;
+  if (!rs_ok[old]) return -1;
+  for (int e = 0; e < rs_len[cur]; e++) begin
+    if (rs_ent[cur][e][2:1] != 2'd2) continue;
+    same = 0;
+    input_seen = 0;
+    for (int f = 0; f < rs_len[old]; f++) begin
+      if (rs_ent[old][f] == rs_ent[cur][e]) same = 1;
+      if (rs_ent[old][f][2:1] == 2'd2 && rs_ent[old][f][31:16] == rs_ent[cur][e][31:16] &&
+          rs_ent[old][f][47:32] < rs_ent[cur][e][47:32])
+        input_seen = 1;
+    end
+    if (!same && input_seen) return e;
+  end
+  return -1;
+endfunction
+
+task automatic t_restore_corrupt_hour();
+  int g, cur, old, e, a, lf;
+  string name;
+  name = "corrupt merged hour";
+  if (CONSOLIDATOR_EN == 0) begin
+    check(0, "restore_corrupt_hour needs the consolidator");
+    return;
+  end
+
+  // One second per minute and three minutes per hour, so no apply follows the merge
+  mck_consol = 32'h0301;
+  redo_start_or_stop(RS_PAGES, RS_RATIO, 0, 0);
+  e = -1;
+  cur = -1;
+  for (int k = 0; k < RS_HOUR_COMMITS && e < 0; k++) begin
+    redo_traffic(96, 6);
+    rs_boundary($sformatf("boundary %0d", k + 1), g);
+    wait_commits(k + 1, 400000, $sformatf("commit %0d", k + 1));
+    l2_idle();
+    rs_quiet($sformatf("commit %0d", k + 1));
+    rs_call(RS_DO_EVAL, 0, 0, $sformatf("after commit %0d", k + 1));
+    cur = rs_current();
+    if (cur >= 0) e = rs_merged_hour(cur);
+  end
+  check(e >= 0, $sformatf("no superblock merging into the current hour after %0d commits", RS_HOUR_COMMITS));
+  if (e < 0) finish_test();
+  old = 1 - cur;
+  check(rs_prefix[cur] == rs_len[cur] && rs_prefix[old] == rs_len[old], {name, ": chains not intact before"});
+
+  // Bad leaf of the merged hour
+  rs_call(RS_DO_WALK, cur, e, name);
+  a = int'(rs_ent[cur][e][6:4]);
+  lf = rs_leaf_n[urand(rs_leaf_cnt > 0 ? rs_leaf_cnt : 1)];
+  u_mram.flip_bits(36'(node_addr(a, 1, lf)) + 36'(urand(32) * 16), urand(128), 1);
+  $display("%s: leaf %0d of arena %0d (entry %0d of slot %0d) corrupted", name, lf, a, e, cur);
+  mck_check_older = 0;
+
+  rs_prepare(0, 1, name);
+  check(rs_prefix[cur] == e, $sformatf("%s: valid prefix %0d, the merged hour is entry %0d", name,
+        rs_prefix[cur], e));
+  check(rs_chosen == old && rs_pick[old] == rs_len[old], $sformatf(
+        "%s: the intact older slot %0d is not chosen with its whole chain", name, old));
+  rs_command(0, name);
+  rs_finish(name, 1);
+  rs_resume(name);
+  redo_end("restore_corrupt_hour");
+endtask
+
+// -----------------------------------------------------------------------------
+// restore_during_rollback
+// -----------------------------------------------------------------------------
+// A REDO request served while an undo rollback replays
+task automatic t_restore_during_rollback();
+  bit found;
+  logic [31:0] d0, a;
+  int n, rd0;
+  string name;
+  name = "REDO during a rollback";
+  rs_chain(2, 96);
+  for (int c = 0; c < 4; c++) reg_write(R_POLICY0 + 12'(4 * c), 32'(ACT_LOG));
+  reg_write(R_POLICY0 + 12'd4, 32'(ACT_REDO));
+
+  // A long replay inside the generation: many lines logged in the current interval, slow DRAM
+  reg_read(R_STATUS, d0);
+  check(d0[22:16] != 0, {name, ": the rollback target starts a generation"});
+  for (int i = 0; i < 192; i++) write_rand_line(i % 16, {prot_line((i * 5) % mr_p), 6'd0});
+  l2_idle();
+  wait_redo_quiet(200000, {name, ": before the rollback"});
+  rs_prepare(0, 1, name);
+  u_dram.set_timing(200, 200, 0, 0);
+  rd0 = u_mon.rb_reads;
+  u_ref.rb_depth = 1;
+  u_ref.rb_expect_fail = 1;
+  reg_write(R_CMD, 32'h102);
+  n = 0;
+  while (u_mon.rb_reads == rd0 && n < RS_START_WAIT) begin
+    @(posedge clk);
+    n++;
+  end
+  check(u_mon.rb_reads > rd0 && quiesce_req === 1'b1 && quiesce_mode === 1'b1, {name,
+        ": no replay read under a rollback quiesce"});
+  u_err.pulse(3, 1);
+  rs_finish(name, 1);
+  u_dram.set_timing(10, 10, 0, 0);
+  find_event(EV_ERR_INTAKE, -1, 64, found, d0, a);
+  check(found && d0[11:8] == 4'd3 && d0[13:12] == 2'd1, $sformatf("%s: ERR_INTAKE entry %h", name, d0));
+  expect_event(EV_ROLLBACK_ABANDON, 1, name);
+  expect_no_event(EV_ROLLBACK_DONE, name);
+  irq_expect(IRQ_ROLLBACK_DONE, 0, name);
+  rs_resume(name);
+  redo_end("restore_during_rollback");
+endtask
+
+// -----------------------------------------------------------------------------
+// redo_consol_many
+// -----------------------------------------------------------------------------
+// Many boundaries at one second per minute and two minutes per hour, so that
+// every step of 10.13 and the applies run often, then restores of the newest
+// and of an older point
+localparam int CM_COMMITS = 14;
+
+task automatic t_redo_consol_many();
+  int g, applied;
+  bit found;
+  logic [31:0] d0, a;
+  mck_consol = 32'h0201;
+  redo_start_or_stop(RS_PAGES, 1, 0, 0);
+  applied = 0;
+  for (int k = 0; k < CM_COMMITS; k++) begin
+    redo_traffic(48 + urand(48), 4);
+    next_boundary($sformatf("boundary %0d", k + 1), g);
+    wait_commits(k + 1, 400000, $sformatf("commit %0d", k + 1));
+    l2_idle();
+    rs_quiet($sformatf("commit %0d", k + 1));
+    find_event(EV_BASE_APPLIED, -1, 64, found, d0, a);
+    if (found) applied++;
+    reg_write(R_ERRLOG_CLEAR, 0);
+    expect_redo_regs($sformatf("commit %0d", k + 1));
+  end
+  check(applied > 0, $sformatf("no base apply in %0d commits", CM_COMMITS));
+  mram_check("after the commits", 1);
+  check(sb_len[sb_cur] <= (CONSOLIDATOR_EN != 0 ? MCK_CHAIN : 4) && sb_bvalid[sb_cur], $sformatf(
+        "chain %0d base %0b after %0d commits", sb_len[sb_cur], sb_bvalid[sb_cur], CM_COMMITS));
+
+  rs_prepare(1, 1, "position 1");
+  check(rs_chosen >= 0, "position 1: no recovery point");
+  rs_command(1, "position 1");
+  rs_finish("position 1", 1);
+  rs_resume("position 1");
+  l2_idle();
+  rs_prepare(0, 1, "position 0");
+  check(rs_chosen >= 0, "position 0: no recovery point");
+  rs_command(0, "position 0");
+  rs_finish("position 0", 1);
+  rs_resume("position 0");
+  redo_end("redo_consol_many");
+endtask
+
+// -----------------------------------------------------------------------------
+// restore_apply_cut, restore_apply_bad_src
+// -----------------------------------------------------------------------------
+// The commit whose steps apply entry 0 comes fifth without the consolidator,
+// and fourth with one second per minute and one minute per hour (10.13).
+function automatic int rs_apply_commit();
+  return CONSOLIDATOR_EN != 0 ? 4 : 5;
+endfunction
+
+task automatic rs_apply_start();
+  mck_consol = 32'h0101;
+  redo_start_or_stop(RS_PAGES, 1, 0, 0);
+  commits_to(rs_apply_commit() - 1, 32);
+  l2_idle();
+  wait_redo_quiet(200000, "before the apply");
+  mram_check("before the apply", 1);
+  check(!sb_bvalid[sb_cur], "base valid before the first apply");
+endtask
+
+// Power loss after 32 base-line writes of the first apply, then a restore
+task automatic t_restore_apply_cut();
+  int n0, n, mark, base0, g;
+  string name;
+  name = "apply cut";
+  rs_apply_start();
+  n0 = sbw_n;
+  base0 = -1;
+  mark = -1;
+  for (int i = 0; i < 32; i++) write_rand_line(i % 16, {prot_line(urand(mr_p)), 6'd0});
+  next_boundary("apply commit", g);
+  n = 0;
+  while (n < 400000) begin
+    mark = marked_since(n0);
+    if (mark >= 0 && sbw_resp[mark%MCK_SBLOG] == 0 && base0 < 0) base0 = mp_aw[MSRC_BASE];
+    if (base0 >= 0 && mp_aw[MSRC_BASE] > base0 + 32) break;
+    @(posedge clk);
+    n++;
+  end
+  check(mark >= 0 && base0 >= 0 && mp_aw[MSRC_BASE] > base0 + 32, $sformatf(
+        "%s: no marked apply under way after commit %0d", name, rs_apply_commit()));
+  if (errors != 0) finish_test();
+  power_loss(10);
+  mram_check({name, ": after the power loss"}, 1);
+  check(sb_mark[sb_cur] && !sb_bvalid[sb_cur], $sformatf("%s: current slot mark %0b base %0b", name,
+        sb_mark[sb_cur], sb_bvalid[sb_cur]));
+  rs_program(RS_PAGES, 1);
+  rs_prepare(0, 0, name);
+  check(rs_chosen >= 0, {name, ": no recovery point"});
+  rs_command(0, name);
+  rs_finish(name, -1);
+  rs_resume(name);
+  redo_end("restore_apply_cut");
+endtask
+
+// One bit flipped in a pool line of entry 0 before the apply that reads it
+task automatic t_restore_apply_bad_src();
+  int p, j, c, g;
+  bit found;
+  logic [31:0] d0, addr;
+  logic [29:0] line;
+  string name;
+  name = "bad source line";
+  rs_apply_start();
+  j = 77;
+  line = prot_line(j);
+  p = tr_ptr[sb_cur][0][j];
+  check(p != 0, {name, ": entry 0 does not hold the line"});
+  mck_lost_line = j;
+  mck_bad_pool = p;
+  u_mram.flip_bits(36'(mr_pool_base) + 36'(p * 64 + 20), 2, 1);
+  for (int i = 0; i < 32; i++) write_rand_line(i % 16, {prot_line(urand(mr_p)), 6'd0});
+  next_boundary("apply commit", g);
+  found = 0;
+  for (int t = 0; t < 400 && !found; t++) begin
+    find_event(EV_BASE_APPLIED, -1, 32, found, d0, addr);
+    if (!found) wait_cycles(500);
+  end
+  check(found, {name, ": no BASE_APPLIED"});
+  find_event(EV_POINT_LOST, 1, 32, found, d0, addr);
+  check(found && addr == {line[25:0], 6'd0}, $sformatf("%s: POINT_LOST (1) %0s at %h, line %h", name,
+        found ? "logged" : "missing", addr, {line, 6'd0}));
+  irq_expect(IRQ_POINT_LOST, 1, name);
+
+  // The next checkpoint takes the line again, and a restore then follows the spec's choice
+  wait_redo_quiet(200000, {name, ": after the apply"});
+  cnt_read(CNT_COMMITS, c);
+  commits_to(c + 1, 8);
+  l2_idle();
+  wait_redo_quiet(200000, {name, ": after the next commit"});
+  mram_check({name, ": after the next commit"}, 0);
+  check(tr_ptr[sb_cur][sb_len[sb_cur]-1][j] != 0, {name, ": the lost line is not in the next checkpoint"});
+  rs_prepare(0, 1, name);
+  rs_command(0, name);
+  rs_finish(name, 1);
+  if (rs_chosen >= 0) rs_resume(name);
+  mck_lost_line = -1;
+  mck_bad_pool = -1;
+  if (rs_chosen >= 0) redo_end("restore_apply_bad_src");
+  else end_checks();
+endtask
+
+// -----------------------------------------------------------------------------
 // restore_refused_undo
 // -----------------------------------------------------------------------------
 task automatic t_restore_refused_undo();
@@ -1127,6 +1449,12 @@ initial begin
   test_names.push_back("restore_policy_redo");
   test_names.push_back("restore_error_during");
   test_names.push_back("restore_refused_undo");
+  test_names.push_back("restore_loss_rounds");
+  test_names.push_back("restore_corrupt_hour");
+  test_names.push_back("restore_during_rollback");
+  test_names.push_back("redo_consol_many");
+  test_names.push_back("restore_apply_cut");
+  test_names.push_back("restore_apply_bad_src");
 end
 
 initial begin : run_restore_power_loss
@@ -1213,6 +1541,54 @@ initial begin : run_restore_refused_undo
   wait (tests_go);
   if (test_name == "restore_refused_undo") begin
     t_restore_refused_undo();
+    finish_test();
+  end
+end
+
+initial begin : run_restore_loss_rounds
+  wait (tests_go);
+  if (test_name == "restore_loss_rounds") begin
+    t_restore_loss_rounds();
+    finish_test();
+  end
+end
+
+initial begin : run_restore_corrupt_hour
+  wait (tests_go);
+  if (test_name == "restore_corrupt_hour") begin
+    t_restore_corrupt_hour();
+    finish_test();
+  end
+end
+
+initial begin : run_restore_during_rollback
+  wait (tests_go);
+  if (test_name == "restore_during_rollback") begin
+    t_restore_during_rollback();
+    finish_test();
+  end
+end
+
+initial begin : run_redo_consol_many
+  wait (tests_go);
+  if (test_name == "redo_consol_many") begin
+    t_redo_consol_many();
+    finish_test();
+  end
+end
+
+initial begin : run_restore_apply_cut
+  wait (tests_go);
+  if (test_name == "restore_apply_cut") begin
+    t_restore_apply_cut();
+    finish_test();
+  end
+end
+
+initial begin : run_restore_apply_bad_src
+  wait (tests_go);
+  if (test_name == "restore_apply_bad_src") begin
+    t_restore_apply_bad_src();
     finish_test();
   end
 end

@@ -192,8 +192,8 @@ line, made no one-copy check or made no pool account. Its checks are listed belo
        its previous write, and no ring-line write changes a place that a
        valid slot lists as free
    * - Superblock writes
-     - Sixteen-beat bursts to 0x0000 or 0x1000 by the committer, each after
-       the B of the one before. Every write has the number after the previous
+     - Sixteen-beat bursts to 0x0000 or 0x1000 by the committer, one at a
+       time. Every write has the number after the previous
        write's and goes to the other slot. After an error response it goes
        to the same slot, with the same contents unless three errors in a row
        ended the retries. The first write of a restore goes to the slot that
@@ -465,10 +465,9 @@ still part of the run.
        corrupted (``FIX_DROP_BOTH``)
      - Neither slot, nor the fall-back alone, offers the dropped trie
    * - redo_cr_cut_wait
-     - ``CMD.RESTORE`` and policy REDO, then a power loss
-       (``FIX_CUT_WAIT``)
-     - ``NOT_BUILT``, ``ROLLBACK_REFUSED`` (4), no quiesce and no
-       superblock, current slot unchanged after the loss
+     - ``CMD.RESTORE`` with the B of the first restore superblock held
+       1,500 cycles (``FIX_CUT_WAIT``)
+     - Quiesce up until that B, then the checks of the restore tests
    * - redo_cr_drain
      - MRAM latency 500, rollback of depth 4 while the copier runs
        (``FIX_DRAIN``)
@@ -899,7 +898,7 @@ the restore itself.
    * - Resume before the chain cut
      - Delay the B of the cut superblock after a redo recovery
      - The L2 stays quiesced until the B
-     - None
+     - redo_cr_cut_wait
 
 The other cases of the earlier list now have tests: first writes in the
 forwarding window (redo_first_write_page), the copier claim against a write

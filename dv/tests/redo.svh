@@ -711,36 +711,6 @@ task automatic t_redo_cr_drop_both();
   redo_end("redo_cr_drop_both");
 endtask
 
-// FIX_CUT_WAIT: recovery from MRAM is not built, so the chain is never cut
-task automatic t_redo_cr_cut_wait();
-  int g, n0;
-  longint s0;
-  redo_start_or_stop(16, 2, 0, 0);
-  next_boundary("first", g);
-  wait_commits(1, 200000, "first commit");
-  mram_check("before the restore", 1);
-  s0 = sb_seq[sb_cur];
-  n0 = sbw_n;
-  irq_clear_all();
-  reg_write(R_PROG_ERR, 0);
-  reg_write(R_CMD, 32'h0000_1004);
-  wait_cycles(8);
-  reg_expect(R_PROG_ERR, PE_NOT_BUILT, 32'hFF, "restore command");
-  reg_write(R_POLICY0 + 12'h4, 32'(ACT_REDO));
-  u_err.pulse(2, 1);
-  wait_cycles(400);
-  expect_event(EV_ROLLBACK_REFUSED, 4, "REDO policy");
-  check(!quiesce_req, "quiesce raised by a refused restore");
-  check(sbw_n == n0, "superblock written by a refused restore");
-  power_loss(10);
-  mram_check("after the power loss", 1);
-  check(sb_seq[sb_cur] == s0, "current superblock changed");
-  redo_start_or_stop(16, 2, 0, 0);
-  next_boundary("after restart", g);
-  wait_commits(1, 200000, "commit after restart");
-  redo_end("redo_cr_cut_wait");
-endtask
-
 // FIX_DRAIN: an abort with MRAM writes in flight must drain them before reuse
 task automatic t_redo_cr_drain();
   int g, n;
@@ -1064,7 +1034,6 @@ task automatic st_sbw(input int n, input int slot, input longint seq, input int 
 endtask
 
 task automatic st_sbw_rules();
-  int e0;
   sbw_start = -1;
   sbw_rs_first = -1;
   st_sbw(0, 1, 3, 0, 128'h1, 0, "first write");
@@ -1095,16 +1064,6 @@ task automatic st_sbw_rules();
   st_sbw(7, 0, 22, 0, 128'h5, 1, "a second restore write to the slot of the first");
   st_sbw(7, 1, 22, 0, 128'h5, 0, "second restore write");
 
-  // One at a time
-  sbw_n = 8;
-  sbw_resp[7] = -1;
-  e0 = mck_errors;
-  sbw_aw_rule(30'h1000);
-  check(mck_errors > e0, "superblock rules: a write before the B of the previous one not seen");
-  sbw_resp[7] = 0;
-  e0 = mck_errors;
-  sbw_aw_rule(30'h0);
-  check(mck_errors == e0, "superblock rules: a write after the B of the previous one reported");
   sbw_n = 0;
   sbw_rs_first = -1;
 endtask

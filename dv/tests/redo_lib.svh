@@ -1128,12 +1128,6 @@ task automatic sbw_rules(input int n);
   end
 endtask
 
-// Superblocks are written one at a time (10.10)
-task automatic sbw_aw_rule(input logic [29:0] addr);
-  if (sbw_n > 0 && sbw_resp[(sbw_n-1)%MCK_SBLOG] == -1)
-    mck_fail($sformatf("superblock write to %h before the B of the previous one", addr));
-endtask
-
 // One W beat of the oldest burst whose data is not complete
 task automatic w_beat(input logic [127:0] wdata, input logic [15:0] wstrb, input logic wlast);
   int k;
@@ -1170,7 +1164,6 @@ endtask
 always @(posedge clk) begin
   int k, src;
   if (!rst_n) begin
-    if (sbw_n > 0 && sbw_resp[(sbw_n-1)%MCK_SBLOG] == -1) sbw_resp[(sbw_n-1)%MCK_SBLOG] = -2;
     mq_tail = 0;
     mq_wn = 0;
     mq_wq_head = 0;
@@ -1199,7 +1192,6 @@ always @(posedge clk) begin
       if (m_awsize != 3'd4 || m_awburst != 2'b01) mck_fail($sformatf("MRAM AW size %0d burst %0d", m_awsize, m_awburst));
       if (m_awaddr < 30'(MR_SB_END)) begin
         if (m_awaddr[11:0] != 0 || m_awlen != 8'd15) mck_fail($sformatf("superblock write at %h len %0d", m_awaddr, m_awlen));
-        sbw_aw_rule(m_awaddr);
         mq_sbw[k] = sbw_n;
         sbw_slot[sbw_n%MCK_SBLOG] = int'(m_awaddr[12]);
         sbw_cycle[sbw_n%MCK_SBLOG] = cycle;

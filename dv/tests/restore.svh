@@ -1378,6 +1378,46 @@ task automatic t_restore_apply_bad_src();
 endtask
 
 // -----------------------------------------------------------------------------
+// redo_cr_cut_wait
+// -----------------------------------------------------------------------------
+// FIX_CUT_WAIT: the L2 stays quiesced until the superblocks of a restore have
+// their B responses, so nothing runs on a chain that MRAM does not hold yet
+localparam int CUT_HOLD = 1500;
+
+task automatic t_redo_cr_cut_wait();
+  int n, held;
+  bit low;
+  rs_chain(2, 96);
+  redo_traffic(64, 4);
+  l2_idle();
+  rs_prepare(0, 1, "cut wait");
+  check(rs_chosen >= 0, "cut wait: no recovery point");
+  u_mram.hold_write_range(MSRC_COMMIT, 36'd0, 36'(MR_SB_END), CUT_HOLD);
+  rs_command(0, "cut wait");
+
+  // First restore superblock: its B comes CUT_HOLD cycles late, with the quiesce up throughout
+  n = 0;
+  while (sbw_n == rs_sbw0 && n < RS_WAIT) begin
+    @(posedge clk);
+    n++;
+  end
+  check(sbw_n > rs_sbw0, "cut wait: no restore superblock");
+  held = 0;
+  low = 0;
+  while (sbw_n > rs_sbw0 && sbw_resp[rs_sbw0%MCK_SBLOG] < 0 && held < 4 * CUT_HOLD) begin
+    if (quiesce_req !== 1'b1) low = 1;
+    @(posedge clk);
+    held++;
+  end
+  $display("cut wait: first restore superblock B after %0d cycles", held);
+  check(held >= CUT_HOLD / 2, $sformatf("cut wait: the held superblock had its B after %0d cycles", held));
+  check(!low, "cut wait: quiesce released before the B of the first restore superblock");
+  rs_finish("cut wait", 1);
+  rs_resume("cut wait");
+  redo_end("redo_cr_cut_wait");
+endtask
+
+// -----------------------------------------------------------------------------
 // restore_refused_undo
 // -----------------------------------------------------------------------------
 task automatic t_restore_refused_undo();

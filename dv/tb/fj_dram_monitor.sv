@@ -282,10 +282,20 @@ module fj_dram_monitor
     if (bad_used[j] && skip_gin(j) == g) fail($sformatf("second record position skipped in interval %0d", g));
   endtask
 
+  // The count of an interval is checked when its table entry is taken again,
+  // 256 intervals later
+  task automatic retire_interval(input int g);
+    if (g >= tb_top.u_ref.start_gin && !tb_top.u_ref.gin_aborted(g) &&
+        rec_seen[g%256] != tb_top.u_ref.rec_pred[g%256])
+      fail($sformatf("interval %0d: %0d records written, %0d owed", g, rec_seen[g%256],
+                     tb_top.u_ref.rec_pred[g%256]));
+    rec_seen[g%256] = 0;
+  endtask
+
   // Every owed record of a finished, unaborted interval was written once
   task automatic final_check(input int first_gin, input int last_gin);
     for (int i = 0; i < bad_n; i++) if (bad_used[i] && bad_due[i] >= 0) skip_check(i);
-    for (int g = first_gin; g <= last_gin; g++) begin
+    for (int g = (last_gin - 255 > first_gin ? last_gin - 255 : first_gin); g <= last_gin; g++) begin
       if (!tb_top.u_ref.gin_aborted(g) && rec_seen[g%256] != tb_top.u_ref.rec_pred[g%256])
         fail($sformatf(
              "interval %0d: %0d records written, %0d owed",

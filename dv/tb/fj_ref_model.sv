@@ -280,6 +280,7 @@ module fj_ref_model
     ret_slot[ret_n] = slot;
     ret_records[ret_n] = 0;
     ret_aborted[ret_n] = trie_lost;
+    tb_top.u_mon.retire_interval(cur_gin - 256);
     aborted_any[cur_gin%256] = trie_lost;
     rec_pred[cur_gin%256] = 0;
     ret_n++;

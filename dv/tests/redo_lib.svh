@@ -755,7 +755,15 @@ task automatic free_ref_check(input int s, input string what);
     fr_refs[i] = 0;
   end
 
-  // Free places from the head to the tail; a bad ring line loses what was written to it
+  // A bad ring line loses what was written to it for good, also once the head has passed it
+  for (int r = 0; r < ring_lines() && r < MCK_RING; r++)
+  if (ring_seen_on[r] && !ring_line_ok(ring_line(r)))
+    for (int x = 0; x < 15; x++) begin
+      w = int'(ring_seen[r][32*x+:24]);
+      if (w > 0 && w < mr_pool_lines) fr_lost[w] = 1;
+    end
+
+  // Free places from the head to the tail
   p = sb_head[s];
   n = 0;
   last_k = -1;
@@ -766,11 +774,6 @@ task automatic free_ref_check(input int s, input string what);
       d = ring_line(k);
       line_ok = ring_line_ok(d);
       last_k = k;
-      if (!line_ok && ring_seen_on[k])
-        for (int x = 0; x < 15; x++) begin
-          w = int'(ring_seen[k][32*x+:24]);
-          if (w > 0 && w < mr_pool_lines) fr_lost[w] = 1;
-        end
     end
     if (line_ok) begin
       w = int'(d[32*int'(p[3:0])+:24]);

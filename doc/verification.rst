@@ -574,7 +574,9 @@ point is checked as follows:
 
 * ``RESTORE_DONE`` with the prefix length and the chosen sequence number,
   ``RESTORE_OTHER`` exactly when the other slot gives a point, interrupt 14
-  and ``STATUS.RESTORE`` seen during the restore.
+  and ``STATUS.RESTORE`` seen during the restore. ``RESTORE_STATUS`` and
+  ``RESTORE_SEQ_LO`` give the decoder's slot, prefix, chain length, valid
+  prefix, other point and position.
 * Every protected line equal to the image at the chosen boundary, every
   other line of the data window unchanged, the three build slots formatted.
 * Exactly two superblock writes, the first with S + 1 to the slot that does
@@ -587,8 +589,9 @@ point is checked as follows:
 * No pool line of a dropped entry free in either slot, the full MRAM check,
   and a commit of new traffic after the restore.
 
-A restore without a point must log ``RESTORE_FAILED`` (detail 1), write no
-superblock and leave DRAM unchanged. The tests are listed below.
+A restore without a point must log ``RESTORE_FAILED`` (detail 1), show
+state 3 with detail 1 in ``RESTORE_STATUS``, write no superblock and leave
+DRAM unchanged. The tests are listed below.
 
 .. list-table::
    :header-rows: 1

@@ -575,7 +575,6 @@ endtask
 // current superblock, a leaf of the newest entry and a tag of one of its lines.
 // CRC-32C detects every such error, so each must make the restore fall back.
 localparam int CS_SAMPLES = 9;
-localparam logic [11:0] R_RESTORE_STATUS = 12'h160;
 
 task automatic t_redo_corrupt_sample();
   int kind, nbits, first, cur, len, a, lf, p, injected, detected, e0;

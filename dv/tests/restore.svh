@@ -9,6 +9,8 @@ localparam int RS_EV_OTHER = 8'h17;
 localparam int RS_IRQ_DONE = 14;
 localparam int RS_IRQ_FAILED = 15;
 localparam int RS_ST_RESTORE = 7;
+localparam logic [11:0] R_RESTORE_STATUS = 12'h160;
+localparam logic [11:0] R_RESTORE_SEQ_LO = 12'h164;
 
 localparam int RS_PAGES = 4;
 localparam int RS_RATIO = 2;
@@ -57,6 +59,7 @@ bit           rs_running;
 int           rs_gin0;
 int           rs_gen0;
 int           rs_gen_before;
+int           rs_pos;
 longint       rs_seq_top;
 int           rs_sbw0;
 int           rs_recov0;
@@ -425,6 +428,7 @@ task automatic rs_prepare(input int p, input bit running, input string what);
   reg_read(R_GEN, d);
   rs_gen0 = int'(d[15:0]);
   rs_gen_before = running ? rs_gen0 : rs_gen0 + 1;
+  rs_pos = p;
   rs_call(RS_DO_EVAL, p, 0, what);
   for (int i = 0; i < DATA_LINES; i++) rs_before[i] = u_dram.peek_line(DATA_BASE + 36'(i * 64));
   rs_sbw0 = sbw_n;
@@ -544,12 +548,43 @@ task automatic rs_adopt();
   u_mon.clear_log();
 endtask
 
+// RESTORE_STATUS and RESTORE_SEQ against the decoder's choice
+task automatic rs_status_check(input string what);
+  logic [31:0] st, want, seq;
+  int other;
+  reg_read(R_RESTORE_STATUS, st);
+  want = 0;
+  want[23:20] = 4'(rs_pos);
+  if (rs_chosen < 0) begin
+    want[1:0] = 2'd3;
+    want[18:16] = 3'd1;
+    check((st & 32'h00F7_0003) == want, $sformatf("%s: RESTORE_STATUS %h, expected failed with detail 1 and position %0d",
+          what, st, rs_pos));
+    return;
+  end
+  other = 1 - rs_chosen;
+  want[1:0] = 2'd2;
+  want[2] = 1'(rs_chosen);
+  want[5:3] = 3'(rs_pick[rs_chosen]);
+  want[8:6] = 3'(rs_len[rs_chosen]);
+  want[11:9] = 3'(rs_prefix[rs_chosen]);
+  if (rs_pick[other] >= 0) begin
+    want[12] = 1;
+    want[15:13] = 3'(rs_pick[other]);
+  end
+  check(st[23:0] == want[23:0], $sformatf("%s: RESTORE_STATUS %h, expected %h", what, st, want));
+  reg_read(R_RESTORE_SEQ_LO, seq);
+  check(seq == 32'(rs_seq[rs_chosen]), $sformatf("%s: RESTORE_SEQ_LO %0d, chosen sequence %0d", what, seq,
+        rs_seq[rs_chosen]));
+endtask
+
 // Checks after the restore
 task automatic rs_finish(input string what, input int gin_step);
   logic [31:0] d, iq;
   int other, bad, gen_want;
   bit prot;
   rs_wait_end(what);
+  rs_status_check(what);
   rs_log_read();
   reg_read(R_IRQ_STATUS, iq);
   other = 1 - rs_chosen;

@@ -436,8 +436,10 @@ still part of the run.
      - ``RING_LINE_BAD`` with its address, counter 15, none of its pointers
        referenced, no pointer free and referenced
    * - redo_rollback_cross
-     - Depth-2 rollback across a redo boundary with the checkpoint
-       committed, and again with it held open by slow MRAM
+     - ``REDO_RATIO`` 4. A depth-4 rollback from the third interval of a
+       generation with the previous checkpoint committed, and a depth-2
+       rollback from its first interval with the checkpoint held open by
+       slow MRAM, both across the redo boundary
      - No valid slot offers the crossed trie at the first replay write,
        ``REDO_ABORT`` (5) only in the open case, DRAM contents, later commits
    * - redo_lost_trie
@@ -456,13 +458,13 @@ still part of the run.
      - Start checks each time, numbers above the old ones, then above the
        valid slot only
    * - redo_cr_drop_first
-     - B of the superblock of T(g) held 1,500 cycles, rollback across the
-       boundary into g+1 (``FIX_DROP_FIRST``)
+     - ``REDO_RATIO`` 4, B of the superblock of T(g) held 1,500 cycles,
+       depth-4 rollback across the boundary into g+1 (``FIX_DROP_FIRST``)
      - Replay after that B, no valid slot offers T(g) at the first replay
        write
    * - redo_cr_drop_both
-     - Rollback that drops the only checkpoint, then the newer slot
-       corrupted (``FIX_DROP_BOTH``)
+     - ``REDO_RATIO`` 4, depth-4 rollback that drops the only checkpoint,
+       then the newer slot corrupted (``FIX_DROP_BOTH``)
      - Neither slot, nor the fall-back alone, offers the dropped trie
    * - redo_cr_cut_wait
      - ``CMD.RESTORE`` with the B of the first restore superblock held

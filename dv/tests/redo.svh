@@ -441,7 +441,9 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic t_redo_rollback_cross();
   int g, aborts;
-  redo_start_or_stop(16, 2, 0, 0);
+
+  // At a ratio of 4 the copy starts two advances into g, so depth 4 reaches into g - 1
+  redo_start_or_stop(16, 4, 0, 0);
   next_boundary("first", g);
   wait_commits(1, 200000, "first commit");
 
@@ -454,7 +456,7 @@ task automatic t_redo_rollback_cross();
   for (int i = 0; i < 16; i++) write_rand_line(i, {prot_line(i * 9), 6'd0});
   l2_idle();
   drop_gen = g - 1;
-  rollback(2, 1);
+  rollback(4, 1);
   check(drop_checks == 1, "no replay write was checked against the superblocks");
   drop_gen = -1;
   compare_dram("committed crossing");
@@ -654,13 +656,14 @@ endtask
 // FIX_DROP_FIRST: the superblock of the crossed trie is in flight at the rollback
 task automatic t_redo_cr_drop_first();
   int g, n0, n;
-  redo_start_or_stop(16, 2, 0, 0);
+  redo_start_or_stop(16, 4, 0, 0);
   next_boundary("first", g);
   wait_commits(1, 200000, "first commit");
   for (int i = 0; i < 64; i++) write_rand_line(i % 16, {prot_line(i * 3), 6'd0});
   n0 = sbw_n;
   u_mram.hold_write_range(MSRC_COMMIT, 36'd0, 36'(MR_SB_END), 1500);
   next_boundary("crossed", g);
+  copy_start();
   n = 0;
   while (sbw_n == n0 && n < 200000) begin
     @(posedge clk);
@@ -670,7 +673,7 @@ task automatic t_redo_cr_drop_first();
   write_rand_line(0, {prot_line(0), 6'd0});
   l2_idle();
   drop_gen = g - 1;
-  rollback(2, 1);
+  rollback(4, 1);
   check(drop_checks > 0, "no replay write was checked");
   check(sbw_last_b_cycle < drop_first_recov, "replay began before the superblock B");
   drop_gen = -1;
@@ -686,14 +689,14 @@ endtask
 // FIX_DROP_BOTH: the drop leaves no recovery point, so both slots must lose the trie
 task automatic t_redo_cr_drop_both();
   int g, g_first;
-  redo_start_or_stop(16, 2, 0, 0);
+  redo_start_or_stop(16, 4, 0, 0);
   next_boundary("first", g);
   wait_commits(1, 200000, "first commit");
   g_first = g - 1;
   write_rand_line(0, {prot_line(0), 6'd0});
   l2_idle();
   drop_gen = g_first;
-  rollback(2, 1);
+  rollback(4, 1);
   drop_gen = -1;
   sb_decode_both();
   check(!slot_offers(0, g_first) && !slot_offers(1, g_first), "dropped trie still offered");

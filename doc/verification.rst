@@ -812,12 +812,12 @@ quicker debugging build, and ``make mutants`` sets it to ``-O0``.
      - ``-O2``
      - Carries the long redo and random tests
    * - ``noconsol``
-     - ``-O0``
-     - Three tests of a few seconds each, and ``-O2`` adds about 300 s of
-       compile time
+     - ``-O2``
+     - Carries long redo and restore tests, which run about three times as
+       fast as at ``-O0``
    * - ``undo``
      - ``-O0``
-     - Five short tests
+     - Five short tests, and ``-O2`` adds about 300 s of compile time
 
 6 Results
 =========

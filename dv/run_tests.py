@@ -54,10 +54,11 @@ VERILATOR_CYCLES_PER_SECOND = 100000
 DEFAULT_WATCHDOG = 400000
 
 # C++ optimization of the files that evaluate the model every cycle, per
-# Verilator build. The full build carries the long redo and random tests, so
-# it pays for -O2. The other two run a few tests of a few seconds each, and
-# -O2 would add about 300 s of compile time to each.
-MODEL_OPT = {"full": "-O2", "noconsol": "-O0", "undo": "-O0"}
+# Verilator build. The full and no-consolidator builds carry the long redo,
+# restore and random tests, so they pay for -O2, which triples the speed of a
+# run and adds about 300 s of compile time. The undo-only build runs a few
+# short tests.
+MODEL_OPT = {"full": "-O2", "noconsol": "-O2", "undo": "-O0"}
 
 
 # -----------------------------------------------------------------------------

@@ -819,6 +819,51 @@ quicker debugging build, and ``make mutants`` sets it to ``-O0``.
      - ``-O0``
      - Five short tests, and ``-O2`` adds about 300 s of compile time
 
+5.1 Run time
+------------
+
+CI runs ``.ci/run`` on a clean clone with 2 cores, and the run must end well
+inside 120 minutes, with a target of 30 minutes. The processor time of one
+``make test`` with an empty compiler cache, before the subset builds and the
+split of the trie lines, is broken down in the table below. It was measured
+with ``make test JOBS=4`` under the machine's build slots, at a load average
+that rose from 4 to between 22 and 31 while other sessions shared the
+machine, so every figure carries that load. The run took 3,115 s and 7,045 s
+of processor time, of which the builds took 2,714 s, the top-level runs
+1,669 s (823 s on Verilator, 842 s on Icarus) and the unit lines 2,662 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Processor time
+   * - Build ``verilator-noconsol`` (``-O2``, every test)
+     - 1,118 s
+   * - Build ``verilator`` (``-O2``, every test)
+     - 1,098 s
+   * - Unit ``copier``
+     - 540 s
+   * - Build ``verilator-undo`` (``-O0``, every test)
+     - 495 s
+   * - Unit ``restore``
+     - 417 s
+   * - ``redo_start_twice`` on Icarus, stopped at 600 s
+     - 344 s
+   * - Unit ``consol``
+     - 316 s
+   * - Unit ``commit``
+     - 306 s
+   * - Units ``regs``, ``apply``, ``undo_wr`` and ``recov``
+     - 171 to 185 s each
+   * - ``rollback_basic`` on Icarus
+     - 132 s
+
+The full build is 159 MB of C++, of which 138 MB are the test sequences at
+``-O0`` and 21 MB the model at ``-O2``. A build with the three tests of a
+filter took 91 s (``noconsol``) and 101 s (``full``) at ``-O0``. The Icarus
+runs of the trie unit test were not part of the run above, and one of them
+over a single interval took 890 s of processor time on the loaded machine.
+
 6 Results
 =========
 

@@ -139,6 +139,7 @@ image and then issues one 16-beat burst.
 Superblock k is written to the slot that the previous good write did not
 use. A write with an error response logs ``REDO_ABORT`` (detail 7), and the
 same image with the next sequence number is issued at once to the same slot.
+A retry that completes publishes the commit as the first write would have.
 After three consecutive errors no further write is issued until the next
 commit. A drop requested meanwhile takes effect in the engine chain without
 a write, and a pending apply is not started, because its mark superblock

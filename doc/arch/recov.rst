@@ -88,6 +88,10 @@ Every port is listed below. Pulses are one cycle wide. Types are from
      - out
      - 1
      - Clear the first-write filter, hold the interceptor
+   * - ``o_claim_hold``
+     - out
+     - 1
+     - Refuse new copier claims during the drain
    * - ``o_dram_*``, ``i_dram_*``
      - 
      - memory client
@@ -213,6 +217,14 @@ The sequencer raises ``o_active`` and ``o_rb_req`` and waits for
 ``i_icpt_idle``, ``i_undo_idle`` and ``i_trie_idle`` are all high, so no
 write, hint, record or forward is still waiting for its B response. The
 replay follows (section 5).
+
+``o_claim_hold`` is high during that wait and refuses new copier claims at
+the interceptor. A running copy would otherwise keep a claim open at every
+moment, and the interceptor would not go idle before the copy ends. Claims
+already granted finish with their DRAM reads, which also lets the writes that
+wait behind them complete. The copier goes on during the replay, because
+every line that the replay writes already has its pool line in T(g) and is
+skipped by the copier.
 
 A completed replay ends with the cycle shown below. ``o_rb_req`` stays high
 up to and including the ``o_rb_done`` cycle.

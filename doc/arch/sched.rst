@@ -44,8 +44,9 @@ checkpoint.
 
 Every advance adds one to ``gin``. The stamp and generation change as in the
 table below, where the boundary is due when ``stamp + 1 >= redo_ratio`` and
-allowed when ``i_slot_ready`` is high and ``i_redo_hold`` is low. Both inputs
-are sampled in the cycle before ``o_advance``.
+allowed when ``i_slot_ready`` is high and ``i_redo_hold`` and
+``i_hold_commit`` are low. These inputs are sampled in the cycle before
+``o_advance``.
 
 .. list-table:: Epoch update at an advance
    :header-rows: 1
@@ -65,6 +66,17 @@ A new generation clears the stamp, adds one to ``gen`` and pulses
 is postponed one undo interval at a time while the stamp keeps counting. At
 stamp 127 no checkpoint starts, from the period or from a request, until the
 boundary is allowed, so the undo interval is lengthened instead.
+
+A pulse on ``i_force_redo`` (redo abort) or ``i_force_lost`` (lost trie)
+makes the boundary due at the next advance. Until that boundary is taken, a
+checkpoint starts only while the boundary is allowed, so the advance after an
+abort waits for the fold that holds ``i_redo_hold`` and is always the
+boundary. A rollback advance cannot wait. It takes the boundary only if it is
+allowed, and the request is otherwise kept for the next checkpoint.
+
+``o_overrun`` is pulsed once per generation when a checkpoint is wanted at
+stamp 127 (period reached or a request pending) while ``i_hold_commit`` is
+high. The committer then aborts the checkpoint of the previous trie.
 
 After an ``i_restart`` pulse the next advance of either kind starts a new
 generation whatever the boundary conditions, and ``o_redo_boundary`` stays
@@ -107,9 +119,15 @@ The scheduler has the ports below, besides ``i_clk`` and ``i_rst_n``.
    * - ``i_mark_pend``
      - in
      - The interceptor still holds the mark of the last advance
-   * - ``i_slot_ready``, ``i_redo_hold``
+   * - ``i_slot_ready``, ``i_redo_hold``, ``i_hold_commit``
      - in
      - Redo boundary allowed
+   * - ``i_force_redo``, ``i_force_lost``
+     - in
+     - Boundary forced after a redo abort or a lost trie
+   * - ``o_mid``, ``o_overrun``
+     - out
+     - Copy start advance, overrun at stamp 127
    * - ``i_restart``
      - in
      - The units were started again by a restore

@@ -210,7 +210,8 @@ module fj_commit_sb
             end else begin
               o_bad    <= 1'b1;
               errors_r <= errors_r + 1'b1;
-              ok_r     <= 1'b0;
+              // A retried image counts as written once a retry completes
+              if (!retry_r) ok_r <= 1'b0;
             end
 
             // Second copy, retry of a failed write, or done

@@ -46,6 +46,7 @@ module fj_recov
     output logic      [    DEPTH_W-1:0] o_truncate_depth,
     output logic                        o_filter_clear,
     output logic                        o_block,
+    output logic                        o_claim_hold,
     output logic                        o_dram_aw_valid,
     input  logic                        i_dram_aw_ready,
     output mem_a_t                      o_dram_aw,
@@ -638,6 +639,7 @@ module fj_recov
   assign o_active         = (sq_state_r != SQ_IDLE);
   assign o_restore        = rs_mode;
   assign o_block          = (sq_state_r != SQ_IDLE) && (sq_state_r != SQ_QUIESCE);
+  assign o_claim_hold     = (sq_state_r == SQ_DRAIN);
   assign o_rb_done        = rb_done_r;
   assign o_rb_cross       = cross_r;
   assign o_rb_folded      = folded_r;

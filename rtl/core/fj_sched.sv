@@ -104,9 +104,9 @@ module fj_sched
 
   // At the last stamp the interval is lengthened until a new generation can
   // start, because the stamp must never wrap within a generation. The
-  // checkpoint forced by a lost trie waits the same way, because only a new
-  // generation restarts tracking.
-  assign ckpt_allowed = (!stamp_full && !lost_r) || boundary_ok;
+  // checkpoint forced by a lost trie or a redo abort waits the same way,
+  // because that advance must also be the boundary that ends the generation.
+  assign ckpt_allowed = (!stamp_full && !lost_r && !force_redo_r) || boundary_ok;
 
   // ---------------------------------------------------------------------------
   // Handshake
@@ -268,12 +268,12 @@ module fj_sched
       else if (i_restart) restart_r <= 1'b1;
       else if (restart_adv) restart_r <= 1'b0;
 
-      // Overrun: the boundary is due at the last stamp with the previous
+      // Overrun: an advance is wanted at the last stamp with the previous
       // checkpoint still open
       overrun_r <= 1'b0;
       if (i_start || boundary_nxt || restart_adv) begin
         overrun_sent_r <= 1'b0;
-      end else if (running && stamp_full && i_hold_commit && !overrun_sent_r) begin
+      end else if (ckpt_want && stamp_full && i_hold_commit && !overrun_sent_r) begin
         overrun_r      <= 1'b1;
         overrun_sent_r <= 1'b1;
       end

@@ -506,6 +506,16 @@ module fj_cpr_top
   // ===========================================================================
   // Write interceptor
   // ===========================================================================
+  // Copier claims pause while a rollback drains. The drain waits for an idle
+  // interceptor, which a running copy would otherwise hold busy with new
+  // claims until it ends.
+  logic claim_hold;
+  logic claim_offer;
+  logic claim_take;
+
+  assign claim_offer = claim_valid && !claim_hold;
+  assign claim_take  = claim_ready && !claim_hold;
+
   fj_icpt #(
       .S_ID_W(S_ID_W)
   ) u_icpt (
@@ -543,7 +553,7 @@ module fj_cpr_top
       .i_hint_valid      (i_hint_valid),
       .o_hint_ready      (o_hint_ready),
       .i_hint_addr       (i_hint_addr),
-      .i_claim_valid     (claim_valid),
+      .i_claim_valid     (claim_offer),
       .o_claim_ready     (claim_ready),
       .i_claim_tag       (claim_tag),
       .i_claim_line      (claim_line),
@@ -833,6 +843,7 @@ module fj_cpr_top
       .o_truncate_depth  (truncate_depth),
       .o_filter_clear    (filter_clear),
       .o_block           (block),
+      .o_claim_hold      (claim_hold),
       .o_dram_aw_valid   (d_aw_valid[DSRC_RECOV]),
       .i_dram_aw_ready   (d_aw_ready[DSRC_RECOV]),
       .o_dram_aw         (d_aw[DSRC_RECOV]),
@@ -1105,7 +1116,7 @@ module fj_cpr_top
         .o_fold              (fold),
         .i_write_busy        (!icpt_idle),
         .o_claim_valid       (claim_valid),
-        .i_claim_ready       (claim_ready),
+        .i_claim_ready       (claim_take),
         .o_claim_tag         (claim_tag),
         .o_claim_line        (claim_line),
         .i_claim_granted     (claim_granted),
@@ -1290,7 +1301,7 @@ module fj_cpr_top
                            fwd_w_valid, fwd_w, fwd_ar_valid, fwd_ar, redo_ar_ready, pclaim_ready,
                            pclaim_rsp_valid, pclaim_rsp, fold_ready, alloc_take, prev_valid,
                            prev_slot, prev_gen, prev_int_count, prev_leaf_count, prev_synced,
-                           prev_flushed, fwd_exhausted_walk, claim_ready, claim_granted,
+                           prev_flushed, fwd_exhausted_walk, claim_take, claim_granted,
                            undo_fwd_idle, undo_fwd_error, rb_folded, sched_mid, sched_overrun,
                            redo_on, redo_start, restore_active};
   end

@@ -113,6 +113,8 @@ module tb_recov;
   logic      [            3:0] truncate_depth;
   logic                        filter_clear;
   logic                        block;
+  logic                        claim_hold;
+  int                          claim_hold_cycles;
   logic                        aw_valid;
   logic                        aw_ready;
   mem_a_t                      aw;
@@ -195,6 +197,7 @@ module tb_recov;
       .o_truncate_depth(truncate_depth),
       .o_filter_clear  (filter_clear),
       .o_block         (block),
+      .o_claim_hold    (claim_hold),
       .o_dram_aw_valid (aw_valid),
       .i_dram_aw_ready (aw_ready),
       .o_dram_aw       (aw),
@@ -337,6 +340,7 @@ module tb_recov;
             $sformatf("record read at %h of %0d beats", ar.addr, int'(ar.len) + 1));
         if (ar.len != 8'd4) long_bursts++;
         check(icpt_idle && undo_idle && trie_idle && block, "record read before drain");
+        check(!claim_hold, "copier claims held after the drain");
         if (!(icpt_idle && undo_idle && trie_idle)) early_reads++;
         if (pick >= 0) begin
           rq_used[pick] = 1'b1;
@@ -438,11 +442,16 @@ module tb_recov;
       quiesce_delay = 0;
       idle_delay = 0;
       rb_req_cycles = 0;
+      claim_hold_cycles = 0;
       icpt_idle <= 1'b1;
       undo_idle <= 1'b1;
       trie_idle <= 1'b1;
     end else begin
       if (rb_req) rb_req_cycles++;
+      if (claim_hold) begin
+        claim_hold_cycles++;
+        check(block && rb_quiesced, "copier claims held outside the drain");
+      end
       if (rb_done) begin
         check(rb_req, "quiesce request low in the release cycle");
         rb_quiesced <= 1'b0;
@@ -1656,6 +1665,7 @@ module tb_recov;
     reset_dut();
 
     test_depths();
+    check(claim_hold_cycles > 0, "copier claims never held during a drain");
     test_refused();
     test_corruption();
     test_intake();

@@ -227,6 +227,8 @@ module tb_sched;
         allowed = prev_slot_ready && !prev_redo_hold && !prev_hold_commit;
         if (ref_lost && !allowed && qmode != QMODE_ROLLBACK)
           fail("forced boundary of a lost trie taken as a plain advance");
+        if (ref_force && !allowed && qmode != QMODE_ROLLBACK)
+          fail("forced boundary of a redo abort taken as a plain advance");
         if (qmode == QMODE_ROLLBACK) begin
           new_gen = (ref_epoch.stamp == 7'd127) || (due && allowed);
           rb_advances = rb_advances + 1;
@@ -649,12 +651,16 @@ module tb_sched;
     force_redo  <= 1'b1;
     @(posedge clk);
     force_redo <= 1'b0;
-    n = boundaries;
-    wait_advances(3, 8 * PERIOD);
+    n  = boundaries;
+    a0 = advances;
+    cycles(4 * PERIOD);
+    if (advances != a0) fail("checkpoint advanced without the forced boundary");
     if (boundaries != n) fail("boundary taken with the commit hold high");
     hold_commit <= 1'b0;
+    a0 = cyc;
     wait_advances(1, 4 * PERIOD);
     if (boundaries != n + 1) fail("held forced boundary not taken after the hold fell");
+    if (last_adv - a0 > 20) fail("held forced boundary late after the hold fell");
 
     // Lost trie: the forced checkpoint waits for the boundary to be allowed
     wait_quiet();
@@ -677,7 +683,9 @@ module tb_sched;
     hold_commit <= 1'b1;
     n = overruns;
     while (epoch.stamp != 7'd127) wait_advances(1, 4 * PERIOD);
-    cycles(4);
+    cycles(PERIOD - 8);
+    if (overruns != n) fail("overrun at stamp 127 before an advance was wanted");
+    cycles(16);
     if (overruns != n + 1) fail("no overrun pulse at stamp 127 with the commit hold");
     cycles(3 * PERIOD);
     if (overruns != n + 1) fail("overrun pulsed more than once");

@@ -321,7 +321,7 @@ endtask
 // redo_sb_err
 // -----------------------------------------------------------------------------
 task automatic t_redo_sb_err();
-  int g, n0, n, bad_slot;
+  int g, n0, n, bad_slot, last_ok;
   logic [31:0] seq0, seq1;
   redo_start_or_stop(16, 2, 0, 0);
   next_boundary("first", g);
@@ -338,8 +338,13 @@ task automatic t_redo_sb_err();
         "%0d superblock writes, first response %0d", sbw_n - n0, sbw_resp[n0%MCK_SBLOG]));
   expect_event(EV_REDO_ABORT, RA_SB_ERR, "superblock error");
   irq_expect(IRQ_REDO_ABORT, 1, "superblock error");
-  wait_cycles(100);
-  reg_expect(R_SB_SEQ_LO, 32'(sbw_seq[(n0+1)%MCK_SBLOG]), 32'hFFFF_FFFF, "SB_SEQ after the retry");
+  check(sbw_resp[(n0+1)%MCK_SBLOG] == 0, "the retry did not complete");
+
+  // Consolidation steps may follow the retried commit (10.13), so SB_SEQ names the last good one
+  rs_quiet("after the retry");
+  last_ok = -1;
+  for (int k = n0; k < sbw_n; k++) if (sbw_resp[k%MCK_SBLOG] == 0) last_ok = k;
+  reg_expect(R_SB_SEQ_LO, 32'(sbw_seq[last_ok%MCK_SBLOG]), 32'hFFFF_FFFF, "SB_SEQ after the retry");
   mram_check("after one superblock error", 1);
   check(newest_gen() == g - 1, $sformatf("newest entry %0d, expected %0d", newest_gen(), g - 1));
 
@@ -349,6 +354,7 @@ task automatic t_redo_sb_err();
   n0 = sbw_n;
   u_mram.add_err_range(1, MSRC_COMMIT, 36'd0, 36'(MR_SB_END), 0, 3, 0);
   next_boundary("three errors", g);
+  copy_start();
   n = 0;
   while (sbw_done < n0 + 3 && n < 200000) begin
     @(posedge clk);
@@ -364,6 +370,7 @@ task automatic t_redo_sb_err();
   mram_check("after three superblock errors", 1);
   for (int i = 0; i < 16; i++) write_rand_line(i, {prot_line(i * 3), 6'd0});
   next_boundary("after three errors", g);
+  copy_start();
   n = 0;
   while (sbw_done < n0 + 4 && n < 200000) begin
     @(posedge clk);

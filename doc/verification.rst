@@ -581,10 +581,13 @@ point is checked as follows:
   prefix, other point and position.
 * Every protected line equal to the image at the chosen boundary, every
   other line of the data window unchanged, the three build slots formatted.
-* Exactly two superblock writes, the first with S + 1 to the slot that does
-  not hold the chosen superblock and the second with S + 2 to the chosen
-  slot, both holding the chosen prefix and the chosen free list. ``SB_SEQ``
-  of S + 2 and ``REDO_STATUS`` naming the chosen slot.
+* Two superblock writes, the first with S + 1 to the slot that does not
+  hold the chosen superblock and the second with S + 2 to the chosen slot,
+  both holding the chosen prefix and the chosen free list (decoded from the
+  write data). Consolidation steps or an apply of the restored chain may
+  follow them, so ``SB_SEQ`` and ``REDO_STATUS`` are compared, once the
+  MRAM writes have stopped, with the newest superblock written without
+  error.
 * ``GEN`` one more than the larger of ``GEN`` before the release (one after
   a restore written while disabled, because of its start) and the last
   generation of the chosen prefix.

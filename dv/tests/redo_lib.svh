@@ -36,6 +36,7 @@ int          mck_watch_seen;
 int          mck_lost_line;
 int          mck_bad_pool;
 int          sbw_start;
+bit          mck_watch_hold;
 int          mck_consol;
 int          sbw_rs_first;
 int          sbw_rs_slot;
@@ -1001,6 +1002,7 @@ initial begin
     bnd_gen[i] = -1;
   end
   sbw_start = -1;
+  mck_watch_hold = 0;
   mck_consol = 0;
   sbw_rs_first = -1;
   sbw_rs_slot = -1;
@@ -1376,7 +1378,8 @@ initial begin : gen_watcher
   int seen;
   wait (tests_go);
   forever begin
-    wait (mck_on && rst_n && u_ref.adv_count != mck_watch_seen);
+    // A restore's release is taken by the test, once the model holds the restored memory
+    wait (mck_on && rst_n && !mck_watch_hold && u_ref.adv_count != mck_watch_seen);
     seen = u_ref.adv_count;
     mck_watch_seen = seen;
     u_apb.read(R_GEN, g);

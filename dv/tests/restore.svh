@@ -20,19 +20,20 @@ localparam int RS_WAIT = 300000;
 // -----------------------------------------------------------------------------
 // Superblocks as the restore reads them
 // -----------------------------------------------------------------------------
-// Index 0 and 1 hold the slots before a restore, 2 and 3 after it.
-bit           rs_ok        [4];
-bit           rs_valid     [4];
-string        rs_why       [4];
-longint       rs_seq       [4];
-logic [ 31:0] rs_head      [4];
-logic [ 31:0] rs_tail      [4];
-logic [ 31:0] rs_limit     [4];
-bit           rs_bvalid    [4];
-int           rs_barea     [4];
-int           rs_bgen      [4];
-int           rs_len       [4];
-logic [127:0] rs_ent       [4][MCK_CHAIN];
+// Index 0 and 1 hold the slots before a restore, 2 and 3 the two superblocks
+// the restore wrote, 4 the newest one written since.
+bit           rs_ok        [5];
+bit           rs_valid     [5];
+string        rs_why       [5];
+longint       rs_seq       [5];
+logic [ 31:0] rs_head      [5];
+logic [ 31:0] rs_tail      [5];
+logic [ 31:0] rs_limit     [5];
+bit           rs_bvalid    [5];
+int           rs_barea     [5];
+int           rs_bgen      [5];
+int           rs_len       [5];
+logic [127:0] rs_ent       [5][MCK_CHAIN];
 
 // Expected outcome per slot
 int           rs_prefix    [2];
@@ -74,12 +75,13 @@ logic [ 31:0] rs_log_d3    [64];
 // -----------------------------------------------------------------------------
 // Decode and validate pass
 // -----------------------------------------------------------------------------
+// Superblock from a slot, or from the beats of superblock write n (s = -1 - n)
 task automatic rs_sb_read(input int k, input int s);
   logic [127:0] b[16];
   logic [127:0] z;
   logic [ 31:0] c;
   logic [ 47:0] rf;
-  for (int i = 0; i < 16; i++) b[i] = mbeat(30'(s * 4096 + i * 16));
+  for (int i = 0; i < 16; i++) b[i] = s >= 0 ? mbeat(30'(s * 4096 + i * 16)) : sbw_beat[(-1 - s)%MCK_SBLOG][i];
   c = 32'hFFFF_FFFF;
   for (int i = 0; i < 16; i++) begin
     z = b[i];
@@ -429,6 +431,7 @@ task automatic rs_prepare(input int p, input bit running, input string what);
   rs_gen0 = int'(d[15:0]);
   rs_gen_before = running ? rs_gen0 : rs_gen0 + 1;
   rs_pos = p;
+  mck_watch_hold = 1;
   rs_call(RS_DO_EVAL, p, 0, what);
   for (int i = 0; i < DATA_LINES; i++) rs_before[i] = u_dram.peek_line(DATA_BASE + 36'(i * 64));
   rs_sbw0 = sbw_n;
@@ -542,6 +545,7 @@ task automatic rs_adopt();
   bnd_gen[int'(gen[15:0])%64] = int'(gen[15:0]);
   mck_last_gen = int'(gen[15:0]);
   mck_watch_seen = u_ref.adv_count;
+  mck_watch_hold = 0;
 
   // The ring position after a restore is not fixed, so the monitor learns it again
   wait_cycles(2);
@@ -581,7 +585,7 @@ endtask
 // Checks after the restore
 task automatic rs_finish(input string what, input int gin_step);
   logic [31:0] d, iq;
-  int other, bad, gen_want;
+  int other, bad, gen_want, last_ok;
   bit prot;
   rs_wait_end(what);
   rs_status_check(what);
@@ -600,6 +604,7 @@ task automatic rs_finish(input string what, input int gin_step);
     for (int i = 0; i < DATA_LINES; i++)
     if (u_dram.peek_line(DATA_BASE + 36'(i * 64)) !== rs_before[i]) bad++;
     check(bad == 0, $sformatf("%s: %0d lines changed by a failed restore", what, bad));
+    mck_watch_hold = 0;
     return;
   end
 
@@ -643,40 +648,49 @@ task automatic rs_finish(input string what, input int gin_step);
         "%s: GEN %0d after a restore to the end of generation %0d from GEN %0d, expected %0d", what, d[15:0],
         rs_point_gen[rs_chosen], rs_gen_before, gen_want));
 
-  // Superblocks of the restore, the slot not chosen first
-  check(sbw_n - rs_sbw0 == 2, $sformatf("%s: %0d superblock writes, expected two", what, sbw_n - rs_sbw0));
-  if (sbw_n - rs_sbw0 >= 2)
+  // Superblocks of the restore, the slot not chosen first, from their write data.
+  // Consolidation steps or an apply of the restored chain may follow them.
+  check(sbw_n - rs_sbw0 >= 2, $sformatf("%s: %0d superblock writes, expected two", what, sbw_n - rs_sbw0));
+  if (sbw_n - rs_sbw0 >= 2) begin
     check(sbw_slot[rs_sbw0%MCK_SBLOG] == other && sbw_slot[(rs_sbw0+1)%MCK_SBLOG] == rs_chosen &&
           sbw_resp[rs_sbw0%MCK_SBLOG] == 0 && sbw_resp[(rs_sbw0+1)%MCK_SBLOG] == 0, $sformatf(
           "%s: superblocks to slots %0d, %0d (responses %0d, %0d), chosen slot %0d", what,
           sbw_slot[rs_sbw0%MCK_SBLOG], sbw_slot[(rs_sbw0+1)%MCK_SBLOG], sbw_resp[rs_sbw0%MCK_SBLOG],
           sbw_resp[(rs_sbw0+1)%MCK_SBLOG], rs_chosen));
-  rs_call(RS_DO_SB, 2, 0, what);
-  rs_call(RS_DO_SB, 3, 1, what);
-  for (int s = 0; s < 2; s++) begin
-    check(rs_ok[2+s], $sformatf("%s: slot %0d invalid after the restore (%s)", what, s, rs_why[2+s]));
-    if (!rs_ok[2+s]) continue;
-    check(rs_len[2+s] == rs_pick[rs_chosen] && rs_bvalid[2+s] == rs_bvalid[rs_chosen] &&
-          (!rs_bvalid[2+s] || (rs_barea[2+s] == rs_barea[rs_chosen] && rs_bgen[2+s] == rs_bgen[rs_chosen])),
-          $sformatf("%s: slot %0d chain %0d base %0b area %0d, chosen prefix %0d base %0b area %0d", what, s,
-                    rs_len[2+s], rs_bvalid[2+s], rs_barea[2+s], rs_pick[rs_chosen], rs_bvalid[rs_chosen],
-                    rs_barea[rs_chosen]));
-    for (int e = 0; e < rs_pick[rs_chosen] && e < rs_len[2+s]; e++)
-      check(rs_ent[2+s][e] == rs_ent[rs_chosen][e], $sformatf("%s: slot %0d entry %0d %h, chosen %h", what, s,
-            e, rs_ent[2+s][e], rs_ent[rs_chosen][e]));
-    check(rs_head[2+s] == rs_head[rs_chosen] && rs_tail[2+s] == rs_tail[rs_chosen], $sformatf(
-          "%s: slot %0d head %h tail %h, chosen free list %h %h", what, s, rs_head[2+s], rs_tail[2+s],
-          rs_head[rs_chosen], rs_tail[rs_chosen]));
+    rs_call(RS_DO_SB, 2, -1 - rs_sbw0, what);
+    rs_call(RS_DO_SB, 3, -1 - (rs_sbw0 + 1), what);
+    for (int k = 2; k < 4; k++) begin
+      check(rs_ok[k], $sformatf("%s: restore superblock %0d invalid (%s)", what, k - 1, rs_why[k]));
+      if (!rs_ok[k]) continue;
+      check(rs_len[k] == rs_pick[rs_chosen] && rs_bvalid[k] == rs_bvalid[rs_chosen] &&
+            (!rs_bvalid[k] || (rs_barea[k] == rs_barea[rs_chosen] && rs_bgen[k] == rs_bgen[rs_chosen])),
+            $sformatf("%s: restore superblock %0d chain %0d base %0b area %0d, chosen prefix %0d base %0b area %0d",
+                      what, k - 1, rs_len[k], rs_bvalid[k], rs_barea[k], rs_pick[rs_chosen], rs_bvalid[rs_chosen],
+                      rs_barea[rs_chosen]));
+      for (int e = 0; e < rs_pick[rs_chosen] && e < rs_len[k]; e++)
+        check(rs_ent[k][e] == rs_ent[rs_chosen][e], $sformatf("%s: restore superblock %0d entry %0d %h, chosen %h",
+              what, k - 1, e, rs_ent[k][e], rs_ent[rs_chosen][e]));
+      check(rs_head[k] == rs_head[rs_chosen] && rs_tail[k] == rs_tail[rs_chosen], $sformatf(
+            "%s: restore superblock %0d head %h tail %h, chosen free list %h %h", what, k - 1, rs_head[k],
+            rs_tail[k], rs_head[rs_chosen], rs_tail[rs_chosen]));
+    end
+    check(rs_seq[2] == rs_seq_top + 1 && rs_seq[3] == rs_seq_top + 2, $sformatf(
+          "%s: sequences %0d (slot not chosen) and %0d (chosen slot), expected %0d and %0d", what, rs_seq[2],
+          rs_seq[3], rs_seq_top + 1, rs_seq_top + 2));
   end
-  if (rs_ok[2] && rs_ok[3])
-    check(rs_seq[2+other] == rs_seq_top + 1 && rs_seq[2+rs_chosen] == rs_seq_top + 2, $sformatf(
-          "%s: sequences %0d (slot not chosen) and %0d (chosen slot), expected %0d and %0d", what,
-          rs_seq[2+other], rs_seq[2+rs_chosen], rs_seq_top + 1, rs_seq_top + 2));
-  reg_expect(R_SB_SEQ_LO, 32'(rs_seq_top + 2), 32'hFFFF_FFFF, {what, ": SB_SEQ"});
-  reg_read(R_REDO_STATUS, d);
-  check(int'(d[2:0]) == rs_pick[rs_chosen] && d[3] == rs_bvalid[rs_chosen] && d[12] == 1'(rs_chosen), $sformatf(
-        "%s: REDO_STATUS %h, expected chain %0d base %0b slot %0d", what, d, rs_pick[rs_chosen],
-        rs_bvalid[rs_chosen], rs_chosen));
+
+  // Registers against the newest superblock that completed without error
+  rs_quiet({what, ": after the restore"});
+  last_ok = -1;
+  for (int k = rs_sbw0; k < sbw_n; k++) if (sbw_resp[k%MCK_SBLOG] == 0) last_ok = k;
+  if (last_ok >= 0) begin
+    rs_call(RS_DO_SB, 4, -1 - last_ok, what);
+    reg_expect(R_SB_SEQ_LO, 32'(rs_seq[4]), 32'hFFFF_FFFF, {what, ": SB_SEQ"});
+    reg_read(R_REDO_STATUS, d);
+    check(int'(d[2:0]) == rs_len[4] && d[3] == rs_bvalid[4] && int'(d[12]) == sbw_slot[last_ok%MCK_SBLOG],
+          $sformatf("%s: REDO_STATUS %h, newest superblock %0d with chain %0d base %0b in slot %0d", what, d,
+                    rs_seq[4], rs_len[4], rs_bvalid[4], sbw_slot[last_ok%MCK_SBLOG]));
+  end
 
   // Dropped pool lines not free
   sb_decode_both();

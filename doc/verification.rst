@@ -888,31 +888,21 @@ summarised below.
    * - redo_fast_path_bg
      - During slot formatting a logged write waits up to 11 cycles (2.56 on
        average) against 2; with the copier running it meets 2 and 4
-   * - redo_intervals, redo_sb_err, redo_stop, redo_mram_err_commit,
+   * - redo_intervals, redo_sb_err, redo_mram_err_commit,
        redo_abort_claims, redo_lost_trie, redo_first_write_capture
      - A checkpoint after an abort, a stop or a lost trie does not commit
        in time, or the redo boundary after an abort does not come at the
        next advance
-   * - redo_rollback_cross, redo_cr_drop_first, redo_cr_drop_both
-     - An undo rollback across a redo boundary does not drop the crossed
-       trie from the chain
    * - redo_rollback_claims
      - After a rollback with writes held behind copier claims the copier
        issues no further line read
-   * - redo_cr_src_check, redo_cr_mark_base, redo_base_apply (no
-       consolidator)
-     - No ``POINT_LOST`` for a bad source line, a base apply that does not
-       finish, and a chain the checker rejects in the build without the
-       consolidator
-   * - redo_ring_corrupt, redo_cr_ring_room
-     - Pool lines neither free nor referenced after a corrupt ring line, and
-       records in intervals that the reference model owes none
-   * - redo_cr_cut_wait, redo_corrupt_sample and the full-build restore
-       tests
-     - After a power loss the generation count restarts at 0, so the new
-       generation after a restore does not rise above the restored chain,
-       and the superblock slot that the restore writes last breaks the
-       alternation that the checker expects
+   * - The restore tests but restore_apply_bad_src and
+       restore_refused_undo, redo_consol_many, redo_corrupt_sample,
+       redo_cr_cut_wait
+     - The restore writes the chosen slot first, and after a power loss
+       ``GEN`` reads 2 instead of one more than the restored generation
+       (10.12 as amended). After some restores the next commit rewrites
+       ring places that both slots list as free
    * - redo_start_twice (Icarus)
      - The Icarus run reached the runner's limit of 600 s
    * - rollback_basic (undo-only build)
@@ -928,7 +918,23 @@ redo_cr8_spec_err, redo_cr_drain and redo_start_twice on Verilator pass
 with the cluster connected, and first_write_page now meets its target
 (10.54 cycles per line in steady state, 11.02 from the first AW).
 redo_exhaustion and redo_copier_page_race also run in the build without the
-consolidator (``build=noconsol``).
+consolidator (``build=noconsol``). redo_base_apply, redo_stop,
+redo_cr_mark_base and redo_cr_src_check run in that build only, because the
+fifth commit applies entry 0 only there (10.1). The apply of the full build
+is reached at the fourth commit with one second per minute and one minute
+per hour, which restore_apply_cut and restore_apply_bad_src use.
+
+After the amendment of 10.12 the redo and restore lines were run again on
+Verilator (``dv/run_tests.py --sim verilator --filter`` with the names
+below, ``-j 2``). redo_rollback_cross, redo_cr_drop_first,
+redo_cr_drop_both (at ``REDO_RATIO`` 4), redo_ring_corrupt,
+redo_cr_ring_room, redo_base_apply, redo_stop, redo_cr_mark_base,
+redo_cr_src_check, redo_cr8_spec_err, axi_err_old_read,
+axi_err_record_write and redo_checker_selftest pass. restore_apply_bad_src
+passes in both builds, and its restore finds no recovery point. After an
+apply with a bad source line the base copy of that line fails its tag, and
+by 10.12 the superblock then gives no recovery point until a later apply
+writes the line again.
 
 redo_intervals issues software checkpoints back to back. A commit of the
 start's full trie takes about 7,000 cycles, and checkpoints every 47 cycles

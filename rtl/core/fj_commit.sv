@@ -45,6 +45,7 @@ module fj_commit
     output logic  o_fwd_done,
     output logic  o_prev_drop,
     input  logic  i_trie_lost,
+    input  logic  i_trie_lost_level,
 
     // Allocator
     output logic  o_alloc_valid,
@@ -262,6 +263,7 @@ module fj_commit
       .o_fwd_done       (o_fwd_done),
       .o_prev_drop      (o_prev_drop),
       .i_trie_lost      (i_trie_lost),
+      .i_trie_lost_level(i_trie_lost_level),
       .o_cjob_valid     (o_cjob_valid),
       .i_cjob_ready     (i_cjob_ready),
       .o_cjob           (o_cjob),
@@ -421,8 +423,11 @@ module fj_commit
 
   assign o_hold_commit = ctl_view.ck_active;
 
-  // A halted controller serves nothing, so it must not hold the boundary either
-  assign o_hold_job = !ctl_view.halted && (ctl_view.cap_pend || ctl_view.fold_pend || ctl_view.rb_pend ||
+  // A halted controller serves nothing, so it must not hold the boundary either.
+  // A capture waits for a lost trie to recover at that boundary, so it must
+  // not hold it.
+  assign o_hold_job = !ctl_view.halted && ((ctl_view.cap_pend && !i_trie_lost_level) ||
+      ctl_view.fold_pend || ctl_view.rb_pend ||
       ctl_view.cons_pend ||
       (!ctl_view.sb_stop && (ctl_view.apply_pend || exh_more)) ||
       (job_running && (ctl_view.job_mode != JOB_COPY)) || (ctl_view.state == C_APPLY) ||

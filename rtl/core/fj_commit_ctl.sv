@@ -41,6 +41,7 @@ module fj_commit_ctl
     output logic  o_fwd_done,
     output logic  o_prev_drop,
     input  logic  i_trie_lost,
+    input  logic  i_trie_lost_level,
 
     // Copier jobs
     output logic       o_cjob_valid,
@@ -376,7 +377,10 @@ module fj_commit_ctl
             exh_apply_r  <= !apply_pend_r;
             sb_use_r     <= SB_MARK;
             ctl_r        <= C_FLUSH;
-          end else if (cap_pend_r && !fold_wait_rb_r) begin
+          end else if (cap_pend_r && !fold_wait_rb_r && !i_trie_lost_level) begin
+            // A lost trie drops folds until the mark of the new generation
+            // reaches it, which can come after the boundary, so the capture
+            // waits for that recovery
             cap_pend_r <= 1'b0;
             job_mode_r <= JOB_CAPTURE;
             ctl_r      <= C_JOB_ISSUE;

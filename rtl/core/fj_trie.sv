@@ -80,6 +80,7 @@ module fj_trie
     input  mem_r_t i_dram_r,
 
     output logic o_trie_lost,
+    output logic o_lost,
     output pa_t  o_lost_addr,
     output logic o_idle,
     output logic o_cnt_trie_hit,
@@ -178,6 +179,7 @@ module fj_trie
   end
 
   assign o_start_done = (slots_start_done || start_wait_r) && cache_init_done;
+  assign o_lost = lost_state;
 
   fj_trie_walk #(
       .REDO_EN(REDO_EN)

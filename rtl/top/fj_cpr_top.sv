@@ -220,6 +220,7 @@ module fj_cpr_top
   logic prev_drop;
   logic fwd_exhausted_walk;
   logic trie_lost;
+  logic trie_lost_level;
   pa_t lost_addr;
   logic trie_idle;
 
@@ -693,6 +694,7 @@ module fj_cpr_top
       .i_dram_r_valid    (d_r_valid[DSRC_TRIE]),
       .i_dram_r          (d_r),
       .o_trie_lost       (trie_lost),
+      .o_lost            (trie_lost_level),
       .o_lost_addr       (lost_addr),
       .o_idle            (trie_idle),
       .o_cnt_trie_hit    (cnt_trie_hit),
@@ -1089,6 +1091,7 @@ module fj_cpr_top
         .o_fwd_done          (fwd_done),
         .o_prev_drop         (prev_drop),
         .i_trie_lost         (trie_lost),
+        .i_trie_lost_level   (trie_lost_level),
         .o_alloc_valid       (alloc_valid),
         .o_alloc_ptr         (alloc_ptr),
         .o_alloc_exhausted   (alloc_exhausted),
@@ -1208,6 +1211,9 @@ module fj_cpr_top
     assign rs_aw       = '0;
     assign rs_w_valid  = 1'b0;
     assign rs_w        = '0;
+
+    logic unused_trie_lost_level;
+    assign unused_trie_lost_level = trie_lost_level;
 
     logic unused_restore_control;
     assign unused_restore_control = ^{rs_start, rs_position, rs_abandon, rs_aw_ready, rs_w_ready,

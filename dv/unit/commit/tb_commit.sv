@@ -267,6 +267,7 @@ module tb_commit #(
       .o_fwd_done        (fwd_done),
       .o_prev_drop       (prev_drop),
       .i_trie_lost       (trie_lost),
+      .i_trie_lost_level (1'b0),
       .o_alloc_valid     (alloc_valid),
       .o_alloc_ptr       (alloc_ptr),
       .o_alloc_exhausted (alloc_exhausted),

@@ -9,6 +9,7 @@ localparam int MCK_POOL = 16384;
 localparam int MCK_NODES = 8192;
 localparam int MCK_RING = 4096;
 localparam int MCK_FLIP_LOG = 16;
+localparam logic [11:0] R_CONSOL_RATIO = 12'h03C;
 
 // -----------------------------------------------------------------------------
 // Layout as programmed
@@ -35,6 +36,10 @@ int          mck_watch_seen;
 int          mck_lost_line;
 int          mck_bad_pool;
 int          sbw_start;
+int          mck_consol;
+int          sbw_rs_first;
+int          sbw_rs_slot;
+longint      sbw_rs_seq;
 
 // Check requests, served by one process
 bit    ck_req;
@@ -380,9 +385,10 @@ task automatic sb_decode(input int s);
         extra = $sformatf("entry %0d (%h) out of order after %h", e, en, sb_ent[s][e-1]);
     end
   end
-  // Without the consolidator the chain holds up to four seconds (10.7)
+  // Without the consolidator the chain holds four seconds, and five from the
+  // commit that makes it five until its apply ends (10.7)
   for (int l = 0; l < 3; l++)
-  if (levels[l] > ((l == 0 && CONSOLIDATOR_EN == 0) ? 4 : 2))
+  if (levels[l] > ((l == 0 && CONSOLIDATOR_EN == 0) ? 5 : 2))
     extra = $sformatf("%0d entries of level %0d", levels[l], l);
   if ((b[4][39:32] != 0 && levels[1] == 0) || (b[4][39:32] == 0 && levels[1] == 2) ||
       (b[4][47:40] != 0 && levels[2] == 0) || (b[4][47:40] == 0 && levels[2] == 2))
@@ -749,7 +755,15 @@ task automatic free_ref_check(input int s, input string what);
     fr_refs[i] = 0;
   end
 
-  // Free places from the head to the tail; a bad ring line loses what was written to it
+  // A bad ring line loses what was written to it for good, also once the head has passed it
+  for (int r = 0; r < ring_lines() && r < MCK_RING; r++)
+  if (ring_seen_on[r] && !ring_line_ok(ring_line(r)))
+    for (int x = 0; x < 15; x++) begin
+      w = int'(ring_seen[r][32*x+:24]);
+      if (w > 0 && w < mr_pool_lines) fr_lost[w] = 1;
+    end
+
+  // Free places from the head to the tail
   p = sb_head[s];
   n = 0;
   last_k = -1;
@@ -760,11 +774,6 @@ task automatic free_ref_check(input int s, input string what);
       d = ring_line(k);
       line_ok = ring_line_ok(d);
       last_k = k;
-      if (!line_ok && ring_seen_on[k])
-        for (int x = 0; x < 15; x++) begin
-          w = int'(ring_seen[k][32*x+:24]);
-          if (w > 0 && w < mr_pool_lines) fr_lost[w] = 1;
-        end
     end
     if (line_ok) begin
       w = int'(d[32*int'(p[3:0])+:24]);
@@ -992,6 +1001,10 @@ initial begin
     bnd_gen[i] = -1;
   end
   sbw_start = -1;
+  mck_consol = 0;
+  sbw_rs_first = -1;
+  sbw_rs_slot = -1;
+  sbw_rs_seq = -1;
   mr_p = 0;
   sbw_n = 0;
   sbw_done = 0;
@@ -1085,23 +1098,36 @@ function automatic bit sb_is_start(input logic [127:0] b1, input logic [127:0] b
       b1[95:64] == after_last;
 endfunction
 
-// Superblock write rules of 10.4 and 10.5
+// Superblock write rules of 10.4, 10.5 and 10.12. A write goes to the slot
+// other than the previous write's with the next sequence number. After an
+// error response it goes to the same slot, with the same contents unless three
+// errors in a row ended the retries. The first write of a restore is placed by
+// the chosen superblock instead, because the previous write can be older than
+// a power loss or a corrupted slot.
 task automatic sbw_rules(input int n);
-  int cur, prev;
+  int cur, prev, errs;
+  cur = n % MCK_SBLOG;
+  if (n == sbw_rs_first) begin
+    if (sbw_slot[cur] != sbw_rs_slot || sbw_seq[cur] != sbw_rs_seq)
+      mck_fail($sformatf("first restore superblock: seq %0d slot %0d, expected %0d slot %0d", sbw_seq[cur],
+                         sbw_slot[cur], sbw_rs_seq, sbw_rs_slot));
+    return;
+  end
   if (n == 0 || n == sbw_start || n == sbw_start + 1) return;
-  cur  = n % MCK_SBLOG;
   prev = (n - 1) % MCK_SBLOG;
-  if (sbw_seq[cur] <= sbw_seq[prev])
-    mck_fail($sformatf("superblock sequence %0d after %0d", sbw_seq[cur], sbw_seq[prev]));
   if (sbw_resp[prev] > 0) begin
     if (sbw_slot[cur] != sbw_slot[prev] || sbw_seq[cur] != sbw_seq[prev] + 1)
       mck_fail($sformatf("superblock after an error: seq %0d slot %0d, expected %0d slot %0d",
                          sbw_seq[cur], sbw_slot[cur], sbw_seq[prev] + 1, sbw_slot[prev]));
-    for (int b = 1; b < 15; b++)
-    if (sbw_beat[cur][b] != sbw_beat[prev][b])
-      mck_fail($sformatf("superblock retry differs from the failed write in beat %0d", b));
-  end else if (sbw_slot[cur] != int'(sbw_seq[cur] % 2)) begin
-    mck_fail($sformatf("superblock %0d written to slot %0d", sbw_seq[cur], sbw_slot[cur]));
+    errs = 0;
+    for (int i = n - 1; i >= 0 && i > n - MCK_SBLOG && errs < 3 && sbw_resp[i%MCK_SBLOG] > 0; i--) errs++;
+    if (errs < 3)
+      for (int b = 1; b < 15; b++)
+      if (sbw_beat[cur][b] != sbw_beat[prev][b])
+        mck_fail($sformatf("superblock retry differs from the failed write in beat %0d", b));
+  end else if (sbw_slot[cur] == sbw_slot[prev] || sbw_seq[cur] != sbw_seq[prev] + 1) begin
+    mck_fail($sformatf("superblock %0d written to slot %0d after %0d to slot %0d", sbw_seq[cur], sbw_slot[cur],
+                       sbw_seq[prev], sbw_slot[prev]));
   end
 endtask
 
@@ -1419,6 +1445,7 @@ task automatic redo_start(input int pages, input int ratio, input int pool, inpu
   logic [31:0] g;
   prog_layout(pages, 32);
   prog_ratio(ratio);
+  if (mck_consol != 0) reg_write(R_CONSOL_RATIO, 32'(mck_consol));
   prog_mram_sized(pool, ring_places, 0);
   mck_on = 1;
 

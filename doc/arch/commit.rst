@@ -346,6 +346,9 @@ and the steps of section 1.5.
    * - ``o_fwd_done``, ``o_prev_drop``, ``i_trie_lost``
      - out, out, in
      - Forwarding window closed, previous slot dropped, trie lost
+   * - ``i_trie_lost_level``
+     - in
+     - The walker holds a lost trie and drops folds until its recovery
    * - ``o_alloc_*``, ``i_alloc_take``
      - out, in
      - Allocator head of the free list, passed to the walker
@@ -447,7 +450,10 @@ one that already ran in this generation, is run after ``i_rb_done``. A
 halted controller answers once ``i_fwd_idle`` is high.
 
 A capture runs after the start and after the boundary that follows a lost
-trie. A capture, a FOLD that ends in ``NODE_BAD``, and a FOLD or FOLD_FREE
+trie. The walker recovers at the mark of the new generation, which can reach
+it some cycles after the boundary, so the capture after a loss is issued only
+once ``i_trie_lost_level`` is low. Meanwhile that pending capture does not
+hold the boundary. A capture, a FOLD that ends in ``NODE_BAD``, and a FOLD or FOLD_FREE
 of a full trie mark the current trie full, and its checkpoint carries the
 full flag. The last case keeps the base rule when the aborted or dropped
 trie was the only full one.

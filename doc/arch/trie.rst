@@ -444,7 +444,8 @@ The DRAM IDs are given below.
 A fill with a CRC mismatch or an error response, an error response to a
 write-back or a formatting burst, and an uncorrectable ECC error in a node
 RAM read or scrub all lose the trie. ``o_trie_lost`` pulses once with
-``o_lost_addr`` (0 for a scrub error). From then until the next generation
+``o_lost_addr`` (0 for a scrub error), and ``o_lost`` stays high
+until the recovery. From the loss until the next generation
 mark every operation is answered with ``o_rel`` only, claims fail, folds
 are dropped and no forward is made. A step already past its lookup when the
 loss is seen is answered in the same way.

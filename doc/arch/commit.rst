@@ -25,9 +25,8 @@ drop ``o_prev_synced`` for its write-back, and then waits for
 ``i_fwd_idle`` and ``i_prev_synced``. The node mover copies T(g) from its
 build slot into the lowest free arena, the partly filled tail ring line is
 flushed, and the superblock that appends T(g) to the chain is written. Its
-B response publishes the commit (event ``REDO_COMMIT``), and ``o_prev_drop``
-is pulsed. In builds without the consolidator a chain of four entries is
-applied before the next COPY job, so it never reaches five. In builds with
+B response publishes the commit (event ``REDO_COMMIT``), ``o_prev_drop`` is
+pulsed, and a chain of five entries starts the base apply. In builds with
 ``CONSOLIDATOR_EN`` = 1 the chain holds up to six entries, and the commit is
 followed by the consolidation steps of section 1.5 instead.
 
@@ -143,9 +142,9 @@ same image with the next sequence number is issued at once to the same slot.
 After three consecutive errors no further write is issued until the next
 commit. A drop requested meanwhile takes effect in the engine chain without
 a write, and a pending apply is not started, because its mark superblock
-was not written. When the chain holds four entries the COPY job waits
-until the apply has removed entry 0, so the mark superblock is tried again
-at the next redo boundary. The chain state
+was not written. When the chain holds five entries the next commit cannot
+be taken, so the mark superblock is tried again at the next redo boundary,
+and the COPY job waits until the apply has removed entry 0. The chain state
 is taken as written in every case.
 
 The start and the drop of a committed trie write the image twice, once to
@@ -166,10 +165,8 @@ engine chain names it, and a commit takes the lowest free arena.
 1.4 Base apply
 --------------
 
-In builds without the consolidator a checkpoint that finds the chain four
-entries long runs the sequence below before its COPY job, so the commit
-leaves four entries and no superblock holds five. Each pass of the
-exhaustion loop runs it as well:
+A commit that makes the chain five entries long, and each pass of the
+exhaustion loop, runs the sequence below:
 
 1. The mark superblock (apply mark on entry 0) is written.
 2. ``o_apply_start`` is pulsed with entry 0, the base valid flag and the
@@ -272,7 +269,8 @@ loaded state is listed below.
    * - ``fj_commit_ctl``
      - Idle and started, with every checkpoint, fold, capture, drop and
        abort cleared and the forwarding window closed. A pending apply is
-       set when the image carries the apply mark, and the consolidation steps are
+       set when the image carries the apply mark, or when it holds five
+       entries without the consolidator, and the consolidation steps are
        pending with the consolidator
 
 The next superblock therefore takes sequence number S + 3 in the slot of
@@ -491,7 +489,7 @@ The modules carry the concurrent assertions below under ``FJ_ASSERT``.
      - A copy read is issued only for a held node, and no leaf read passes a
        held copy
    * - ``a_chain_len``, ``a_drop_nonempty``
-     - The chain holds at most four entries (six with the consolidator), and
+     - The chain holds at most five entries (six with the consolidator), and
        a drop has one to remove
    * - ``a_arena_free``, ``a_merge_arena_free``
      - A node copy or a merge never targets an arena that a slot or the chain

@@ -457,7 +457,7 @@ module fj_commit_chain
 `ifdef FJ_ASSERT
   a_chain_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      eng_r.len <= (CONSOLIDATOR_EN ? 3'(CHAIN_MAX) : 3'(CHAIN_MAX_NOCONS)))
+      eng_r.len <= (CONSOLIDATOR_EN ? 3'(CHAIN_MAX) : 3'(CHAIN_APPLY)))
   else $error("fj_commit: chain too long");
 
   a_base_rule :

@@ -204,10 +204,8 @@ module fj_commit_ctl
   logic job_take;
 
   logic resume_apply;
-  logic chain_full;
 
-  assign resume_apply = i_resume_mark;
-  assign chain_full = (i_eng.len == 3'(CONSOLIDATOR_EN ? CHAIN_MAX : CHAIN_MAX_NOCONS));
+  assign resume_apply = i_resume_mark || (!CONSOLIDATOR_EN && (i_resume_len == 3'(CHAIN_APPLY)));
   assign ck_abortable = ck_active_r && !ck_sb_r;
   assign prev_ready = i_prev_valid && i_prev_flushed && (i_prev_gen == ck_gen_r);
   assign fold_ready = fold_latched_r || prev_ready;
@@ -401,13 +399,8 @@ module fj_commit_ctl
             sb_use_r      <= i_step_use;
             ctl_r         <= i_step_next;
             o_merge_start <= (i_step_next == C_MERGE);
-          end else if (!CONSOLIDATOR_EN && ck_active_r && ck_mid_r && !ck_copied_r && prev_ready &&
-                       chain_full) begin
-            // Without the consolidator entry 0 is applied before the copy, so
-            // that no superblock ever holds a fifth entry
-            apply_pend_r <= 1'b1;
           end else if (ck_active_r && ck_mid_r && !ck_copied_r && prev_ready && !cons_pend_r &&
-                       !chain_full) begin
+                       (i_eng.len != 3'(CONSOLIDATOR_EN ? CHAIN_MAX : CHAIN_APPLY))) begin
             ck_copied_r  <= 1'b1;
             ck_latched_r <= 1'b1;
             ck_slot_r    <= i_prev_slot;
@@ -528,6 +521,7 @@ module fj_commit_ctl
                 ck_active_r      <= 1'b0;
                 committed_r      <= 1'b1;
                 prev_drop_pend_r <= 1'b1;
+                apply_pend_r     <= !CONSOLIDATOR_EN && (i_img_len == 3'(CHAIN_APPLY));
                 cons_pend_r      <= CONSOLIDATOR_EN;
               end
               SB_MARK: begin
@@ -718,7 +712,7 @@ module fj_commit_ctl
   // Fields that this unit does not need
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_eng, i_resume_len, i_img_len};
+  assign unused_inputs = ^{i_eng};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -6,6 +6,8 @@ package fj_commit_pkg;
   import fj_cpr_pkg::*;
   import fj_copier_pkg::*;
 
+  localparam int unsigned CHAIN_APPLY = CHAIN_MAX_NOCONS + 1;
+
   // Purpose of a superblock write
   typedef enum logic [2:0] {
     SB_START,

@@ -321,7 +321,7 @@ endtask
 // redo_sb_err
 // -----------------------------------------------------------------------------
 task automatic t_redo_sb_err();
-  int g, n0, n, bad_slot;
+  int g, n0, n, bad_slot, last_ok;
   logic [31:0] seq0, seq1;
   redo_start_or_stop(16, 2, 0, 0);
   next_boundary("first", g);
@@ -338,8 +338,13 @@ task automatic t_redo_sb_err();
         "%0d superblock writes, first response %0d", sbw_n - n0, sbw_resp[n0%MCK_SBLOG]));
   expect_event(EV_REDO_ABORT, RA_SB_ERR, "superblock error");
   irq_expect(IRQ_REDO_ABORT, 1, "superblock error");
-  wait_cycles(100);
-  reg_expect(R_SB_SEQ_LO, 32'(sbw_seq[(n0+1)%MCK_SBLOG]), 32'hFFFF_FFFF, "SB_SEQ after the retry");
+  check(sbw_resp[(n0+1)%MCK_SBLOG] == 0, "the retry did not complete");
+
+  // Consolidation steps may follow the retried commit (10.13), so SB_SEQ names the last good one
+  rs_quiet("after the retry");
+  last_ok = -1;
+  for (int k = n0; k < sbw_n; k++) if (sbw_resp[k%MCK_SBLOG] == 0) last_ok = k;
+  reg_expect(R_SB_SEQ_LO, 32'(sbw_seq[last_ok%MCK_SBLOG]), 32'hFFFF_FFFF, "SB_SEQ after the retry");
   mram_check("after one superblock error", 1);
   check(newest_gen() == g - 1, $sformatf("newest entry %0d, expected %0d", newest_gen(), g - 1));
 
@@ -349,6 +354,7 @@ task automatic t_redo_sb_err();
   n0 = sbw_n;
   u_mram.add_err_range(1, MSRC_COMMIT, 36'd0, 36'(MR_SB_END), 0, 3, 0);
   next_boundary("three errors", g);
+  copy_start();
   n = 0;
   while (sbw_done < n0 + 3 && n < 200000) begin
     @(posedge clk);
@@ -364,6 +370,7 @@ task automatic t_redo_sb_err();
   mram_check("after three superblock errors", 1);
   for (int i = 0; i < 16; i++) write_rand_line(i, {prot_line(i * 3), 6'd0});
   next_boundary("after three errors", g);
+  copy_start();
   n = 0;
   while (sbw_done < n0 + 4 && n < 200000) begin
     @(posedge clk);
@@ -441,7 +448,9 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic t_redo_rollback_cross();
   int g, aborts;
-  redo_start_or_stop(16, 2, 0, 0);
+
+  // At a ratio of 4 the copy starts two advances into g, so depth 4 reaches into g - 1
+  redo_start_or_stop(16, 4, 0, 0);
   next_boundary("first", g);
   wait_commits(1, 200000, "first commit");
 
@@ -454,7 +463,7 @@ task automatic t_redo_rollback_cross();
   for (int i = 0; i < 16; i++) write_rand_line(i, {prot_line(i * 9), 6'd0});
   l2_idle();
   drop_gen = g - 1;
-  rollback(2, 1);
+  rollback(4, 1);
   check(drop_checks == 1, "no replay write was checked against the superblocks");
   drop_gen = -1;
   compare_dram("committed crossing");
@@ -615,10 +624,14 @@ endtask
 // -----------------------------------------------------------------------------
 // redo_start_twice
 // -----------------------------------------------------------------------------
+// The Icarus line shrinks the protected region with +REDO_PAGES, because each
+// start copies every protected line to MRAM and 16 pages take 36,000 cycles
 task automatic t_redo_start_twice();
   int g;
+  int pages;
   longint s_old;
-  redo_start_or_stop(16, 2, 0, 0);
+  if (!$value$plusargs("REDO_PAGES=%d", pages)) pages = 16;
+  redo_start_or_stop(pages, 2, 0, 0);
   next_boundary("first", g);
   wait_commits(1, 200000, "first commit");
   for (int i = 0; i < 32; i++) write_rand_line(i % 16, {prot_line(i), 6'd0});
@@ -631,7 +644,7 @@ task automatic t_redo_start_twice();
   wait_redo_quiet(100000, "stop");
 
   // Second start over a populated MRAM
-  redo_start_or_stop(16, 2, 0, 0);
+  redo_start_or_stop(pages, 2, 0, 0);
   check(sb_seq[0] > s_old && sb_seq[1] > s_old, "second start reused a sequence number");
 
   // Third start with the newer slot corrupt: numbering follows the valid one
@@ -641,7 +654,7 @@ task automatic t_redo_start_twice();
   sb_decode_both();
   s_old = sb_max_valid();
   u_mram.flip_bits(36'(s_old % 2) * 36'h1000 + 36'h20, 5, 1);
-  redo_start_or_stop(16, 2, 0, 0);
+  redo_start_or_stop(pages, 2, 0, 0);
   for (int i = 0; i < 32; i++) write_rand_line(i % 16, {prot_line(i * 3), 6'd0});
   next_boundary("after the third start", g);
   wait_commits(1, 200000, "commit after the third start");
@@ -654,13 +667,14 @@ endtask
 // FIX_DROP_FIRST: the superblock of the crossed trie is in flight at the rollback
 task automatic t_redo_cr_drop_first();
   int g, n0, n;
-  redo_start_or_stop(16, 2, 0, 0);
+  redo_start_or_stop(16, 4, 0, 0);
   next_boundary("first", g);
   wait_commits(1, 200000, "first commit");
   for (int i = 0; i < 64; i++) write_rand_line(i % 16, {prot_line(i * 3), 6'd0});
   n0 = sbw_n;
   u_mram.hold_write_range(MSRC_COMMIT, 36'd0, 36'(MR_SB_END), 1500);
   next_boundary("crossed", g);
+  copy_start();
   n = 0;
   while (sbw_n == n0 && n < 200000) begin
     @(posedge clk);
@@ -670,7 +684,7 @@ task automatic t_redo_cr_drop_first();
   write_rand_line(0, {prot_line(0), 6'd0});
   l2_idle();
   drop_gen = g - 1;
-  rollback(2, 1);
+  rollback(4, 1);
   check(drop_checks > 0, "no replay write was checked");
   check(sbw_last_b_cycle < drop_first_recov, "replay began before the superblock B");
   drop_gen = -1;
@@ -686,14 +700,14 @@ endtask
 // FIX_DROP_BOTH: the drop leaves no recovery point, so both slots must lose the trie
 task automatic t_redo_cr_drop_both();
   int g, g_first;
-  redo_start_or_stop(16, 2, 0, 0);
+  redo_start_or_stop(16, 4, 0, 0);
   next_boundary("first", g);
   wait_commits(1, 200000, "first commit");
   g_first = g - 1;
   write_rand_line(0, {prot_line(0), 6'd0});
   l2_idle();
   drop_gen = g_first;
-  rollback(2, 1);
+  rollback(4, 1);
   drop_gen = -1;
   sb_decode_both();
   check(!slot_offers(0, g_first) && !slot_offers(1, g_first), "dropped trie still offered");

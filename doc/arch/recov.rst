@@ -137,7 +137,8 @@ Every port is listed below. Pulses are one cycle wide. Types are from
      - 1
      - After a restore that succeeded, the build slots are formatted, the
        ring is cleared and a new redo generation starts from the written
-       superblock. The done pulse follows when all of it has finished
+       superblock, numbered above the restored point. The done pulse
+       follows when all of it has finished
    * - ``i_rs_dram_*``, ``o_rs_dram_*``
      - 
      - memory client

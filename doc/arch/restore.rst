@@ -12,9 +12,10 @@ fj_restore Restore Engine
 The restore engine runs section 10.12 of the interface specification. A
 validate pass reads both superblock slots and checks every structure that a
 recovery point depends on, the choice is made per section 10.11, and an
-apply pass writes the chosen recovery point to DRAM. Two superblocks are
-then written, to the chosen slot first and to the other slot after the
-first B response. Nothing is written to DRAM or MRAM before the choice.
+apply pass writes the chosen recovery point to DRAM. The ring line that
+holds the tail of the chosen free list is then read, and two superblocks are
+written, to the other slot first and to the chosen slot after the first B
+response. Nothing is written to DRAM or MRAM before the choice.
 
 The engine is split into the modules below.
 
@@ -30,7 +31,8 @@ The engine is split into the modules below.
    * - ``fj_restore_ar``
      - MRAM read merge and read data steering by IID
    * - ``fj_restore_sb``
-     - Reads and checks both slots, writes one superblock with its CRC
+     - Reads and checks both slots and the tail ring line, writes one
+       superblock with its CRC
    * - ``fj_restore_walk``
      - Interior node walk of one arena trie, node checks
    * - ``fj_restore_leaf``
@@ -62,7 +64,8 @@ The MRAM client tells its reads apart by IID as listed below.
    * - 0 0 ssss
      - Line slot s: a 4-beat line read, then a 1-beat tag read
    * - 10 0000
-     - Both superblock slot reads, and the superblock writes
+     - Both superblock slot reads, the tail ring line read, and the
+       superblock writes
    * - 11 0000
      - Interior node: the header, then the 64-beat body
    * - 11 0001
@@ -105,7 +108,16 @@ The engine has the ports below, besides ``i_clk`` and ``i_rst_n``.
        are listed below
    * - ``o_new_sb``, ``o_new_slot``
      - out
-     - The second superblock as written, with its CRC, and its slot
+     - The second superblock as written, with its CRC, and its slot, which
+       is the chosen slot
+   * - ``o_point_gen``
+     - out
+     - Last generation of the chosen prefix, or the base generation for
+       prefix 0, held from the choice to the next choice
+   * - ``o_tail_words``
+     - out
+     - Pointer words of the tail ring line before the tail place, zero from
+       the tail place on and for a line that fails its check
    * - ``o_lines_restored``, ``o_apply_cycles``
      - out
      - DRAM writes answered OKAY, and cycles spent in the apply pass
@@ -258,9 +270,26 @@ the prefix and cleared otherwise. The seconds count is kept when the prefix
 holds every minute entry of the chosen chain, and the minutes count when it
 holds every hour entry. Otherwise the count is written as zero, because the
 entry that it belonged to has been dropped and a remaining entry of that
-level is a previous one. The first takes sequence number S + 1 and
-the second S + 2, where S is the highest sequence number of a valid slot, so
-a superblock of the other slot never ties with them.
+level is a previous one. The first is written to the slot that does not
+hold the chosen superblock with sequence number S + 1, and the second to the
+chosen slot with S + 2, where S is the highest sequence number of a valid
+slot. The chosen superblock therefore stays intact until a copy of the
+prefix has its B response, and the committer resumes alternating from the
+chosen slot.
+
+The committer takes the written superblock, ``o_new_slot`` and
+``o_tail_words`` when it resumes. Later returns fill the tail ring line and
+write it whole, so the places before the tail must reach it with their
+pointers, or free places would be rewritten as unused. The line is read
+after the apply pass under the superblock IID and passes when its CRC over
+bytes 0 to 63 matches, no response is an error, and every word has bits
+[31:24] zero and a pointer below ``MRAM_POOL_LINES``. A line that fails is
+handed over as unused places, as the allocator skips it whole anyway.
+
+The scheduler takes ``o_point_gen`` with the restore clear. The release
+advance then sets ``GEN`` to one more than the larger of ``GEN`` and that
+generation, so a restore after a power loss, which starts from ``GEN`` 0,
+still opens a generation above every one in the restored chain.
 
 The failure details are given below. The event carries the same detail and
 address.

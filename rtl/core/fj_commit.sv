@@ -22,8 +22,9 @@ module fj_commit
 
     // Resume from a restored superblock, taken while o_idle is high
     input logic i_resume,
-    input sb_t  i_resume_sb,
+    input sb_t i_resume_sb,
     input logic i_resume_slot,
+    input mptr_t [RING_PTRS-1:0] i_resume_ring,
 
     // Scheduler
     input  logic i_redo_boundary,
@@ -595,6 +596,7 @@ module fj_commit
       .i_head_value     (resume ? i_resume_sb.free.head : fl_head_value),
       .i_tail_load      (resume),
       .i_tail_value     (i_resume_sb.free.tail),
+      .i_tail_words     (i_resume_ring),
       .i_limit          (limit),
       .o_free_places    (fl_free_places),
       .i_ret_valid      (fl_ret_valid),

@@ -26,13 +26,14 @@ module fj_freelist
     input  logic  i_alloc_take,
 
     // Head and limit
-    output fpos_t        o_head,
-    input  logic         i_head_reset,
-    input  fpos_t        i_head_value,
-    input  logic         i_tail_load,
-    input  fpos_t        i_tail_value,
-    input  fpos_t        i_limit,
-    output logic  [31:0] o_free_places,
+    output fpos_t                 o_head,
+    input  logic                  i_head_reset,
+    input  fpos_t                 i_head_value,
+    input  logic                  i_tail_load,
+    input  fpos_t                 i_tail_value,
+    input  mptr_t [RING_PTRS-1:0] i_tail_words,
+    input  fpos_t                 i_limit,
+    output logic  [         31:0] o_free_places,
 
     // Returns
     input  logic  i_ret_valid,
@@ -205,10 +206,10 @@ module fj_freelist
       pk_dirty_r   <= 1'b0;
       flush_pend_r <= 1'b0;
     end else if (i_tail_load) begin
-      // The places before a loaded tail in its ring line are not known here,
-      // so the next write of that line gives them as unused
+      // The places before a loaded tail come with it, because the next write
+      // of its ring line must leave them as they are
       tail_r       <= i_tail_value;
-      pk_word_r    <= '0;
+      pk_word_r    <= i_tail_words;
       pk_dirty_r   <= 1'b0;
       flush_pend_r <= 1'b0;
     end else begin

@@ -18,12 +18,14 @@ module fj_restore
     output logic       o_busy,
 
     // Results, held from o_done to the next start
-    output logic              o_done,
-    output rs_result_t        o_result,
-    output sb_t               o_new_sb,
-    output logic              o_new_slot,
-    output logic       [31:0] o_lines_restored,
-    output logic       [31:0] o_apply_cycles,
+    output logic                       o_done,
+    output rs_result_t                 o_result,
+    output sb_t                        o_new_sb,
+    output logic                       o_new_slot,
+    output gen_t                       o_point_gen,
+    output mptr_t      [RING_PTRS-1:0] o_tail_words,
+    output logic       [         31:0] o_lines_restored,
+    output logic       [         31:0] o_apply_cycles,
 
     // Events
     output logic     o_ev_valid,
@@ -69,6 +71,8 @@ module fj_restore
     T_ABASE_DONE,
     T_AENT,
     T_AENT_DONE,
+    T_RING,
+    T_RING_WAIT,
     T_SBW1,
     T_SBW1_WAIT,
     T_SBW2,
@@ -106,6 +110,9 @@ module fj_restore
   // Superblocks
   logic         sb_read;
   logic         sb_read_done;
+  logic         sb_ring_read;
+  logic         sb_ring_done;
+  fpos_t        sb_ring_pos;
   sb_t    [1:0] sb_img;
   logic   [1:0] sb_valid;
   logic   [1:0] sb_match;
@@ -129,6 +136,10 @@ module fj_restore
       .o_sb        (sb_img),
       .o_valid     (sb_valid),
       .o_match     (sb_match),
+      .i_ring_read (sb_ring_read),
+      .i_ring_pos  (sb_ring_pos),
+      .o_ring_done (sb_ring_done),
+      .o_ring_words(o_tail_words),
       .i_write     (sb_write),
       .i_write_slot(sb_write_slot),
       .i_write_sb  (sb_write_img),
@@ -375,6 +386,7 @@ module fj_restore
       .o_result        (o_result),
       .o_new_written   (o_new_sb),
       .o_new_slot      (o_new_slot),
+      .o_point_gen     (o_point_gen),
       .o_lines_restored(o_lines_restored),
       .o_apply_cycles  (o_apply_cycles),
       .o_ev_valid      (o_ev_valid),
@@ -590,11 +602,16 @@ module fj_restore
           T_AENT: begin
             if (ak_r == ch_len_r) begin
               apply_r <= 1'b0;
-              state_r <= T_SBW1;
+              state_r <= T_RING;
             end
           end
 
-          // Superblocks, chosen slot first, each after the previous response
+          // The tail ring line goes to the committer, which fills it further
+          T_RING: state_r <= T_RING_WAIT;
+
+          T_RING_WAIT: if (sb_ring_done) state_r <= T_SBW1;
+
+          // Superblocks, other slot first, each after the previous response
           T_SBW1: state_r <= T_SBW1_WAIT;
 
           T_SBW1_WAIT, T_SBW2_WAIT: begin
@@ -657,8 +674,10 @@ module fj_restore
   end
 
   assign sb_read       = (state_r == T_SB_READ);
+  assign sb_ring_read  = (state_r == T_RING);
+  assign sb_ring_pos   = nsb_r.free.tail;
   assign sb_write      = (state_r == T_SBW1) || (state_r == T_SBW2);
-  assign sb_write_slot = (state_r == T_SBW1) ? ch_slot_r : !ch_slot_r;
+  assign sb_write_slot = (state_r == T_SBW1) ? !ch_slot_r : ch_slot_r;
   assign sb_write_img  = nsb_r;
 
   assign o_busy        = (state_r != T_IDLE) || o_ev_valid;

@@ -49,6 +49,7 @@ module fj_restore_choice
     output rs_result_t        o_result,
     output sb_t               o_new_written,
     output logic              o_new_slot,
+    output gen_t              o_point_gen,
     output logic       [31:0] o_lines_restored,
     output logic       [31:0] o_apply_cycles,
 
@@ -231,6 +232,7 @@ module fj_restore_choice
     if (!i_rst_n) begin
       result_r         <= '0;
       o_new_slot       <= 1'b0;
+      o_point_gen      <= '0;
       o_lines_restored <= '0;
       o_apply_cycles   <= '0;
     end else begin
@@ -248,13 +250,14 @@ module fj_restore_choice
         result_r.other     <= has_rp[!pick];
         result_r.other_len <= sel_len[!pick];
         result_r.other_seq <= other.head.seq;
+        o_point_gen        <= end_gen[pick];
       end
       if (i_finish) begin
         result_r.ended  <= 1'b1;
         result_r.ok     <= !i_fail;
         result_r.detail <= i_detail;
       end
-      if (i_written) o_new_slot <= !result_r.slot;
+      if (i_written) o_new_slot <= result_r.slot;
       if (i_apply) o_apply_cycles <= o_apply_cycles + 1'b1;
       if (i_line_done) o_lines_restored <= o_lines_restored + 1'b1;
     end

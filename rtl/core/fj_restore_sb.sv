@@ -18,6 +18,12 @@ module fj_restore_sb
     output logic [1:0] o_valid,
     output logic [1:0] o_match,
 
+    // Ring line holding a free-list tail
+    input  logic                  i_ring_read,
+    input  fpos_t                 i_ring_pos,
+    output logic                  o_ring_done,
+    output mptr_t [RING_PTRS-1:0] o_ring_words,
+
     // One write
     input  logic i_write,
     input  logic i_write_slot,
@@ -46,13 +52,17 @@ module fj_restore_sb
 
   localparam logic [3:0] LAST_BEAT = 4'(SB_BEATS - 1);
   localparam logic [3:0] LAST_PLACE = 4'(RING_PTRS - 1);
+  localparam logic [1:0] RING_LAST_BEAT = 2'(LINE_BEATS - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     S_IDLE,
     S_AR0,
     S_AR1,
     S_RECV,
     S_CHECK,
+    S_RING_AR,
+    S_RING_RECV,
+    S_RING_CHECK,
     S_CRC,
     S_AW,
     S_W
@@ -86,7 +96,7 @@ module fj_restore_sb
   logic      [1:0] rcrc_ok_r;
   logic      [1:0] rerr_r;
   sb_t       [1:0] img_r;
-  beat_t           img_beat_r [2*SB_BEATS];
+  beat_t           img_beat_r  [2*SB_BEATS];
   beat_t           r_clean;
   crc_t            r_crc_next;
   sb_t             wsb_r;
@@ -98,13 +108,18 @@ module fj_restore_sb
   logic      [3:0] wbeat_r;
   beat_t           wcur;
 
-  assign rslot = beat_r[4];
-  assign r_clean = (beat_r[3:0] == LAST_BEAT) ? {32'd0, i_r.data[95:0]} : i_r.data;
+  logic            ring_mode;
+  logic            r_last_beat;
+
+  assign ring_mode   = (state_r == S_RING_AR) || (state_r == S_RING_RECV);
+  assign r_last_beat = ring_mode ? (beat_r[1:0] == RING_LAST_BEAT) : (beat_r[3:0] == LAST_BEAT);
+  assign rslot       = beat_r[4];
+  assign r_clean     = r_last_beat ? {32'd0, i_r.data[95:0]} : i_r.data;
 
   // Package names stay out of the port expressions, because Icarus takes a
   // wildcard-imported name there for an implicit net
-  assign r_crc_seed = (beat_r[3:0] == '0) ? CRC_INIT : rcrc_r;
-  assign w_crc_seed = (wbeat_r == '0) ? CRC_INIT : wcrc_r;
+  assign r_crc_seed  = (beat_r[3:0] == '0) ? CRC_INIT : rcrc_r;
+  assign w_crc_seed  = (wbeat_r == '0) ? CRC_INIT : wcrc_r;
 
   fj_restore_crc u_read_crc (
       .i_crc (r_crc_seed),
@@ -188,12 +203,14 @@ module fj_restore_sb
       beat_r       <= '0;
       wbeat_r      <= '0;
       o_read_done  <= 1'b0;
+      o_ring_done  <= 1'b0;
       o_write_done <= 1'b0;
       o_write_ok   <= 1'b0;
       o_valid      <= '0;
       o_match      <= '0;
     end else begin
       o_read_done  <= 1'b0;
+      o_ring_done  <= 1'b0;
       o_write_done <= 1'b0;
 
       case (state_r)
@@ -201,6 +218,7 @@ module fj_restore_sb
           beat_r  <= '0;
           wbeat_r <= '0;
           if (i_read) state_r <= S_AR0;
+          else if (i_ring_read) state_r <= S_RING_AR;
           else if (i_write) state_r <= S_CRC;
         end
 
@@ -214,6 +232,15 @@ module fj_restore_sb
           o_valid     <= rcrc_ok_r & ~rerr_r & head_ok & fields_ok;
           o_match     <= regions_ok;
           o_read_done <= 1'b1;
+          state_r     <= S_IDLE;
+        end
+
+        S_RING_AR: if (i_ar_ready) state_r <= S_RING_RECV;
+
+        S_RING_RECV: if (i_r_valid && r_last_beat) state_r <= S_RING_CHECK;
+
+        S_RING_CHECK: begin
+          o_ring_done <= 1'b1;
           state_r     <= S_IDLE;
         end
 
@@ -253,11 +280,13 @@ module fj_restore_sb
       rerr_r    <= '0;
       rcrc_ok_r <= '0;
     end else if (i_r_valid) begin
-      img_beat_r[beat_r] <= i_r.data;
       rcrc_r <= r_crc_next;
-      if (resp_bad(i_r.resp)) rerr_r[rslot] <= 1'b1;
-      if (beat_r[3:0] == LAST_BEAT)
-        rcrc_ok_r[rslot] <= ((r_crc_next ^ CRC_XOROUT) == i_r.data[127:96]);
+      if (!ring_mode) begin
+        img_beat_r[beat_r] <= i_r.data;
+        if (resp_bad(i_r.resp)) rerr_r[rslot] <= 1'b1;
+        if (beat_r[3:0] == LAST_BEAT)
+          rcrc_ok_r[rslot] <= ((r_crc_next ^ CRC_XOROUT) == i_r.data[127:96]);
+      end
     end
   end
 
@@ -268,6 +297,52 @@ module fj_restore_sb
   end
 
   assign o_sb = img_r;
+
+  // ---------------------------------------------------------------------------
+  // Tail ring line
+  // ---------------------------------------------------------------------------
+  // Only the places before the tail are kept, and none of a line that fails
+  // its CRC, a word check or its read, because the allocator skips such a
+  // line whole
+  fpos_t                         ring_pos_r;
+  beat_t                         ring_beat_r  [LINE_BEATS];
+  logic                          ring_ok_r;
+  logic                          ring_beat_ok;
+  logic  [        RING_PTRS-1:0] ring_keep;
+  logic  [LINE_BEATS*DATA_W-1:0] ring_line;
+
+  // Words 0 to 14 hold a pointer below the pool size with bits 31:24 zero
+  always_comb begin
+    ring_beat_ok = !resp_bad(i_r.resp);
+    for (int unsigned k = 0; k < 4; k++) begin
+      if ((beat_r[1:0] != RING_LAST_BEAT) || (k != 3)) begin
+        ring_beat_ok = ring_beat_ok && (r_clean[32*k+24+:8] == '0) &&
+            (r_clean[32*k+:24] < i_cfg.mram_pool_lines);
+      end
+    end
+    if (r_last_beat && ((r_crc_next ^ CRC_XOROUT) != i_r.data[127:96])) ring_beat_ok = 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == S_IDLE && !i_read && i_ring_read) begin
+      ring_pos_r <= i_ring_pos;
+      ring_ok_r  <= 1'b1;
+    end else if (state_r == S_RING_RECV && i_r_valid) begin
+      ring_beat_r[beat_r[1:0]] <= i_r.data;
+      if (!ring_beat_ok) ring_ok_r <= 1'b0;
+    end
+  end
+
+  for (genvar b = 0; b < LINE_BEATS; b++) begin : g_ring_beat
+    assign ring_line[b*DATA_W+:DATA_W] = ring_beat_r[b];
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < RING_PTRS; k++) begin
+      ring_keep[k]    = ring_ok_r && (4'(k) < ring_pos_r.slot);
+      o_ring_words[k] = ring_keep[k] ? ring_line[32*k+:24] : '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Write image
@@ -300,10 +375,21 @@ module fj_restore_sb
     else if (i_b_valid) b_open_r <= 1'b0;
   end
 
-  assign o_ar_valid = (state_r == S_AR0) || (state_r == S_AR1);
-  assign o_ar.addr  = PA_W'((state_r == S_AR1) ? SB_ADDR1 : SB_ADDR0);
-  assign o_ar.len   = 8'(SB_BEATS - 1);
-  assign o_ar.id    = IID_SB;
+  ma_t ring_addr;
+
+  assign ring_addr = i_cfg.mram_ring_base + ma_t'({ring_pos_r.line, 6'd0});
+
+  always_comb begin
+    o_ar.addr = PA_W'((state_r == S_AR1) ? SB_ADDR1 : SB_ADDR0);
+    o_ar.len  = 8'(SB_BEATS - 1);
+    o_ar.id   = IID_SB;
+    if (state_r == S_RING_AR) begin
+      o_ar.addr = PA_W'(ring_addr);
+      o_ar.len  = 8'(LINE_BEATS - 1);
+    end
+  end
+
+  assign o_ar_valid = (state_r == S_AR0) || (state_r == S_AR1) || (state_r == S_RING_AR);
 
   assign o_aw_valid = (state_r == S_AW);
   assign o_aw.addr  = PA_W'(wslot_r ? SB_ADDR1 : SB_ADDR0);
@@ -320,7 +406,7 @@ module fj_restore_sb
   // Fields that this unit does not need
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_cfg, i_b.id, i_r.id, i_r.last, img_r, g_fields[0].img.crc,
+  assign unused_inputs = ^{i_cfg, i_b.id, i_r.id, i_r.last, img_r, ring_pos_r.lap, g_fields[0].img.crc,
       g_fields[1].img.crc, g_fields[0].levels.seconds, g_fields[1].levels.seconds};
 
   // ---------------------------------------------------------------------------
@@ -328,7 +414,7 @@ module fj_restore_sb
   // ---------------------------------------------------------------------------
 `ifdef FJ_ASSERT
   a_request_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read || i_write) |-> !o_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read || i_ring_read || i_write) |-> !o_busy)
   else $error("fj_restore_sb: request while busy");
 
   a_b_expected :
@@ -336,12 +422,12 @@ module fj_restore_sb
   else $error("fj_restore_sb: write response with no write open");
 
   a_r_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> (state_r == S_AR1 || state_r == S_RECV))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_r_valid |-> (state_r == S_AR1 || state_r == S_RECV || state_r == S_RING_RECV))
   else $error("fj_restore_sb: read data with no read open");
 
   a_r_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_r_valid |-> (i_r.last == (beat_r[3:0] == LAST_BEAT)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> (i_r.last == r_last_beat))
   else $error("fj_restore_sb: read burst length mismatch");
 `endif
 

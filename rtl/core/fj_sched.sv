@@ -37,6 +37,7 @@ module fj_sched
     input  logic i_force_redo,
     input  logic i_force_lost,
     input  logic i_restart,
+    input  gen_t i_restart_gen,
     output logic o_redo_boundary,
     output logic o_mid,
     output logic o_overrun,
@@ -73,6 +74,8 @@ module fj_sched
   logic          force_redo_r;
   logic          lost_r;
   logic          restart_r;
+  gen_t          restart_gen_r;
+  gen_t          restart_base;
   logic          mid_r;
   logic          overrun_r;
   logic          overrun_sent_r;
@@ -193,6 +196,10 @@ module fj_sched
   // ---------------------------------------------------------------------------
   // Epoch
   // ---------------------------------------------------------------------------
+  // The generation after a restore passes the restored point, which can lie
+  // above GEN after a power loss
+  assign restart_base = (restart_gen_r > epoch_r.gen) ? restart_gen_r : epoch_r.gen;
+
   always_comb begin
     epoch_nxt    = epoch_r;
     boundary_nxt = 1'b0;
@@ -203,7 +210,10 @@ module fj_sched
     end else if (do_ckpt_adv || do_rb_adv) begin
       epoch_nxt.gin = epoch_r.gin + 1'b1;
       boundary_nxt  = !restart_r && ((boundary_due && boundary_ok) || (do_rb_adv && stamp_full));
-      if (restart_r || boundary_nxt) begin
+      if (restart_r) begin
+        epoch_nxt.stamp = '0;
+        epoch_nxt.gen   = restart_base + 1'b1;
+      end else if (boundary_nxt) begin
         epoch_nxt.stamp = '0;
         epoch_nxt.gen   = epoch_r.gen + 1'b1;
       end else begin
@@ -234,6 +244,7 @@ module fj_sched
       force_redo_r    <= 1'b0;
       lost_r          <= 1'b0;
       restart_r       <= 1'b0;
+      restart_gen_r   <= '0;
       mid_r           <= 1'b0;
       overrun_r       <= 1'b0;
       overrun_sent_r  <= 1'b0;
@@ -267,6 +278,8 @@ module fj_sched
       if (i_start) restart_r <= 1'b0;
       else if (i_restart) restart_r <= 1'b1;
       else if (restart_adv) restart_r <= 1'b0;
+
+      if (i_restart) restart_gen_r <= i_restart_gen;
 
       // Overrun: the boundary is due at the last stamp with the previous
       // checkpoint still open

@@ -96,6 +96,7 @@ module fj_cpr_redo
     output logic              o_rs_busy,
     output logic              o_rs_done,
     output rs_result_t        o_rs_result,
+    output gen_t              o_rs_gen,
     output logic              o_rs_aw_valid,
     input  logic              i_rs_aw_ready,
     output mem_a_t            o_rs_aw,
@@ -262,6 +263,7 @@ module fj_cpr_redo
   logic rs_own;
   sb_t rs_new_sb;
   logic rs_new_slot;
+  mptr_t [RING_PTRS-1:0] rs_tail_words;
   logic cm_aw_valid;
   mem_a_t cm_aw;
   logic cm_w_valid;
@@ -470,6 +472,7 @@ module fj_cpr_redo
       .i_resume          (resume),
       .i_resume_sb       (rs_new_sb),
       .i_resume_slot     (rs_new_slot),
+      .i_resume_ring     (rs_tail_words),
       .o_start_done      (commit_start_done),
       .o_start_fail      (commit_start_fail),
       .i_redo_boundary   (i_redo_boundary),
@@ -659,6 +662,8 @@ module fj_cpr_redo
       .o_result        (o_rs_result),
       .o_new_sb        (rs_new_sb),
       .o_new_slot      (rs_new_slot),
+      .o_point_gen     (o_rs_gen),
+      .o_tail_words    (rs_tail_words),
       .o_lines_restored(),
       .o_apply_cycles  (),
       .o_ev_valid      (o_rs_ev_valid),

@@ -278,6 +278,7 @@ module fj_cpr_top
   logic start_restore;
   logic restore_active;
   rs_result_t rs_result;
+  gen_t rs_gen;
   logic rs_start;
   logic [3:0] rs_position;
   logic rs_abandon;
@@ -455,7 +456,7 @@ module fj_cpr_top
   // Interval scheduler
   // ===========================================================================
   // A restore that cleared the build slots restarts the scheduler, so its
-  // release advance takes stamp 0 of a new generation.
+  // release advance takes stamp 0 of a new generation past the restored point.
   fj_sched u_sched (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -481,6 +482,7 @@ module fj_cpr_top
       .i_force_redo   (redo_force),
       .i_force_lost   (trie_lost),
       .i_restart      (rs_clear_go),
+      .i_restart_gen  (rs_gen),
       .o_redo_boundary(redo_boundary),
       .o_mid          (sched_mid),
       .o_overrun      (sched_overrun),
@@ -1136,6 +1138,7 @@ module fj_cpr_top
         .o_rs_busy           (rs_busy),
         .o_rs_done           (rs_done),
         .o_rs_result         (rs_result),
+        .o_rs_gen            (rs_gen),
         .o_rs_aw_valid       (rs_aw_valid),
         .i_rs_aw_ready       (rs_aw_ready),
         .o_rs_aw             (rs_aw),
@@ -1202,6 +1205,7 @@ module fj_cpr_top
     assign rs_busy     = 1'b0;
     assign rs_done     = 1'b0;
     assign rs_result   = '0;
+    assign rs_gen      = '0;
     assign rs_ev_valid = 1'b0;
     assign rs_ev       = '0;
     assign rs_aw_valid = 1'b0;

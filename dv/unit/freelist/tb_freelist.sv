@@ -109,6 +109,7 @@ module tb_freelist;
       .i_head_value     (head_value),
       .i_tail_load      (1'b0),
       .i_tail_value     ('0),
+      .i_tail_words     ('0),
       .i_limit          (limit),
       .o_free_places    (free_places),
       .i_ret_valid      (ret_valid),

@@ -83,6 +83,8 @@ module tb_restore;
   logic [63:0] other_seq;
   sb_t         new_sb;
   logic        new_slot;
+  gen_t        point_gen;
+  mptr_t [RING_PTRS-1:0] tail_words;
   logic [31:0] lines_restored;
   logic [31:0] apply_cycles;
   rs_result_t  result;
@@ -136,6 +138,8 @@ module tb_restore;
       .o_result          (result),
       .o_new_sb          (new_sb),
       .o_new_slot        (new_slot),
+      .o_point_gen       (point_gen),
+      .o_tail_words      (tail_words),
       .o_lines_restored  (lines_restored),
       .o_apply_cycles    (apply_cycles),
       .o_ev_valid        (ev_valid),
@@ -199,6 +203,17 @@ module tb_restore;
       .land_line (land_line),
       .land_data (land_data)
   );
+
+  // Superblock slots in write order
+  int aw_n;
+  ma_t aw_first;
+
+  always @(posedge clk) begin
+    if (m_aw_valid && m_aw_ready) begin
+      if (aw_n == 0) aw_first = m_aw.addr;
+      aw_n = aw_n + 1;
+    end
+  end
 
   // State trace of the sequencer, for debugging
   int prev_state;
@@ -623,6 +638,45 @@ module tb_restore;
     for (int b = 0; b < 16; b++) u_mram.poke(a + ma_t'(16 * b), sb_on[s] ? sb_img[s][b] : '0);
   endtask
 
+  // Tail ring line: pointers and unused places, a bad CRC or pointer at times
+  task automatic write_ring(input int s);
+    logic [511:0] v;
+    logic [31:0] c;
+    int kind;
+    int i;
+    v = '0;
+    for (int w = 0; w < RING_PTRS; w++) if (rnd() % 4 != 0) v[32*w+:24] = 24'(1 + rnd() % (POOL_LINES - 1));
+    kind = int'(rnd() % 8);
+    if (kind == 1) v[32*(rnd()%RING_PTRS)+:24] = 24'(POOL_LINES + rnd() % 16);
+    if (kind == 2) v[32*(rnd()%RING_PTRS)+24+:8] = 8'(1 + rnd() % 255);
+    c = 32'hFFFF_FFFF;
+    for (int k = 0; k < 4; k++) c = crc_beat(c, (k == 3) ? {32'd0, v[479:384]} : v[128*k+:128]);
+    v[511:480] = c ^ 32'hFFFF_FFFF;
+    if (kind == 0) begin
+      i = int'(rnd() % 512);
+      v[i] = !v[i];
+    end
+    poke_line(RING_BASE + ma_t'(64 * int'(sb_free[s][62:36])), v);
+  endtask
+
+  // Places before the tail of a ring line that passes its checks, read back
+  // from the memory model
+  function automatic logic [RING_PTRS*24-1:0] ring_expect(int s);
+    logic [511:0] v;
+    logic [31:0] c;
+    logic [RING_PTRS*24-1:0] e;
+    bit good;
+    for (int k = 0; k < 4; k++) v[128*k+:128] = u_mram.peek(RING_BASE + ma_t'(64 * int'(sb_free[s][62:36]) + 16 * k));
+    c = 32'hFFFF_FFFF;
+    for (int k = 0; k < 4; k++) c = crc_beat(c, (k == 3) ? {32'd0, v[479:384]} : v[128*k+:128]);
+    good = (c ^ 32'hFFFF_FFFF) == v[511:480];
+    for (int w = 0; w < RING_PTRS; w++)
+      if (v[32*w+24+:8] != '0 || int'(v[32*w+:24]) >= POOL_LINES) good = 1'b0;
+    e = '0;
+    for (int w = 0; w < RING_PTRS; w++) if (good && w < int'(sb_free[s][35:32])) e[24*w+:24] = v[32*w+:24];
+    return e;
+  endfunction
+
   // Levels oldest first hour, minute, second, at most two hours and two
   // minutes, and a count set exactly when its level has a current entry
   function automatic int level_count(int s, int level, int len);
@@ -753,6 +807,7 @@ module tb_restore;
   task automatic run_restore(input int p);
     int t0;
     n_ev = 0;
+    aw_n = 0;
     if (trace) $display("run @%0d, position %0d", cyc, p);
     @(negedge clk);
     position = 4'(p);
@@ -885,9 +940,16 @@ module tb_restore;
       s_next = 0;
       for (int s = 0; s < 2; s++)
         if (sb_on[s] && sb_good[s] && levels_ok(s) && sb_seq[s] > s_next) s_next = sb_seq[s];
-      check_sb_slot(x_slot, s_next + 1, x_slot, x_len);
-      check_sb_slot(1 - x_slot, s_next + 2, x_slot, x_len);
+      check_sb_slot(1 - x_slot, s_next + 1, x_slot, x_len);
+      check_sb_slot(x_slot, s_next + 2, x_slot, x_len);
       if (u_mram.wr_bursts != 2) fail($sformatf("%s: %0d MRAM writes, expected 2", name, u_mram.wr_bursts));
+      if (aw_n != 2 || aw_first != ((x_slot == 0) ? SB_ADDR1 : SB_ADDR0))
+        fail($sformatf("%s: %0d superblock writes, first at 0x%0h, chosen slot %0d", name, aw_n, aw_first, x_slot));
+      if (new_slot != 1'(x_slot)) fail($sformatf("%s: last slot written %0d, chosen %0d", name, new_slot, x_slot));
+      if (point_gen != 16'(x_egen[x_slot]))
+        fail($sformatf("%s: point generation %0d, expected %0d", name, point_gen, x_egen[x_slot]));
+      if (tail_words != ring_expect(x_slot))
+        fail($sformatf("%s: tail ring words %h, expected %h", name, tail_words, ring_expect(x_slot)));
     end else if (u_mram.wr_bursts != 0) begin
       fail($sformatf("%s: MRAM written although the restore failed", name));
     end
@@ -940,6 +1002,8 @@ module tb_restore;
     build_sb(1);
     write_sb(0);
     write_sb(1);
+    write_ring(0);
+    write_ring(1);
     clear_dram();
   endtask
 

@@ -73,6 +73,7 @@ module tb_sched;
   logic   force_redo;
   logic   force_lost;
   logic   restart;
+  gen_t   restart_gen;
   logic   mid;
   logic   overrun;
   logic   boundary;
@@ -105,6 +106,7 @@ module tb_sched;
       .i_force_redo   (force_redo),
       .i_force_lost   (force_lost),
       .i_restart      (restart),
+      .i_restart_gen  (restart_gen),
       .o_redo_boundary(boundary),
       .o_mid          (mid),
       .o_overrun      (overrun),
@@ -173,6 +175,7 @@ module tb_sched;
   logic   ref_force;
   logic   ref_lost;
   logic   ref_restart;
+  gen_t   ref_restart_gen;
   logic   ref_overrun_sent;
   logic   mid_due;
   int     mids;
@@ -203,6 +206,7 @@ module tb_sched;
       ref_force       = 1'b0;
       ref_lost        = 1'b0;
       ref_restart     = 1'b0;
+      ref_restart_gen = '0;
       ref_overrun_sent = 1'b0;
       mid_due         = 1'b0;
       prev_start      = 1'b0;
@@ -239,6 +243,7 @@ module tb_sched;
         restart_adv = ref_restart;
         if (ref_restart) new_gen = 1'b1;
         ref_epoch.gin = ref_epoch.gin + 1;
+        if (restart_adv && ref_restart_gen > ref_epoch.gen) ref_epoch.gen = ref_restart_gen;
         if (new_gen) begin
           ref_epoch.stamp = '0;
           ref_epoch.gen   = ref_epoch.gen + 1;
@@ -294,7 +299,10 @@ module tb_sched;
       prev_redo_hold  = redo_hold;
       prev_hold_commit = hold_commit;
       if (force_redo) ref_force = 1'b1;
-      if (restart) ref_restart = 1'b1;
+      if (restart) begin
+        ref_restart     = 1'b1;
+        ref_restart_gen = restart_gen;
+      end
       if (force_lost) ref_lost = 1'b1;
       if (prev_start) begin
         ref_force        = 1'b0;
@@ -379,6 +387,7 @@ module tb_sched;
     force_redo          = 1'b0;
     force_lost          = 1'b0;
     restart             = 1'b0;
+    restart_gen         = '0;
     mids                = 0;
     overruns            = 0;
     rb_req              = 1'b0;
@@ -750,6 +759,27 @@ module tb_sched;
     wait_advances(1, 4 * PERIOD);
     if (boundaries != a0 || epoch.stamp != 7'd1) fail("forced boundary kept past the restart");
     wait_quiet();
+
+    // A restored point past GEN, as after a power loss
+    n  = advances;
+    g0 = epoch;
+    rb_req <= 1'b1;
+    while (!rb_quiesced) @(posedge clk);
+    restart_gen <= g0.gen + 16'd9;
+    restart     <= 1'b1;
+    @(posedge clk);
+    restart <= 1'b0;
+    cycles(10);
+    rb_done <= 1'b1;
+    rb_req  <= 1'b0;
+    @(posedge clk);
+    rb_done <= 1'b0;
+    wait_quiet();
+    restart_gen <= '0;
+    if (advances != n + 1 || boundaries != a0) fail("second restart advance not taken alone");
+    if (epoch.stamp != '0 || epoch.gen != g0.gen + 16'd10)
+      fail($sformatf("GEN %0d after a restart to generation %0d, expected %0d", epoch.gen, g0.gen + 16'd9,
+                     g0.gen + 16'd10));
     cfg.undo_period <= PERIOD;
     cfg.redo_ratio  <= 7'd3;
     wait_quiet();

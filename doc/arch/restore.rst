@@ -354,8 +354,12 @@ and both superblocks with their levels and counts. The MRAM model has a random l
 at 70 % and interleaved bursts. The DRAM model completes bursts out of order
 and lands the data at the B response, so a missing barrier between sources
 shows as wrong data. The testbench computes the choice, the events, the
-expected DRAM contents and both new superblocks, and compares them. Its
-own level rules decide which superblocks are valid.
+expected DRAM contents, both new superblocks with their write order, the
+point generation and the tail ring words, and compares them. Its own level
+rules decide which superblocks are valid. The ring line under each slot's
+tail is written with random pointers and unused places. Two lines in three
+are bad, with a flipped pointer bit before the tail that only the CRC
+shows, a pointer past the pool, a nonzero top byte or a flipped CRC bit.
 
 Verilator runs every case on nine protected pages in three regions, with six
 random cases after the directed ones. Icarus simulates about a thousand

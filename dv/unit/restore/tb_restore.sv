@@ -638,22 +638,30 @@ module tb_restore;
     for (int b = 0; b < 16; b++) u_mram.poke(a + ma_t'(16 * b), sb_on[s] ? sb_img[s][b] : '0);
   endtask
 
-  // Tail ring line: pointers and unused places, a bad CRC or pointer at times
+  // Tail ring line: pointers and unused places. Two lines in three are bad:
+  // a flipped pointer bit that only the CRC shows, a pointer past the pool,
+  // a nonzero top byte or a flipped CRC bit
   task automatic write_ring(input int s);
     logic [511:0] v;
     logic [31:0] c;
     int kind;
+    int w;
     int i;
     v = '0;
-    for (int w = 0; w < RING_PTRS; w++) if (rnd() % 4 != 0) v[32*w+:24] = 24'(1 + rnd() % (POOL_LINES - 1));
-    kind = int'(rnd() % 8);
-    if (kind == 1) v[32*(rnd()%RING_PTRS)+:24] = 24'(POOL_LINES + rnd() % 16);
-    if (kind == 2) v[32*(rnd()%RING_PTRS)+24+:8] = 8'(1 + rnd() % 255);
+    for (int k = 0; k < RING_PTRS; k++) if (rnd() % 4 != 0) v[32*k+:24] = 24'(1 + rnd() % (POOL_LINES - 1));
+    kind = int'(rnd() % 6);
+    w = int'(sb_free[s][35:32]) > 0 ? int'(rnd() % sb_free[s][35:32]) : 0;
+    if (kind == 1) v[32*w+:24] = 24'(POOL_LINES + rnd() % 16);
+    if (kind == 2) v[32*w+24+:8] = 8'(1 + rnd() % 255);
     c = 32'hFFFF_FFFF;
     for (int k = 0; k < 4; k++) c = crc_beat(c, (k == 3) ? {32'd0, v[479:384]} : v[128*k+:128]);
     v[511:480] = c ^ 32'hFFFF_FFFF;
     if (kind == 0) begin
-      i = int'(rnd() % 512);
+      i = 32 * w + int'(rnd() % 12);
+      v[i] = !v[i];
+    end
+    if (kind == 3) begin
+      i = 480 + int'(rnd() % 32);
       v[i] = !v[i];
     end
     poke_line(RING_BASE + ma_t'(64 * int'(sb_free[s][62:36])), v);

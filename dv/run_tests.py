@@ -8,6 +8,7 @@ import heapq
 import os
 import re
 import resource
+import shutil
 import signal
 import subprocess
 import sys
@@ -36,17 +37,27 @@ VARIANTS = {
     "undo": {"REDO_EN": 0},
 }
 
-# Builds gate every top-level test, so they go first. The unit scripts and
-# Icarus runs are the long jobs after them and start before the short
-# Verilator runs, which then fill the gaps at the end. Verilator tests given a
-# larger cycle watchdog run longest and rank with the unit scripts, and within
-# a priority the larger watchdog starts first.
-PRIO_BUILD, PRIO_UNIT, PRIO_LONG, PRIO_TEST = 0, 1, 2, 3
+# Builds gate every top-level test, so they go first, the longest first.
+# After them the longest jobs start first, so that the short Verilator runs
+# fill the gaps at the end. The figures are rough processor seconds, measured
+# on the loaded development machine, and only decide the order.
+PRIO_BUILD, PRIO_RUN = 0, 1
+UNIT_COST = {
+    "trie_icarus_on":  900, "trie_icarus_off": 800, "copier":   540, "restore": 420,
+    "consol":          320, "commit":          310, "regs":     185, "apply":   180,
+    "undo_wr":         180, "recov":           170, "trie":     250, "freelist": 65,
+    "filter":           50, "icpt":             45, "common":    40, "mem_port": 25,
+    "regmap":           15, "sched":             5,
+}
+ICARUS_RUN_COST = 120
+VERILATOR_CYCLES_PER_SECOND = 100000
 DEFAULT_WATCHDOG = 400000
 
 # C++ optimization of the files that evaluate the model every cycle, per
-# Verilator build. The two redo builds carry the long redo and random tests,
-# so they pay for -O2. The undo-only build runs a few short tests.
+# Verilator build. The full and no-consolidator builds carry the long redo,
+# restore and random tests, so they pay for -O2, which triples the speed of a
+# run and adds about 300 s of compile time. The undo-only build runs a few
+# short tests.
 MODEL_OPT = {"full": "-O2", "noconsol": "-O2", "undo": "-O0"}
 
 
@@ -115,14 +126,20 @@ def tag_of(test, sim=None):
 # -----------------------------------------------------------------------------
 # Processes
 # -----------------------------------------------------------------------------
-def run_process(args, timeout, shell=False, env=None):
+def run_process(args, timeout, shell=False, env=None, cpu_limit=None):
     """Run a command in its own process group and measure it.
 
     Returns the exit status (None on a time-out), the output and the processor
-    seconds of the command and every process it waited for.
+    seconds of the command and every process it waited for. With cpu_limit the
+    command is stopped after that many processor seconds, and the wall limit
+    is only a backstop.
     """
+    def limit():
+        resource.setrlimit(resource.RLIMIT_CPU, (cpu_limit, cpu_limit + 5))
+
     proc = subprocess.Popen(args, shell=shell, cwd=ROOT, env=env, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, start_new_session=True)
+                            stderr=subprocess.STDOUT, start_new_session=True,
+                            preexec_fn=limit if cpu_limit else None)
     expired = threading.Event()
 
     def expire():
@@ -141,6 +158,8 @@ def run_process(args, timeout, shell=False, env=None):
         timer.cancel()
     proc.returncode = os.waitstatus_to_exitcode(status)
     cpu = usage.ru_utime + usage.ru_stime
+    if cpu_limit and proc.returncode in (-signal.SIGXCPU, -signal.SIGKILL) and cpu >= cpu_limit - 1:
+        expired.set()
     return (None if expired.is_set() else proc.returncode), output, cpu
 
 
@@ -185,7 +204,47 @@ def sequences_as_cold(obj):
         handle.write(text)
 
 
-def build(sim, variant, build_dir, no_dut, jobs):
+# A dispatch block starts one test by name; the bodies it calls are left alone
+DISPATCH = re.compile(r'^initial begin(?: : \w+)?\n'
+                      r'  wait \(tests_go\);\n'
+                      r'  if \(test_name == "(\w+)"\) begin\n'
+                      r'(?:    .*\n)*?'
+                      r'  end\n'
+                      r'end\n', re.MULTILINE)
+TEST_NAME = re.compile(r'^(?:initial )?\s*test_names\.push_back\("(\w+)"\);\n', re.MULTILINE)
+
+
+def test_subset(names, folder):
+    """Copy the test files with the dispatch blocks of the named tests only.
+
+    Every test body inlines the library tasks it calls, so the test sequences
+    are most of the C++ of the model. A build that runs a few tests compiles
+    only those. Returns the include folder, or the full one when a named test
+    has no dispatch block of the expected form.
+    """
+    source = os.path.join(ROOT, "dv", "tests")
+    texts, found = {}, set()
+    for entry in sorted(os.listdir(source)):
+        with open(os.path.join(source, entry)) as handle:
+            text = handle.read()
+
+        def keep(match):
+            found.add(match.group(1))
+            return match.group(0) if match.group(1) in names else ""
+        text = DISPATCH.sub(keep, text)
+        texts[entry] = TEST_NAME.sub(lambda match: match.group(0) if match.group(1) in names else "", text)
+    if not names <= found:
+        print(f"no dispatch block for {' '.join(sorted(names - found))}, building every test", flush=True)
+        return "dv/tests"
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    for entry, text in texts.items():
+        with open(os.path.join(folder, entry), "w") as handle:
+            handle.write(text)
+    return folder
+
+
+def build(sim, variant, build_dir, no_dut, jobs, names):
     out = os.path.join(build_dir, sim if variant == "full" else f"{sim}-{variant}")
     os.makedirs(out, exist_ok=True)
     sources = TB_FILES if no_dut else rtl_files() + TB_FILES
@@ -199,11 +258,12 @@ def build(sim, variant, build_dir, no_dut, jobs):
         # sequences can stay at -O0 and the compiler cache serves the files a
         # mutant leaves alone. Grouped files compile faster at -O0.
         obj = os.path.join(out, "obj")
+        tests = test_subset(set(names), os.path.join(out, "tests"))
         # FJ_MODEL_OPT overrides the level for a quicker debugging build
         level = os.environ.get("FJ_MODEL_OPT", MODEL_OPT[variant])
         split = level != "-O0"
         cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--assert", "-fno-life", "-fno-life-post", "-Irtl/common", "-Idv/tests", "--top-module", "tb_top",
+               "--assert", "-fno-life", "-fno-life-post", "-Irtl/common", f"-I{tests}", "--top-module", "tb_top",
                "-Mdir", obj, "-o", "tb", "-j", str(jobs), "--output-split", "20000"]
         cmd += ["--output-groups", "0"] if split else []
         cmd += [f"-G{name}={value}" for name, value in params.items()]
@@ -253,10 +313,12 @@ def run_top(test, sim, binary, build_dir, timeout):
     tag = tag_of(test, sim)
     log_path = os.path.join(build_dir, "logs", tag + ".log")
     start = time.time()
-    status, output, cpu = run_process(args, timeout)
+    # The limit counts processor time, so that a run on a loaded machine is
+    # not cut short; four times the limit in wall time stops a stalled run
+    status, output, cpu = run_process(args, 4 * timeout, cpu_limit=timeout)
     crashed = status
     if status is None:
-        output += f"\nrunner: timeout after {timeout} s\n"
+        output += f"\nrunner: stopped at the limit of {timeout} s ({cpu:.0f} s of processor time)\n"
         crashed = "timeout"
     with open(log_path, "w") as log:
         log.write(" ".join(args) + "\n" + output)
@@ -266,7 +328,7 @@ def run_top(test, sim, binary, build_dir, timeout):
         if match and match.group(1) == test["name"]:
             verdict, reason = match.group(2), match.group(3) or ""
     if crashed == "timeout":
-        verdict, reason = "FAIL", f"timeout after {timeout} s"
+        verdict, reason = "FAIL", f"timeout at the limit of {timeout} s"
     elif verdict == "PASS" and crashed != 0:
         verdict, reason = "FAIL", f"exit code {crashed}"
     figures = [line for line in output.splitlines() if line.startswith("FIGURE")]
@@ -346,7 +408,7 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "dv"))
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--timeout", type=int, default=600, help="seconds per top-level test")
-    parser.add_argument("--unit-timeout", type=int, default=1500,
+    parser.add_argument("--unit-timeout", type=int, default=3600,
                         help="seconds per unit script, which builds and runs both simulators")
     parser.add_argument("--no-unit", action="store_true", help="skip the unit-test lines")
     parser.add_argument("--no-dut", action="store_true", help="wire the L2 master straight to DRAM")
@@ -394,7 +456,8 @@ def main():
 
     def build_job(sim, variant, chosen):
         def job():
-            binary, seconds, cpu = build(sim, variant, build_dir, args.no_dut, max(1, args.j))
+            binary, seconds, cpu = build(sim, variant, build_dir, args.no_dut, max(1, args.j),
+                                         [test["name"] for test in chosen])
             with lock:
                 timings.append((f"build {sim}-{variant}", seconds, cpu))
                 if binary is None:
@@ -403,20 +466,22 @@ def main():
                 if binary is None:
                     record(test, (tag_of(test, sim), "FAIL", "build failed", 0.0, [], 0.0))
                 else:
-                    watchdog = watchdog_of(test)
                     if sim == "icarus":
-                        priority = PRIO_LONG
+                        cost = ICARUS_RUN_COST
                     else:
-                        priority = PRIO_UNIT if watchdog > DEFAULT_WATCHDOG else PRIO_TEST
-                    pool.add(priority, lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)),
-                             watchdog)
+                        cost = watchdog_of(test) / VERILATOR_CYCLES_PER_SECOND
+                    pool.add(PRIO_RUN, lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)),
+                             cost)
         return job
 
-    for (sim, variant), chosen in sorted(groups.items(), key=lambda item: item[0][0] != "verilator"):
-        pool.add(PRIO_BUILD, build_job(sim, variant, chosen))
+    for (sim, variant), chosen in groups.items():
+        # Icarus builds take seconds, so their long runs join the queue at once
+        cost = 3 if sim == "icarus" else 2 if MODEL_OPT[variant] != "-O0" else 1
+        pool.add(PRIO_BUILD, build_job(sim, variant, chosen), cost)
     for test in tests:
         if test["kind"] == "unit":
-            pool.add(PRIO_UNIT, lambda t=test: record(t, run_unit(t, build_dir, args.unit_timeout)))
+            pool.add(PRIO_RUN, lambda t=test: record(t, run_unit(t, build_dir, args.unit_timeout)),
+                     UNIT_COST.get(test["name"], 60))
     pool.run()
 
     # Summary
@@ -439,6 +504,12 @@ def main():
         print(line)
     for name, seconds, cpu in timings:
         print(f"{name:30s} {seconds:6.0f} s, processor {cpu:6.0f} s")
+    # The costliest jobs, the first place to look when the run grows
+    jobs = [(cpu, seconds, name) for name, seconds, cpu in timings]
+    jobs += [(outcome[5], outcome[3], outcome[0]) for _, outcome in results]
+    print("costliest jobs by processor time:")
+    for cpu, seconds, name in sorted(jobs, reverse=True)[:15]:
+        print(f"  {name:44s} {seconds:6.0f} s, processor {cpu:6.0f} s")
     for name, (seconds, cpu) in spent.items():
         print(f"{name:30s} {seconds:6.0f} s, processor {cpu:6.0f} s")
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)

@@ -734,15 +734,21 @@ when a target is missed. The targets and their measurement are given below.
 ``dv/run_tests.py`` runs every line of ``dv/tests.list``. A top-level line
 gives the test name, the simulators, the seed, optional plusargs and an
 optional ``known_fail:`` reason. The token ``build=undo`` selects the
-undo-only build, in which ``tb_top`` passes ``REDO_EN`` = 0 and
-``CONSOLIDATOR_EN`` = 0 to the design, and ``build=noconsol`` the build
-without the consolidator (``-GREDO_EN=0`` on Verilator,
-``-Ptb_top.REDO_EN=0`` on Icarus). Each pair of simulator and build is built
+undo-only build (``-GREDO_EN=0`` on Verilator, ``-Ptb_top.REDO_EN=0`` on
+Icarus), in which ``tb_top`` passes ``REDO_EN`` = 0 and ``CONSOLIDATOR_EN`` =
+0 to the design, and ``build=noconsol`` the build without the consolidator
+(``CONSOLIDATOR_EN`` = 0). Each pair of simulator and build is built
 once and shared by its tests. A line of the form ``unit <name> <command>`` is
 run as a shell command from the repository root, with ``BUILD`` replaced by
 a folder of its own. It passes when the command exits with 0 and counts in the
-same totals. Unit lines run in parallel with the builds and the top-level
-tests, which take precedence once their build is ready.
+same totals. The trie unit test has three lines, one for its two Verilator
+runs and one for each Icarus run, so that each simulator is reported and the
+long Icarus runs can be scheduled apart.
+
+The builds start first, the optimized one first. Every other job then starts
+in order of its expected processor time, longest first, so that the short
+Verilator runs fill the end of the run. The expected times are a fixed table
+in ``dv/run_tests.py`` and only decide the order.
 
 The options are listed below.
 
@@ -762,10 +768,13 @@ The options are listed below.
    * - ``--list``
      - Test list
    * - ``--timeout``
-     - Seconds per top-level test (default 600)
+     - Processor seconds per top-level run (default 600), so that a loaded
+       machine does not cut a run short. Four times as many wall seconds
+       stop a stalled run.
    * - ``--unit-timeout``
-     - Seconds per unit line (default 1500), because a unit script builds
-       and runs both simulators
+     - Seconds per unit line (default 3600), because a unit script builds
+       and runs both simulators, and an Icarus run of the trie unit test
+       takes about 15 minutes of processor time
    * - ``--no-unit``
      - Skip the unit lines
    * - ``--no-dut``
@@ -780,8 +789,80 @@ Icarus builds the design without ``FJ_ASSERT`` because it rejects the
 design's concurrent assertions, and runs a smaller subset of the list because
 it is slow on the full design. Each test body runs from its own ``initial``
 block, so Verilator generates one coroutine per test and can split the C++
-into many files. The C++ is compiled without optimization because the build,
-not the runs, dominates the time.
+into many files. The test sequences inline every library task they call and
+make up 138 of the 159 MB of C++ of the full build, so a Verilator build
+compiles only the dispatch blocks of the tests it runs. The runner copies
+``dv/tests`` into the build folder without the other dispatch blocks and
+names that copy as the include folder. A test body is never changed, and a
+test whose dispatch block is not found makes the runner fall back to the
+complete folder.
+
+The C++ levels of the Verilator builds are given in the table below. The
+test sequences are compiled at ``-O0`` in every build, because they take
+little of the run time. ``FJ_MODEL_OPT`` overrides the model level for a
+quicker debugging build, and ``make mutants`` sets it to ``-O0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Model files
+     - Reason
+   * - ``full``
+     - ``-O2``
+     - Carries the long redo and random tests
+   * - ``noconsol``
+     - ``-O2``
+     - Carries long redo and restore tests, which run about three times as
+       fast as at ``-O0``
+   * - ``undo``
+     - ``-O0``
+     - Five short tests, and ``-O2`` adds about 300 s of compile time
+
+5.1 Run time
+------------
+
+CI runs ``.ci/run`` on a clean clone with 2 cores, and the run must end well
+inside 120 minutes, with a target of 30 minutes. The processor time of one
+``make test`` with an empty compiler cache, before the subset builds and the
+split of the trie lines, is broken down in the table below. It was measured
+with ``make test JOBS=4`` under the machine's build slots, at a load average
+that rose from 4 to between 22 and 31 while other sessions shared the
+machine, so every figure carries that load. The run took 3,115 s and 7,045 s
+of processor time, of which the builds took 2,714 s, the top-level runs
+1,669 s (823 s on Verilator, 842 s on Icarus) and the unit lines 2,662 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Processor time
+   * - Build ``verilator-noconsol`` (``-O2``, every test)
+     - 1,118 s
+   * - Build ``verilator`` (``-O2``, every test)
+     - 1,098 s
+   * - Unit ``copier``
+     - 540 s
+   * - Build ``verilator-undo`` (``-O0``, every test)
+     - 495 s
+   * - Unit ``restore``
+     - 417 s
+   * - ``redo_start_twice`` on Icarus, stopped at 600 s
+     - 344 s
+   * - Unit ``consol``
+     - 316 s
+   * - Unit ``commit``
+     - 306 s
+   * - Units ``regs``, ``apply``, ``undo_wr`` and ``recov``
+     - 171 to 185 s each
+   * - ``rollback_basic`` on Icarus
+     - 132 s
+
+The full build is 159 MB of C++, of which 138 MB are the test sequences at
+``-O0`` and 21 MB the model at ``-O2``. A build with the three tests of a
+filter took 91 s (``noconsol``) and 101 s (``full``) at ``-O0``. The Icarus
+runs of the trie unit test were not part of the run above, and one of them
+over a single interval took 890 s of processor time on the loaded machine.
 
 6 Results
 =========

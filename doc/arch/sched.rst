@@ -82,7 +82,10 @@ After an ``i_restart`` pulse the next advance of either kind starts a new
 generation whatever the boundary conditions, and ``o_redo_boundary`` stays
 low. The restore that pulses it has started the trie walker, the filter and
 the undo-log writer again, so the committer has no previous trie to take.
-That advance also clears the forced and lost boundary requests.
+That advance also clears the forced and lost boundary requests. Its
+generation is one more than the larger of ``gen`` and the value taken from
+``i_restart_gen`` with the pulse, which is the last generation of the
+restored point, so generations keep rising after a power loss.
 
 2 Ports
 =======
@@ -128,9 +131,10 @@ The scheduler has the ports below, besides ``i_clk`` and ``i_rst_n``.
    * - ``o_mid``, ``o_overrun``
      - out
      - Copy start advance, overrun at stamp 127
-   * - ``i_restart``
+   * - ``i_restart``, ``i_restart_gen``
      - in
-     - The units were started again by a restore
+     - The units were started again by a restore, and the last generation
+       of the restored point
    * - ``o_redo_boundary``
      - out
      - New generation, with ``o_advance``

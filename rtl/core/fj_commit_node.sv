@@ -94,6 +94,9 @@ module fj_commit_node
   page_t        slot_page_r;
   ma_t          arena_addr_r;
   ma_t          hdr_base_r;
+  pa_t          leaf_read_base_r;
+  ma_t          leaf_node_base_r;
+  ma_t          leaf_hdr_base_r;
   gen_t         gen_r;
   node_t        int_count_r;
   node_t        leaf_count_r;
@@ -116,6 +119,14 @@ module fj_commit_node
       leaf_count_r <= i_leaf_count;
     end
     hdr_base_r <= arena_addr_r + ma_t'({slot_pages, 12'd0});
+  end
+
+  // Leaf pool bases are taken off the address adders. They settle two cycles
+  // after a start, long before the first leaf read or node write.
+  always_ff @(posedge i_clk) begin
+    leaf_read_base_r <= {slot_page_r, 12'd0} + PA_W'({i_cfg.meta_int_nodes, 10'd0});
+    leaf_node_base_r <= arena_addr_r + ma_t'({i_cfg.meta_int_nodes, 10'd0});
+    leaf_hdr_base_r  <= hdr_base_r + ma_t'({i_cfg.meta_int_nodes, 4'd0});
   end
 
   // ---------------------------------------------------------------------------
@@ -151,17 +162,58 @@ module fj_commit_node
   logic  [            1:0]      issue_list;
   logic                         check_bad;
 
-  // Lowest child left in the list being scanned
+  // The lowest child is found in two levels of 16, the group level reading a
+  // registered summary with one bit per 16 children. The summary lags a
+  // cleared bit by one cycle, which is harmless because a pick is always
+  // followed by S_PICK and S_ISSUE before the next scan. Bits set by a list
+  // write enter the summary in the same cycle as the list itself.
+  localparam int unsigned GROUP_W = 16;
+  localparam int unsigned GROUPS = 256 / GROUP_W;
+
+  // The top bit of four is never read, as it is the answer whenever the
+  // lower three are clear
+  function automatic logic [1:0] lowest4(input logic [2:0] bits);
+    return bits[0] ? 2'd0 : (bits[1] ? 2'd1 : (bits[2] ? 2'd2 : 2'd3));
+  endfunction
+
+  // Index of the lowest set bit, built as a tree of four
+  function automatic logic [3:0] lowest16(input logic [15:0] bits);
+    logic [2:0]      quad_any;
+    logic [3:0][1:0] quad_low;
+    logic [1:0]      quad;
+    for (int q = 0; q < 4; q++) quad_low[q] = lowest4(bits[q*4+:3]);
+    for (int q = 0; q < 3; q++) quad_any[q] = |bits[q*4+:4];
+    quad = lowest4(quad_any);
+    return {quad, quad_low[quad]};
+  endfunction
+
+  logic [3*GROUPS-1:0] group_any_r;
+  logic [3*GROUPS-1:0] group_any_nxt;
+  logic [  GROUPS-1:0] list_groups;
+  logic [ GROUP_W-1:0] group_bits;
+  logic [         3:0] first_group;
+
+  // Group summary
   always_comb begin
-    any_child   = 1'b0;
-    first_child = '0;
-    for (int k = 255; k >= 0; k--) begin
-      if (nonzero_r[{list_r, 8'(k)}]) begin
-        any_child   = 1'b1;
-        first_child = 8'(k);
-      end
+    for (int g = 0; g < 3 * GROUPS; g++) begin
+      group_any_nxt[g] = |nonzero_r[g*GROUP_W+:GROUP_W];
+    end
+    if (list_wr_en && (r_data[95:0] != '0)) begin
+      group_any_nxt[{wr_list, r_beat_r[5:2]}] = 1'b1;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) group_any_r <= '0;
+    else group_any_r <= group_any_nxt;
+  end
+
+  // Lowest child left in the list being scanned
+  assign list_groups = group_any_r[{list_r, 4'd0}+:GROUPS];
+  assign any_child   = |list_groups;
+  assign first_group = lowest16(list_groups);
+  assign group_bits  = nonzero_r[{list_r, first_group, 4'd0}+:GROUP_W];
+  assign first_child = {first_group, lowest16(group_bits)};
 
   assign list_rd_en   = (seq_r == S_SCAN) && any_child;
   assign list_rd_addr = LIST_ADDR_W'({list_r, first_child[7:2]});
@@ -322,8 +374,7 @@ module fj_commit_node
     if (issue_task.pool == POOL_INT) begin
       read_addr = {slot_page_r, 12'd0} + PA_W'({issue_task.node, 10'd0});
     end else begin
-      read_addr = {slot_page_r, 12'd0} + PA_W'({i_cfg.meta_int_nodes, 10'd0}) +
-          PA_W'({issue_task.node, 9'd0});
+      read_addr = leaf_read_base_r + PA_W'({issue_task.node, 9'd0});
     end
   end
 
@@ -576,16 +627,12 @@ module fj_commit_node
   logic                 aw_take;
   logic                 w_hdr_r;
   logic     [OUT_W-1:0] out_r;
-  ma_t                  node_off;
-  ma_t                  hdr_off;
+  logic                 wr_int;
 
-  assign node_off = (hdr_task_r.pool == POOL_INT) ? ma_t'({hdr_task_r.node, 10'd0}) :
-      ma_t'({i_cfg.meta_int_nodes, 10'd0}) + ma_t'({hdr_task_r.node, 9'd0});
-  assign hdr_off = (hdr_task_r.pool == POOL_INT) ? ma_t'({hdr_task_r.node, 4'd0}) :
-      ma_t'({i_cfg.meta_int_nodes, 4'd0}) + ma_t'({hdr_task_r.node, 4'd0});
-
-  assign wr_task.node_addr = arena_addr_r + node_off;
-  assign wr_task.hdr_addr = hdr_base_r + hdr_off;
+  assign wr_int = (hdr_task_r.pool == POOL_INT);
+  assign wr_task.node_addr = wr_int ? (arena_addr_r + ma_t'({hdr_task_r.node, 10'd0})) :
+      (leaf_node_base_r + ma_t'({hdr_task_r.node, 9'd0}));
+  assign wr_task.hdr_addr = (wr_int ? hdr_base_r : leaf_hdr_base_r) + ma_t'({hdr_task_r.node, 4'd0});
   assign wr_task.len = (hdr_task_r.pool == POOL_INT) ? 8'(INT_SECTORS - 1) : 8'(LEAF_SECTORS - 1);
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -677,6 +724,16 @@ module fj_commit_node
   // Assertions
   // ---------------------------------------------------------------------------
 `ifdef FJ_ASSERT
+  logic [3*GROUPS-1:0] group_check;
+
+  always_comb begin
+    for (int g = 0; g < 3 * GROUPS; g++) group_check[g] = |nonzero_r[g*GROUP_W+:GROUP_W];
+  end
+
+  a_group_summary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (seq_r == S_SCAN) |-> (group_any_r == group_check))
+  else $error("fj_commit_node: child group summary out of step");
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_ready)
   else $error("fj_commit_node: start while busy");

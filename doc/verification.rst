@@ -109,9 +109,11 @@ transaction by the top two ID bits and checks the invariants below.
      - Five-beat INCR burst on a slot of the ring, CRC-32C correct, line
        inside a region, interval owed, sequence one above the previous,
        position next after the previous, at most one per line and interval.
-       Each old-line read that got an error response allows one skipped
-       position and sequence number. After a rollback both continue from the
-       end of the retained part.
+       An old-line read error allows one skipped position and sequence
+       number only when the model has its interval aborted, and only one
+       in that interval. An error on a read whose data is discarded allows
+       none. After a rollback both continue from the end of the retained
+       part.
    * - Record count
      - At test end every unaborted interval since the start has exactly the
        records the model owes it
@@ -191,9 +193,13 @@ line, made no one-copy check or made no pool account. Its checks are listed belo
        valid slot lists as free
    * - Superblock writes
      - Sixteen-beat bursts to 0x0000 or 0x1000 by the committer, one at a
-       time. Superblock k goes to slot k mod 2 with a higher number than the
-       one before, and after an error response the next one has the next
-       number, the same slot and the same contents
+       time. Every write has the number after the previous
+       write's and goes to the other slot. After an error response it goes
+       to the same slot, with the same contents unless three errors in a row
+       ended the retries. The first write of a restore goes to the slot that
+       does not hold the chosen superblock with S + 1 (S the higher valid
+       sequence number before the restore), and the second to the chosen
+       slot with S + 2
    * - Start (10.4)
      - Both slots valid with sequence numbers S + 1 and S + 2 in that order,
        empty chains, base not valid, head at (0, 0), tail and limit after
@@ -430,8 +436,10 @@ still part of the run.
      - ``RING_LINE_BAD`` with its address, counter 15, none of its pointers
        referenced, no pointer free and referenced
    * - redo_rollback_cross
-     - Depth-2 rollback across a redo boundary with the checkpoint
-       committed, and again with it held open by slow MRAM
+     - ``REDO_RATIO`` 4. A depth-4 rollback from the third interval of a
+       generation with the previous checkpoint committed, and a depth-2
+       rollback from its first interval with the checkpoint held open by
+       slow MRAM, both across the redo boundary
      - No valid slot offers the crossed trie at the first replay write,
        ``REDO_ABORT`` (5) only in the open case, DRAM contents, later commits
    * - redo_lost_trie
@@ -450,19 +458,18 @@ still part of the run.
      - Start checks each time, numbers above the old ones, then above the
        valid slot only
    * - redo_cr_drop_first
-     - B of the superblock of T(g) held 1,500 cycles, rollback across the
-       boundary into g+1 (``FIX_DROP_FIRST``)
+     - ``REDO_RATIO`` 4, B of the superblock of T(g) held 1,500 cycles,
+       depth-4 rollback across the boundary into g+1 (``FIX_DROP_FIRST``)
      - Replay after that B, no valid slot offers T(g) at the first replay
        write
    * - redo_cr_drop_both
-     - Rollback that drops the only checkpoint, then the newer slot
-       corrupted (``FIX_DROP_BOTH``)
+     - ``REDO_RATIO`` 4, depth-4 rollback that drops the only checkpoint,
+       then the newer slot corrupted (``FIX_DROP_BOTH``)
      - Neither slot, nor the fall-back alone, offers the dropped trie
    * - redo_cr_cut_wait
-     - ``CMD.RESTORE`` and policy REDO, then a power loss
-       (``FIX_CUT_WAIT``)
-     - ``NOT_BUILT``, ``ROLLBACK_REFUSED`` (4), no quiesce and no
-       superblock, current slot unchanged after the loss
+     - ``CMD.RESTORE`` with the B of the first restore superblock held
+       1,500 cycles (``FIX_CUT_WAIT``)
+     - Quiesce up until that B, then the checks of the restore tests
    * - redo_cr_drain
      - MRAM latency 500, rollback of depth 4 while the copier runs
        (``FIX_DRAIN``)
@@ -560,6 +567,111 @@ source 3 with ID bit 5 set to a protected line.
        fall-back (other slot, or a valid prefix one shorter), the checks of
        the restore tests pass, and detected over injected is printed
 
+The restore tests run ``CMD.RESTORE``, a REDO policy or an escalated undo
+rollback against MRAM built by the engine itself. Before each restore the
+testbench decodes both slots with its own validate pass (10.12) and chooses
+the recovery point, so the expected values come from the decoder and the
+reference model's image at the chosen boundary. Every restore that finds a
+point is checked as follows:
+
+* ``RESTORE_DONE`` with the prefix length and the chosen sequence number,
+  ``RESTORE_OTHER`` exactly when the other slot gives a point, interrupt 14
+  and ``STATUS.RESTORE`` seen during the restore. ``RESTORE_STATUS`` and
+  ``RESTORE_SEQ_LO`` give the decoder's slot, prefix, chain length, valid
+  prefix, other point and position.
+* Every protected line equal to the image at the chosen boundary, every
+  other line of the data window unchanged, the three build slots formatted.
+* Exactly two superblock writes, the first with S + 1 to the slot that does
+  not hold the chosen superblock and the second with S + 2 to the chosen
+  slot, both holding the chosen prefix and the chosen free list. ``SB_SEQ``
+  of S + 2 and ``REDO_STATUS`` naming the chosen slot.
+* ``GEN`` one more than the larger of ``GEN`` before the release (one after
+  a restore written while disabled, because of its start) and the last
+  generation of the chosen prefix.
+* No pool line of a dropped entry free in either slot, the full MRAM check,
+  and a commit of new traffic after the restore.
+
+A restore without a point must log ``RESTORE_FAILED`` (detail 1), show
+state 3 with detail 1 in ``RESTORE_STATUS``, write no superblock and leave
+DRAM unchanged. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - restore_power_loss
+     - Random traffic and commits with random DRAM, L2 and MRAM timing, then
+       a power loss in traffic, after a boundary or in the arena writes of a
+       commit (seeds 1 to 3 take each kind once), then ``CMD.RESTORE`` while
+       disabled
+     - Newest point taken, restore checks, commit after it
+   * - restore_loss_rounds
+     - Five rounds of one or two commits, a power loss of a random kind and
+       a restore while disabled, each round going on from the restored
+       memory (seeds 1 to 3)
+     - Restore checks in every round
+   * - restore_loss_before_sb
+     - Superblock AW held after the arena writes of a commit, power loss
+     - The superblock before the lost one is current and chosen
+   * - restore_corrupt_node, restore_corrupt_tag, restore_corrupt_sb,
+       restore_corrupt_ring
+     - One bit flipped in a leaf or a line tag of the newest entry, in the
+       current superblock or in a free-ring line after the head, with a
+       power loss for the node and the ring line
+     - Valid prefix one shorter and the point before it chosen, or the older
+       slot chosen. A bad ring line changes no choice and is skipped with
+       ``RING_LINE_BAD`` and counter 15 after the restore. With both slots
+       corrupt the restore fails
+   * - restore_corrupt_hour
+     - One second per minute and three minutes per hour, commits until the
+       last step of a commit merges the previous minute into the current
+       hour, then one bit flipped in a leaf of the merged hour
+     - Valid prefix ending before the hour, the intact older slot chosen
+       with its whole chain
+   * - restore_position
+     - Position 1, then position 15
+     - The point one entry shorter, then no point
+   * - restore_escalate
+     - One record of the newest interval corrupted, depth-1 rollback
+     - ``RECORD_BAD``, ``ROLLBACK_ESCALATE``, no ``ROLLBACK_DONE``, restore
+       of position 0 under the same quiesce
+   * - restore_policy_redo
+     - Class 1 event with policy REDO and depth 1
+     - ``ERR_INTAKE``, no refusal, restore of position 1
+   * - restore_error_during
+     - A class 2 REDO request of depth 1 during a restore of position 0, and
+       a class 0 IRQ event during another restore
+     - The deeper restore taken, then ``ERR_EVENT`` with the restore
+       finished normally
+   * - restore_during_rollback
+     - Class 1 event with policy REDO while a depth-1 rollback of 192 lines
+       replays at DRAM latency 200
+     - ``ROLLBACK_ABANDON`` (1), no ``ROLLBACK_DONE``, restore of position 0
+       under the same quiesce
+   * - restore_apply_cut
+     - Power loss after 32 base-line writes of the first apply (fourth commit
+       at one second per minute and one minute per hour, fifth without the
+       consolidator), then a restore while disabled
+     - Marked superblock current, restore checks
+   * - restore_apply_bad_src
+     - One bit flipped in the pool line of entry 0 that the first apply
+       reads, one more commit, then a restore
+     - ``BASE_APPLIED``, ``POINT_LOST`` (1) with the line address, the line
+       in the next checkpoint, restore checks against the choice of the
+       decoder
+   * - redo_consol_many
+     - ``REDO_RATIO`` 1 with one second per minute and two minutes per hour,
+       14 commits, then restores of positions 1 and 0 (also without the
+       consolidator, where the fifth commit applies)
+     - Checker after every superblock, registers after every commit, a base
+       apply, restore checks
+   * - restore_refused_undo
+     - Undo-only build: ``CMD.RESTORE`` while enabled and disabled, policy
+       REDO
+     - ``NOT_BUILT``, ``ROLLBACK_REFUSED`` (4), no quiesce
+
 Of the binding decisions of the same model, ``DEC_LINE_CRC`` is covered by
 redo_cr_src_check, ``DEC_FOLD_ALL`` by redo_lost_trie and ``DEC_LATE_FREE``
 by the free and referenced check, which runs in every redo test with the
@@ -622,15 +734,21 @@ when a target is missed. The targets and their measurement are given below.
 ``dv/run_tests.py`` runs every line of ``dv/tests.list``. A top-level line
 gives the test name, the simulators, the seed, optional plusargs and an
 optional ``known_fail:`` reason. The token ``build=undo`` selects the
-undo-only build, in which ``tb_top`` passes ``REDO_EN`` = 0 and
-``CONSOLIDATOR_EN`` = 0 to the design, and ``build=noconsol`` the build
-without the consolidator (``-GREDO_EN=0`` on Verilator,
-``-Ptb_top.REDO_EN=0`` on Icarus). Each pair of simulator and build is built
+undo-only build (``-GREDO_EN=0`` on Verilator, ``-Ptb_top.REDO_EN=0`` on
+Icarus), in which ``tb_top`` passes ``REDO_EN`` = 0 and ``CONSOLIDATOR_EN`` =
+0 to the design, and ``build=noconsol`` the build without the consolidator
+(``CONSOLIDATOR_EN`` = 0). Each pair of simulator and build is built
 once and shared by its tests. A line of the form ``unit <name> <command>`` is
 run as a shell command from the repository root, with ``BUILD`` replaced by
 a folder of its own. It passes when the command exits with 0 and counts in the
-same totals. Unit lines run in parallel with the builds and the top-level
-tests, which take precedence once their build is ready.
+same totals. The trie unit test has three lines, one for its two Verilator
+runs and one for each Icarus run, so that each simulator is reported and the
+long Icarus runs can be scheduled apart.
+
+The builds start first, the optimized one first. Every other job then starts
+in order of its expected processor time, longest first, so that the short
+Verilator runs fill the end of the run. The expected times are a fixed table
+in ``dv/run_tests.py`` and only decide the order.
 
 The options are listed below.
 
@@ -650,10 +768,13 @@ The options are listed below.
    * - ``--list``
      - Test list
    * - ``--timeout``
-     - Seconds per top-level test (default 600)
+     - Processor seconds per top-level run (default 600), so that a loaded
+       machine does not cut a run short. Four times as many wall seconds
+       stop a stalled run.
    * - ``--unit-timeout``
-     - Seconds per unit line (default 1500), because a unit script builds
-       and runs both simulators
+     - Seconds per unit line (default 3600), because a unit script builds
+       and runs both simulators, and an Icarus run of the trie unit test
+       takes about 15 minutes of processor time
    * - ``--no-unit``
      - Skip the unit lines
    * - ``--no-dut``
@@ -668,8 +789,80 @@ Icarus builds the design without ``FJ_ASSERT`` because it rejects the
 design's concurrent assertions, and runs a smaller subset of the list because
 it is slow on the full design. Each test body runs from its own ``initial``
 block, so Verilator generates one coroutine per test and can split the C++
-into many files. The C++ is compiled without optimization because the build,
-not the runs, dominates the time.
+into many files. The test sequences inline every library task they call and
+make up 138 of the 159 MB of C++ of the full build, so a Verilator build
+compiles only the dispatch blocks of the tests it runs. The runner copies
+``dv/tests`` into the build folder without the other dispatch blocks and
+names that copy as the include folder. A test body is never changed, and a
+test whose dispatch block is not found makes the runner fall back to the
+complete folder.
+
+The C++ levels of the Verilator builds are given in the table below. The
+test sequences are compiled at ``-O0`` in every build, because they take
+little of the run time. ``FJ_MODEL_OPT`` overrides the model level for a
+quicker debugging build, and ``make mutants`` sets it to ``-O0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Model files
+     - Reason
+   * - ``full``
+     - ``-O2``
+     - Carries the long redo and random tests
+   * - ``noconsol``
+     - ``-O2``
+     - Carries long redo and restore tests, which run about three times as
+       fast as at ``-O0``
+   * - ``undo``
+     - ``-O0``
+     - Five short tests, and ``-O2`` adds about 300 s of compile time
+
+5.1 Run time
+------------
+
+CI runs ``.ci/run`` on a clean clone with 2 cores, and the run must end well
+inside 120 minutes, with a target of 30 minutes. The processor time of one
+``make test`` with an empty compiler cache, before the subset builds and the
+split of the trie lines, is broken down in the table below. It was measured
+with ``make test JOBS=4`` under the machine's build slots, at a load average
+that rose from 4 to between 22 and 31 while other sessions shared the
+machine, so every figure carries that load. The run took 3,115 s and 7,045 s
+of processor time, of which the builds took 2,714 s, the top-level runs
+1,669 s (823 s on Verilator, 842 s on Icarus) and the unit lines 2,662 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Processor time
+   * - Build ``verilator-noconsol`` (``-O2``, every test)
+     - 1,118 s
+   * - Build ``verilator`` (``-O2``, every test)
+     - 1,098 s
+   * - Unit ``copier``
+     - 540 s
+   * - Build ``verilator-undo`` (``-O0``, every test)
+     - 495 s
+   * - Unit ``restore``
+     - 417 s
+   * - ``redo_start_twice`` on Icarus, stopped at 600 s
+     - 344 s
+   * - Unit ``consol``
+     - 316 s
+   * - Unit ``commit``
+     - 306 s
+   * - Units ``regs``, ``apply``, ``undo_wr`` and ``recov``
+     - 171 to 185 s each
+   * - ``rollback_basic`` on Icarus
+     - 132 s
+
+The full build is 159 MB of C++, of which 138 MB are the test sequences at
+``-O0`` and 21 MB the model at ``-O2``. A build with the three tests of a
+filter took 91 s (``noconsol``) and 101 s (``full``) at ``-O0``. The Icarus
+runs of the trie unit test were not part of the run above, and one of them
+over a single interval took 890 s of processor time on the loaded machine.
 
 6 Results
 =========
@@ -791,7 +984,7 @@ the restore itself.
    * - Resume before the chain cut
      - Delay the B of the cut superblock after a redo recovery
      - The L2 stays quiesced until the B
-     - None
+     - redo_cr_cut_wait
 
 The other cases of the earlier list now have tests: first writes in the
 forwarding window (redo_first_write_page), the copier claim against a write

@@ -119,7 +119,9 @@ in the child lists and need no store room, and up to eight reads of any kind
 are in flight. The entries of the interior node being walked at each level
 are kept in a 192-word list RAM, and a 256-bit mask per level marks the
 non-zero children, so the next child is found by a priority encoder and
-never by a search of the RAM. A child is taken as soon as its sector has
+never by a search of the RAM. The encoder works in two levels of 16. The
+first reads a registered summary with one bit per group of 16 children, and
+the second the mask bits of the lowest group found. A child is taken as soon as its sector has
 arrived, and a level is left only once its whole node is in. The node burst
 AW and its header AW are issued after the node has arrived, in read order.
 
@@ -488,6 +490,9 @@ The modules carry the concurrent assertions below under ``FJ_ASSERT``.
    * - ``a_copy_held``, ``a_leaf_after_copy`` (``fj_commit_node``)
      - A copy read is issued only for a held node, and no leaf read passes a
        held copy
+   * - ``a_group_summary`` (``fj_commit_node``)
+     - During a scan, every bit of the group summary equals the OR of its
+       16 mask bits
    * - ``a_chain_len``, ``a_drop_nonempty``
      - The chain holds at most five entries (six with the consolidator), and
        a drop has one to remove

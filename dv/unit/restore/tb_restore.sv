@@ -641,49 +641,55 @@ module tb_restore;
   // Tail ring line: pointers and unused places. Two lines in three are bad:
   // a flipped pointer bit that only the CRC shows, a pointer past the pool,
   // a nonzero top byte or a flipped CRC bit
-  task automatic write_ring(input int s);
-    logic [511:0] v;
+  logic [31:0] ring_word[16];
+
+  function automatic logic [31:0] ring_crc();
     logic [31:0] c;
+    c = 32'hFFFF_FFFF;
+    for (int b = 0; b < 4; b++)
+      c = crc_beat(c, {(b == 3) ? 32'd0 : ring_word[4*b+3], ring_word[4*b+2], ring_word[4*b+1],
+                       ring_word[4*b]});
+    return c ^ 32'hFFFF_FFFF;
+  endfunction
+
+  function automatic ma_t ring_addr(int s);
+    return RING_BASE + ma_t'(64 * int'(sb_free[s][62:36]));
+  endfunction
+
+  task automatic write_ring(input int s);
     int kind;
     int w;
-    int i;
-    v = '0;
-    for (int k = 0; k < RING_PTRS; k++) if (rnd() % 4 != 0) v[32*k+:24] = 24'(1 + rnd() % (POOL_LINES - 1));
+    for (int k = 0; k < 16; k++) ring_word[k] = '0;
+    for (int k = 0; k < RING_PTRS; k++) if (rnd() % 4 != 0) ring_word[k] = 1 + rnd() % (POOL_LINES - 1);
     kind = int'(rnd() % 6);
     w = int'(sb_free[s][35:32]) > 0 ? int'(rnd() % sb_free[s][35:32]) : 0;
-    if (kind == 1) v[32*w+:24] = 24'(POOL_LINES + rnd() % 16);
-    if (kind == 2) v[32*w+24+:8] = 8'(1 + rnd() % 255);
-    c = 32'hFFFF_FFFF;
-    for (int k = 0; k < 4; k++) c = crc_beat(c, (k == 3) ? {32'd0, v[479:384]} : v[128*k+:128]);
-    v[511:480] = c ^ 32'hFFFF_FFFF;
-    if (kind == 0) begin
-      i = 32 * w + int'(rnd() % 12);
-      v[i] = !v[i];
-    end
-    if (kind == 3) begin
-      i = 480 + int'(rnd() % 32);
-      v[i] = !v[i];
-    end
-    poke_line(RING_BASE + ma_t'(64 * int'(sb_free[s][62:36])), v);
+    if (kind == 1) ring_word[w] = POOL_LINES + rnd() % 16;
+    if (kind == 2) ring_word[w][31:24] = 8'(1 + rnd() % 255);
+    ring_word[15] = ring_crc();
+    if (kind == 0) ring_word[w] = ring_word[w] ^ (32'd1 << (rnd() % 12));
+    if (kind == 3) ring_word[15] = ring_word[15] ^ (32'd1 << (rnd() % 32));
+    for (int b = 0; b < 4; b++)
+      u_mram.poke(ring_addr(s) + ma_t'(16 * b),
+                  {ring_word[4*b+3], ring_word[4*b+2], ring_word[4*b+1], ring_word[4*b]});
   endtask
 
   // Places before the tail of a ring line that passes its checks, read back
   // from the memory model
-  function automatic logic [RING_PTRS*24-1:0] ring_expect(int s);
-    logic [511:0] v;
-    logic [31:0] c;
-    logic [RING_PTRS*24-1:0] e;
+  logic [23:0] ring_want[RING_PTRS];
+
+  task automatic ring_expect(input int s);
+    logic [127:0] beat;
     bit good;
-    for (int k = 0; k < 4; k++) v[128*k+:128] = u_mram.peek(RING_BASE + ma_t'(64 * int'(sb_free[s][62:36]) + 16 * k));
-    c = 32'hFFFF_FFFF;
-    for (int k = 0; k < 4; k++) c = crc_beat(c, (k == 3) ? {32'd0, v[479:384]} : v[128*k+:128]);
-    good = (c ^ 32'hFFFF_FFFF) == v[511:480];
-    for (int w = 0; w < RING_PTRS; w++)
-      if (v[32*w+24+:8] != '0 || int'(v[32*w+:24]) >= POOL_LINES) good = 1'b0;
-    e = '0;
-    for (int w = 0; w < RING_PTRS; w++) if (good && w < int'(sb_free[s][35:32])) e[24*w+:24] = v[32*w+:24];
-    return e;
-  endfunction
+    for (int b = 0; b < 4; b++) begin
+      beat = u_mram.peek(ring_addr(s) + ma_t'(16 * b));
+      for (int k = 0; k < 4; k++) ring_word[4*b+k] = beat[32*k+:32];
+    end
+    good = ring_crc() == ring_word[15];
+    for (int k = 0; k < RING_PTRS; k++)
+      if (ring_word[k][31:24] != '0 || ring_word[k] >= POOL_LINES) good = 1'b0;
+    for (int k = 0; k < RING_PTRS; k++)
+      ring_want[k] = (good && k < int'(sb_free[s][35:32])) ? ring_word[k][23:0] : 24'd0;
+  endtask
 
   // Levels oldest first hour, minute, second, at most two hours and two
   // minutes, and a count set exactly when its level has a current entry
@@ -956,8 +962,10 @@ module tb_restore;
       if (new_slot != 1'(x_slot)) fail($sformatf("%s: last slot written %0d, chosen %0d", name, new_slot, x_slot));
       if (point_gen != 16'(x_egen[x_slot]))
         fail($sformatf("%s: point generation %0d, expected %0d", name, point_gen, x_egen[x_slot]));
-      if (tail_words != ring_expect(x_slot))
-        fail($sformatf("%s: tail ring words %h, expected %h", name, tail_words, ring_expect(x_slot)));
+      ring_expect(x_slot);
+      for (int k = 0; k < RING_PTRS; k++)
+        if (tail_words[k] != ring_want[k])
+          fail($sformatf("%s: tail ring word %0d 0x%06h, expected 0x%06h", name, k, tail_words[k], ring_want[k]));
     end else if (u_mram.wr_bursts != 0) begin
       fail($sformatf("%s: MRAM written although the restore failed", name));
     end

@@ -181,25 +181,25 @@ the following all hold:
 
 * no write-path AW asks,
 * no AW is on the master, and the W-order FIFO is empty or holds one
-  background burst whose first beat has left or is leaving,
+  background burst whose last beat is leaving,
 * ``i_bg_aw_hold`` is low, and was low in the cycle before (``bg_hold_r``).
 
-Background bursts can therefore follow each other every two cycles while
-the L2 is quiet. Once selected, a background AW is presented in the next
-cycle only if ``i_bg_aw_hold`` is still low. This gate is the one
-combinational path from ``i_bg_aw_hold`` to ``o_m_awvalid``. An AW that has
-been shown stays until taken, as AXI4 requires. Under a saturated write
-channel, background writes therefore wait.
+The selected AW is presented in the next cycle with the W-order FIFO empty,
+so its client may send W at once, and it stays until taken, as AXI4
+requires. The hold reaches only the select registers, so there is no
+combinational path from ``i_bg_aw_hold`` to the master. A background client
+must send the first beat of a burst with its AW and the second in the next
+cycle. Background bursts can then follow each other every two cycles while
+the L2 is quiet. Under a saturated write channel, background writes wait.
 
 On the DRAM port the hold is the OR of the slave AW valid and the DRAM AW and
 W valids of the interceptor, and the only background writer is the slot
 formatter of the trie walker. An L2 AW taken at the slave in cycle *t* sends
 its DRAM AW and first W beat in cycle *t* + 2 at the earliest. A background
-AW presented in cycle *t* saw the hold low in *t*, *t* - 1 and *t* - 2, so no
-L2 write is on its way to DRAM and the next L2 AW is taken at the slave in
-*t* + 1 at the earliest. Its first DRAM W beat then comes in *t* + 3, after
-the two background beats of *t* + 1 and *t* + 2, provided the client sends
-them without a gap.
+AW presented in cycle *s* saw the hold low in *s* - 1 and *s* - 2, so every L2
+write taken at the slave before *s* has already passed its DRAM AW. An L2
+AW taken at the slave in *s* or later sends its first DRAM W beat in *s* + 2
+at the earliest, after the two background beats of *s* and *s* + 1.
 
 4 Region Guard
 ==============
@@ -259,12 +259,10 @@ The concurrent assertions, compiled with ``FJ_ASSERT``, are listed below.
    * - ``a_bg_aw_len``
      - No client background AW longer than two beats
    * - ``a_bg_aw_hold``
-     - A background AW starts only with the hold low in its cycle and the two
-       before
+     - A background AW starts only with the hold low in the two cycles before
    * - ``a_bg_aw_alone``
      - A background AW starts only with no write-path AW asking in the cycle
-       before, and with the W-order FIFO empty or holding one started
-       background burst
+       before and with the W-order FIFO empty
    * - ``a_bg_ar_limit``
      - A background AR started while write-path reads waited or were
        outstanding leaves at most 8 background beats outstanding
@@ -287,8 +285,8 @@ report. Half of client 2's writes are background bursts of one or two beats,
 half of the reads of clients 0 and 3 are background, and the hold toggles in
 runs of about eight cycles. A monitor counts the beats in flight per class
 from the master handshakes and checks every background start against the
-hold, the write-path AWs and write data still owed, the two-beat limit and
-the read limit.
+hold of the two cycles before, the write-path AWs, write data still owed
+(none is allowed), the two-beat limit and the read limit.
 
 A share phase then runs write-path reads of four beats on clients 0 and 1
 against one-beat background reads on client 3, with the slave taking few
@@ -332,5 +330,5 @@ The worst path runs from the read pointer of the W-order FIFO through the
 owner select to ``o_m_wstrb`` and ``o_m_wdata``. A register holding the
 client at the FIFO head would shorten it if more margin is needed. The
 figures above were taken before the traffic classes were added. The class
-logic adds the ``i_bg_aw_hold`` gate to ``o_m_awvalid`` and, towards the
-select registers, the beat-limit adders and compares per client.
+logic adds, towards the select registers, the hold and the beat-limit adders
+and compares per client. No class input reaches a master output.

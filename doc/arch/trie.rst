@@ -371,8 +371,9 @@ AW keeps the write channel of the trie until the port takes it. While
 write-backs are in flight it raises the next AW only once the data of the
 last burst has gone, so that a write-back can take the channel between
 bursts. Otherwise it raises the next AW with the data of one burst still
-owed, so that bursts can follow each other every two cycles. Up to 16 bursts
-are open.
+owed, even in the cycle the last AW is taken, so that bursts can follow each
+other every two cycles. The first beat of a burst is offered with its AW,
+as the port requires of a background writer. Up to 16 bursts are open.
 
 5 Node Cache
 ============
@@ -414,11 +415,25 @@ never read back before its own write-back has landed. A victim is chosen round r
 among frames that are neither dirty nor pinned by a parked step, a step in
 the pipeline, an open fill or the cleaner. The cleaner writes back dirty
 frames within 12 leaf frames and 4 interior frames of the victim pointers
-ahead of use, and every frame of a slot being flushed. It takes the next
-frame with the last read of a burst. A write-back burst covers a run of up
-to 16 contiguous dirty sectors, and up to 16 bursts are open. The write
-channel is shared with the formatter through a queue of AW owners, so the
-next AW can go while the data of the last burst is still being sent.
+ahead of use, and every frame of a slot being flushed. A write-back burst
+covers a run of up to 4 contiguous dirty sectors, and up to 16 bursts are
+open. The sectors of a burst are read into an 8-beat queue before its AW is
+raised, because the walker's lookups have the node RAM ports first and a
+burst whose data trickled out behind them would hold the DRAM write channel
+for every other writer. The cleaner takes the next frame with the AW
+handshake. The write channel is shared with the formatter through a queue of
+AW owners, so the next AW can go while the data of the last burst is still
+being sent. With the queue empty, the writer whose AW is on offer sends W
+along with it.
+
+Write-backs are write-path traffic on the DRAM port, so that no walk waits
+on the L2 for a clean frame. While the L2 is quiet, that is while
+``i_dram_bg_hold`` has been low at least once in the last 16 cycles, a burst
+is scanned as a single sector and its AW is offered only after two cycles
+with the hold low. The port then takes it in its first cycle and its beat
+goes with it, so an L2 write seen at the slave in that cycle does not wait
+for it. Under steady L2 traffic bursts are scanned at full length and
+offered at once.
 
 The DRAM IDs are given below.
 

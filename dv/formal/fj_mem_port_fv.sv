@@ -485,14 +485,12 @@ module fj_mem_port_fv
     if (i_rst_n) assume (r_legal);
   end
 
-  // Background writes start with the hold low in this cycle and the two
-  // before, with no write-path AW waiting, and with no write data owed or
-  // only the last beat of one background burst
+  // Background writes start with the hold low in the two cycles before, with
+  // no write-path AW waiting and with no write data owed
   a_bg_aw_hold :
-  assert property (@(posedge i_clk) !i_rst_n || !bg_aw_start || (!i_hold && !hold_prev_r && !hold_prev2_r));
+  assert property (@(posedge i_clk) !i_rst_n || !bg_aw_start || (!hold_prev_r && !hold_prev2_r));
   a_bg_aw_alone :
-  assert property (@(posedge i_clk) !i_rst_n || !bg_aw_start || (!wp_aw_prev_r &&
-      ((lead_r == 0 && !burst_open_r) || (lead_r == 1 && burst_open_r && aw_bg_r[burst_tag_r.client]))));
+  assert property (@(posedge i_clk) !i_rst_n || !bg_aw_start || (!wp_aw_prev_r && lead_r == 0 && !burst_open_r));
   a_bg_aw_len :
   assert property (@(posedge i_clk) !i_rst_n || !(m_awvalid && m_aw_bg) || (m_awlen <= 8'd1));
 
@@ -655,13 +653,12 @@ module fj_mem_port_fv
   else $error("fj_mem_port_fv: R routed to the wrong client");
 
   a_bg_aw_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bg_aw_start |-> (!i_hold && !hold_prev_r && !hold_prev2_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bg_aw_start |-> (!hold_prev_r && !hold_prev2_r))
   else $error("fj_mem_port_fv: background AW started under the hold");
 
   a_bg_aw_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bg_aw_start |-> (!wp_aw_prev_r &&
-      ((lead_r == 0 && !burst_open_r) || (lead_r == 1 && burst_open_r && aw_bg_r[burst_tag_r.client]))))
+      bg_aw_start |-> (!wp_aw_prev_r && lead_r == 0 && !burst_open_r))
   else $error("fj_mem_port_fv: background AW started behind write-path traffic");
 
   a_bg_aw_len :

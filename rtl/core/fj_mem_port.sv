@@ -138,7 +138,7 @@ module fj_mem_port
   // it is raised. A guarded client is presented once its guard result is
   // registered, and a presented AW is held until the master takes it, even if
   // the windows change. Write-path AWs go first. A background AW is chosen only
-  // while no write-path AW asks, W is free by the next cycle, and the hold was
+  // while no write-path AW asks, W is empty by the next cycle, and the hold was
   // low in this cycle and the one before.
   logic                   aw_sel_valid;
   logic                   aw_sel_bg;
@@ -172,11 +172,11 @@ module fj_mem_port
   assign aw_sel_a = i_c_aw[aw_sel_r];
   assign aw_guarded = i_guard_en[aw_sel_r];
 
-  // A background AW shown once stays, as AXI requires, and otherwise starts
-  // only with the hold low in its first cycle. This one gate is the only path
-  // from the hold to the master, and it covers an L2 AW at the slave in the
-  // very cycle the background AW would start.
-  assign aw_class_ok = !aw_sel_bg || aw_shown_r || (aw_bg_ok_r && !i_bg_aw_hold);
+  // The hold reaches only the select registers. An L2 AW that arrives at the
+  // slave in the cycle a background AW is shown is covered by the client,
+  // which sends that burst's first beat with its AW, so the burst has left W
+  // before the L2 burst can reach the master.
+  assign aw_class_ok = !aw_sel_bg || aw_shown_r || aw_bg_ok_r;
   assign aw_go        = run_r && aw_sel_valid && w_order_room && (aw_checked_r || !aw_guarded) &&
       aw_class_ok;
   assign aw_blocked = aw_guarded && aw_block_r;
@@ -268,7 +268,6 @@ module fj_mem_port
   // W at once. If its last beat leaves before the AW is taken, the AW is not
   // queued, and early_done_r stops its next burst from following early.
   logic                       early_done_r;
-  logic                       head_started_r;
   logic                       order_push;
   logic     [ORDER_CNT_W-1:0] order_count;
   w_order_t                   head;
@@ -317,19 +316,11 @@ module fj_mem_port
     else if (early_last) early_done_r <= 1'b1;
   end
 
-  // The oldest burst has sent a beat and not its last
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) head_started_r <= 1'b0;
-    else if (w_last_take) head_started_r <= 1'b0;
-    else if (w_take) head_started_r <= 1'b1;
-  end
-
   // W is free for a background burst shown in the next cycle if nothing is
-  // queued, or if the one burst queued is background and has at most one beat
-  // left after this cycle. Background bursts can then follow each other every
-  // two cycles while the L2 is quiet.
-  assign w_free = !head_valid ||
-      (order_count == ORDER_CNT_W'(1) && head.bg && (head_started_r || w_take));
+  // queued, or if the one burst queued is background and sends its last beat
+  // now. The new burst can then send W with its AW, and background bursts
+  // follow each other every two cycles while the L2 is quiet.
+  assign w_free = !head_valid || (order_count == ORDER_CNT_W'(1) && head.bg && w_last_take);
 
   assign o_m_wvalid = owner_valid && !owner_drop && i_c_w_valid[owner];
   assign o_m_wdata = owner_w.data;
@@ -684,13 +675,12 @@ module fj_mem_port
 
   a_bg_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_m_awvalid && aw_sel_bg && !aw_shown_r) |-> (!i_bg_aw_hold && !bg_hold_r && !bg_hold_q_r))
+      (o_m_awvalid && aw_sel_bg && !aw_shown_r) |-> (!bg_hold_r && !bg_hold_q_r))
   else $error("fj_mem_port: background AW started under the hold");
 
   a_bg_aw_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_m_awvalid && aw_sel_bg && !aw_shown_r) |-> (!aw_wp_asked_r &&
-      (!head_valid || (order_count == ORDER_CNT_W'(1) && head.bg && head_started_r))))
+      (o_m_awvalid && aw_sel_bg && !aw_shown_r) |-> (!aw_wp_asked_r && !head_valid))
   else $error("fj_mem_port: background AW started behind write-path traffic");
 
   a_bg_ar_limit :

@@ -156,6 +156,8 @@ module fj_trie
   logic                         wb_aw_valid;
   logic                         wb_aw_ready;
   mem_a_t                       wb_aw;
+  logic                         wb_aw_gated;
+  logic                         quiet;
   logic                         wb_w_valid;
   logic                         wb_w_ready;
   mem_w_t                       wb_w;
@@ -344,6 +346,8 @@ module fj_trie
       .o_aw_valid     (wb_aw_valid),
       .i_aw_ready     (wb_aw_ready),
       .o_aw           (wb_aw),
+      .o_aw_gated     (wb_aw_gated),
+      .i_quiet        (quiet),
       .o_w_valid      (wb_w_valid),
       .i_w_ready      (wb_w_ready),
       .o_w            (wb_w),
@@ -384,11 +388,49 @@ module fj_trie
   );
 
   // ---------------------------------------------------------------------------
+  // L2 activity
+  // ---------------------------------------------------------------------------
+  // The L2 is quiet while the hold has been low at least once in the last
+  // QUIET_CYCLES cycles. Write-backs scanned then are single sectors, and one
+  // is raised only after two cycles with the hold low. It is then taken in
+  // its first cycle on the port and sends its beat with its AW, so it has
+  // left W before an L2 write seen at the slave in that cycle can follow.
+  // Under steady L2 traffic write-backs go ungated, so no walk waits on them.
+  localparam int unsigned QUIET_CYCLES = 16;
+  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
+
+  logic [QUIET_W-1:0] hold_run_r;
+  logic               hold_r;
+  logic               hold_q_r;
+  logic               wb_gate_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_run_r <= '0;
+      hold_r     <= 1'b0;
+      hold_q_r   <= 1'b0;
+    end else begin
+      hold_r   <= i_dram_bg_hold;
+      hold_q_r <= hold_r;
+      if (!i_dram_bg_hold) hold_run_r <= '0;
+      else if (hold_run_r != QUIET_W'(QUIET_CYCLES)) hold_run_r <= hold_run_r + 1'b1;
+    end
+  end
+
+  assign quiet = (hold_run_r != QUIET_W'(QUIET_CYCLES));
+  assign wb_gate_open = !wb_aw_gated || !quiet || (!hold_r && !hold_q_r);
+
+  // ---------------------------------------------------------------------------
   // Write channel sharing
   // ---------------------------------------------------------------------------
   // An AW that has been raised stays with its writer until taken. W follows
   // the AW order through a small owner queue, so a writer may send its next
-  // AW while the data of its last burst is still going out.
+  // AW while the data of its last burst is still going out. With the queue
+  // empty the writer of the AW on offer sends W along with it, because the
+  // port starts a background burst only with W empty and counts on it being
+  // gone within two cycles, and a gated write-back counts on the same. A
+  // burst whose last beat leaves before its AW is taken is not queued, and
+  // early_done_r stops the next one from following early.
   typedef enum logic [1:0] {
     WR_NONE,
     WR_WB,
@@ -405,11 +447,14 @@ module fj_trie
   logic          w_queue_ready;
   logic          aw_take;
   logic          w_last_take;
+  logic          w_early;
+  logic          early_last;
+  logic          early_done_r;
 
   always_comb begin
     if (aw_lock_r != WR_NONE) aw_sel = aw_lock_r;
     else if (!w_queue_ready) aw_sel = WR_NONE;
-    else if (wb_aw_valid) aw_sel = WR_WB;
+    else if (wb_aw_valid && wb_gate_open) aw_sel = WR_WB;
     else if (fmt_aw_valid) aw_sel = WR_FMT;
     else aw_sel = WR_NONE;
   end
@@ -429,7 +474,7 @@ module fj_trie
   ) u_w_owner (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(aw_take),
+      .i_valid(aw_take && !early_done_r && !early_last),
       .o_ready(w_queue_ready),
       .i_data (aw_sel),
       .o_valid(w_owner_valid),
@@ -439,18 +484,25 @@ module fj_trie
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign w_owner = writer_e'(w_owner_bits);
+  assign w_early = !w_owner_valid && !early_done_r && (aw_sel != WR_NONE);
+  assign w_owner = w_owner_valid ? writer_e'(w_owner_bits) : w_early ? aw_sel : WR_NONE;
 
-  assign o_dram_w_valid = w_owner_valid &&
-      ((w_owner == WR_WB) ? wb_w_valid : (w_owner == WR_FMT) ? fmt_w_valid : 1'b0);
+  assign o_dram_w_valid = (w_owner == WR_WB) ? wb_w_valid : (w_owner == WR_FMT) ? fmt_w_valid : 1'b0;
   assign o_dram_w = (w_owner == WR_FMT) ? fmt_w : wb_w;
-  assign wb_w_ready = w_owner_valid && (w_owner == WR_WB) && i_dram_w_ready;
-  assign fmt_w_ready = w_owner_valid && (w_owner == WR_FMT) && i_dram_w_ready;
+  assign wb_w_ready = (w_owner == WR_WB) && i_dram_w_ready;
+  assign fmt_w_ready = (w_owner == WR_FMT) && i_dram_w_ready;
   assign w_last_take = o_dram_w_valid && i_dram_w_ready && o_dram_w.last;
+  assign early_last = !w_owner_valid && w_last_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) aw_lock_r <= WR_NONE;
     else aw_lock_r <= writer_e'((o_dram_aw_valid && !i_dram_aw_ready) ? aw_sel : WR_NONE);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) early_done_r <= 1'b0;
+    else if (aw_take) early_done_r <= 1'b0;
+    else if (early_last) early_done_r <= 1'b1;
   end
 
   assign wb_b_valid  = i_dram_b_valid && (i_dram_b.id[IID_W-1:IID_W-2] != IID_FMT);
@@ -461,7 +513,7 @@ module fj_trie
   // ---------------------------------------------------------------------------
 `ifdef FJ_ASSERT
   a_w_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_dram_w_valid && !w_owner_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_dram_w_valid && !w_owner_valid && !w_early))
   else $error("fj_trie: write data with no burst open");
 
   logic   aw_hold_r;

@@ -81,7 +81,8 @@ module fj_trie_fmt
   // the data of the last burst has gone, which leaves the write channel of
   // the trie free for a write-back between bursts. Otherwise it is raised
   // with the data of one burst still owed, so that bursts follow each other
-  // every two cycles.
+  // every two cycles. A raised burst counts as owed at once, because its W
+  // may leave with its AW.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= F_IDLE;
@@ -115,17 +116,22 @@ module fj_trie_fmt
     end
   end
 
-  // AW is raised only when the burst may go, and then held to its handshake
+  // AW is raised only when the burst may go, and then held to its handshake.
+  // The next one may be raised in the cycle the last is taken.
+  logic [31:0] bursts_after;
+  logic [ 1:0] owed_after;
+  logic        raise;
+
+  assign bursts_after = bursts_left_r - 32'(aw_take);
+  assign owed_after   = owed_r - 2'(w_last_take);
+  assign raise = state_r == F_RUN && (!aw_up_r || aw_take) && bursts_after != '0 && !i_hold &&
+      (owed_after == '0 || (owed_after == 2'd1 && i_wb_idle)) &&
+      (open_r + OPEN_W'(aw_take) < OPEN_W'(MAX_OPEN)) && burst_q_ready;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_up_r <= 1'b0;
-    end else if (aw_take) begin
-      aw_up_r <= 1'b0;
-    end else if (state_r == F_RUN && bursts_left_r != '0 && !i_hold &&
-                 (owed_r == '0 || (owed_r == 2'd1 && i_wb_idle)) &&
-                 (open_r < OPEN_W'(MAX_OPEN)) && burst_q_ready) begin
-      aw_up_r <= 1'b1;
-    end
+    if (!i_rst_n) aw_up_r <= 1'b0;
+    else if (raise) aw_up_r <= 1'b1;
+    else if (aw_take) aw_up_r <= 1'b0;
   end
 
   // ---------------------------------------------------------------------------
@@ -148,8 +154,7 @@ module fj_trie_fmt
       node_r     <= '0;
       sector_r   <= '0;
     end else begin
-      if (aw_take && !w_last_take) owed_r <= owed_r + 1'b1;
-      else if (w_last_take && !aw_take) owed_r <= owed_r - 1'b1;
+      owed_r <= owed_after + 2'(raise);
       if (w_take) begin
         beat_r   <= o_w.last ? '0 : beat_r + 1'b1;
         sector_r <= sector_wrap ? '0 : sector_r + 1'b1;

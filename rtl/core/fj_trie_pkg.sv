@@ -18,7 +18,7 @@ package fj_trie_pkg;
   localparam int unsigned FILL_W = $clog2(FILL_SLOTS);
   localparam int unsigned WB_SLOTS = 16;
   localparam int unsigned WB_W = $clog2(WB_SLOTS);
-  localparam int unsigned WB_MAX_LEN = 16;
+  localparam int unsigned WB_MAX_LEN = 4;
   localparam int unsigned LAND_DEPTH = 8;
   localparam int unsigned LAND_CNT_W = $clog2(LAND_DEPTH + 1);
   localparam int unsigned LAND_STOP = 3;

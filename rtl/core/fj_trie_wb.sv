@@ -22,6 +22,7 @@ module fj_trie_wb
     input logic  [       LF_W-1:0] i_leaf_vic_ptr,
     input logic  [       IF_W-1:0] i_int_vic_ptr,
     input logic  [BUILD_SLOTS-1:0] i_flush_mask,
+    input logic                    i_quiet,
 
     output logic                     o_cl_busy,
     output logic                     o_cl_int,
@@ -56,6 +57,7 @@ module fj_trie_wb
     output logic   o_aw_valid,
     input  logic   i_aw_ready,
     output mem_a_t o_aw,
+    output logic   o_aw_gated,
     output logic   o_w_valid,
     input  logic   i_w_ready,
     output mem_w_t o_w,
@@ -70,7 +72,7 @@ module fj_trie_wb
     output pa_t  o_rd_err_addr
 );
 
-  localparam int unsigned WFIFO_DEPTH = 4;
+  localparam int unsigned WFIFO_DEPTH = 2 * WB_MAX_LEN;
   localparam int unsigned LEAF_AHEAD = 12;
   localparam int unsigned INT_AHEAD = 4;
 
@@ -117,7 +119,11 @@ module fj_trie_wb
   // Cleaner
   // ---------------------------------------------------------------------------
   // Frames at the victim pointer are cleaned ahead of use, and every frame
-  // of a slot under flush is cleaned until none is dirty.
+  // of a slot under flush is cleaned until none is dirty. The sectors of a
+  // burst are read before its AW is raised, so its W beats never stall the
+  // DRAM write channel behind the walker's use of the node RAMs. While the L2
+  // is quiet a burst is one sector long and is gated by the trie, which fits
+  // it between L2 writes.
   typedef enum logic [1:0] {
     CL_IDLE,
     CL_SCAN,
@@ -129,6 +135,7 @@ module fj_trie_wb
   logic      [                      5:0] cl_next_r;
   logic      [                      4:0] cl_left_r;
   logic      [                      4:0] cl_issued_r;
+  logic                                  cl_gated_r;
   mem_a_t                                cl_aw_r;
   logic                                  cl_rd_pending_r;
   logic                                  cl_rd_last_r;
@@ -146,6 +153,7 @@ module fj_trie_wb
   logic      [                      5:0] scan_start;
   logic      [          INT_SECTORS-1:0] scan_shift;
   logic      [                      4:0] scan_len;
+  logic      [                      4:0] scan_max;
   slot_t                                 cl_slot;
   node_t                                 cl_node;
   logic                                  cl_rd;
@@ -199,13 +207,15 @@ module fj_trie_wb
 
   assign scan_shift = scan_dirty >> scan_start;
 
+  assign scan_max = i_quiet ? 5'd1 : 5'(WB_MAX_LEN);
+
   always_comb begin
     logic run;
     run      = 1'b1;
     scan_len = 5'd1;
     for (int unsigned s = 1; s < WB_MAX_LEN; s++) begin
       run = run && scan_shift[s];
-      if (run) scan_len = 5'(s + 1);
+      if (run && 5'(s + 1) <= scan_max) scan_len = 5'(s + 1);
     end
   end
 
@@ -235,6 +245,7 @@ module fj_trie_wb
       cl_next_r       <= '0;
       cl_left_r       <= '0;
       cl_issued_r     <= '0;
+      cl_gated_r      <= 1'b0;
       cl_aw_r         <= '0;
       cl_rd_pending_r <= 1'b0;
       cl_rd_last_r    <= 1'b0;
@@ -261,33 +272,40 @@ module fj_trie_wb
             cl_state_r <= CL_IDLE;
             cl_busy_r  <= 1'b0;
           end else begin
-            cl_state_r   <= CL_AW;
+            cl_state_r   <= CL_DATA;
             cl_next_r    <= scan_start;
             cl_left_r    <= scan_len;
             cl_issued_r  <= '0;
+            cl_gated_r   <= i_quiet;
             cl_aw_r.addr <= cl_base + node_offset(cl_int_r, cl_node) +
                 PA_W'({scan_start, 4'h0});
             cl_aw_r.len  <= 8'(scan_len - 1'b1);
             cl_aw_r.id   <= {IID_WB, (IID_W - 2)'(wb_free_idx)};
           end
         end
-        CL_AW: begin
-          if (i_aw_ready) cl_state_r <= CL_DATA;
-        end
-        // The next frame is taken with the last read of a burst, so the
-        // cleaner adds no idle cycle between bursts
+        // The frame is released with the last read
         CL_DATA: begin
           if (cl_rd) begin
             cl_next_r   <= cl_next_r + 1'b1;
             cl_left_r   <= cl_left_r - 1'b1;
             cl_issued_r <= cl_issued_r + 1'b1;
-            if (cl_left_r == 5'd1 && need_any && !wb_valid_r[wb_free_idx]) begin
+            if (cl_left_r == 5'd1) begin
+              cl_state_r <= CL_AW;
+              cl_busy_r  <= 1'b0;
+            end
+          end
+        end
+        // The next frame is taken with the handshake, so the cleaner adds no
+        // idle cycle between bursts
+        CL_AW: begin
+          if (o_aw_valid && i_aw_ready) begin
+            if (need_any && !wb_valid_r[wb_free_idx]) begin
               cl_state_r <= CL_SCAN;
+              cl_busy_r  <= 1'b1;
               cl_int_r   <= !(|leaf_need);
               cl_frame_r <= need_frame;
-            end else if (cl_left_r == 5'd1) begin
+            end else begin
               cl_state_r <= CL_IDLE;
-              cl_busy_r  <= 1'b0;
             end
           end
         end
@@ -296,8 +314,12 @@ module fj_trie_wb
     end
   end
 
-  assign o_aw_valid = (cl_state_r == CL_AW);
+  // The last sector lands in the cycle after its read, before the W of a
+  // burst taken in that cycle is asked for. A gated burst waits for it,
+  // because its beat goes with the AW.
+  assign o_aw_valid = (cl_state_r == CL_AW) && (!cl_gated_r || !cl_rd_pending_r);
   assign o_aw       = cl_aw_r;
+  assign o_aw_gated = cl_gated_r;
 
   // Write-back table entries live from the scan to the B response
   always_ff @(posedge i_clk) begin

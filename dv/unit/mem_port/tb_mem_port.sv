@@ -378,7 +378,6 @@ module tb_mem_port;
   // ===========================================================================
   logic  [     M_ID_W-1:0] s_aw_id     [ $];
   logic  [         AW-1:0] s_aw_addr   [ $];
-  logic                    s_aw_bg     [ $];
   logic  [            7:0] s_aw_len    [ $];
   beat_t                   s_w_data    [ $];
   strb_t                   s_w_strb    [ $];
@@ -450,7 +449,6 @@ module tb_mem_port;
     if (!rst_n) begin
       s_aw_id.delete();
       s_aw_addr.delete();
-      s_aw_bg.delete();
       s_aw_len.delete();
       s_w_data.delete();
       s_w_strb.delete();
@@ -471,7 +469,6 @@ module tb_mem_port;
       if (m_awvalid && m_awready) begin
         s_aw_id.push_back(m_awid);
         s_aw_addr.push_back(m_awaddr);
-        s_aw_bg.push_back(c_aw_bg[m_awid[M_ID_W-1-:SRC_W]]);
         s_aw_len.push_back(m_awlen);
       end
       if (m_wvalid && m_wready) begin
@@ -527,7 +524,6 @@ module tb_mem_port;
           s_b_id.push_back(s_aw_id[0]);
           void'(s_aw_id.pop_front());
           void'(s_aw_addr.pop_front());
-          void'(s_aw_bg.pop_front());
           void'(s_aw_len.pop_front());
           s_wr_next[c] = k + 1;
           s_wbeat = 0;
@@ -596,14 +592,12 @@ module tb_mem_port;
       if (m_awvalid && !mon_aw_shown) begin
         c = int'(m_awid[M_ID_W-1-:SRC_W]);
         if (c_aw_bg[c]) begin
-          check(!bg_aw_hold && !mon_hold && !mon_hold2, "background AW started under the hold");
+          check(!mon_hold && !mon_hold2, "background AW started under the hold");
           check(!mon_wp_aw, "background AW started while a write-path AW waited");
-          // The slave matches W to AW only while the client models run. At
-          // most the last beat of one background burst may still be owed.
-          check(
-              stop_clients[0] || (s_aw_id.size() == 0 && s_w_data.size() == 0) ||
-                (s_aw_id.size() == 1 && s_aw_bg[0] && s_wbeat >= 1),
-              "background AW started with write data still owed");
+          // The slave matches W to AW only while the client models run. No
+          // write data may still be owed, so the burst can send W at once.
+          check(stop_clients[0] || (s_aw_id.size() == 0 && s_w_data.size() == 0),
+                "background AW started with write data still owed");
           check(m_awlen <= 8'd1, "background AW longer than two beats");
           mon_bg_aw++;
           if (mon_hold_low <= 3) mon_bg_aw_quick++;

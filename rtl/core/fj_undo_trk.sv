@@ -53,6 +53,7 @@ module fj_undo_trk
   logic [TRACKERS-1:0] trk_ok_r;
   logic [TRACKERS-1:0] trk_pend_r;
   logic [TRACKERS-1:0] trk_done_r;
+  logic [TRACKERS-1:0] trk_dec_r;
   logic [  TPTR_W-1:0] alloc_p_r;
   logic [  TPTR_W-1:0] free_p_r;
   logic [   TRK_W-1:0] alloc_idx;
@@ -89,7 +90,9 @@ module fj_undo_trk
   // Release
   // ---------------------------------------------------------------------------
   // A write is released only once its forward decision is in, so that its
-  // entry cannot be reused while a decision for it is still on the way
+  // entry cannot be reused while a decision for it is still on the way. The
+  // decision is latched per tracker, because the buffer is freed after its
+  // forward, long before the B, and a newer request in it may wait again.
   logic [TRACKERS-1:0] trk_ready;
   logic [   TRK_W-1:0] pick_idx;
   logic [   TRK_W-1:0] head_idx;
@@ -100,7 +103,7 @@ module fj_undo_trk
 
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
-      trk_ready[i] = trk_pend_r[i] && !i_buf_wait[trk_buf[i]];
+      trk_ready[i] = trk_pend_r[i] && (trk_dec_r[i] || !i_buf_wait[trk_buf[i]]);
     end
     pick_idx = '0;
     for (int i = TRACKERS - 1; i >= 0; i--) begin
@@ -120,10 +123,18 @@ module fj_undo_trk
       trk_ok_r     <= '0;
       trk_pend_r   <= '0;
       trk_done_r   <= '0;
+      trk_dec_r    <= '0;
       rel_valid_r  <= 1'b0;
       rel_ent_r    <= '0;
       cnt_record_r <= 1'b0;
     end else begin
+      // A buffer is freed only after its decision, so a clear wait bit seen
+      // at any time after allocation belongs to this tracker's request or a
+      // later one
+      for (int i = 0; i < TRACKERS; i++) begin
+        if (!i_buf_wait[trk_buf[i]]) trk_dec_r[i] <= 1'b1;
+      end
+
       // Allocate
       if (alloc) begin
         alloc_p_r               <= alloc_p_r + 1'b1;
@@ -131,6 +142,7 @@ module fj_undo_trk
         trk_ok_r[alloc_idx]     <= 1'b0;
         trk_pend_r[alloc_idx]   <= i_alloc_skip;
         trk_done_r[alloc_idx]   <= 1'b0;
+        trk_dec_r[alloc_idx]    <= !i_buf_wait[i_head_buf];
       end
 
       // Response

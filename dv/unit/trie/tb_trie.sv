@@ -300,6 +300,11 @@ module tb_trie;
   int unsigned         wq_head = 0;
   int unsigned         wq_data_ptr = 0;
   int unsigned         wq_beat = 0;
+  // W beats taken ahead of their AW, which AXI allows while the AW is offered
+  beat_t               ew_data       [MAX_BURSTS];
+  logic                ew_last       [MAX_BURSTS];
+  int unsigned         ew_head = 0;
+  int unsigned         ew_tail = 0;
   int unsigned         wq_tail = 0;
   int unsigned         bq_head = 0;
   longint              bq_last_due = 0;
@@ -393,30 +398,36 @@ module tb_trie;
         wq_tail++;
       end
 
-      // Write data, each beat checked against its position
+      // Write data, each beat checked against its position once its AW is in
       if (w_valid && w_ready) begin
-        if (wq_data_ptr == wq_tail) begin
-          fail("write data before its address");
+        if (wq_data_ptr == wq_tail && !aw_valid) fail("write data with no address offered");
+        if (w.strb != '1) fail("partial write strobe");
+        ew_data[ew_tail%MAX_BURSTS] = w.data;
+        ew_last[ew_tail%MAX_BURSTS] = w.last;
+        ew_tail++;
+        if (ew_tail - ew_head > 16) fail("write data too far ahead of its address");
+      end
+      while (ew_head != ew_tail && wq_data_ptr != wq_tail) begin
+        addr = wq_addr[wq_data_ptr%MAX_BURSTS] + wq_beat * 16;
+        beat = addr_beat(addr);
+        w_beats++;
+        if (ew_data[ew_head%MAX_BURSTS][127:96] !=
+            tb_sector_crc(ew_data[ew_head%MAX_BURSTS][95:0], beat_pos(beat))) begin
+          fail($sformatf("sector written to %h carries a bad CRC", addr));
+        end
+        if (ew_data[ew_head%MAX_BURSTS][95:0] == '0) fmt_beats++;
+        wq_data[wq_data_ptr%MAX_BURSTS][wq_beat] = ew_data[ew_head%MAX_BURSTS];
+        if (ew_last[ew_head%MAX_BURSTS] != (wq_beat + 1 == wq_len[wq_data_ptr%MAX_BURSTS]))
+          fail("W last misplaced");
+        ew_head++;
+        if (wq_beat + 1 == wq_len[wq_data_ptr%MAX_BURSTS]) begin
+          wq_due[wq_data_ptr%MAX_BURSTS] = (cycle + lat_min + rnd(lat_span) > bq_last_due) ?
+              cycle + lat_min + rnd(lat_span) : bq_last_due + 1;
+          bq_last_due = wq_due[wq_data_ptr%MAX_BURSTS];
+          wq_data_ptr++;
+          wq_beat = 0;
         end else begin
-          addr = wq_addr[wq_data_ptr%MAX_BURSTS] + wq_beat * 16;
-          beat = addr_beat(addr);
-          w_beats++;
-          if (w.strb != '1) fail("partial write strobe");
-          if (w.data[127:96] != tb_sector_crc(w.data[95:0], beat_pos(beat))) begin
-            fail($sformatf("sector written to %h carries a bad CRC", addr));
-          end
-          if (w.data[95:0] == '0) fmt_beats++;
-          wq_data[wq_data_ptr%MAX_BURSTS][wq_beat] = w.data;
-          if (w.last != (wq_beat + 1 == wq_len[wq_data_ptr%MAX_BURSTS])) fail("W last misplaced");
-          if (wq_beat + 1 == wq_len[wq_data_ptr%MAX_BURSTS]) begin
-            wq_due[wq_data_ptr%MAX_BURSTS] = (cycle + lat_min + rnd(lat_span) > bq_last_due) ?
-                cycle + lat_min + rnd(lat_span) : bq_last_due + 1;
-            bq_last_due = wq_due[wq_data_ptr%MAX_BURSTS];
-            wq_data_ptr++;
-            wq_beat = 0;
-          end else begin
-            wq_beat++;
-          end
+          wq_beat++;
         end
       end
 

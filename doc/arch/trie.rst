@@ -478,7 +478,8 @@ folds. A slot whose formatting saw a burst error is formatted again.
 The unit testbench in ``dv/unit/trie`` runs the unit with ``REDO_EN`` set and
 cleared on Verilator and Icarus. A DRAM slave with random latency and ready
 holds the metadata area from random contents. It returns reads in order, one
-beat per cycle, makes written data visible at the B response and flags a
+beat per cycle, takes write data offered with an AW ahead of the address
+handshake, makes written data visible at the B response and flags a
 fill that covers a sector with a write still open, or that is not one sector
 or the rest of one leaf. Every written sector is checked against a bytewise
 CRC-32C written in the testbench. The free list is a prefetch queue with

@@ -323,7 +323,9 @@ request is held in a table by entry and moves into the buffer when the
 request is allocated. A later one is matched by entry against the buffers
 still waiting. The request's write is released only after its decision is
 in, so an entry number is never reused while a decision for it is on the
-way.
+way. Each write tracker latches that its decision is in, because the record
+buffer is freed after its forward, well before the record's B, and may by
+then hold a newer request that waits for its own decision.
 
 A decision to forward writes the old line as one 4-beat burst to
 ``mram_pool_base + ptr * 64`` (ID 0) and then its tag as one beat to

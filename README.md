@@ -99,13 +99,13 @@ random backpressure off, except where a unit test is named.
 | Added write latency, line already logged | at most 2 cycles | 2 cycles | `fast_path`, `stream_latency` |
 | Logged-write throughput | one line every 4 cycles | 4.00 cycles per line | `fast_path` |
 | Fast path with the copier running | 2 cycles, one line every 4 cycles | 2 cycles, 4.00 cycles per line | `redo_fast_path_bg` |
-| Fast path while a build slot is formatted | 2 cycles, one line every 4 cycles | 2.56 cycles on average, 11 at worst (missed), 4.00 cycles per line | `redo_fast_path_bg` |
+| Fast path while a build slot is formatted | 2 cycles, one line every 4 cycles | 2 cycles (2.00 on average, 2 at worst), 4.00 cycles per line | `redo_fast_path_bg` |
 | First writes, sequential lines, DRAM latency 40, 512 lines | one line every 12 cycles | 10.01 in steady state, 10.29 from the first AW | `first_write_seq` |
 | First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 10.47 in steady state, 10.81 from the first AW | `first_write_page` |
-| First writes inside the forwarding window, sequential | one line every 12 cycles | 12.38 in steady state, 12.73 from the first AW (missed) | `redo_first_write_seq` |
-| First writes inside the forwarding window, a new page per write | one line every 12 cycles | 11.57 in steady state, 12.04 from the first AW (missed) | `redo_first_write_page` |
-| First writes while the copier runs | one line every 12 cycles | sequential 9.89 and 10.29, new page 12.83 and 13.32 (missed) | `redo_first_write_copier` |
-| First writes during the start's full capture | one line every 12 cycles | sequential 10.01 and 10.29, new page 10.84 and 11.12 | `redo_first_write_capture` |
+| First writes inside the forwarding window, sequential | one line every 12 cycles | 10.01 in steady state, 10.36 from the first AW | `redo_first_write_seq` |
+| First writes inside the forwarding window, a new page per write | one line every 12 cycles | 10.98 in steady state, 11.33 from the first AW | `redo_first_write_page` |
+| First writes while the copier runs | one line every 12 cycles | sequential 9.99 and 10.38, new page 13.08 and 13.48 (missed) | `redo_first_write_copier` |
+| First writes during the start's full capture | one line every 12 cycles | sequential 10.01 and 10.29, new page 10.73 and 11.01 | `redo_first_write_capture` |
 | First ownership hint after a start, and under load, DRAM latency 40 | at most 440 cycles to its record | 60 cycles alone, 75 under load | `hint_bound` |
 | Undo replay, full build | one line every 10 cycles | 5.33 cycles per line | `rollback_basic` |
 | Undo replay, undo-only build | one line every 10 cycles | 10.54 cycles per line (missed) | `rollback_basic` (undo-only) |
@@ -133,8 +133,7 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Restore at the top level | Every full-build restore test fails after the restore has written DRAM and STATUS, and so do `redo_cr_cut_wait` and `redo_corrupt_sample`. After a power loss the generation count starts again from 0, so the new generation after a restore does not rise above the restored chain's last one. The restore writes its second superblock to the chosen slot with the next sequence number, which breaks the alternation of slots that the testbench's checker expects, and that case is not yet settled against the specification. The top-level detection sample found 7 of 8 injected corruptions in its last complete run. A resume loses up to 14 free pool lines in the restored tail's ring line until the next start. |
 | Redo intervals with back-to-back checkpoints | A commit of the start's full trie takes about 7,000 cycles, and software checkpoints every 47 cycles reach stamp 127 before it ends, which is an overrun by the specification. `redo_intervals` now waits for each commit before the next boundary, and the copy start of the redo tests follows `STATUS.STAMP`. The scheduler raises the overrun as soon as the stamp reaches 127 while the commit is held, rather than when an advance at 127 is wanted. |
 | Forward lookup after a head reset | The committer resets the free-list head at the end of an abort while a forward lookup may still be in the walker and take a pointer after the reset. Claims are refused at the reset, but this case is not covered and may hand out a line twice. |
-| First writes inside the forwarding window | 12.38 cycles per line sequential and 12.04 from the first AW on a new page per write (`redo_first_write_seq`, `redo_first_write_page`), and 12.83 on a new page while the copier runs (`redo_first_write_copier`), against 12. The copier still reads T(n)'s leaves itself instead of taking them from the walker's leaf frame, so each leaf is read twice. Measured once with the connected cluster; no second attempt yet. |
-| Fast path during slot formatting | Two-beat background bursts and the hold on L2 writes keep the throughput at 4.00 cycles per line, but single writes wait up to 11 cycles (2.56 on average) against 2 (`redo_fast_path_bg`). The DRAM port's hold reaches `o_m_awvalid` through one gate from the L2 slave's AW valid, which is not yet timed. |
+| First writes on a new page while the copier runs | 13.08 cycles per line, 13.48 from the first AW, against 12 (`redo_first_write_copier`) after a second attempt. The first writes of the new-page phase wait several hundred cycles for their forward decisions while the copier claims T(n) nearby, and a missed claim still reads the rest of its leaf in one burst. The copier also reads T(n)'s leaves itself instead of taking them from the walker's leaf frame, so each leaf is read twice. `redo_first_write_page` and `redo_first_write_capture` meet the rate and then fail on a checkpoint that does not complete after the measurement. |
 | Walker figures | The forwarding-window rate is 8.34 cycles per first write on Verilator against the unit budget of 8 (unit test `trie`, known-fail). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus part never runs in CI, because the script stops at the Verilator failure, and it takes about 1,300 s of processor time on its own. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
 | Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, and before timing repair `fj_icpt` -13.703 ns and `fj_commit` -21.755 ns. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply, copier, interceptor and register file decode the read word in the same cycle. `fj_commit_node` scans 256 children for the lowest one in one cycle, which synthesis maps as a chain of about 250 gates. `fj_restore` was stopped in global placement and `fj_trie` has not been run. Of 290 signals between units, 105 are not registered at both ends (`make ports`); 81 of them have split budgets in the SDC and 24 are covered only by `make synth`. |

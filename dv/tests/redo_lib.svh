@@ -36,6 +36,7 @@ int          mck_watch_seen;
 int          mck_lost_line;
 int          mck_bad_pool;
 int          sbw_start;
+bit          mck_watch_hold;
 int          mck_consol;
 int          sbw_rs_first;
 int          sbw_rs_slot;
@@ -755,7 +756,15 @@ task automatic free_ref_check(input int s, input string what);
     fr_refs[i] = 0;
   end
 
-  // Free places from the head to the tail; a bad ring line loses what was written to it
+  // A bad ring line loses what was written to it for good, also once the head has passed it
+  for (int r = 0; r < ring_lines() && r < MCK_RING; r++)
+  if (ring_seen_on[r] && !ring_line_ok(ring_line(r)))
+    for (int x = 0; x < 15; x++) begin
+      w = int'(ring_seen[r][32*x+:24]);
+      if (w > 0 && w < mr_pool_lines) fr_lost[w] = 1;
+    end
+
+  // Free places from the head to the tail
   p = sb_head[s];
   n = 0;
   last_k = -1;
@@ -766,11 +775,6 @@ task automatic free_ref_check(input int s, input string what);
       d = ring_line(k);
       line_ok = ring_line_ok(d);
       last_k = k;
-      if (!line_ok && ring_seen_on[k])
-        for (int x = 0; x < 15; x++) begin
-          w = int'(ring_seen[k][32*x+:24]);
-          if (w > 0 && w < mr_pool_lines) fr_lost[w] = 1;
-        end
     end
     if (line_ok) begin
       w = int'(d[32*int'(p[3:0])+:24]);
@@ -998,6 +1002,7 @@ initial begin
     bnd_gen[i] = -1;
   end
   sbw_start = -1;
+  mck_watch_hold = 0;
   mck_consol = 0;
   sbw_rs_first = -1;
   sbw_rs_slot = -1;
@@ -1373,7 +1378,8 @@ initial begin : gen_watcher
   int seen;
   wait (tests_go);
   forever begin
-    wait (mck_on && rst_n && u_ref.adv_count != mck_watch_seen);
+    // A restore's release is taken by the test, once the model holds the restored memory
+    wait (mck_on && rst_n && !mck_watch_hold && u_ref.adv_count != mck_watch_seen);
     seen = u_ref.adv_count;
     mck_watch_seen = seen;
     u_apb.read(R_GEN, g);

@@ -22,8 +22,9 @@ module fj_commit
 
     // Resume from a restored superblock, taken while o_idle is high
     input logic i_resume,
-    input sb_t  i_resume_sb,
+    input sb_t i_resume_sb,
     input logic i_resume_slot,
+    input mptr_t [RING_PTRS-1:0] i_resume_ring,
 
     // Scheduler
     input  logic i_redo_boundary,
@@ -45,6 +46,7 @@ module fj_commit
     output logic  o_fwd_done,
     output logic  o_prev_drop,
     input  logic  i_trie_lost,
+    input  logic  i_trie_lost_level,
 
     // Allocator
     output logic  o_alloc_valid,
@@ -262,6 +264,7 @@ module fj_commit
       .o_fwd_done       (o_fwd_done),
       .o_prev_drop      (o_prev_drop),
       .i_trie_lost      (i_trie_lost),
+      .i_trie_lost_level(i_trie_lost_level),
       .o_cjob_valid     (o_cjob_valid),
       .i_cjob_ready     (i_cjob_ready),
       .o_cjob           (o_cjob),
@@ -421,8 +424,11 @@ module fj_commit
 
   assign o_hold_commit = ctl_view.ck_active;
 
-  // A halted controller serves nothing, so it must not hold the boundary either
-  assign o_hold_job = !ctl_view.halted && (ctl_view.cap_pend || ctl_view.fold_pend || ctl_view.rb_pend ||
+  // A halted controller serves nothing, so it must not hold the boundary either.
+  // A capture waits for a lost trie to recover at that boundary, so it must
+  // not hold it.
+  assign o_hold_job = !ctl_view.halted && ((ctl_view.cap_pend && !i_trie_lost_level) ||
+      ctl_view.fold_pend || ctl_view.rb_pend ||
       ctl_view.cons_pend ||
       (!ctl_view.sb_stop && (ctl_view.apply_pend || exh_more)) ||
       (job_running && (ctl_view.job_mode != JOB_COPY)) || (ctl_view.state == C_APPLY) ||
@@ -595,6 +601,7 @@ module fj_commit
       .i_head_value     (resume ? i_resume_sb.free.head : fl_head_value),
       .i_tail_load      (resume),
       .i_tail_value     (i_resume_sb.free.tail),
+      .i_tail_words     (i_resume_ring),
       .i_limit          (limit),
       .o_free_places    (fl_free_places),
       .i_ret_valid      (fl_ret_valid),

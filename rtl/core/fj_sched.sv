@@ -37,6 +37,7 @@ module fj_sched
     input  logic i_force_redo,
     input  logic i_force_lost,
     input  logic i_restart,
+    input  gen_t i_restart_gen,
     output logic o_redo_boundary,
     output logic o_mid,
     output logic o_overrun,
@@ -73,6 +74,8 @@ module fj_sched
   logic          force_redo_r;
   logic          lost_r;
   logic          restart_r;
+  gen_t          restart_gen_r;
+  gen_t          restart_base;
   logic          mid_r;
   logic          overrun_r;
   logic          overrun_sent_r;
@@ -104,9 +107,9 @@ module fj_sched
 
   // At the last stamp the interval is lengthened until a new generation can
   // start, because the stamp must never wrap within a generation. The
-  // checkpoint forced by a lost trie waits the same way, because only a new
-  // generation restarts tracking.
-  assign ckpt_allowed = (!stamp_full && !lost_r) || boundary_ok;
+  // checkpoint forced by a lost trie or a redo abort waits the same way,
+  // because that advance must also be the boundary that ends the generation.
+  assign ckpt_allowed = (!stamp_full && !lost_r && !force_redo_r) || boundary_ok;
 
   // ---------------------------------------------------------------------------
   // Handshake
@@ -193,6 +196,10 @@ module fj_sched
   // ---------------------------------------------------------------------------
   // Epoch
   // ---------------------------------------------------------------------------
+  // The generation after a restore passes the restored point, which can lie
+  // above GEN after a power loss
+  assign restart_base = (restart_gen_r > epoch_r.gen) ? restart_gen_r : epoch_r.gen;
+
   always_comb begin
     epoch_nxt    = epoch_r;
     boundary_nxt = 1'b0;
@@ -203,7 +210,10 @@ module fj_sched
     end else if (do_ckpt_adv || do_rb_adv) begin
       epoch_nxt.gin = epoch_r.gin + 1'b1;
       boundary_nxt  = !restart_r && ((boundary_due && boundary_ok) || (do_rb_adv && stamp_full));
-      if (restart_r || boundary_nxt) begin
+      if (restart_r) begin
+        epoch_nxt.stamp = '0;
+        epoch_nxt.gen   = restart_base + 1'b1;
+      end else if (boundary_nxt) begin
         epoch_nxt.stamp = '0;
         epoch_nxt.gen   = epoch_r.gen + 1'b1;
       end else begin
@@ -234,6 +244,7 @@ module fj_sched
       force_redo_r    <= 1'b0;
       lost_r          <= 1'b0;
       restart_r       <= 1'b0;
+      restart_gen_r   <= '0;
       mid_r           <= 1'b0;
       overrun_r       <= 1'b0;
       overrun_sent_r  <= 1'b0;
@@ -268,12 +279,14 @@ module fj_sched
       else if (i_restart) restart_r <= 1'b1;
       else if (restart_adv) restart_r <= 1'b0;
 
-      // Overrun: the boundary is due at the last stamp with the previous
+      if (i_restart) restart_gen_r <= i_restart_gen;
+
+      // Overrun: an advance is wanted at the last stamp with the previous
       // checkpoint still open
       overrun_r <= 1'b0;
       if (i_start || boundary_nxt || restart_adv) begin
         overrun_sent_r <= 1'b0;
-      end else if (running && stamp_full && i_hold_commit && !overrun_sent_r) begin
+      end else if (ckpt_want && stamp_full && i_hold_commit && !overrun_sent_r) begin
         overrun_r      <= 1'b1;
         overrun_sent_r <= 1'b1;
       end

@@ -220,6 +220,7 @@ module fj_cpr_top
   logic prev_drop;
   logic fwd_exhausted_walk;
   logic trie_lost;
+  logic trie_lost_level;
   pa_t lost_addr;
   logic trie_idle;
 
@@ -278,6 +279,7 @@ module fj_cpr_top
   logic start_restore;
   logic restore_active;
   rs_result_t rs_result;
+  gen_t rs_gen;
   logic rs_start;
   logic [3:0] rs_position;
   logic rs_abandon;
@@ -455,7 +457,7 @@ module fj_cpr_top
   // Interval scheduler
   // ===========================================================================
   // A restore that cleared the build slots restarts the scheduler, so its
-  // release advance takes stamp 0 of a new generation.
+  // release advance takes stamp 0 of a new generation past the restored point.
   fj_sched u_sched (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -481,6 +483,7 @@ module fj_cpr_top
       .i_force_redo   (redo_force),
       .i_force_lost   (trie_lost),
       .i_restart      (rs_clear_go),
+      .i_restart_gen  (rs_gen),
       .o_redo_boundary(redo_boundary),
       .o_mid          (sched_mid),
       .o_overrun      (sched_overrun),
@@ -506,6 +509,16 @@ module fj_cpr_top
   // ===========================================================================
   // Write interceptor
   // ===========================================================================
+  // Copier claims pause while a rollback drains. The drain waits for an idle
+  // interceptor, which a running copy would otherwise hold busy with new
+  // claims until it ends.
+  logic claim_hold;
+  logic claim_offer;
+  logic claim_take;
+
+  assign claim_offer = claim_valid && !claim_hold;
+  assign claim_take  = claim_ready && !claim_hold;
+
   fj_icpt #(
       .S_ID_W(S_ID_W)
   ) u_icpt (
@@ -543,7 +556,7 @@ module fj_cpr_top
       .i_hint_valid      (i_hint_valid),
       .o_hint_ready      (o_hint_ready),
       .i_hint_addr       (i_hint_addr),
-      .i_claim_valid     (claim_valid),
+      .i_claim_valid     (claim_offer),
       .o_claim_ready     (claim_ready),
       .i_claim_tag       (claim_tag),
       .i_claim_line      (claim_line),
@@ -693,6 +706,7 @@ module fj_cpr_top
       .i_dram_r_valid    (d_r_valid[DSRC_TRIE]),
       .i_dram_r          (d_r),
       .o_trie_lost       (trie_lost),
+      .o_lost            (trie_lost_level),
       .o_lost_addr       (lost_addr),
       .o_idle            (trie_idle),
       .o_cnt_trie_hit    (cnt_trie_hit),
@@ -833,6 +847,7 @@ module fj_cpr_top
       .o_truncate_depth  (truncate_depth),
       .o_filter_clear    (filter_clear),
       .o_block           (block),
+      .o_claim_hold      (claim_hold),
       .o_dram_aw_valid   (d_aw_valid[DSRC_RECOV]),
       .i_dram_aw_ready   (d_aw_ready[DSRC_RECOV]),
       .o_dram_aw         (d_aw[DSRC_RECOV]),
@@ -1089,6 +1104,7 @@ module fj_cpr_top
         .o_fwd_done          (fwd_done),
         .o_prev_drop         (prev_drop),
         .i_trie_lost         (trie_lost),
+        .i_trie_lost_level   (trie_lost_level),
         .o_alloc_valid       (alloc_valid),
         .o_alloc_ptr         (alloc_ptr),
         .o_alloc_exhausted   (alloc_exhausted),
@@ -1105,7 +1121,7 @@ module fj_cpr_top
         .o_fold              (fold),
         .i_write_busy        (!icpt_idle),
         .o_claim_valid       (claim_valid),
-        .i_claim_ready       (claim_ready),
+        .i_claim_ready       (claim_take),
         .o_claim_tag         (claim_tag),
         .o_claim_line        (claim_line),
         .i_claim_granted     (claim_granted),
@@ -1136,6 +1152,7 @@ module fj_cpr_top
         .o_rs_busy           (rs_busy),
         .o_rs_done           (rs_done),
         .o_rs_result         (rs_result),
+        .o_rs_gen            (rs_gen),
         .o_rs_aw_valid       (rs_aw_valid),
         .i_rs_aw_ready       (rs_aw_ready),
         .o_rs_aw             (rs_aw),
@@ -1202,12 +1219,16 @@ module fj_cpr_top
     assign rs_busy     = 1'b0;
     assign rs_done     = 1'b0;
     assign rs_result   = '0;
+    assign rs_gen      = '0;
     assign rs_ev_valid = 1'b0;
     assign rs_ev       = '0;
     assign rs_aw_valid = 1'b0;
     assign rs_aw       = '0;
     assign rs_w_valid  = 1'b0;
     assign rs_w        = '0;
+
+    logic unused_trie_lost_level;
+    assign unused_trie_lost_level = trie_lost_level;
 
     logic unused_restore_control;
     assign unused_restore_control = ^{rs_start, rs_position, rs_abandon, rs_aw_ready, rs_w_ready,
@@ -1290,7 +1311,7 @@ module fj_cpr_top
                            fwd_w_valid, fwd_w, fwd_ar_valid, fwd_ar, redo_ar_ready, pclaim_ready,
                            pclaim_rsp_valid, pclaim_rsp, fold_ready, alloc_take, prev_valid,
                            prev_slot, prev_gen, prev_int_count, prev_leaf_count, prev_synced,
-                           prev_flushed, fwd_exhausted_walk, claim_ready, claim_granted,
+                           prev_flushed, fwd_exhausted_walk, claim_take, claim_granted,
                            undo_fwd_idle, undo_fwd_error, rb_folded, sched_mid, sched_overrun,
                            redo_on, redo_start, restore_active};
   end

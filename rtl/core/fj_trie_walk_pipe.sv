@@ -203,7 +203,10 @@ module fj_trie_walk_pipe
   assign o_req_sector = s1_int ? s1_index_sector : {1'b0, s1_line_r[5:1]};
   assign o_req_install = (s1_pos_r.level != LV_TAG);
   assign o_req_new = s1_pos_r.new_node;
-  assign o_req_burst = (s1_role_r == ROLE_CLAIM);
+  // A fold that misses its leaf reads the rest of it too, because the folds of
+  // a capture or trie walk come sector after sector, and a one-sector fill each
+  // would cost a DRAM round trip per fold
+  assign o_req_burst = (s1_role_r == ROLE_CLAIM) || (s1_role_r == ROLE_FOLD);
 
   // A leaf tag lookup carries the level-2 node of the shortcut, and the cache
   // answers from that node when the leaf is not resident

@@ -66,8 +66,11 @@ cycle and keeps the lookup slot from the arbiter, so up to three steps of
 different contexts are in flight and the cache takes a lookup in every
 cycle. A step whose sector is not in the cache starts a one-beat fill and
 parks its context until that sector has been checked and written to the
-cache. A claim that misses its leaf sector reads the rest of the leaf, from
-its own sector to the last, in one burst.
+cache. A claim or a fold that misses its leaf sector reads the rest of the
+leaf, from its own sector to the last, in one burst. Folds come sector after
+sector, so the folds that follow find their sectors landing, and a capture
+into leaves that writes have already created takes no DRAM round trip per
+fold.
 
 Operations go ahead of folds, so that the full capture after a start does
 not slow the writes it runs beside. At the input, operations and claims are
@@ -401,7 +404,7 @@ data sits in ``fj_ram_1r1w`` wrappers.
      - 4096 x 128
 
 Each sector has a valid, a zero and a dirty bit. A fill reads one sector, or
-for a claim the rest of the leaf in one burst of up to 32 beats. Every beat
+for a claim or a fold the rest of the leaf in one burst of up to 32 beats. Every beat
 is checked against ``sector_crc`` of its own position and passes through an
 8-entry landing queue, which is written to the cache in cycles in which the
 walker does not write. A beat is written only when its sector is not

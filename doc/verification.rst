@@ -896,13 +896,9 @@ summarised below.
    * - redo_rollback_claims
      - After a rollback with writes held behind copier claims the copier
        issues no further line read
-   * - The restore tests but restore_apply_bad_src and
-       restore_refused_undo, redo_consol_many, redo_corrupt_sample,
-       redo_cr_cut_wait
-     - The restore writes the chosen slot first, and after a power loss
-       ``GEN`` reads 2 instead of one more than the restored generation
-       (10.12 as amended). After some restores the next commit rewrites
-       ring places that both slots list as free
+   * - restore_loss_rounds (seed 3), redo_corrupt_sample
+     - After four or seven restores a later commit issues no arena write
+       within 400,000 cycles
    * - redo_start_twice (Icarus)
      - The Icarus run reached the runner's limit of 600 s
    * - rollback_basic (undo-only build)
@@ -930,7 +926,10 @@ below, ``-j 2``). redo_rollback_cross, redo_cr_drop_first,
 redo_cr_drop_both (at ``REDO_RATIO`` 4), redo_ring_corrupt,
 redo_cr_ring_room, redo_base_apply, redo_stop, redo_cr_mark_base,
 redo_cr_src_check, redo_cr8_spec_err, axi_err_old_read,
-axi_err_record_write and redo_checker_selftest pass. restore_apply_bad_src
+axi_err_record_write and redo_checker_selftest pass. With the restore that
+follows the amended 10.12 every other restore line passes as well in a
+build at ``FJ_MODEL_OPT=-O1``, and those lines keep a marker that says so
+until they pass at the default level. restore_apply_bad_src
 passes in both builds, and its restore finds no recovery point. After an
 apply with a bad source line the base copy of that line fails its tag, and
 by 10.12 the superblock then gives no recovery point until a later apply

@@ -184,8 +184,10 @@ In builds with ``CONSOLIDATOR_EN`` = 1 every commit superblock sets a
 pending flag. While it is set and no apply or fold waits, the controller
 takes the step that ``fj_commit_chain`` selects from the engine chain and
 the counts in superblock beat 4, as listed below, and writes one superblock
-per step. The flag falls when no step applies. It holds the next boundary
-through ``o_hold_job``, so the next commit waits for the last step.
+per step. The flag falls when no step applies. The COPY job is not started
+while it is set, so the next commit waits for the last step. The steps do
+not hold the next redo boundary, except an hour apply, which holds it as
+every base apply does.
 
 .. list-table:: Consolidation steps
    :header-rows: 1
@@ -269,10 +271,12 @@ loaded state is listed below.
        pointers, and the tail loaded with an empty return packer
    * - ``fj_commit_ctl``
      - Idle and started, with every checkpoint, fold, capture, drop and
-       abort cleared and the forwarding window closed. A pending apply is
-       set when the image carries the apply mark, or when it holds five
-       entries without the consolidator, and the consolidation steps are
-       pending with the consolidator
+       abort cleared and the forwarding window closed. An apply is kept for
+       the next redo boundary when the image carries the apply mark, or when
+       it holds five entries without the consolidator, and so are the
+       consolidation steps with the consolidator. They run after that
+       boundary and ahead of the copy, so the restore is followed by no
+       superblock of the committer before it
 
 The next superblock therefore takes sequence number S + 3 in the slot of
 S + 1, and the next commit appends to the restored chain. No capture

@@ -421,12 +421,14 @@ module fj_commit
 
   assign o_hold_commit = ctl_view.ck_active;
 
-  // A halted controller serves nothing, so it must not hold the boundary either
+  // A halted controller serves nothing, so it must not hold the boundary
+  // either. Merges and their superblocks only hold the next copy, which waits
+  // for the pending steps.
   assign o_hold_job = !ctl_view.halted && (ctl_view.cap_pend || ctl_view.fold_pend || ctl_view.rb_pend ||
-      ctl_view.cons_pend ||
       (!ctl_view.sb_stop && (ctl_view.apply_pend || exh_more)) ||
       (job_running && (ctl_view.job_mode != JOB_COPY)) || (ctl_view.state == C_APPLY) ||
-      ((ctl_view.state != C_IDLE) && (ctl_view.state != C_OFF) && !ctl_view.ck_active));
+      ((ctl_view.state != C_IDLE) && (ctl_view.state != C_OFF) && (ctl_view.state != C_MERGE) &&
+       !((ctl_view.sb_use == SB_STEP) && sb_step) && !ctl_view.ck_active));
 
   always_comb begin
     o_redo_status = '0;
@@ -455,7 +457,8 @@ module fj_commit
   end
 
   assign o_idle = ((ctl_view.state == C_IDLE) || (ctl_view.state == C_OFF) || (ctl_view.state == C_HALT)) &&
-      !o_hold_job && !ctl_view.ck_active && fl_ret_idle && node_ready && sb_ready;
+      !o_hold_job && !(ctl_view.cons_pend && !ctl_view.halted) && !ctl_view.ck_active && fl_ret_idle &&
+      node_ready && sb_ready;
 
   // ---------------------------------------------------------------------------
   // Events

@@ -173,6 +173,8 @@ module fj_commit_ctl
   logic             exh_loop_r;
   logic             exh_apply_r;
   logic             cons_pend_r;
+  logic             resume_apply_r;
+  logic             resume_cons_r;
   logic             prev_drop_pend_r;
   copy_mode_e       job_mode_r;
   logic             cabort_sent_r;
@@ -265,6 +267,8 @@ module fj_commit_ctl
       exh_loop_r       <= 1'b0;
       exh_apply_r      <= 1'b0;
       cons_pend_r      <= 1'b0;
+      resume_apply_r   <= 1'b0;
+      resume_cons_r    <= 1'b0;
       prev_drop_pend_r <= 1'b0;
       job_mode_r       <= JOB_COPY;
       cabort_sent_r    <= 1'b0;
@@ -290,6 +294,12 @@ module fj_commit_ctl
         // A full chain cannot take the next commit, so the marked superblock
         // that was stopped by write errors is tried again here
         if (apply_pend_r) sb_stop_r <= 1'b0;
+
+        // Work left in a restored chain runs ahead of the first copy
+        if (resume_apply_r) apply_pend_r <= 1'b1;
+        if (resume_cons_r) cons_pend_r <= 1'b1;
+        resume_apply_r <= 1'b0;
+        resume_cons_r  <= 1'b0;
         if (lost_r) begin
           lost_r      <= 1'b0;
           cap_pend_r  <= 1'b1;
@@ -621,7 +631,8 @@ module fj_commit_ctl
 
       // Resume: the restored chain replaces all redo work, and a new
       // generation starts with an empty current trie, so no capture follows.
-      // An unfinished apply and the consolidation steps run again.
+      // An unfinished apply and the consolidation steps wait for the next
+      // boundary, because a restore writes no superblock beyond its own two.
       if (i_resume) begin
         ctl_r            <= C_IDLE;
         started_r        <= 1'b1;
@@ -644,10 +655,12 @@ module fj_commit_ctl
         fold_latched_r   <= 1'b0;
         fold_ran_r       <= 1'b0;
         rb_pend_r        <= 1'b0;
-        apply_pend_r     <= resume_apply;
+        apply_pend_r     <= 1'b0;
+        resume_apply_r   <= resume_apply;
         exh_loop_r       <= 1'b0;
         exh_apply_r      <= 1'b0;
-        cons_pend_r      <= CONSOLIDATOR_EN;
+        cons_pend_r      <= 1'b0;
+        resume_cons_r    <= CONSOLIDATOR_EN;
         prev_drop_pend_r <= 1'b0;
         o_fwd_done       <= 1'b1;
       end

@@ -914,13 +914,20 @@ differ from the released sources, and section 6 names those cases.
      - -0.867
      - -194.109
      - 459
-   * - ``fj_commit``
+   * - ``fj_commit``, one-level child scan
      - ``make pnr-fj_commit``, stopped, then ``make pnr-report-fj_commit PNR_ODB=3_5_place_dp.odb``
      - Detailed placement, before timing repair
      - 96,317
      - -21.755
      - -55,267.641
      - 8,022
+   * - ``fj_commit``, two-level child search
+     - ``make pnr-fj_commit``, stopped, then ``make pnr-report-fj_commit PNR_ODB=3_5_place_dp.odb``
+     - Detailed placement, before timing repair
+     - 105,195
+     - -16.530
+     - -60,809.727
+     - 7,994
    * - ``fj_icpt``
      - ``make pnr-fj_icpt``, stopped, then ``make pnr-report-fj_icpt PNR_ODB=3_5_place_dp.odb``
      - Detailed placement, before timing repair
@@ -945,15 +952,15 @@ the earlier copier and interceptor. ``fj_commit`` and ``fj_icpt`` were
 stopped in timing repair and are reported from detailed placement. The worst
 ``fj_copier`` paths (256 endpoints) run from the line-buffer macro through
 the SECDED decoder of ``fj_ram_1r1w`` into the W queue, the class of 6.2. The
-worst ``fj_commit`` path runs from the node list through the 256-way scan
-for the lowest child in ``fj_commit_node``, which synthesis maps as a ripple
-chain of about 250 gates; it must be rebuilt as a tree or pipelined. The
+first ``fj_commit`` run describes the one-level child scan that section 6.6
+replaces. The
 worst ``fj_icpt`` paths run from the read-buffer macro through its SECDED
 decoder into the scrubber's write-back register, and from
 ``i_s_axi_awaddr`` through the unit to ``o_dec``, which spends both port
 budgets. ``fj_restore`` was stopped in global placement with its nets still
-unbuffered, so it has no meaningful figure, and ``fj_trie`` has not been
-run.
+unbuffered, so it has no meaningful figure. A run of ``fj_trie``
+(``make pnr-fj_trie``) spent over two and a half hours in the ABC mapping of
+synthesis on the shared machine and was stopped, so it has no figure either.
 
 The clock-to-output delay of the SRAM macros at the slow corner is 6.56 ns
 for 512 x 32, 6.42 ns for the single-port 512 x 64 and 7.41 ns for
@@ -1253,6 +1260,91 @@ cycle. The unit meets timing with a WNS of +0.336 ns, its worst path running
 from the read pointer of the W order FIFO to ``o_m_wdata``. ``fast_path``
 measures 2 cycles of added latency and 4.00 cycles per line, while
 ``first_write_page`` moved from 12.74 to 12.80 cycles per line.
+
+6.6 Commit
+----------
+
+``fj_commit_node`` found the lowest non-zero child of the list being
+scanned with one 256-way priority scan, which the ABC area script maps as a
+chain of about 250 gates (-21.755 ns before repair). The search now works in
+two levels of 16. A registered summary holds one bit per group of 16
+children, the lowest group is found from it by a tree of four-way encoders,
+and the mask bits of that group are encoded the same way. The leaf pool bases
+of the slot reads and of the arena and header writes are held in registers,
+so every address takes one adder. The cycle count per node is unchanged.
+After ``abc -g`` on the unit alone, the longest path of ``fj_commit_node``
+fell from 266 to 52 generic gates (Yosys ``ltp``), with 17,062 cells
+instead of 16,891. The unit test (``dv/unit/commit``, 78 runs without the
+consolidator) and the top-level tests ``redo_copier_rate`` (7.59 cycles per
+line), ``redo_reset_before_sb``, ``redo_exhaustion`` (both builds),
+``redo_boundary`` and ``redo_cr_drain`` passed.
+
+The placed run reached timing repair, which made no reported progress on
+7,994 endpoints in 45 minutes and was stopped, so the figures below are from
+detailed placement. Cells have no repair sizing there and many nets are
+driven by ``buf_1`` fanout trees, so the slacks are pessimistic. The worst
+groups are listed below.
+
+.. list-table:: Failing paths of fj_commit before timing repair
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Endpoints
+     - Worst slack (ns)
+   * - ``i_rst_n``
+     - Registers of every part, worst in ``u_chain`` and ``u_ctl``
+     - 3,329
+     - -16.53
+   * - ``u_sb.beat_r``
+     - ``o_mram_w``
+     - 129
+     - -11.03
+   * - ``i_enable``
+     - ``u_free`` registers and ``o_mram_ar``, ``u_chain.o_sb_seq``
+     - 1,211
+     - -10.28
+   * - ``u_node.list_r``
+     - ``u_node.nonzero_r``
+     - 762
+     - -9.76
+   * - ``u_sb.beat_r``
+     - ``u_sb.sb_r``, ``u_sb.crc_r``
+     - 64
+     - -9.38
+   * - ``i_stop``
+     - ``u_sb.sb_r``
+     - 1,148
+     - -5.04
+   * - ``u_node.list_r``
+     - ``u_node.pick_idx_r``, list RAM address
+     - 18
+     - -5.62
+   * - ``u_node.seq_r``, ``u_node.list_r``
+     - ``o_dram_ar``
+     - 28
+     - -3.36
+   * - List RAM macro
+     - ``u_node.child_r``
+     - 21
+     - -2.80
+   * - Beat store macro
+     - ``u_node.u_outq``
+     - 387
+     - -2.64
+
+The worst node path has 52 cells, 20 of them fanout buffers. The list
+select feeds the group summary encoder, whose encoded group index fans out
+to the selection of 16 out of 768 mask bits, and the picked child is then
+decoded into the clear of all 768 mask flops in the same cycle. Two changes
+shorten it without a cycle more per child. The picked bit can be cleared in
+``S_PICK`` from ``pick_idx_r``, which is one cycle after the search and one
+before the summary is next read, and the group bits can be selected by a
+one-hot group vector, so that no encoded select drives the whole mask. The
+list RAM path holds an access of 5.33 ns (``2P_256x32``) and the SECDED
+decoder of ``fj_ram_1r1w``, the class of 6.2. The reset, ``i_enable``,
+``i_stop`` and superblock paths lie in ``fj_commit_ctl``, ``fj_commit_chain``,
+``fj_freelist`` and ``fj_commit_sb``.
 
 7 Flop arrays with many write ports
 ===================================

@@ -220,6 +220,7 @@ module fj_cpr_top
   logic prev_drop;
   logic fwd_exhausted_walk;
   logic trie_lost;
+  logic trie_lost_level;
   pa_t lost_addr;
   logic trie_idle;
 
@@ -278,6 +279,7 @@ module fj_cpr_top
   logic start_restore;
   logic restore_active;
   rs_result_t rs_result;
+  gen_t rs_gen;
   logic rs_start;
   logic [3:0] rs_position;
   logic rs_abandon;
@@ -455,7 +457,7 @@ module fj_cpr_top
   // Interval scheduler
   // ===========================================================================
   // A restore that cleared the build slots restarts the scheduler, so its
-  // release advance takes stamp 0 of a new generation.
+  // release advance takes stamp 0 of a new generation past the restored point.
   fj_sched u_sched (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -481,6 +483,7 @@ module fj_cpr_top
       .i_force_redo   (redo_force),
       .i_force_lost   (trie_lost),
       .i_restart      (rs_clear_go),
+      .i_restart_gen  (rs_gen),
       .o_redo_boundary(redo_boundary),
       .o_mid          (sched_mid),
       .o_overrun      (sched_overrun),
@@ -703,6 +706,7 @@ module fj_cpr_top
       .i_dram_r_valid    (d_r_valid[DSRC_TRIE]),
       .i_dram_r          (d_r),
       .o_trie_lost       (trie_lost),
+      .o_lost            (trie_lost_level),
       .o_lost_addr       (lost_addr),
       .o_idle            (trie_idle),
       .o_cnt_trie_hit    (cnt_trie_hit),
@@ -1100,6 +1104,7 @@ module fj_cpr_top
         .o_fwd_done          (fwd_done),
         .o_prev_drop         (prev_drop),
         .i_trie_lost         (trie_lost),
+        .i_trie_lost_level   (trie_lost_level),
         .o_alloc_valid       (alloc_valid),
         .o_alloc_ptr         (alloc_ptr),
         .o_alloc_exhausted   (alloc_exhausted),
@@ -1147,6 +1152,7 @@ module fj_cpr_top
         .o_rs_busy           (rs_busy),
         .o_rs_done           (rs_done),
         .o_rs_result         (rs_result),
+        .o_rs_gen            (rs_gen),
         .o_rs_aw_valid       (rs_aw_valid),
         .i_rs_aw_ready       (rs_aw_ready),
         .o_rs_aw             (rs_aw),
@@ -1213,12 +1219,16 @@ module fj_cpr_top
     assign rs_busy     = 1'b0;
     assign rs_done     = 1'b0;
     assign rs_result   = '0;
+    assign rs_gen      = '0;
     assign rs_ev_valid = 1'b0;
     assign rs_ev       = '0;
     assign rs_aw_valid = 1'b0;
     assign rs_aw       = '0;
     assign rs_w_valid  = 1'b0;
     assign rs_w        = '0;
+
+    logic unused_trie_lost_level;
+    assign unused_trie_lost_level = trie_lost_level;
 
     logic unused_restore_control;
     assign unused_restore_control = ^{rs_start, rs_position, rs_abandon, rs_aw_ready, rs_w_ready,

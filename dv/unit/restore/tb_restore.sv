@@ -83,6 +83,8 @@ module tb_restore;
   logic [63:0] other_seq;
   sb_t         new_sb;
   logic        new_slot;
+  gen_t        point_gen;
+  mptr_t [RING_PTRS-1:0] tail_words;
   logic [31:0] lines_restored;
   logic [31:0] apply_cycles;
   rs_result_t  result;
@@ -136,6 +138,8 @@ module tb_restore;
       .o_result          (result),
       .o_new_sb          (new_sb),
       .o_new_slot        (new_slot),
+      .o_point_gen       (point_gen),
+      .o_tail_words      (tail_words),
       .o_lines_restored  (lines_restored),
       .o_apply_cycles    (apply_cycles),
       .o_ev_valid        (ev_valid),
@@ -199,6 +203,17 @@ module tb_restore;
       .land_line (land_line),
       .land_data (land_data)
   );
+
+  // Superblock slots in write order
+  int aw_n;
+  ma_t aw_first;
+
+  always @(posedge clk) begin
+    if (m_aw_valid && m_aw_ready) begin
+      if (aw_n == 0) aw_first = m_aw.addr;
+      aw_n = aw_n + 1;
+    end
+  end
 
   // State trace of the sequencer, for debugging
   int prev_state;
@@ -623,6 +638,59 @@ module tb_restore;
     for (int b = 0; b < 16; b++) u_mram.poke(a + ma_t'(16 * b), sb_on[s] ? sb_img[s][b] : '0);
   endtask
 
+  // Tail ring line: pointers and unused places. Two lines in three are bad:
+  // a flipped pointer bit that only the CRC shows, a pointer past the pool,
+  // a nonzero top byte or a flipped CRC bit
+  logic [31:0] ring_word[16];
+
+  function automatic logic [31:0] ring_crc();
+    logic [31:0] c;
+    c = 32'hFFFF_FFFF;
+    for (int b = 0; b < 4; b++)
+      c = crc_beat(c, {(b == 3) ? 32'd0 : ring_word[4*b+3], ring_word[4*b+2], ring_word[4*b+1],
+                       ring_word[4*b]});
+    return c ^ 32'hFFFF_FFFF;
+  endfunction
+
+  function automatic ma_t ring_addr(int s);
+    return RING_BASE + ma_t'(64 * int'(sb_free[s][62:36]));
+  endfunction
+
+  task automatic write_ring(input int s);
+    int kind;
+    int w;
+    for (int k = 0; k < 16; k++) ring_word[k] = '0;
+    for (int k = 0; k < RING_PTRS; k++) if (rnd() % 4 != 0) ring_word[k] = 1 + rnd() % (POOL_LINES - 1);
+    kind = int'(rnd() % 6);
+    w = int'(sb_free[s][35:32]) > 0 ? int'(rnd() % sb_free[s][35:32]) : 0;
+    if (kind == 1) ring_word[w] = POOL_LINES + rnd() % 16;
+    if (kind == 2) ring_word[w][31:24] = 8'(1 + rnd() % 255);
+    ring_word[15] = ring_crc();
+    if (kind == 0) ring_word[w] = ring_word[w] ^ (32'd1 << (rnd() % 12));
+    if (kind == 3) ring_word[15] = ring_word[15] ^ (32'd1 << (rnd() % 32));
+    for (int b = 0; b < 4; b++)
+      u_mram.poke(ring_addr(s) + ma_t'(16 * b),
+                  {ring_word[4*b+3], ring_word[4*b+2], ring_word[4*b+1], ring_word[4*b]});
+  endtask
+
+  // Places before the tail of a ring line that passes its checks, read back
+  // from the memory model
+  logic [23:0] ring_want[RING_PTRS];
+
+  task automatic ring_expect(input int s);
+    logic [127:0] beat;
+    bit good;
+    for (int b = 0; b < 4; b++) begin
+      beat = u_mram.peek(ring_addr(s) + ma_t'(16 * b));
+      for (int k = 0; k < 4; k++) ring_word[4*b+k] = beat[32*k+:32];
+    end
+    good = ring_crc() == ring_word[15];
+    for (int k = 0; k < RING_PTRS; k++)
+      if (ring_word[k][31:24] != '0 || ring_word[k] >= POOL_LINES) good = 1'b0;
+    for (int k = 0; k < RING_PTRS; k++)
+      ring_want[k] = (good && k < int'(sb_free[s][35:32])) ? ring_word[k][23:0] : 24'd0;
+  endtask
+
   // Levels oldest first hour, minute, second, at most two hours and two
   // minutes, and a count set exactly when its level has a current entry
   function automatic int level_count(int s, int level, int len);
@@ -753,6 +821,7 @@ module tb_restore;
   task automatic run_restore(input int p);
     int t0;
     n_ev = 0;
+    aw_n = 0;
     if (trace) $display("run @%0d, position %0d", cyc, p);
     @(negedge clk);
     position = 4'(p);
@@ -885,9 +954,18 @@ module tb_restore;
       s_next = 0;
       for (int s = 0; s < 2; s++)
         if (sb_on[s] && sb_good[s] && levels_ok(s) && sb_seq[s] > s_next) s_next = sb_seq[s];
-      check_sb_slot(x_slot, s_next + 1, x_slot, x_len);
-      check_sb_slot(1 - x_slot, s_next + 2, x_slot, x_len);
+      check_sb_slot(1 - x_slot, s_next + 1, x_slot, x_len);
+      check_sb_slot(x_slot, s_next + 2, x_slot, x_len);
       if (u_mram.wr_bursts != 2) fail($sformatf("%s: %0d MRAM writes, expected 2", name, u_mram.wr_bursts));
+      if (aw_n != 2 || aw_first != ((x_slot == 0) ? SB_ADDR1 : SB_ADDR0))
+        fail($sformatf("%s: %0d superblock writes, first at 0x%0h, chosen slot %0d", name, aw_n, aw_first, x_slot));
+      if (new_slot != 1'(x_slot)) fail($sformatf("%s: last slot written %0d, chosen %0d", name, new_slot, x_slot));
+      if (point_gen != 16'(x_egen[x_slot]))
+        fail($sformatf("%s: point generation %0d, expected %0d", name, point_gen, x_egen[x_slot]));
+      ring_expect(x_slot);
+      for (int k = 0; k < RING_PTRS; k++)
+        if (tail_words[k] != ring_want[k])
+          fail($sformatf("%s: tail ring word %0d 0x%06h, expected 0x%06h", name, k, tail_words[k], ring_want[k]));
     end else if (u_mram.wr_bursts != 0) begin
       fail($sformatf("%s: MRAM written although the restore failed", name));
     end
@@ -940,6 +1018,8 @@ module tb_restore;
     build_sb(1);
     write_sb(0);
     write_sb(1);
+    write_ring(0);
+    write_ring(1);
     clear_dram();
   endtask
 

@@ -119,7 +119,9 @@ in the child lists and need no store room, and up to eight reads of any kind
 are in flight. The entries of the interior node being walked at each level
 are kept in a 192-word list RAM, and a 256-bit mask per level marks the
 non-zero children, so the next child is found by a priority encoder and
-never by a search of the RAM. A child is taken as soon as its sector has
+never by a search of the RAM. The encoder works in two levels of 16. The
+first reads a registered summary with one bit per group of 16 children, and
+the second the mask bits of the lowest group found. A child is taken as soon as its sector has
 arrived, and a level is left only once its whole node is in. The node burst
 AW and its header AW are issued after the node has arrived, in read order.
 
@@ -184,8 +186,10 @@ In builds with ``CONSOLIDATOR_EN`` = 1 every commit superblock sets a
 pending flag. While it is set and no apply or fold waits, the controller
 takes the step that ``fj_commit_chain`` selects from the engine chain and
 the counts in superblock beat 4, as listed below, and writes one superblock
-per step. The flag falls when no step applies. It holds the next boundary
-through ``o_hold_job``, so the next commit waits for the last step.
+per step. The flag falls when no step applies. The COPY job is not started
+while it is set, so the next commit waits for the last step. The steps do
+not hold the next redo boundary, except an hour apply, which holds it as
+every base apply does.
 
 .. list-table:: Consolidation steps
    :header-rows: 1
@@ -269,10 +273,12 @@ loaded state is listed below.
        pointers, and the tail loaded with an empty return packer
    * - ``fj_commit_ctl``
      - Idle and started, with every checkpoint, fold, capture, drop and
-       abort cleared and the forwarding window closed. A pending apply is
-       set when the image carries the apply mark, or when it holds five
-       entries without the consolidator, and the consolidation steps are
-       pending with the consolidator
+       abort cleared and the forwarding window closed. An apply is kept for
+       the next redo boundary when the image carries the apply mark, or when
+       it holds five entries without the consolidator, and so are the
+       consolidation steps with the consolidator. They run after that
+       boundary and ahead of the copy, so the restore is followed by no
+       superblock of the committer before it
 
 The next superblock therefore takes sequence number S + 3 in the slot of
 S + 1, and the next commit appends to the restored chain. No capture
@@ -495,6 +501,9 @@ The modules carry the concurrent assertions below under ``FJ_ASSERT``.
    * - ``a_copy_held``, ``a_leaf_after_copy`` (``fj_commit_node``)
      - A copy read is issued only for a held node, and no leaf read passes a
        held copy
+   * - ``a_group_summary`` (``fj_commit_node``)
+     - During a scan, every bit of the group summary equals the OR of its
+       16 mask bits
    * - ``a_chain_len``, ``a_drop_nonempty``
      - The chain holds at most five entries (six with the consolidator), and
        a drop has one to remove

@@ -129,7 +129,7 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 
 | Issue | Reason |
 |---|---|
-| Top-level redo tests that fail | With the cluster connected, `redo_copier_rate`, `redo_copier_page_race`, `redo_reset_before_sb`, `redo_exhaustion`, `redo_boundary`, `redo_cr4_order`, `redo_cr8_spec_err`, `redo_cr_drain` and `redo_start_twice` (Verilator) pass, and so do `redo_base_apply`, `redo_stop`, `redo_cr_mark_base` and `redo_cr_src_check` on the build without the consolidator. The Icarus run of `redo_start_twice` (over 4 pages with `+REDO_PAGES=4`) reaches its last commit at the same cycle as Verilator and then does not finish its final checks within the runner's limit, which is not yet explained. The other redo lines of `dv/tests.list` are known-fail, each with the first failure it shows. They include a redo boundary that does not follow an abort at the next advance (`redo_mram_err_commit`, `redo_abort_claims`), a second commit that does not come after a superblock error (`redo_sb_err`), a rollback across a redo boundary that does not drop the crossed trie (`redo_rollback_cross`, `redo_cr_drop_first`, `redo_cr_drop_both`), a copier that issues no further line read after a rollback with claims held (`redo_rollback_claims`, a possible hang), pool lines neither free nor referenced after a corrupt ring line (`redo_ring_corrupt`), checkpoints that do not complete after a lost trie or during the start's capture (`redo_lost_trie`, `redo_first_write_capture`) and records in intervals that the reference model owes none (`redo_cr_ring_room`, which runs past the 256 intervals that the monitor's tables hold, and two DRAM monitor errors in `redo_intervals`). These are open faults of the redo path or its tests, not yet diagnosed one by one. |
+| Top-level redo tests that fail | With the cluster connected, `redo_copier_rate`, `redo_copier_page_race`, `redo_reset_before_sb`, `redo_exhaustion`, `redo_boundary`, `redo_cr4_order`, `redo_cr8_spec_err`, `redo_cr_drain` and `redo_start_twice` (Verilator) pass, and so do `redo_base_apply`, `redo_stop`, `redo_cr_mark_base` and `redo_cr_src_check` on the build without the consolidator, and `redo_cr_ring_room`. The Icarus run of `redo_start_twice` (over 4 pages with `+REDO_PAGES=4`) reaches its last commit at the same cycle as Verilator and then does not finish its final checks within the runner's limit, which is not yet explained. The other redo lines of `dv/tests.list` are known-fail, each with the first failure it shows. They include a redo boundary that does not follow an abort at the next advance (`redo_mram_err_commit`, `redo_abort_claims`), a second commit that does not come after a superblock error (`redo_sb_err`), a rollback across a redo boundary that does not drop the crossed trie (`redo_rollback_cross`, `redo_cr_drop_first`, `redo_cr_drop_both`), a copier that issues no further line read after a rollback with claims held (`redo_rollback_claims`, a possible hang), pool lines neither free nor referenced after a corrupt ring line (`redo_ring_corrupt`), checkpoints that do not complete after a lost trie or during the start's capture (`redo_lost_trie`, `redo_first_write_capture`) and two DRAM monitor errors in `redo_intervals`. These are open faults of the redo path or its tests, not yet diagnosed one by one. |
 | Restore at the top level | Every full-build restore test fails after the restore has written DRAM and STATUS, and so do `redo_cr_cut_wait` and `redo_corrupt_sample`. After a power loss the generation count starts again from 0, so the new generation after a restore does not rise above the restored chain's last one. The restore writes its second superblock to the chosen slot with the next sequence number, which breaks the alternation of slots that the testbench's checker expects, and that case is not yet settled against the specification. The top-level detection sample found 7 of 8 injected corruptions in its last complete run. A resume loses up to 14 free pool lines in the restored tail's ring line until the next start. |
 | Redo intervals with back-to-back checkpoints | A commit of the start's full trie takes about 7,000 cycles, and software checkpoints every 47 cycles reach stamp 127 before it ends, which is an overrun by the specification. `redo_intervals` now waits for each commit before the next boundary, and the copy start of the redo tests follows `STATUS.STAMP`. The scheduler raises the overrun as soon as the stamp reaches 127 while the commit is held, rather than when an advance at 127 is wanted. |
 | Forward lookup after a head reset | The committer resets the free-list head at the end of an abort while a forward lookup may still be in the walker and take a pointer after the reset. Claims are refused at the reset, but this case is not covered and may hand out a line twice. |

@@ -867,6 +867,33 @@ filter took 91 s (``noconsol``) and 101 s (``full``) at ``-O0``. The Icarus
 runs of the trie unit test were not part of the run above, and one of them
 over a single interval took 890 s of processor time on the loaded machine.
 
+A clean-clone run of ``.ci/run`` on 2 cores (``JOBS=2``, ``taskset -c 0,1``)
+with these changes was started at a load average of 21 and had not finished
+50 minutes later, so its time is not measured. The figures it had printed by
+then are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Wall time
+     - Processor time
+   * - Build ``verilator`` (``-O2``, every full-build test)
+     - 1,472 s
+     - 1,064 s
+   * - Build ``verilator-noconsol`` (``-O2``, 9 tests)
+     - 967 s
+     - 677 s
+   * - Build ``verilator-undo`` (``-O0``, 5 tests)
+     - 93 s
+     - 73 s
+   * - Unit ``trie_icarus_off``
+     - 720 s
+     - 607 s
+   * - Unit ``trie_icarus_on`` (known-fail)
+     - 1,522 s
+     - 1,250 s
+
 6 Results
 =========
 

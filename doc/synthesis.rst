@@ -922,12 +922,12 @@ differ from the released sources, and section 6 names those cases.
      - -55,267.641
      - 8,022
    * - ``fj_commit``, two-level child search
-     - ``make pnr-fj_commit``, stopped, then ``make pnr-report-fj_commit PNR_ODB=3_5_place_dp.odb``
-     - Detailed placement, before timing repair
-     - 105,195
-     - -16.530
-     - -60,809.727
-     - 7,994
+     - ``make pnr-fj_commit``
+     - Timing repair
+     - 105,525
+     - -1.103
+     - -1,123.911
+     - 2,471
    * - ``fj_icpt``
      - ``make pnr-fj_icpt``, stopped, then ``make pnr-report-fj_icpt PNR_ODB=3_5_place_dp.odb``
      - Detailed placement, before timing repair
@@ -1279,61 +1279,47 @@ consolidator) and the top-level tests ``redo_copier_rate`` (7.59 cycles per
 line), ``redo_reset_before_sb``, ``redo_exhaustion`` (both builds),
 ``redo_boundary`` and ``redo_cr_drain`` passed.
 
-The placed run reached timing repair, which made no reported progress on
-7,994 endpoints in 45 minutes and was stopped, so the figures below are from
-detailed placement. Cells have no repair sizing there and many nets are
-driven by ``buf_1`` fanout trees, so the slacks are pessimistic. The worst
-groups are listed below.
+Timing repair took 39 minutes and left the groups below. Before repair the
+worst path was the synchronous reset into ``u_chain`` (-16.530 ns), and the
+child search stood at -9.755 ns.
 
-.. list-table:: Failing paths of fj_commit before timing repair
+.. list-table:: Failing paths of fj_commit after timing repair
    :header-rows: 1
 
    * - Start
      - End
      - Endpoints
      - Worst slack (ns)
-   * - ``i_rst_n``
-     - Registers of every part, worst in ``u_chain`` and ``u_ctl``
-     - 3,329
-     - -16.53
-   * - ``u_sb.beat_r``
-     - ``o_mram_w``
-     - 129
-     - -11.03
-   * - ``i_enable``
-     - ``u_free`` registers and ``o_mram_ar``, ``u_chain.o_sb_seq``
-     - 1,211
-     - -10.28
-   * - ``u_node.list_r``
-     - ``u_node.nonzero_r``
-     - 762
-     - -9.76
-   * - ``u_sb.beat_r``
-     - ``u_sb.sb_r``, ``u_sb.crc_r``
-     - 64
-     - -9.38
-   * - ``i_stop``
-     - ``u_sb.sb_r``
-     - 1,148
-     - -5.04
-   * - ``u_node.list_r``
-     - ``u_node.pick_idx_r``, list RAM address
-     - 18
-     - -5.62
-   * - ``u_node.seq_r``, ``u_node.list_r``
-     - ``o_dram_ar``
-     - 28
-     - -3.36
+   * - Beat store macro
+     - ``u_node.u_outq``, ``u_node.fail_r``
+     - 388
+     - -1.103
    * - List RAM macro
      - ``u_node.child_r``
-     - 21
-     - -2.80
-   * - Beat store macro
-     - ``u_node.u_outq``
-     - 387
-     - -2.64
+     - 24
+     - -0.959
+   * - ``u_sb.beat_r``
+     - ``o_mram_w``
+     - 83
+     - -0.874
+   * - ``i_resume``, ``i_cfg``
+     - ``u_free`` registers, ``u_chain.o_sb_seq``
+     - 1,024
+     - -0.822
+   * - ``i_dram_r``
+     - ``u_node.nonzero_r``, ``u_node.group_any_r``, beat store macro
+     - 100
+     - -0.818
+   * - ``u_node.seq_r``
+     - ``o_dram_ar``
+     - 9
+     - -0.803
+   * - ``u_node.list_r``
+     - ``u_node.nonzero_r``
+     - 549
+     - -0.486
 
-The worst node path has 52 cells, 20 of them fanout buffers. The list
+Before repair the worst node path had 52 cells, 20 of them fanout buffers. The list
 select feeds the group summary encoder, whose encoded group index fans out
 to the selection of 16 out of 768 mask bits, and the picked child is then
 decoded into the clear of all 768 mask flops in the same cycle. Two changes
@@ -1342,9 +1328,9 @@ shorten it without a cycle more per child. The picked bit can be cleared in
 before the summary is next read, and the group bits can be selected by a
 one-hot group vector, so that no encoded select drives the whole mask. The
 list RAM path holds an access of 5.33 ns (``2P_256x32``) and the SECDED
-decoder of ``fj_ram_1r1w``, the class of 6.2. The reset, ``i_enable``,
-``i_stop`` and superblock paths lie in ``fj_commit_ctl``, ``fj_commit_chain``,
-``fj_freelist`` and ``fj_commit_sb``.
+decoder of ``fj_ram_1r1w``, the class of 6.2, as does the beat store path.
+The ``i_resume``, ``i_cfg`` and superblock paths lie in ``fj_freelist``,
+``fj_commit_chain`` and ``fj_commit_sb``.
 
 7 Flop arrays with many write ports
 ===================================

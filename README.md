@@ -140,5 +140,5 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Files over the size rule | `fj_cpr_top.sv` has 1,243 lines of logic and `fj_cpr_redo.sv` 748, most of them instance connections, and `fj_regs.sv` 684, `fj_commit_ctl.sv` 629, `fj_commit.sv` 626 and `fj_mem_port.sv` 615, against the house limit of about 600. |
 | Coverage target not built | `make coverage` is not written yet. `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
 | Mutant rows | M02 survives and is waived with an eqy proof. The other rows are killed (`make mutants`). Rows M26, M27, M29, M30 and M44 run the trie unit test, which fails its window-rate check on the unmutated design, so their kills decide nothing. |
-| CI time | The 2-core clean-clone time of this release is not measured. A run of `.ci/run` on a clone of main (`env -i ... JOBS=2 taskset -c 0,1 bash .ci/run`) was started at 09:35 UTC on the shared development machine at a load average of 21 and had not finished at 10:24 (load 14). Lint, elaboration and formal ended within about 4 minutes. In the test phase the top-level builds took 1,064 s (full, `-O2`), 677 s (no consolidator, `-O2`, 9 tests) and 73 s (undo-only, `-O0`, 5 tests) of processor time, against 1,098, 1,118 and 495 s before the subset builds, and the Icarus runs of the trie unit test took 607 s (redo off, pass) and 1,250 s (redo on, known-fail) of processor time. Breakdown of an earlier `make test` in `doc/verification.rst`, section 5.1. The last complete clean-clone run, on 8 cores before these changes, took 1,632 s and 7,766 s of processor time. |
+| CI time | The 2-core clean-clone time of this release is not measured. A run of `.ci/run` on a clone of main (`env -i ... JOBS=2 taskset -c 0,1 bash .ci/run`) was started at 09:35 UTC on the shared development machine at a load average of 21 and had not finished at 10:29 (load 8). Lint, elaboration and formal ended within about 4 minutes. In the test phase the top-level builds took 1,064 s (full, `-O2`), 677 s (no consolidator, `-O2`, 9 tests) and 73 s (undo-only, `-O0`, 5 tests) of processor time, against 1,098, 1,118 and 495 s before the subset builds, and the Icarus runs of the trie unit test took 607 s (redo off, pass) and 1,250 s (redo on, known-fail) of processor time. Breakdown of an earlier `make test` in `doc/verification.rst`, section 5.1. The last complete clean-clone run, on 8 cores before these changes, took 1,632 s and 7,766 s of processor time. |
 | Icarus and assertions | Icarus does not run the concurrent assertions. The hint-bound test and most top-level redo and restore tests run on Verilator only, the commit unit test has no Icarus run, and the copier unit test runs two short seeds on Icarus. |

@@ -954,9 +954,8 @@ redo_cr_drop_both (at ``REDO_RATIO`` 4), redo_ring_corrupt,
 redo_cr_ring_room, redo_base_apply, redo_stop, redo_cr_mark_base,
 redo_cr_src_check, redo_cr8_spec_err, axi_err_old_read,
 axi_err_record_write and redo_checker_selftest pass. With the restore that
-follows the amended 10.12 every other restore line passes as well in a
-build at ``FJ_MODEL_OPT=-O1``, and those lines keep a marker that says so
-until they pass at the default level. restore_apply_bad_src
+follows the amended 10.12 every other restore line passes as well, and so
+do redo_consol_many and redo_cr_cut_wait in both builds. restore_apply_bad_src
 passes in both builds, and its restore finds no recovery point. After an
 apply with a bad source line the base copy of that line fails its tag, and
 by 10.12 the superblock then gives no recovery point until a later apply

@@ -1310,8 +1310,9 @@ then its header are written to the arena. When every arena write has its B
 response, the superblock is written. A check that fails, or an error
 response, aborts the checkpoint (10.8).
 
-Superblock k (sequence number k) is written to slot k mod 2, except after a
-superblock write that got an error response (below). It records the chain
+Superblock k (sequence number k) is written to the slot that does not hold
+superblock k - 1, except after a superblock write that got an error response
+(below). Slots therefore alternate across commits, starts and restores. It records the chain
 with T(g) appended, and the free list as it stands after the return of every
 line freed by it. Before it is written, a partly filled tail ring line is
 written with its unused places zero, so every place before the tail is in

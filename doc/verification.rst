@@ -867,6 +867,33 @@ filter took 91 s (``noconsol``) and 101 s (``full``) at ``-O0``. The Icarus
 runs of the trie unit test were not part of the run above, and one of them
 over a single interval took 890 s of processor time on the loaded machine.
 
+A clean-clone run of ``.ci/run`` on 2 cores (``JOBS=2``, ``taskset -c 0,1``)
+with these changes was started at a load average of 21 and had not finished
+50 minutes later, so its time is not measured. The figures it had printed by
+then are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Wall time
+     - Processor time
+   * - Build ``verilator`` (``-O2``, every full-build test)
+     - 1,472 s
+     - 1,064 s
+   * - Build ``verilator-noconsol`` (``-O2``, 9 tests)
+     - 967 s
+     - 677 s
+   * - Build ``verilator-undo`` (``-O0``, 5 tests)
+     - 93 s
+     - 73 s
+   * - Unit ``trie_icarus_off``
+     - 720 s
+     - 607 s
+   * - Unit ``trie_icarus_on`` (known-fail)
+     - 1,522 s
+     - 1,250 s
+
 6 Results
 =========
 
@@ -896,13 +923,9 @@ summarised below.
    * - redo_rollback_claims
      - After a rollback with writes held behind copier claims the copier
        issues no further line read
-   * - The restore tests but restore_apply_bad_src and
-       restore_refused_undo, redo_consol_many, redo_corrupt_sample,
-       redo_cr_cut_wait
-     - The restore writes the chosen slot first, and after a power loss
-       ``GEN`` reads 2 instead of one more than the restored generation
-       (10.12 as amended). After some restores the next commit rewrites
-       ring places that both slots list as free
+   * - restore_loss_rounds (seed 3), redo_corrupt_sample
+     - After four or seven restores a later commit issues no arena write
+       within 400,000 cycles
    * - redo_start_twice (Icarus)
      - The Icarus run reached the runner's limit of 600 s
    * - rollback_basic (undo-only build)
@@ -930,7 +953,9 @@ below, ``-j 2``). redo_rollback_cross, redo_cr_drop_first,
 redo_cr_drop_both (at ``REDO_RATIO`` 4), redo_ring_corrupt,
 redo_cr_ring_room, redo_base_apply, redo_stop, redo_cr_mark_base,
 redo_cr_src_check, redo_cr8_spec_err, axi_err_old_read,
-axi_err_record_write and redo_checker_selftest pass. restore_apply_bad_src
+axi_err_record_write and redo_checker_selftest pass. With the restore that
+follows the amended 10.12 every other restore line passes as well, and so
+do redo_consol_many and redo_cr_cut_wait in both builds. restore_apply_bad_src
 passes in both builds, and its restore finds no recovery point. After an
 apply with a bad source line the base copy of that line fails its tag, and
 by 10.12 the superblock then gives no recovery point until a later apply

@@ -1285,8 +1285,9 @@ In a redo build the start (3.1) also runs the steps below before
    zero. The head is (0, 0) and the tail and limit are the place after the
    last pointer.
 3. A superblock with an empty chain, the base image not valid and the new
-   free list is written to slot (S + 1) mod 2 with sequence S + 1, and the
-   same with sequence S + 2 to the other slot. Both must complete without
+   free list is written with sequence S + 1 to the slot that does not hold
+   superblock S (slot 1 when neither is valid), and the same with sequence
+   S + 2 to the other slot. Both must complete without
    error, otherwise the start fails (event ``REDO_ABORT``, detail 7) and
    ``CTRL.ENABLE`` returns to 0.
 

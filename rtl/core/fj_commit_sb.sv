@@ -177,8 +177,8 @@ module fj_commit_sb
             o_scan_done <= 1'b1;
             seq_r       <= (!read_bad_r && read_match_r && (read_seq_r > best_seq_r)) ? read_seq_r :
                                                                                       best_seq_r;
-            next_slot_r <= (!read_bad_r && read_match_r && (read_seq_r > best_seq_r)) ? !read_seq_r[0] :
-                                                                                      !best_seq_r[0];
+            // The first write goes to the slot that does not hold the newest superblock
+            next_slot_r <= !(!read_bad_r && read_match_r && (read_seq_r > best_seq_r));
             state_r <= S_IDLE;
           end
         end

@@ -184,8 +184,8 @@ plan as written.
        a line against the 12-cycle target
      - Major
      - Per-sector CRC removes header write-backs: 4 + 5 + 1 + 1 = 11 beats
-     - Forwarding not built; top-level ``first_write_page`` covers the case
-       outside the window
+     - Top-level ``redo_first_write_page`` inside the forwarding window, and
+       ``first_write_page`` outside it
 
 4 Model findings
 ================
@@ -268,15 +268,18 @@ The findings are listed below.
      - Major
      - The apply treats a source line that fails its tag as lost, folds it
        into the current trie, reports ``POINT_LOST`` and finishes
-     - Unit test ``apply`` (bad tags); the consolidator case is not built
+     - Unit tests ``apply`` (bad tags) and ``consol`` (lost lines);
+       top-level ``redo_cr_src_check`` (no consolidator) and
+       ``restore_apply_bad_src`` (both builds)
    * - RR-3
      - Recovery never tried the intact older superblock
      - Major
      - Rules in the interface specification (10.11, 10.12), built in the
        restore engine
      - Unit test ``restore`` (a newer superblock with a corrupt entry against
-       an intact older one, and a corrupt merged hour); the top-level restore
-       tests fail for other reasons (README known issues)
+       an intact older one, and a corrupt merged hour); top-level
+       ``restore_corrupt_hour``, ``restore_corrupt_node`` and
+       ``restore_corrupt_sb``
    * - RR-4
      - One error response on a node sector fill stopped all checkpointing
        until a new start

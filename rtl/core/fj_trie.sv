@@ -487,7 +487,11 @@ module fj_trie
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign w_early = !w_owner_valid && !early_done_r && (aw_sel != WR_NONE);
-  assign w_owner = w_owner_valid ? writer_e'(w_owner_bits) : w_early ? aw_sel : WR_NONE;
+  always_comb begin
+    if (w_owner_valid) w_owner = writer_e'(w_owner_bits);
+    else if (w_early) w_owner = aw_sel;
+    else w_owner = WR_NONE;
+  end
 
   assign o_dram_w_valid = (w_owner == WR_WB) ? wb_w_valid : (w_owner == WR_FMT) ? fmt_w_valid : 1'b0;
   assign o_dram_w = (w_owner == WR_FMT) ? fmt_w : wb_w;

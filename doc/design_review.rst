@@ -513,3 +513,99 @@ below.
        read error on a skipped line the same way
      - Unit tests ``undo_wr`` and ``copier``; top-level
        ``redo_cr8_spec_err``
+
+8 Faults found by the top-level redo and restore tests
+======================================================
+
+The top-level redo and restore tests, run with the cluster connected, found
+the faults below in the RTL. Each was fixed in the RTL and is covered by the
+test named. Faults that were in the tests themselves were fixed there and are
+not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - TR-1
+     - After an aborted checkpoint the next advance was not a redo boundary,
+       so the folded trie joined the next generation's checkpoint late
+     - Major
+     - The scheduler holds the forced checkpoint until a boundary can be
+       taken, so the advance after an abort is the forced redo boundary
+     - Unit test ``sched``; top-level ``redo_mram_err_commit``,
+       ``redo_abort_claims``
+   * - TR-2
+     - A superblock write whose retry completed was not counted as a
+       commit, so the chain in MRAM ran ahead of the published one
+     - Major
+     - A completed retry publishes the commit (``REDO_COMMIT``)
+     - Unit test ``commit``; top-level ``redo_sb_err``
+   * - TR-3
+     - A rollback that had to drain while the copier held granted claims
+       waited for the whole copy, which could take longer than the quiesce
+       allows
+     - Major
+     - The recovery sequencer pauses copier claims while a rollback drains,
+       and every granted claim finishes its read
+     - Unit test ``recov``; top-level ``redo_rollback_claims``
+   * - TR-4
+     - The full capture after a lost trie could start before the trie had
+       recovered, and the folds the lost trie dropped left a checkpoint
+       marked full without 314 of its lines
+     - Critical
+     - The capture waits for the trie's recovery, and a pending capture does
+       not hold the redo boundary meanwhile
+     - Top-level ``redo_lost_trie``
+   * - TR-5
+     - A fold that missed its leaf read one sector at a time, so the capture
+       after a second start ran at 19.5 cycles per fold and held the next
+       boundary to stamp 127
+     - Budget
+     - A fold miss fills the rest of its leaf in one burst, as a claim does
+     - Top-level ``redo_first_write_capture``, ``redo_lost_trie``
+   * - TR-6
+     - The trie's write-back raised its AW before its data was read, so an
+       L2 write waited behind a 16-beat burst (11 cycles added)
+     - Major
+     - Write-back data is read before its AW, bursts are at most four
+       sectors, and the DRAM port's background hold is registered
+     - Unit test ``mem_port``; ``make formal``; top-level
+       ``redo_fast_path_bg``
+   * - TR-7
+     - An undo write tracker read the forward-decision wait bit of a record
+       buffer that a newer request had already reused, so releases inside
+       the forwarding window came about 37 cycles late
+     - Budget
+     - Each tracker latches that its own forward decision is in
+     - Unit test ``undo_wr``; top-level ``redo_first_write_seq``,
+       ``redo_first_write_page``
+   * - TR-8
+     - A restore wrote its first superblock over the chosen one, so a power
+       loss during that write could leave only the superblock that failed
+       its check
+     - Critical
+     - The first restore superblock goes to the other slot, the second to
+       the chosen slot, and every superblock write alternates slots
+     - Unit test ``restore``; top-level ``restore_corrupt_sb``,
+       ``restore_power_loss``
+   * - TR-9
+     - After a power loss the generation count restarted below the restored
+       chain's last generation, so later entries could carry older
+       generations than the entries before them
+     - Critical
+     - The release after a restore loads one more than the larger of
+       ``GEN`` and the chosen point's last generation
+     - Unit test ``sched``; top-level ``restore_power_loss``,
+       ``restore_loss_rounds``
+   * - TR-10
+     - After a restore the committer rewrote the restored tail ring line
+       with its free places marked unused, which lost pool lines
+     - Major
+     - The restore reads and checks the tail ring line and hands its
+       pointers to the free list's tail
+     - Unit test ``restore``; top-level ``restore_escalate``

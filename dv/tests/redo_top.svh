@@ -300,7 +300,7 @@ task automatic claims_setup(input string what, output int gt);
 endtask
 
 task automatic t_redo_rollback_claims();
-  int gt, held, g, commits0, c0;
+  int gt, held, g, c0;
   claims_setup("rollback", gt);
 
   // Inside g+1, twice: the claims finish, the writes land and are rolled back
@@ -318,10 +318,11 @@ task automatic t_redo_rollback_claims();
   u_dram.clear_slow_reads();
   expect_no_event(EV_REDO_ABORT, "rollbacks inside g+1");
 
-  // T(g) still commits with every line at the boundary
-  cnt_read(CNT_COMMITS, commits0);
+  // T(g) still commits with every line at the boundary. The commit is awaited
+  // before the next boundary is forced, because software checkpoints issued
+  // back to back reach stamp 127 first and the overrun would abort it.
+  wait_commits(2, 300000, "commit after the rollbacks");
   next_boundary("after the rollbacks", g);
-  wait_commits(commits0 + 1, 300000, "commit after the rollbacks");
   mram_check("after the commit", 1);
   check(rt_entry_of(gt) >= 0, $sformatf("no chain entry ends at generation %0d", gt));
   redo_end("redo_rollback_claims");

@@ -898,48 +898,42 @@ then are given in the table below.
 =========
 
 The whole list was run by ``.ci/run`` (``make test``) on Verilator 5.052 and
-Icarus Verilog 13 with the redo cluster connected at the top level. Every
-line without a ``known_fail:`` marker passed. A marked line carries the
-first failure it showed in that run as its reason, and the groups are
-summarised below.
+Icarus Verilog 13 from a clean clone of the release. Every line without a
+``known_fail:`` marker passed, except redo_rollback_claims, whose test then
+forced 127 software checkpoints before the commit it waited for, so that the
+overrun of 10.8 aborted the checkpoint. The test now waits for the commit
+before it forces the boundary, and passed alone at ``-O2``. A marked line
+carries the first failure it showed in that run as its reason, and the
+groups are summarised below.
 
 .. list-table::
    :header-rows: 1
 
    * - Tests
      - Departure
-   * - redo_first_write_seq, redo_first_write_page, redo_first_write_copier
-     - First writes inside the forwarding window run at 12.38 cycles per
-       line (sequential) and 12.04 from the first AW (a new page per
-       write), and at 12.83 on a new page while the copier runs, against 12
-   * - redo_fast_path_bg
-     - During slot formatting a logged write waits up to 11 cycles (2.56 on
-       average) against 2; with the copier running it meets 2 and 4
-   * - redo_intervals, redo_sb_err, redo_mram_err_commit,
-       redo_abort_claims, redo_lost_trie, redo_first_write_capture
-     - A checkpoint after an abort, a stop or a lost trie does not commit
-       in time, or the redo boundary after an abort does not come at the
-       next advance
-   * - redo_rollback_claims
-     - After a rollback with writes held behind copier claims the copier
-       issues no further line read
-   * - restore_loss_rounds (seed 3), redo_corrupt_sample
-     - After four or seven restores a later commit issues no arena write
-       within 400,000 cycles
+   * - redo_first_write_copier
+     - First writes on a new page while the copier runs take 13.08 cycles
+       per line (13.48 from the first AW) against 12. The sequential phase
+       passes
+   * - redo_corrupt_sample
+     - At sample 7 the commit after the restore does not come within
+       400,000 cycles. restore_loss_rounds (seed 3) showed the same stop
+       after four restores once and passed in this run
    * - redo_start_twice (Icarus)
-     - The Icarus run reached the runner's limit of 600 s
+     - The run over 4 pages reaches its last commit at the same cycle as
+       Verilator and does not end within the runner's limit of 600 s
    * - rollback_basic (undo-only build)
      - Replay at 10.54 cycles per line against 10, because the undo-only
        build reads every record twice
-   * - unit trie
-     - The walker needs 8.34 cycles per first write inside the forwarding
-       window against its unit budget of 8
+   * - unit trie, unit trie_icarus_on
+     - The walker needs 9.23 cycles per first write inside the forwarding
+       window on Verilator and 8.04 on Icarus against its unit budget of 8
 
-redo_copier_rate (7.59 cycles per line), redo_copier_page_race,
-redo_reset_before_sb, redo_exhaustion, redo_boundary, redo_cr4_order,
-redo_cr8_spec_err, redo_cr_drain and redo_start_twice on Verilator pass
-with the cluster connected, and first_write_page now meets its target
-(10.54 cycles per line in steady state, 11.02 from the first AW).
+Every other redo and restore line passes, among them redo_copier_rate
+(7.59 cycles per line), redo_first_write_seq (10.01 cycles per line, 10.36
+from the first AW), redo_first_write_page (10.98 and 11.33),
+redo_first_write_capture and redo_fast_path_bg (2 cycles added, 4.00 cycles
+per line, during formatting as well).
 redo_exhaustion and redo_copier_page_race also run in the build without the
 consolidator (``build=noconsol``). redo_base_apply, redo_stop,
 redo_cr_mark_base and redo_cr_src_check run in that build only, because the

@@ -583,8 +583,10 @@ the new generation at the next redo boundary.
 
 The committer resets the free-list head to the committed head at the end of
 a checkpoint abort (``o_alloc_reset``). The same pulse drives the walker's
-``i_abort``, so that claims still in the walker are refused instead of taking
-pointers that the reset has given back.
+``i_abort``, so that claims and forward lookups still in the walker are
+refused instead of taking pointers that the reset has given back. A forward
+that took its pointer before the reset but has not been sent is sent as no
+forward, because its line is given out again after the reset.
 
 4 Storage formats
 =================

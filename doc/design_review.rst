@@ -423,6 +423,22 @@ with it.
      - Claims of one page follow each other at the leaf step only, and a
        claim that misses fills the rest of its leaf in one burst (CR-1)
      - Top-level ``redo_copier_rate`` (7.59 cycles per line)
+   * - RT-15
+     - A forward lookup still in the walker at the head reset that ends an
+       abort was not refused. One that had taken its pointer before the
+       reset, while its log request waited in the walker's queue, sent it
+       after the reset had given the line back, and one that was still
+       waiting could take a pointer from the reset head for a checkpoint
+       that no longer existed. Either way a pool line could be written for
+       the aborted checkpoint after the next checkpoint had taken it
+     - Critical
+     - Forward lookups held at the reset, or taken in its cycle, are
+       refused like claims and answer no forward. A forward decided before
+       the reset but not yet sent is sent as no forward, and no pointer is
+       taken in the reset cycle
+     - Unit test ``trie`` (forward lookups across a head reset, one after
+       taking its pointer and one before); assertions ``a_abort_no_take``
+       and ``a_abort_no_fwd``
 
 7 Review of the copy path and port sharing
 ==========================================

@@ -1391,6 +1391,11 @@ the free-list head to the committed head, closes the forwarding window,
 folds T(g) into the current trie and then ends the current redo interval at
 the next undo boundary, which waits until the fold is finished.
 
+No pool line of the aborted checkpoint is written or taken after the head is
+returned. A forward whose decision has not reached the undo-log writer by
+then is not made, even if it had already taken a pool line, and it takes
+none afterwards. A copier claim still open at that point fails.
+
 .. list-table::
    :header-rows: 1
 

@@ -264,8 +264,9 @@ The handshake rules are given in the table below.
      - One-cycle pulse, given only while no claim or forward lookup is
        open.
    * - ``i_abort``
-     - Sampled in every cycle. A claim held or taken while it is high is
-       refused (section 3).
+     - Sampled in every cycle. A claim or forward lookup held or taken
+       while it is high is refused (section 3). No pointer is taken in that
+       cycle.
 
 3 Operation
 ===========
@@ -311,7 +312,11 @@ takes a pointer and is answered ``CLAIM_ALLOC``, any other entry
 once while the previous slot holds no walkable trie. A claim that is held in
 the walker while ``i_abort`` is high, or is taken in that cycle, is refused.
 It is answered ``CLAIM_FAIL`` without a pointer once the older requests of
-its page have taken their leaf steps.
+its page have taken their leaf steps. A forward lookup held or taken in that
+cycle is refused as well. It takes no pointer and, once its operation is
+decided and logged, is answered with ``o_fwd`` 0 and no exhaustion. A forward
+decided before the reset but not yet sent is sent with ``o_fwd`` 0, because
+the reset gives its pointer back to the free list.
 
 A fold sets each masked line of its leaf sector valid and folded with stamp
 0 and pointer 0 in the current trie, and leaves a valid line unchanged.
@@ -507,7 +512,13 @@ take the pointer. An assertion in ``fj_trie_walk_ctx`` checks in every run
 that no claim takes its leaf step while an older forward lookup of its line
 has not taken its own. In some intervals ``i_abort`` is held high while
 operations and claims run, and every claim held or taken during it must be
-answered ``CLAIM_FAIL`` while the operations are logged as usual. The stored
+answered ``CLAIM_FAIL`` while the operations are logged as usual, and every
+forward lookup held or taken during it must answer no forward without
+exhaustion. In a directed case the head is reset while two forward lookups
+are in the walker: one has taken its pointer and waits for the handshake of
+its log request, the other waits for the decision of its write behind the
+full log queue. Both must answer no forward, no pointer may be taken after
+the reset, and a later claim must allocate the line of the second. The stored
 image of the previous slot is walked and compared with the model whenever
 ``o_prev_synced`` rises after a window. Lost tries are made in the current
 slot and in the previous slot by a corrupted fill, by an uncorrectable node

@@ -619,6 +619,17 @@ module fj_trie_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(take_op && gen_known && i_op.epoch.gen != cur_gen))
   else $error("fj_trie_walk: operation of another generation before its mark");
+
+  // The free list drops a pop in the cycle of its head reset
+  a_abort_no_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_abort && o_alloc_take))
+  else $error("fj_trie_walk: pointer taken in the cycle of a head reset");
+
+  a_abort_no_fwd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !($past(
+      i_abort
+  ) && o_fwd_valid && o_fwd))
+  else $error("fj_trie_walk: forward sent after a head reset");
 `endif
 
 endmodule

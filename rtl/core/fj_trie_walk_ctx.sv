@@ -424,9 +424,9 @@ module fj_trie_walk_ctx
     end else begin
       o_fwd_valid     <= REDO_EN && send;
       o_fwd_ent       <= c_ent_r[send_idx];
-      o_fwd           <= c_fwd_r[send_idx];
+      o_fwd           <= c_fwd_r[send_idx] && !i_abort;
       o_fwd_ptr       <= c_fwd_ptr_r[send_idx];
-      o_fwd_exhausted <= REDO_EN && send && c_fwd_exh_r[send_idx];
+      o_fwd_exhausted <= REDO_EN && send && c_fwd_exh_r[send_idx] && !i_abort;
     end
   end
 
@@ -460,10 +460,14 @@ module fj_trie_walk_ctx
         if (leaf_done_now[i]) c_leaf_done_r[i] <= 1'b1;
       end
 
-      // Claims still held when the free-list head is reset are refused
+      // Claims and forward lookups still held when the free-list head is
+      // reset are refused. A forward that took its pointer before the reset
+      // is not sent either, because the reset gives that pointer back.
       if (i_abort) begin
         for (int unsigned i = 0; i < CTX; i++) begin
-          if (c_role_r[i] == ROLE_CLAIM) c_refused_r[i] <= 1'b1;
+          if (c_role_r[i] == ROLE_CLAIM || c_role_r[i] == ROLE_FWD) c_refused_r[i] <= 1'b1;
+          c_fwd_r[i]     <= 1'b0;
+          c_fwd_exh_r[i] <= 1'b0;
         end
       end
 
@@ -491,9 +495,9 @@ module fj_trie_walk_ctx
       end
       if (i_x_valid && i_x_fwd_done) begin
         c_state_r[i_x_idx]   <= C_DONE;
-        c_fwd_r[i_x_idx]     <= i_x_fwd;
+        c_fwd_r[i_x_idx]     <= i_x_fwd && !i_abort;
         c_fwd_ptr_r[i_x_idx] <= i_x_fwd_ptr;
-        c_fwd_exh_r[i_x_idx] <= i_x_fwd_exhausted;
+        c_fwd_exh_r[i_x_idx] <= i_x_fwd_exhausted && !i_abort;
       end
 
       // Accept
@@ -524,7 +528,7 @@ module fj_trie_walk_ctx
         c_succ_r[free_hi]      <= 1'b0;
         c_wait_r[free_hi]      <= new_wait;
         c_leaf_done_r[free_hi] <= 1'b0;
-        c_refused_r[free_hi]   <= 1'b0;
+        c_refused_r[free_hi]   <= i_abort;
         c_role_r[free_hi]      <= ROLE_FWD;
         c_kind_r[free_hi]      <= i_op.kind;
         c_ent_r[free_hi]       <= i_op.ent;

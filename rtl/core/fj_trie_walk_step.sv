@@ -210,6 +210,9 @@ module fj_trie_walk_step
         o_claim      = 1'b1;
         o_claim_code = CLAIM_FAIL;
       end
+    end else if ((i_role == ROLE_FWD) && i_refuse) begin
+      // Refused at a head reset: no pointer and no forward
+      o_fwd_done = 1'b1;
     end else if (i_retry || i_double || (i_stale && i_status == RSP_HIT)) begin
       // Retried: lookup not sent, a bad word that is reported as lost, or a
       // sector that an older step rewrote after this one read it

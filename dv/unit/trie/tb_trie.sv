@@ -461,6 +461,7 @@ module tb_trie;
   bit          alloc_dry = 0;
   bit          exhaust_seen = 0;
   longint      n_taken = 0;
+  mptr_t       last_taken = '0;
   longint      n_reported = 0;
   bit          mptr_taken  [8192];
   bit          mptr_used   [8192];
@@ -476,6 +477,7 @@ module tb_trie;
           fail("allocator popped while empty");
         end else begin
           mptr_taken[aq[aq_head%16]%8192] = 1;
+          last_taken = aq[aq_head%16];
           aq_head++;
           n_taken++;
         end
@@ -622,6 +624,7 @@ module tb_trie;
   bit                os_fill             [MAX_ENT];
   longint            os_seq              [MAX_ENT];
   bit                os_fwd_wait         [MAX_ENT];
+  bit                os_refused          [MAX_ENT];
   line_t             os_fwd_line         [MAX_ENT];
   longint            issue_seq = 0;
   longint            answered = 0;
@@ -663,6 +666,9 @@ module tb_trie;
         end
       end
       if (fwd_valid) check_fwd();
+      if (abort) begin
+        for (int e = 0; e < MAX_ENT; e++) if (os_busy[e] || os_fwd_wait[e]) os_refused[e] = 1;
+      end
       if (trie_lost) begin
         lost_q     = 1;
         lost_cycle = cycle;
@@ -788,6 +794,11 @@ module tb_trie;
   line_t  watch_line = '1;
   bit     watch_fwd_seen;
   bit     watch_fwd_made;
+  line_t  reset_line_a = '1;
+  line_t  reset_line_b = '1;
+  bit     reset_a_seen;
+  bit     reset_b_seen;
+  longint n_fwd_refused = 0;
   longint watch_claim_cycle;
   int     watch_claim_rsp = -1;
 
@@ -807,6 +818,16 @@ module tb_trie;
     end
     idx = line_index(os_fwd_line[fwd_ent]);
     need = mp_exists && idx >= 0 && mp_valid[idx] && mp_ptr[idx] == '0;
+    if (os_fwd_line[fwd_ent] == reset_line_a) reset_a_seen = os_refused[fwd_ent] && !fwd;
+    if (os_fwd_line[fwd_ent] == reset_line_b) reset_b_seen = os_refused[fwd_ent] && !fwd;
+    if (os_refused[fwd_ent]) begin
+      // A lookup held across a head reset makes no forward
+      n_fwd_refused++;
+      if (fwd || fwd_exhausted) begin
+        fail($sformatf("forward of %h held across a head reset was made", os_fwd_line[fwd_ent]));
+      end
+      return;
+    end
     if (fwd_exhausted) begin
       n_fwd_exh++;
       if (fwd) fail("exhaustion flagged on a forward that was made");
@@ -861,6 +882,7 @@ module tb_trie;
           mark_tail++;
         end else begin
           os_busy[op.ent]  = 1;
+          os_refused[op.ent] = abort;
           os_line[op.ent]  = op.line;
           os_epoch[op.ent] = op.epoch;
           os_stamp[op.ent] = op.epoch.stamp;
@@ -1480,6 +1502,7 @@ module tb_trie;
   // first writes go to new pages and, one in eight, to a flooded page.
   localparam int unsigned COLD_PAGES = 8;
   localparam int unsigned ORDER_LINE = 21;
+  localparam int unsigned RESET_LINE = 40;
   localparam int unsigned ORDER_LATENCY = 300;
   localparam int unsigned FLOOD_PAGES = 96;
   localparam int unsigned FLOOD_OPS = 256;
@@ -1759,12 +1782,17 @@ module tb_trie;
     if (REDO) begin
       line_t order_line;
       longint answers0;
+      longint refused0;
+      longint taken0;
+      mptr_t ptr_a;
       longint log_cycle;
       order_line = {STREAM2_BASE + page_t'(COLD_PAGES), 6'(ORDER_LINE)};
       for (int p = 0; p < COLD_PAGES; p++) begin
         for (int l = 0; l < 64; l++) push_op(DEC_WRITE, {STREAM2_BASE + page_t'(p), 6'(l)}, epoch);
       end
       push_op(DEC_WRITE, order_line, epoch);
+      push_op(DEC_WRITE, {line_page(order_line), 6'(RESET_LINE)}, epoch);
+      push_op(DEC_WRITE, {line_page(order_line), 6'(RESET_LINE + 1)}, epoch);
       new_generation();
       check_synced();
       @(posedge clk);
@@ -1802,6 +1830,50 @@ module tb_trie;
       $display("order: claim on %h answered %0d cycles after the release of its lookup, code %0d",
                order_line, watch_claim_cycle - log_cycle, watch_claim_rsp);
       watch_line = '1;
+
+      // Head reset with two forward lookups in the walker. A has taken its
+      // pointer and waits for the handshake of its log request, B waits for
+      // the decision of its write behind the full log queue. Neither may
+      // forward, and B's line must still be free for a claim.
+      reset_line_a = {line_page(order_line), 6'(RESET_LINE)};
+      reset_line_b = {line_page(order_line), 6'(RESET_LINE + 1)};
+      reset_a_seen = 0;
+      reset_b_seen = 0;
+      refused0 = n_fwd_refused;
+      log_ready_pct = 0;
+      taken0 = n_taken;
+      for (int l = 0; l < 3; l++) push_op(DEC_WRITE, {line_page(order_line), 6'(RESET_LINE + 8 + l)}, epoch);
+      push_op(DEC_WRITE, reset_line_a, epoch);
+      repeat (300) @(posedge clk);
+      push_op(DEC_WRITE, reset_line_b, epoch);
+      repeat (100) @(posedge clk);
+      if (n_taken != taken0 + 1) begin
+        fail($sformatf("head reset case: %0d pointers taken before the reset, 1 expected", n_taken - taken0));
+      end
+      ptr_a = last_taken;
+      @(posedge clk);
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+      repeat (50) @(posedge clk);
+      log_ready_pct = 100;
+      wait_drain();
+      if (!reset_a_seen || !reset_b_seen || n_fwd_refused < refused0 + 2) begin
+        fail("head reset case: forward answers of A and B missing or not refused");
+      end
+      if (n_taken != taken0 + 1) fail("head reset case: pointer taken after the reset");
+      // The refused pointer of A stays in its entry and is never given out
+      mp_ptr[line_index(reset_line_a)] = ptr_a;
+      mptr_used[ptr_a%8192] = 1;
+      n_reported++;
+      push_claim(reset_line_a);
+      push_claim(reset_line_b);
+      wait_drain();
+      if (mp_ptr[line_index(reset_line_b)] == '0) fail("head reset case: B not allocated after the reset");
+      $display("head reset: forwards of A and B refused, A keeps pointer %0d, B claimed afterwards",
+               ptr_a);
+      reset_line_a = '1;
+      reset_line_b = '1;
 
       claim_first = -1;
       for (int p = 0; p < COLD_PAGES; p++) begin
@@ -1901,6 +1973,8 @@ module tb_trie;
       fail($sformatf("%0d pointers taken, %0d given out", n_taken, n_reported));
     end
     if (!REDO && (n_taken != 0 || n_fwd + n_nofwd != 0)) fail("redo traffic in the undo-only build");
+    if (REDO && n_fwd_refused < 2) fail($sformatf("%0d refused forwards checked", n_fwd_refused));
+    $display("forwards refused at a head reset: %0d", n_fwd_refused);
     // The dry allocator runs in interval 14 only
     if (REDO && (n_flush_checks == 0 || (n_intervals > 14 && n_fwd_exh == 0))) begin
       fail($sformatf("%0d flushed images and %0d exhausted forwards checked", n_flush_checks,

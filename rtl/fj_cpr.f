@@ -5,6 +5,7 @@ rtl/core/fj_undo_wr_pkg.sv
 rtl/core/fj_recov_pkg.sv
 rtl/core/fj_copier_pkg.sv
 rtl/core/fj_commit_pkg.sv
+rtl/core/fj_regs_pkg.sv
 rtl/common/fj_secded_enc.sv
 rtl/common/fj_secded_dec.sv
 rtl/common/fj_ram_sp.sv

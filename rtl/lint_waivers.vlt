@@ -3,10 +3,11 @@
 // =============================================================================
 `verilator_config
 
-// The package carries the whole register map and every storage format for
+// The packages carry the whole register map and every storage format for
 // software, the testbench and the redo units, so not every constant is used
 // by the RTL of each build.
 lint_off -rule UNUSEDPARAM -file "*/fj_cpr_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/fj_regs_pkg.sv"
 
 // Address helpers drop the offset bits below a line or a page by design.
 lint_off -rule UNUSEDSIGNAL -file "*/fj_cpr_pkg.sv" -match "*function variable*"

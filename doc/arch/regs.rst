@@ -28,7 +28,9 @@ Parameters are ``REDO_EN`` and ``CONSOLIDATOR_EN`` (both shown in
 =======
 
 The integrator wires the ports listed below. Pulses are one cycle wide.
-Types are from ``fj_cpr_pkg``.
+Types are from ``fj_cpr_pkg``. The register offsets, the fields that only the
+register block decodes and the programming error codes are in
+``fj_regs_pkg``.
 
 .. list-table:: fj_regs ports
    :header-rows: 1
@@ -443,5 +445,6 @@ testbench. The cases are listed below.
 ``dv/unit/regmap/run.sh`` builds ``tb_regmap`` with Verilator. A C file
 includes ``sw/fj_cpr_regs.h`` and returns its values over DPI-C by package
 name. The testbench compares all 189 ``REG_*`` offsets, field positions,
-interrupt bits, counter indices and codes of ``fj_cpr_pkg`` with the C side
+interrupt bits, counter indices and codes of ``fj_cpr_pkg`` and
+``fj_regs_pkg`` with the C side
 and checks that the C table holds no other name.

@@ -4,6 +4,7 @@
 
 module fj_regs_check
   import fj_cpr_pkg::*;
+  import fj_regs_pkg::*;
 #(
     parameter bit REDO_EN      = 1'b1,
     parameter bit CONSOL_BUILT = 1'b1

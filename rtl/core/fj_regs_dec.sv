@@ -4,6 +4,7 @@
 
 module fj_regs_dec
   import fj_cpr_pkg::*;
+  import fj_regs_pkg::*;
 #(
     localparam int unsigned MAP_WORDS = int'(REG_RESTORE_SEQ_HI[11:2]) + 1
 ) (

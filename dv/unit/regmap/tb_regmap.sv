@@ -5,6 +5,7 @@
 module tb_regmap;
 
   import fj_cpr_pkg::*;
+  import fj_regs_pkg::*;
 
   import "DPI-C" function int fj_hdr_count();
   import "DPI-C" function int fj_hdr_lookup(

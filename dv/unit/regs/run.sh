@@ -12,6 +12,7 @@ build="$(cd "$build" && pwd)"
 cd "$root"
 rtl=(
   "rtl/common/fj_cpr_pkg.sv"
+  "rtl/core/fj_regs_pkg.sv"
   "rtl/common/fj_secded_enc.sv"
   "rtl/common/fj_secded_dec.sv"
   "rtl/common/fj_ram_sp.sv"

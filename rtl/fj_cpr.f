@@ -13,6 +13,8 @@ rtl/common/fj_ram_1r1w.sv
 rtl/common/fj_fifo.sv
 rtl/common/fj_skid.sv
 rtl/common/fj_rr_arb.sv
+rtl/core/fj_mem_port_wr.sv
+rtl/core/fj_mem_port_rd.sv
 rtl/core/fj_mem_port.sv
 rtl/core/fj_icpt_cam.sv
 rtl/core/fj_icpt_wbuf.sv

@@ -18,6 +18,13 @@ with the client index in the top ``SRC_W`` (2) bits and the client's own
 6-bit ID below, so ``M_ID_W`` is 8. Every burst is INCR with 16-byte beats
 (``AWSIZE`` = ``ARSIZE`` = 3'd4).
 
+The port is built from two modules. ``fj_mem_port_wr`` holds the region
+guard, the AW select, the W order queue and the B routing with the guard
+errors. ``fj_mem_port_rd`` holds the AR select, the read classes in flight,
+the background read share and the R routing. Each holds its own copy of the
+run flag that gates its valid and ready outputs for the first cycle after
+reset, and ``fj_mem_port`` drives the response readies and connects the two.
+
 The client on each master channel is chosen one cycle ahead and held in a
 register, so a client input reaches the master only through the payload
 multiplexer, and the input and output budgets of a unit port never add up

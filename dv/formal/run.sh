@@ -46,6 +46,8 @@ rtl=(
   "rtl/common/fj_fifo.sv"
   "rtl/common/fj_skid.sv"
   "rtl/common/fj_rr_arb.sv"
+  "rtl/core/fj_mem_port_wr.sv"
+  "rtl/core/fj_mem_port_rd.sv"
   "rtl/core/fj_mem_port.sv"
   "dv/formal/fj_fifo_fv.sv"
   "dv/formal/fj_skid_fv.sv"

@@ -19,6 +19,8 @@ rtl=(
   "rtl/common/fj_fifo.sv"
   "rtl/common/fj_skid.sv"
   "rtl/common/fj_rr_arb.sv"
+  "rtl/core/fj_mem_port_wr.sv"
+  "rtl/core/fj_mem_port_rd.sv"
   "rtl/core/fj_mem_port.sv"
 )
 tb="dv/unit/mem_port/tb_mem_port.sv"

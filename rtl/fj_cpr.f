@@ -50,6 +50,7 @@ rtl/core/fj_regs_check.sv
 rtl/core/fj_regs_log.sv
 rtl/core/fj_regs_dec.sv
 rtl/core/fj_regs_irq.sv
+rtl/core/fj_regs_cmd.sv
 rtl/core/fj_regs.sv
 rtl/core/fj_copier_walk.sv
 rtl/core/fj_copier_line.sv

@@ -12,9 +12,11 @@ fj_regs Register Block
 ``fj_regs`` is the APB4 slave of the engine. It holds the register map of
 the interface specification, runs the programming checks when the engine
 is enabled, raises interrupts, keeps the counters and writes the error log.
-It is built from five modules:
+It is built from six modules:
 
-* ``fj_regs`` holds the registers, the enable state and the commands,
+* ``fj_regs`` holds the registers, the APB access and the read multiplexer,
+* ``fj_regs_cmd`` holds the enable state, decodes the commands and rejects
+  writes that are not allowed, with the programming error code,
 * ``fj_regs_dec`` decodes the APB address,
 * ``fj_regs_check`` runs the start-time checks in sequence,
 * ``fj_regs_log`` queues events and writes them into the log RAM,

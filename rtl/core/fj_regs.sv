@@ -82,13 +82,6 @@ module fj_regs
   localparam logic [31:0] SCRUB_PERIOD_RESET = 32'd1024;
   localparam logic [15:0] ERR_MASK_RESET = 16'hFFFF;
 
-  typedef enum logic [1:0] {
-    EN_OFF,
-    EN_CHECK,
-    EN_STARTING,
-    EN_ON
-  } en_state_e;
-
   function automatic int unsigned word(logic [11:0] addr);
     return int'(addr) >> 2;
   endfunction
@@ -172,45 +165,40 @@ module fj_regs
   // ===========================================================================
   // Register storage
   // ===========================================================================
-  en_state_e                 en_state_r;
-  logic      [    IRQ_W-1:0] irq_status;
-  logic      [    IRQ_W-1:0] irq_enable_r;
-  logic      [         31:0] undo_period_r;
-  logic      [          6:0] redo_ratio_r;
-  logic      [          7:0] minute_ratio_r;
-  logic      [          7:0] hour_ratio_r;
-  logic      [         31:0] quiesce_timeout_r;
-  logic      [         31:0] scrub_period_r;
-  policy_t                   policy_r           [ERR_CLASSES];
-  logic      [         15:0] err_mask_r;
-  logic      [LOG_IDX_W-1:0] log_index_r;
-  logic      [         31:0] region_lo_r        [NUM_REGIONS];
-  logic      [          3:0] region_hi_r        [NUM_REGIONS];
-  logic      [         23:0] region_pages_r     [NUM_REGIONS];
-  logic      [         31:0] ring_lo_r;
-  logic      [          3:0] ring_hi_r;
-  logic      [         23:0] ring_pages_r;
-  logic      [         31:0] meta_lo_r;
-  logic      [          3:0] meta_hi_r;
-  logic      [         23:0] meta_slot_pages_r;
-  logic      [         23:0] meta_int_nodes_r;
-  ma_t                       mram_base_image_r;
-  ma_t                       mram_arena_base_r;
-  logic      [         17:0] mram_arena_pages_r;
-  ma_t                       mram_ring_base_r;
-  logic      [         17:0] mram_ring_pages_r;
-  ma_t                       mram_pool_base_r;
-  logic      [         23:0] mram_pool_lines_r;
-  ma_t                       mram_tag_base_r;
-  logic      [          7:0] prog_err_r;
+  logic    [    IRQ_W-1:0] irq_status;
+  logic    [    IRQ_W-1:0] irq_enable_r;
+  logic    [         31:0] undo_period_r;
+  logic    [          6:0] redo_ratio_r;
+  logic    [          7:0] minute_ratio_r;
+  logic    [          7:0] hour_ratio_r;
+  logic    [         31:0] quiesce_timeout_r;
+  logic    [         31:0] scrub_period_r;
+  policy_t                 policy_r           [ERR_CLASSES];
+  logic    [         15:0] err_mask_r;
+  logic    [LOG_IDX_W-1:0] log_index_r;
+  logic    [         31:0] region_lo_r        [NUM_REGIONS];
+  logic    [          3:0] region_hi_r        [NUM_REGIONS];
+  logic    [         23:0] region_pages_r     [NUM_REGIONS];
+  logic    [         31:0] ring_lo_r;
+  logic    [          3:0] ring_hi_r;
+  logic    [         23:0] ring_pages_r;
+  logic    [         31:0] meta_lo_r;
+  logic    [          3:0] meta_hi_r;
+  logic    [         23:0] meta_slot_pages_r;
+  logic    [         23:0] meta_int_nodes_r;
+  ma_t                     mram_base_image_r;
+  ma_t                     mram_arena_base_r;
+  logic    [         17:0] mram_arena_pages_r;
+  ma_t                     mram_ring_base_r;
+  logic    [         17:0] mram_ring_pages_r;
+  ma_t                     mram_pool_base_r;
+  logic    [         23:0] mram_pool_lines_r;
+  ma_t                     mram_tag_base_r;
 
-  logic                      locked;
+  logic    [MAP_WORDS-1:0] wsel;
 
-  logic      [MAP_WORDS-1:0] wsel;
-
-  assign locked = (en_state_r != EN_OFF);
-  assign write  = access && i_apb_pwrite;
-  assign wsel   = write ? sel_r : '0;
+  assign write = access && i_apb_pwrite;
+  assign wsel  = write ? sel_r : '0;
 
   // ===========================================================================
   // Configuration view
@@ -255,7 +243,6 @@ module fj_regs
   // ===========================================================================
   // Programming checks
   // ===========================================================================
-  logic  check_start;
   logic  check_start_r;
   logic  check_done;
   perr_e check_code;
@@ -284,137 +271,53 @@ module fj_regs
   );
 
   // ===========================================================================
-  // Commands and rejected writes
+  // Enable state, commands and rejected writes
   // ===========================================================================
-  logic        ctrl_on;
-  logic        ctrl_off;
-  logic        cmd_write;
-  logic  [3:0] cmd_bits;
-  logic  [3:0] cmd_depth;
+  logic        locked;
+  logic        starting;
+  logic        start_wait;
+  logic        check_fail;
   perr_e       apb_perr;
   logic        apb_perr_valid;
-  logic        do_ckpt;
-  logic        do_rollback;
-  logic        do_unfreeze;
-  logic        do_restore;
-  logic        restore_check;
-  logic        check_fail;
-  logic        check_pass;
-  logic        starting;
+  logic  [7:0] prog_err_r;
 
-  assign ctrl_on    = wsel[word(REG_CTRL)] && strb[0] && i_apb_pwdata[CTRL_ENABLE];
-  assign ctrl_off   = wsel[word(REG_CTRL)] && strb[0] && !i_apb_pwdata[CTRL_ENABLE];
-  assign cmd_write  = wsel[word(REG_CMD)];
-  assign cmd_bits   = i_apb_pwdata[3:0];
-  assign cmd_depth  = i_apb_pwdata[CMD_DEPTH_LSB+:4];
-  assign starting   = (en_state_r == EN_CHECK) || (en_state_r == EN_STARTING);
-  assign check_start = (ctrl_on || restore_check) && (en_state_r == EN_OFF) && !i_redo_busy;
-  assign check_pass = check_done && (en_state_r == EN_CHECK) && (check_code == PERR_NONE);
-  assign check_fail = check_done && (en_state_r == EN_CHECK) && (check_code != PERR_NONE);
-
-  always_comb begin
-    apb_perr      = PERR_NONE;
-    do_ckpt       = 1'b0;
-    do_rollback   = 1'b0;
-    do_unfreeze   = 1'b0;
-    do_restore    = 1'b0;
-    restore_check = 1'b0;
-    if (write && rw_star_r && locked) begin
-      apb_perr = PERR_CHANGE_ENABLED;
-    end else if (ctrl_off && locked && i_rollback) begin
-      apb_perr = PERR_BUSY;
-    end else if (ctrl_on && (en_state_r == EN_OFF) && i_redo_busy) begin
-      apb_perr = PERR_BUSY;
-    end else if (cmd_write && ($countones(cmd_bits) > 1)) begin
-      apb_perr = PERR_BUSY;
-    end else if (cmd_write && (cmd_bits[CMD_CHECKPOINT] || cmd_bits[CMD_ROLLBACK])) begin
-      if (starting) apb_perr = PERR_BUSY;
-      else if (en_state_r == EN_OFF) apb_perr = PERR_NOT_ENABLED;
-      else if (i_rollback) apb_perr = PERR_BUSY;
-      else if (cmd_bits[CMD_CHECKPOINT]) do_ckpt = 1'b1;
-      else if ((cmd_depth == '0) || (cmd_depth > 4'(RETAINED)) ||
-               ({3'b0, cmd_depth} > redo_ratio_r))
-        apb_perr = PERR_DEPTH_RANGE;
-      else do_rollback = 1'b1;
-    end else if (cmd_write && cmd_bits[CMD_RESTORE]) begin
-      // Written while disabled, the checks and a start without the MRAM
-      // format run first
-      if (!REDO_EN) apb_perr = PERR_NOT_BUILT;
-      else if (starting) apb_perr = PERR_BUSY;
-      else if ((en_state_r == EN_OFF) && i_redo_busy) apb_perr = PERR_BUSY;
-      else if (en_state_r == EN_OFF) restore_check = 1'b1;
-      else if (i_rollback) apb_perr = PERR_BUSY;
-      else do_restore = 1'b1;
-    end else if (cmd_write && cmd_bits[CMD_UNFREEZE]) begin
-      do_unfreeze = 1'b1;
-    end
-    apb_perr_valid = (apb_perr != PERR_NONE);
-  end
-
-  // ===========================================================================
-  // Enable state and pulses
-  // ===========================================================================
-  logic start_r;
-  logic ckpt_r;
-  logic rollback_r;
-  logic [3:0] depth_r;
-  logic unfreeze_r;
-  logic restore_r;
-  logic [3:0] position_r;
-  logic restore_start_r;
-
-  // A restore written while disabled follows the start it has asked for
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      en_state_r      <= EN_OFF;
-      start_r         <= 1'b0;
-      ckpt_r          <= 1'b0;
-      rollback_r      <= 1'b0;
-      depth_r         <= '0;
-      unfreeze_r      <= 1'b0;
-      restore_r       <= 1'b0;
-      position_r      <= '0;
-      restore_start_r <= 1'b0;
-      check_start_r   <= 1'b0;
-    end else begin
-      check_start_r <= check_start;
-      start_r <= check_pass;
-      ckpt_r <= do_ckpt;
-      rollback_r <= do_rollback;
-      unfreeze_r <= do_unfreeze;
-      restore_r <= do_restore || ((en_state_r == EN_STARTING) && restore_start_r && i_start_done);
-      if (do_rollback) depth_r <= cmd_depth;
-      if (do_restore || restore_check) position_r <= i_apb_pwdata[CMD_POS_LSB+:4];
-      if (restore_check) restore_start_r <= 1'b1;
-      else if ((en_state_r == EN_OFF) || (en_state_r == EN_ON)) restore_start_r <= 1'b0;
-
-      unique case (en_state_r)
-        EN_OFF:  if (check_start) en_state_r <= EN_CHECK;
-        EN_CHECK: begin
-          if (check_pass) en_state_r <= EN_STARTING;
-          else if (check_fail) en_state_r <= EN_OFF;
-        end
-        EN_STARTING: begin
-          if (i_start_fail) en_state_r <= EN_OFF;
-          else if (i_start_done) en_state_r <= EN_ON;
-        end
-        EN_ON:   ;
-        default: en_state_r <= EN_OFF;
-      endcase
-      // Logging stops in the cycle of the write
-      if (ctrl_off && !(locked && i_rollback)) en_state_r <= EN_OFF;
-    end
-  end
-
-  assign o_enable        = (en_state_r == EN_ON);
-  assign o_start         = start_r;
-  assign o_sw_ckpt       = ckpt_r;
-  assign o_sw_rollback   = rollback_r;
-  assign o_sw_depth      = depth_r;
-  assign o_unfreeze      = unfreeze_r;
-  assign o_sw_restore    = restore_r;
-  assign o_sw_position   = position_r;
-  assign o_start_restore = restore_start_r;
+  fj_regs_cmd #(
+      .REDO_EN(REDO_EN)
+  ) u_cmd (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_write         (write),
+      .i_rw_star       (rw_star_r),
+      .i_ctrl_sel      (wsel[word(REG_CTRL)]),
+      .i_cmd_sel       (wsel[word(REG_CMD)]),
+      .i_prog_err_sel  (wsel[word(REG_PROG_ERR)]),
+      .i_strb          (strb),
+      .i_wdata         (i_apb_pwdata),
+      .i_redo_ratio    (redo_ratio_r),
+      .i_rollback      (i_rollback),
+      .i_redo_busy     (i_redo_busy),
+      .i_start_done    (i_start_done),
+      .i_start_fail    (i_start_fail),
+      .o_check_start   (check_start_r),
+      .i_check_done    (check_done),
+      .i_check_code    (check_code),
+      .o_check_fail    (check_fail),
+      .o_apb_perr      (apb_perr),
+      .o_apb_perr_valid(apb_perr_valid),
+      .o_prog_err      (prog_err_r),
+      .o_locked        (locked),
+      .o_starting      (starting),
+      .o_start_wait    (start_wait),
+      .o_enable        (o_enable),
+      .o_start         (o_start),
+      .o_sw_ckpt       (o_sw_ckpt),
+      .o_sw_rollback   (o_sw_rollback),
+      .o_sw_depth      (o_sw_depth),
+      .o_sw_restore    (o_sw_restore),
+      .o_sw_position   (o_sw_position),
+      .o_start_restore (o_start_restore),
+      .o_unfreeze      (o_unfreeze)
+  );
 
   // ===========================================================================
   // Error log
@@ -500,7 +403,7 @@ module fj_regs
 
   always_comb begin
     status_value = '0;
-    status_value[ST_ENABLED] = (en_state_r == EN_ON);
+    status_value[ST_ENABLED] = o_enable;
     status_value[ST_STARTING] = starting;
     status_value[ST_QUIESCING] = i_quiescing;
     status_value[ST_ROLLBACK] = i_rollback;
@@ -528,7 +431,7 @@ module fj_regs
       unique case (i_apb_paddr)
         REG_ID:               read_value = ID_VALUE;
         REG_BUILD:            read_value = BUILD_VALUE;
-        REG_CTRL:             read_value = 32'(en_state_r != EN_OFF);
+        REG_CTRL:             read_value = 32'(locked);
         REG_STATUS:           read_value = status_value;
         REG_PROG_ERR:         read_value = 32'(prog_err_r);
         REG_GIN:              read_value = i_epoch.gin;
@@ -718,31 +621,19 @@ module fj_regs
   end
 
   // ===========================================================================
-  // Programming error, interrupts
+  // Interrupt set and clear
   // ===========================================================================
   logic [IRQ_W-1:0] irq_set;
   logic [IRQ_W-1:0] irq_clear;
 
   always_comb begin
-    irq_set = i_irq_set;
-    irq_set[IRQ_PROG_ERR] = i_irq_set[IRQ_PROG_ERR] || check_fail || apb_perr_valid;
-    irq_set[IRQ_START_DONE]     = i_irq_set[IRQ_START_DONE] ||
-        ((en_state_r == EN_STARTING) && i_start_done);
+    irq_set                   = i_irq_set;
+    irq_set[IRQ_PROG_ERR]     = i_irq_set[IRQ_PROG_ERR] || check_fail || apb_perr_valid;
+    irq_set[IRQ_START_DONE]   = i_irq_set[IRQ_START_DONE] || (start_wait && i_start_done);
     irq_set[IRQ_LOG_OVERFLOW] = i_irq_set[IRQ_LOG_OVERFLOW] || log_overflow_set;
-    irq_set[IRQ_ECC_UNCORR] = i_irq_set[IRQ_ECC_UNCORR] || log_ecc_uncorr;
-    irq_clear = '0;
+    irq_set[IRQ_ECC_UNCORR]   = i_irq_set[IRQ_ECC_UNCORR] || log_ecc_uncorr;
+    irq_clear                 = '0;
     if (wsel[word(REG_IRQ_STATUS)]) irq_clear = IRQ_W'(merge('0, wdata, strb));
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prog_err_r <= '0;
-    end else begin
-      // A new rejection wins over the clearing write
-      if (check_fail) prog_err_r <= check_code;
-      else if (apb_perr_valid) prog_err_r <= apb_perr;
-      else if (wsel[word(REG_PROG_ERR)]) prog_err_r <= '0;
-    end
   end
 
   // ===========================================================================
@@ -759,7 +650,7 @@ module fj_regs
       .i_cnt         (i_cnt),
       .i_ecc_corr    (log_ecc_corr),
       .i_ecc_uncorr  (log_ecc_uncorr),
-      .i_cnt_clear   (start_r),
+      .i_cnt_clear   (o_start),
       .i_cnt_index   (counter),
       .o_cnt_value   (cnt_value),
       .i_scrub_period(scrub_period_r),
@@ -788,16 +679,6 @@ module fj_regs
       i_apb_pwrite
   )))
   else $error("fj_regs: APB request changed during a wait state");
-
-  a_enable_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_enable && (en_state_r != EN_ON)))
-  else $error("fj_regs: enabled outside the on state");
-
-  a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {do_ckpt, do_rollback, do_unfreeze, do_restore, restore_check, apb_perr_valid}
-  ))
-  else $error("fj_regs: more than one command outcome");
 `endif
 
 endmodule

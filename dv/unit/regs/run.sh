@@ -22,6 +22,7 @@ rtl=(
   "rtl/core/fj_regs_log.sv"
   "rtl/core/fj_regs_irq.sv"
   "rtl/core/fj_regs_dec.sv"
+  "rtl/core/fj_regs_cmd.sv"
   "rtl/core/fj_regs.sv"
 )
 tb="dv/unit/regs/tb_regs.sv"

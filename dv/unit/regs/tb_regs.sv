@@ -418,7 +418,7 @@ module tb_regs;
     wr32(12'h014, 32'h0);
     wr32(12'h008, 32'h1);
     n = 0;
-    while (n_start == 0 && u_dut.en_state_r == 2'd1 && n < 200) begin
+    while (n_start == 0 && u_dut.u_cmd.en_state_r == 2'd1 && n < 200) begin
       step();
       n++;
     end

@@ -2,7 +2,8 @@
 # =============================================================================
 # run.py : apply each mutant to a copy and run its test
 # =============================================================================
-"""A mutant is killed only when its test builds, runs and reports a failure.
+"""A mutant is killed only when its test builds, runs and reports a failure
+that the unmutated tree does not report.
 
 A build error, a time-out or a missing line is reported, never counted as a
 kill. Deliberate test bugs live only in temporary copies of the tree.
@@ -83,16 +84,98 @@ def cost(row):
 
 
 # -----------------------------------------------------------------------------
+# Baseline
+# -----------------------------------------------------------------------------
+FAIL_LINE = re.compile(r"FAIL|ERROR|Assertion failed|watchdog")
+
+
+def failure_names(output, work):
+    """Failing checks of one run, without cycles, values and paths."""
+    names = set()
+    for line in output.splitlines():
+        if not FAIL_LINE.search(line):
+            continue
+        line = line.replace(work, "")
+        line = re.sub(r"\(see [^)]*\)", "", line)
+        line = re.sub(r"\b(0x)?[0-9a-fA-F_]*[0-9][0-9a-fA-F_]*\b", "#", line)
+        names.add(" ".join(line.split()))
+    return names
+
+
+def known_failing(tests_list):
+    """Unit scripts and top-level tests with a known_fail line in the list."""
+    known = set()
+    with open(tests_list) as handle:
+        for line in handle:
+            if line.startswith("#") or "known_fail:" not in line:
+                continue
+            fields = line.split()
+            script = re.search(r"dv/unit/\w+/run\.sh", line)
+            known.add(script.group(0) if script else fields[0])
+    return known
+
+
+def needs_baseline(row, known):
+    """A test that fails on the unmutated tree is compared with a baseline.
+
+    Every other unit script and top-level test passes on the unmutated tree
+    in make test, so any failure of its mutant is new.
+    """
+    script = re.search(r"dv/unit/\w+/run\.sh", row["test"])
+    if script:
+        return script.group(0) in known
+    name = re.search(r"--filter '\^?(\w+)\$?'", row["test"])
+    return bool(name) and name.group(1) in known
+
+
+class Baseline:
+    """One run of a test command on the unmodified tree."""
+
+    def __init__(self, command):
+        self.command = command
+        self.done = threading.Event()
+        self.names = None
+        self.verdict = None
+
+
+def run_baseline(baseline, root, timeout):
+    start = time.time()
+    work = tempfile.mkdtemp(prefix="fj_base_")
+    try:
+        for folder in ("rtl", "dv", "sw"):
+            shutil.copytree(os.path.join(root, folder),
+                            os.path.join(work, folder))
+        command = baseline.command.replace("BUILD", os.path.join(work, "build"))
+        status, output, cpu = run_command(command, work, timeout, stop_at_fail=False)
+        baseline.names = failure_names(output, work)
+        if status is None:
+            baseline.verdict = "timeout"
+        elif status != 0 and not baseline.names:
+            baseline.verdict = "error"
+        else:
+            baseline.verdict = "ok"
+        return output, time.time() - start, cpu
+    finally:
+        baseline.done.set()
+        shutil.rmtree(work, ignore_errors=True)
+
+
+# -----------------------------------------------------------------------------
 # One row
 # -----------------------------------------------------------------------------
-def run_command(command, cwd, timeout):
+def run_command(command, cwd, timeout, stop_at_fail=True, new_failure=None):
     """Run a shell command in its own process group.
 
     Returns the exit status (None on a time-out), the output and the processor
-    seconds of the command and every process it waited for.
+    seconds of the command and every process it waited for. new_failure is
+    called on each output line and stops the command once it returns true.
     """
+    env = dict(os.environ)
+    if not stop_at_fail:
+        env.pop("FJ_STOP_AT_FAIL", None)
     proc = subprocess.Popen(command, shell=True, cwd=cwd, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, start_new_session=True)
+                            stderr=subprocess.STDOUT, start_new_session=True,
+                            env=env)
     expired = threading.Event()
 
     def expire():
@@ -104,7 +187,17 @@ def run_command(command, cwd, timeout):
 
     timer = threading.Timer(timeout, expire)
     timer.start()
-    output = proc.stdout.read().decode(errors="replace")
+    lines = []
+    for raw in proc.stdout:
+        lines.append(raw.decode(errors="replace"))
+        if new_failure and new_failure(lines[-1]):
+            try:
+                os.killpg(proc.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+            break
+    proc.stdout.read()
+    output = "".join(lines)
     _, status, usage = os.wait4(proc.pid, 0)
     timer.cancel()
     proc.returncode = os.waitstatus_to_exitcode(status)
@@ -112,7 +205,7 @@ def run_command(command, cwd, timeout):
     return (None if expired.is_set() else proc.returncode), output, cpu
 
 
-def run_one(row, root, timeout):
+def run_one(row, root, timeout, baseline=None):
     start = time.time()
     work = tempfile.mkdtemp(prefix=f"fj_{row['id']}_")
     try:
@@ -136,7 +229,17 @@ def run_one(row, root, timeout):
         with open(path, "w") as handle:
             handle.write("\n".join(lines))
         command = row["test"].replace("BUILD", os.path.join(work, "build"))
-        status, output, cpu = run_command(command, work, timeout)
+        if baseline is None:
+            status, output, cpu = run_command(command, work, timeout)
+        else:
+            # Every part runs, because the unmutated tree already fails one;
+            # the run stops at the first check the baseline passed
+            def new_failure(line):
+                return (baseline.done.is_set() and baseline.verdict == "ok" and
+                        bool(failure_names(line, work) - baseline.names))
+            status, output, cpu = run_command(command, work, timeout,
+                                              stop_at_fail=False,
+                                              new_failure=new_failure)
         wall = time.time() - start
         if status is None:
             return "timeout", output, wall, cpu
@@ -146,7 +249,15 @@ def run_one(row, root, timeout):
         if re.search(r"FAIL: *\w+ build\b|^BUILD \S+ FAILED|build failed",
                      output, re.MULTILINE):
             return "error", output, wall, cpu
-        if re.search(r"FAIL|ERROR|Assertion failed|watchdog", output):
+        names = failure_names(output, work)
+        if baseline is not None:
+            baseline.done.wait()
+            if baseline.verdict != "ok":
+                return "error", f"baseline {baseline.verdict}\n" + output, wall, cpu
+            if names and not names - baseline.names:
+                return "baseline", output, wall, cpu
+            names -= baseline.names
+        if names:
             return "killed", output, wall, cpu
         return "error", output, wall, cpu
     finally:
@@ -168,6 +279,10 @@ def main():
                         help="open survivors listed as known issues")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"),
                         help="folder for the shared Verilator runtime objects")
+    parser.add_argument("--tests-list", default="dv/tests.list",
+                        help="known_fail lines select the tests run against a baseline")
+    parser.add_argument("--baseline", choices=("known", "all"), default="known",
+                        help="run a baseline for known-failing tests or for all")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("-j", type=int, default=2)
     args = parser.parse_args()
@@ -198,23 +313,45 @@ def main():
     bad = 0
     wall = time.time()
     order = sorted(rows, key=cost, reverse=True)
+    known_fail = known_failing(args.tests_list)
+    baselines = {}
+    for row in order:
+        if args.baseline == "all" or needs_baseline(row, known_fail):
+            baselines.setdefault(row["test"], Baseline(row["test"]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
-        futures = {pool.submit(run_one, row, os.getcwd(), args.timeout): row
+        # Baselines are queued first, because their rows wait for them
+        base_futures = {pool.submit(run_baseline, base, os.getcwd(), args.timeout): base
+                        for base in baselines.values()}
+        futures = {pool.submit(run_one, row, os.getcwd(), args.timeout,
+                               baselines.get(row["test"])): row
                    for row in order}
         results = {}
         for future in concurrent.futures.as_completed(futures):
             results[futures[future]["id"]] = future.result()
+        cpu_base = 0.0
+        for future, base in base_futures.items():
+            output, seconds, cpu = future.result()
+            cpu_base += cpu
+            print(f"baseline {base.command}: {base.verdict}, "
+                  f"{len(base.names)} failing checks "
+                  f"[{seconds:.0f} s, processor {cpu:.0f} s]", flush=True)
+            for name in sorted(base.names):
+                print(f"  {name}")
 
-    cpu_total = 0.0
+    cpu_total = cpu_base
     for row in rows:
         verdict, output, seconds, cpu = results[row["id"]]
         cpu_total += cpu
-        counts[verdict] += 1
         note = ""
+        # A row that fails only the checks its baseline fails has survived
+        if verdict == "baseline":
+            verdict = "survived"
+            note = " (fails only the checks that the unmutated tree fails)"
+        counts[verdict] += 1
         if verdict == "survived" and row["id"] in waived:
-            note = f" (waived: {waived[row['id']]})"
+            note += f" (waived: {waived[row['id']]})"
         elif verdict == "survived" and row["id"] in known:
-            note = f" (known issue: {known[row['id']]})"
+            note += f" (known issue: {known[row['id']]})"
         elif verdict not in ("killed", "line-gone"):
             bad += 1
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "

@@ -35,8 +35,19 @@ tests=(normal node_err sb_err bad_sector exhaust overrun rb_progress rb_abort rb
 consol_tests=(consol consol_lost consol_err resume)
 seeds=(1 2 3)
 
+# FJ_TESTS runs only the named tests, for a mutant row
+if [ -n "${FJ_TESTS:-}" ]; then
+  pick() { local t; for t in "$@"; do [[ " $FJ_TESTS " != *" $t "* ]] || echo "$t"; done; }
+  mapfile -t tests < <(pick "${tests[@]}")
+  mapfile -t consol_tests < <(pick "${consol_tests[@]}")
+fi
+variants=()
+[ ${#tests[@]} -eq 0 ] || variants+=(0)
+[ ${#consol_tests[@]} -eq 0 ] || variants+=(1)
+[ ${#variants[@]} -ne 0 ] || { echo "FJ_TESTS names no test of this unit"; exit 2; }
+
 # One build without and one with the consolidator
-for variant in 0 1; do
+for variant in "${variants[@]}"; do
   verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
     --top-module tb_commit -GCONSOL=$variant -Mdir "$build/verilator$variant" -o tb_commit "${src[@]}" \
     > "$build/verilator_build$variant.log" 2>&1 \

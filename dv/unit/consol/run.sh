@@ -37,7 +37,7 @@ for seed in "${seeds[@]}"; do
   if "$build/verilator/tb_consol" +seed=$seed > "$log" 2>&1 && grep -q "^PASS" "$log"; then
     echo "verilator seed $seed: $(grep -E '^PASS|rate:' "$log" | tr '\n' ' ')"
   else
-    echo "FAIL: Verilator run, seed $seed (see $log)"; status=1
+    echo "FAIL: Verilator run, seed $seed (see $log)"; status=1; [ -z "${FJ_STOP_AT_FAIL:-}" ] || exit 1
   fi
 done
 
@@ -48,7 +48,7 @@ log="$build/icarus_seed1.log"
 if vvp -n "$build/tb_consol.vvp" +seed=1 +quick > "$log" 2>&1 && grep -q "^PASS" "$log"; then
   echo "icarus seed 1: $(grep -E '^PASS' "$log" | tr '\n' ' ')"
 else
-  echo "FAIL: Icarus run, seed 1 (see $log)"; status=1
+  echo "FAIL: Icarus run, seed 1 (see $log)"; status=1; [ -z "${FJ_STOP_AT_FAIL:-}" ] || exit 1
 fi
 
 exit $status

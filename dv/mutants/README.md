@@ -10,6 +10,19 @@ fault either does not build or stops every test at once. Later draws only add
 rows. Survivors that are proved equivalent are listed in `waivers.tsv` with
 their reason.
 
+A test that fails on the unmutated tree (a `known_fail:` line of
+`dv/tests.list` that names the same unit script or top-level test) is first
+run once on an unmodified copy as a baseline. Its rows then run every part of
+the test, and a row is killed only by a failing check that the baseline does
+not show. Cycle numbers, values and log paths are removed before the checks
+are compared. A row whose test fails only the baseline's checks has survived.
+`--baseline all` runs a baseline for every test.
+
+A row may run a part of its unit test when that part is the one that covers
+its line: the trie rows run the two Verilator parts of the trie unit test
+(the `unit trie` line of the test list), and the commit unit script takes
+the names of its tests from `FJ_TESTS`.
+
 A row's test is usually its unit script. A row whose fault only shows at the
 top level runs one top-level test through `dv/run_tests.py` instead, and its
 build is the longest, so `run.py` starts such rows first. Every build compiles

@@ -1406,12 +1406,18 @@ module tb_commit #(
   logic job_offer;
   logic job_taken;
 
+  // Job between its take and its done, for the status checks
+  logic       job_held;
+  copy_mode_e held_mode;
+
   assign cjob_ready = job_offer && !stop;
 
   initial begin
     job_offer = 1'b0;
     cjob_done = 1'b0;
     job_cleared = 1'b0;
+    job_held = 1'b0;
+    held_mode = JOB_COPY;
     cjob_status = COPY_OK;
     alloc_take = 1'b0;
     ret_valid = 1'b0;
@@ -1432,6 +1438,8 @@ module tb_commit #(
       if (!job_taken) continue;
       abort_seen = 1'b0;
       job_cleared = 1'b0;
+      job_held = 1'b1;
+      held_mode = job.mode;
       jobs[int'(job.mode)]++;
       fold_busy = (job.mode == JOB_FOLD) || (job.mode == JOB_FOLD_FREE);
       st = COPY_OK;
@@ -1520,6 +1528,7 @@ module tb_commit #(
         );
       repeat (urand(1, 30)) @(posedge clk);
       #1;
+      job_held = 1'b0;
       if (!job_cleared) begin
         cjob_done   = 1'b1;
         cjob_status = st;
@@ -1565,6 +1574,37 @@ module tb_commit #(
       apply_done = 1'b0;
       apply_mram_err = 1'b0;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REDO_STATUS busy bits
+  // ---------------------------------------------------------------------------
+  // A running job shows its own bit. Committing starts at the end of the copy,
+  // so it stays low while a copy runs in an open window. A run with no abort
+  // has no fold, pending or running.
+  logic status_check;
+  logic no_fold_run;
+  int   status_cycles;
+
+  always @(posedge clk) begin
+    #2;
+    if (rst_n && status_check && job_held) begin
+      status_cycles++;
+      case (held_mode)
+        JOB_COPY: begin
+          if (!redo_status[RST_COPYING]) fail("copy running without the copying bit");
+          if (!fwd_done && redo_status[RST_COMMITTING])
+            fail("committing bit while a copy runs in the open window");
+        end
+        JOB_FOLD, JOB_FOLD_FREE:
+          if (!redo_status[RST_FOLDING]) fail("fold running without the folding bit");
+        JOB_CAPTURE:
+          if (!redo_status[RST_CAPTURE]) fail("capture running without the capture bit");
+        default: ;
+      endcase
+    end
+    if (rst_n && status_check && no_fold_run && redo_status[RST_FOLDING])
+      fail("folding bit in a run with no fold");
   end
 
   // ---------------------------------------------------------------------------
@@ -1876,6 +1916,9 @@ module tb_commit #(
     sync_gap = 0;
     fwd_done_q = 1'b0;
     errors = 0;
+    status_check = (test == "status");
+    no_fold_run = (test == "status");
+    status_cycles = 0;
 
     // Old superblocks from an earlier run, so the scan has something to find
     plant_sb(0, 40);
@@ -1897,6 +1940,15 @@ module tb_commit #(
         expect_ev(EV_REDO_COMMIT, -1, 9);
         expect_ev(EV_BASE_APPLIED, -1, 4);
         if (count_ev(EV_REDO_ABORT, -1) != 0) fail("abort in a clean run");
+      end
+
+      // Busy bits of REDO_STATUS over a clean run, with checks above
+      "status": begin
+        run_normal(6, 24);
+        if (sb_commits != 6) fail($sformatf("%0d commits, expected 6", sb_commits));
+        if (count_ev(EV_REDO_ABORT, -1) != 0) fail("abort in a clean run");
+        if (jobs[int'(JOB_FOLD)] + jobs[int'(JOB_FOLD_FREE)] != 0) fail("fold in a clean run");
+        if (status_cycles == 0) fail("no job seen by the status checks");
       end
 
       // Error response on an arena write

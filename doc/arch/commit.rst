@@ -613,6 +613,11 @@ The cases run, each with three seeds, are listed below.
    * - ``copy_status``
      - COPY jobs ending in ``MRAM_ERR`` (abort 1) and ``NODE_BAD`` (abort 3
        and capture)
+   * - ``status``
+     - Six clean commits with the busy bits checked every cycle: a running
+       copy, fold or capture job shows its bit, committing is low while a
+       copy runs in the open window, and folding never rises in a run with
+       no abort
    * - ``fwd_dirty``
      - Forwards keep the previous trie unsynced until ``o_fwd_done``: three
        commits and no abort

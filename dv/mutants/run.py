@@ -163,6 +163,22 @@ def run_baseline(baseline, root, timeout):
 # -----------------------------------------------------------------------------
 # One row
 # -----------------------------------------------------------------------------
+def group_cpu(pgid):
+    """Processor seconds of the live processes of a group and their children."""
+    total = 0
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[2]) == pgid:
+            total += sum(int(value) for value in fields[11:15])
+    return total / os.sysconf("SC_CLK_TCK")
+
+
 def run_command(command, cwd, timeout, stop_at_fail=True, new_failure=None):
     """Run a shell command in its own process group.
 
@@ -188,9 +204,13 @@ def run_command(command, cwd, timeout, stop_at_fail=True, new_failure=None):
     timer = threading.Timer(timeout, expire)
     timer.start()
     lines = []
+    stopped_cpu = 0.0
     for raw in proc.stdout:
         lines.append(raw.decode(errors="replace"))
         if new_failure and new_failure(lines[-1]):
+            # The killed processes are never reaped by the shell, so their
+            # time is read before the stop
+            stopped_cpu = group_cpu(proc.pid)
             try:
                 os.killpg(proc.pid, signal.SIGKILL)
             except ProcessLookupError:
@@ -201,7 +221,7 @@ def run_command(command, cwd, timeout, stop_at_fail=True, new_failure=None):
     _, status, usage = os.wait4(proc.pid, 0)
     timer.cancel()
     proc.returncode = os.waitstatus_to_exitcode(status)
-    cpu = usage.ru_utime + usage.ru_stime
+    cpu = max(usage.ru_utime + usage.ru_stime, stopped_cpu)
     return (None if expired.is_set() else proc.returncode), output, cpu
 
 
@@ -257,6 +277,8 @@ def run_one(row, root, timeout, baseline=None):
             if names and not names - baseline.names:
                 return "baseline", output, wall, cpu
             names -= baseline.names
+            if names:
+                output += "\nnew failing checks: " + "; ".join(sorted(names)[:3])
         if names:
             return "killed", output, wall, cpu
         return "error", output, wall, cpu
@@ -359,6 +381,8 @@ def main():
               f"[{seconds:.0f} s, processor {cpu:.0f} s]", flush=True)
         if verdict in ("error", "timeout"):
             print("\n".join(output.splitlines()[-5:]))
+        elif verdict == "killed" and row["test"] in baselines:
+            print(output.splitlines()[-1])
     print(", ".join(f"{count} {name}" for name, count in counts.items()))
     print(f"wall time {time.time() - wall:.0f} s, processor time {cpu_total:.0f} s")
     if len(waived) > 2:

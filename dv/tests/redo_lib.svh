@@ -1583,10 +1583,12 @@ endtask
 // Quiet end of a redo test: no open MRAM write, then every check once more
 task automatic redo_end(input string what);
   int n;
+  bit open;
   l2_idle();
   n = 0;
+  // The flag is kept out of the loop body. After a break from a block with its
+  // own variables, Icarus 13 runs the rest of the task again and again.
   while (n < 20000) begin
-    bit open;
     open = 0;
     for (int i = 0; i < MQ; i++) if (mq_open[i]) open = 1;
     if (!open) break;

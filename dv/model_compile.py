@@ -5,10 +5,13 @@
 """Compiler wrapper for the OBJCACHE hook of Verilator's makefile.
 
 FJ_COMPILE_OPT, when set, replaces every -O option of a model compile, since
-compile time dominates the short test runs. FJ_COMPILE_CACHE, when set, names
-a folder where the objects of the Verilator runtime library are kept under a
-hash of their full compiler command, so that every later build with the same
-command copies them instead of compiling them again.
+compile time dominates the short test runs. The model files are compiled
+without exception tables, because neither Verilator's output nor its headers
+throw or catch, and the tables cost a fifth of the compile time of a large
+test sequence at -O0. FJ_COMPILE_CACHE, when set, names a folder where the
+objects of the Verilator runtime library are kept under a hash of their full
+compiler command, so that every later build with the same command copies
+them instead of compiling them again.
 """
 import hashlib
 import os
@@ -35,6 +38,8 @@ def main():
     level = os.environ.get("FJ_COMPILE_OPT", "")
     if level:
         command = [level if re.fullmatch(r"-O[0-3sgz]?", arg) else arg for arg in command]
+    if runtime_source(command) is None:
+        command.insert(1, "-fno-exceptions")
     cache = os.environ.get("FJ_COMPILE_CACHE", "")
     source = runtime_source(command) if cache else None
     if source is None:

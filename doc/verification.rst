@@ -294,16 +294,26 @@ The tests are listed below.
      - One error response on the old-line read or the record write
      - ``UNDO_AXI_ERR`` detail, forced checkpoint, depth 2 refused
    * - record_corrupt
-     - One bit or a 32-bit burst flipped in a record, then a rollback
+     - One bit or a 32-bit burst flipped in a record, then a rollback, four
+       times, then a sample of eight: four single bits and four bursts of 2
+       to 32 bits at seeded positions over the 640 bits of a record
      - ``RECORD_BAD`` with the CRC bit and the record address, interrupt.
        Full build: ``ROLLBACK_ESCALATE``. Undo-only build:
-       ``ROLLBACK_REFUSED`` (detail 2), no recovery write, DRAM unchanged
+       ``ROLLBACK_REFUSED`` (detail 2), no recovery write, DRAM unchanged.
+       Detected over injected after each rollback, single bits and bursts
+       apart, and every one detected
    * - trie_corrupt
      - One bit flipped in every trie sector with entries, then rewrites,
-       with the acknowledge of the forced checkpoint held
+       with the acknowledge of the forced checkpoint held. Then a sample of
+       eight patterns (four single bits, four bursts of 2 to 32 bits at a
+       seeded position), each flipped in every sector with entries written
+       by one interval of first writes on 64 pages, and the same lines
+       written again in the next interval
      - ``TRIE_LOST``, ``TRACKING_LOST`` until the forced checkpoint, which
        is a redo boundary (``GEN`` up by one, stamp 0), records for first
-       writes after it, depth 2 refused and depth 1 restored
+       writes after it, depth 2 refused and depth 1 restored. For each
+       pattern ``TRIE_LOST``, interrupt 9 and the forced boundary, with
+       detected over injected printed after each
    * - quiesce_timeout
      - Acknowledge held back past ``QUIESCE_TIMEOUT``
      - Event, interrupt, request held, advance once acknowledged
@@ -565,7 +575,75 @@ source 3 with ID bit 5 set to a protected line.
        its lines. A commit follows each restore
      - The testbench decoder sees each fault, ``RESTORE_STATUS`` shows the
        fall-back (other slot, or a valid prefix one shorter), the checks of
-       the restore tests pass, and detected over injected is printed
+       the restore tests pass, and detected over injected is printed per
+       structure (superblock, MRAM node, line tag) after every sample and
+       as a figure at the end
+   * - redo_corrupt_ring_sample
+     - Pool of 5P + 1 lines. Eight free-ring lines corrupted three to a
+       round, each 3, 8 or 13 ring lines past the head: four single bits,
+       then four bursts of 2 to 32 bits at seeded positions over the 512
+       bits. Each round writes every protected line and commits
+     - One ``RING_LINE_BAD`` with the address of each corrupt line,
+       counter 15 up by the lines corrupted, none of their pointers
+       referenced, the head past them, the MRAM checks after each commit,
+       detected over injected printed after each round
+   * - redo_abort_forward
+     - ``REDO_RATIO`` 2, 4 pages. Three rounds in which every protected line
+       is written in g and then written again in g+1, with an error
+       response on a forward's pool write at a seeded place (forward 1 to
+       224) so that the abort lands while first writes are still issued.
+       Then two rounds, each after a start with a pool of 2P + 1 + x lines
+       (x from 8 to 223, seeded), in which the third checkpoint meets
+       exhaustion after x forwards of the same stream. The copier is held
+       back, so only forwards take pool lines. Every start uses a ring of
+       4P + 1 places. The writes accepted between the abort's interrupt and
+       the window closing (``REDO_STATUS`` [6] polled) are printed, and at
+       least one abort must land among them
+     - ``REDO_ABORT`` (1 or 2) and interrupt 13, no ``INTERVAL_ABORTED``,
+       ``TRACKING_LOST`` or ``REDO_COMMIT``, counter 14 up by one and 13
+       unchanged, ``SB_SEQ`` unchanged (write error), ``STATUS.ABORTED``
+       low, ``RETAINED``, window, copy and commit bits of ``REDO_STATUS``
+       low, aborted generation not in the chain, DRAM contents. Exhaustion
+       also ``POINT_LOST`` (2), ``BASE_APPLIED``, interrupt 17 and the base
+       valid. The next advance is a redo boundary and that checkpoint
+       commits. From each boundary the pool lines between the committed
+       head and the tail are ranked in ring order, and every forward or
+       copy write must go to a ranked line, at most once per checkpoint
+       (data and tag), and none after the abort has closed the window.
+       The committed entry holds exactly the first lines in ring order.
+       The MRAM checks (free or referenced, pool account) run after each
+       abort and commit
+   * - reset_mid_restore
+     - Chain of two commits, ``CMD.RESTORE`` of position 1 while enabled,
+       reset (6 cycles) after a seeded number of lines of the apply pass, before
+       any restore superblock, then ``CMD.RESTORE`` while disabled
+       (``+STRICT_RESET``)
+     - The reset checks below, the MRAM checks, then the checks of the
+       restore tests and a commit after the restore
+   * - reset_mid_copy
+     - Chain of two commits, every protected line written, the reset (6
+       cycles) while the copier copies T(g) with L2 writes and hints in
+       flight, then ``CMD.RESTORE`` while disabled (``+STRICT_RESET``)
+     - The reset checks below, both superblocks as before and decoding
+       with a point (10.9), the newest point chosen, the checks of the
+       restore tests and a commit after the restore
+
+The two reset tests above check after the reset that every valid, ready,
+quiesce and interrupt output was low from the second reset cycle, that an
+APB read of ``ID`` in the first cycle after it completes without wait
+states, that an L2 write to a protected line presented from that cycle is
+accepted within 256 cycles and not logged, that every register with a
+fixed reset value holds it (control, status, interrupts, periods,
+policies, layout, counters, redo and restore status), that the
+superblock slots are unchanged and that a rollback command is refused with
+``NOT_ENABLED``. With reset_mid_traffic, hint_reset,
+random_init and reg_reset this covers each rule of the reset section
+(7.1): outputs in reset, register values, the first-cycle APB access, the
+256-cycle limit of the L2 and hint ports, unlogged writes after the reset,
+no checkpoint held, and MRAM and DRAM kept, which the restores after the
+reset rely on. The outputs are checked from the second reset cycle,
+because a synchronous reset takes effect at the first clock edge that
+samples it.
 
 The restore tests run ``CMD.RESTORE``, a REDO policy or an escalated undo
 rollback against MRAM built by the engine itself. Before each restore the
@@ -613,7 +691,7 @@ DRAM unchanged. The tests are listed below.
    * - restore_loss_rounds
      - Five rounds of one or two commits, a power loss of a random kind and
        a restore while disabled, each round going on from the restored
-       memory (seeds 1 to 3)
+       memory (seeds 1 to 6)
      - Restore checks in every round
    * - restore_loss_before_sb
      - Superblock AW held after the arena writes of a commit, power loss
@@ -1017,7 +1095,10 @@ the restore itself.
 The other cases of the earlier list now have tests: first writes in the
 forwarding window (redo_first_write_page), the copier claim against a write
 (redo_copier_page_race), an abort with MRAM writes in flight (redo_cr_drain)
-and a free ring too small (redo_cr_ring_room). The copier before the role
+and a free ring too small (redo_cr_ring_room). An abort with forward lookups
+in flight is run by redo_abort_forward, and a reset in the apply pass of a
+restore or during the copy, each followed by a restore from the disabled
+state, by reset_mid_restore and reset_mid_copy. The copier before the role
 swap is exercised by every test with ``REDO_RATIO`` 1, where a line missing
 from a checkpoint fails the recovery-point check.
 

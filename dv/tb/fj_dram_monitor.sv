@@ -44,6 +44,7 @@ module fj_dram_monitor
   localparam int AQ = 256;
   localparam int HIST = 8192;
   localparam int TRIE_LOG = 1024;
+  localparam int TRIE_RING = 8192;
 
   int errors;
   int ready_grace;
@@ -87,6 +88,10 @@ module fj_dram_monitor
   logic   [ 35:0] trie_addr          [  TRIE_LOG];
   bit             trie_nz            [  TRIE_LOG];
   int             trie_n;
+
+  // Every sector with entries, newest TRIE_RING kept
+  logic   [ 35:0] trie_ring          [ TRIE_RING];
+  int             trie_total;
 
   // Replay timing of the last rollback
   longint         cycle;
@@ -214,6 +219,7 @@ module fj_dram_monitor
     meta_zero_cycle = -1;
     recov_writes = 0;
     trie_n = 0;
+    trie_total = 0;
     seen_rb = 0;
     was_enabled = 0;
     rb_first_rd = -1;
@@ -552,6 +558,10 @@ module fj_dram_monitor
           trie_addr[trie_n] = {aw_addr[k][35:4], 4'h0} + 36'(16 * w_beat);
           trie_nz[trie_n]   = 1;
           trie_n++;
+        end
+        if (src == SRC_TRIE && wdata_q[95:0] != 96'd0) begin
+          trie_ring[trie_total%TRIE_RING] = {aw_addr[k][35:4], 4'h0} + 36'(16 * w_beat);
+          trie_total++;
         end
         if (src != SRC_L2 && src != SRC_UNDO && wdata_q[95:0] == 96'd0 &&
             tb_top.u_ref.in_meta({aw_addr[k][35:4], 4'h0} + 36'(16 * w_beat))) begin

@@ -87,7 +87,7 @@ endtask
 
 // Corrupt one record of the newest interval, then roll back over it
 task automatic corrupt_rollback(input int first_bit, input int nbits, input string what);
-  int prior, pick, writes;
+  int prior, pick, writes, e0;
   bit found;
   logic [31:0] d0, addr;
   logic [35:0] rec;
@@ -96,6 +96,7 @@ task automatic corrupt_rollback(input int first_bit, input int nbits, input stri
   pick = u_mon.h_n - 1 - urand(8);
   rec  = u_mon.h_pos[pick%8192];
   u_dram.flip_bits(rec, first_bit, nbits);
+  e0     = errors;
   prior  = u_ref.advances;
   writes = u_mon.recov_writes;
   irq_clear_all();
@@ -122,16 +123,89 @@ task automatic corrupt_rollback(input int first_bit, input int nbits, input stri
     u_ref.shadow_valid = 1;
     compare_dram({what, ": nothing written"});
   end
+  ct_add(CT_RECORD, nbits, errors == e0);
+  $display("record_corrupt %s: %0d bits from bit %0d of the record at %h, %0s", what, nbits, first_bit, rec,
+           errors == e0 ? "detected" : "not detected");
+  ct_report("record_corrupt", what, CT_RECORD, CT_RECORD);
 endtask
 
+localparam int RC_SAMPLES = 8;
+localparam int RC_BITS = 640;
+
 task automatic t_record_corrupt();
+  int nbits;
   basic_start(16, 32);
   corrupt_rollback(128 + 77, 1, "single bit in old data");
   corrupt_rollback(3, 1, "single bit in header");
   corrupt_rollback(256 + 40, 32, "32-bit burst");
   corrupt_rollback(20, 32, "32-bit burst across header fields");
+
+  // Sample over the 640 bits of a record: single bits, then bursts of 2 to 32
+  for (int k = 0; k < RC_SAMPLES; k++) begin
+    nbits = k < RC_SAMPLES / 2 ? 1 : 2 + urand(31);
+    corrupt_rollback(urand(RC_BITS - nbits + 1), nbits, $sformatf("sample %0d", k));
+  end
+  ct_figures("record_corrupt", CT_RECORD, CT_RECORD);
+  check(ct_all(CT_RECORD), "a corrupted record was not detected");
   compare_dram("after corrupt rollbacks");
   l2_idle();
+endtask
+
+localparam int TC_SAMPLES = 8;
+localparam int TC_SECTORS = 65536;
+bit tc_flipped[TC_SECTORS];
+
+// One interval of first writes on 64 pages, the pattern flipped in every sector
+// with entries written since, and the same lines written in the next interval
+task automatic tc_sample(input int k, input int nbits);
+  int t0, first, flipped, prior, e0, idx;
+  bit found, lost;
+  logic [31:0] g0, g1, d0, addr, iq;
+  logic [35:0] a;
+  string what;
+  what = $sformatf("sample %0d", k);
+  wait_trie_idle(400);
+  t0 = u_mon.trie_total;
+  for (int p = 0; p < 64; p++) write_rand_line(p % 16, DATA_BASE + 36'(p * 4096 + 64 * (1 + k)));
+  l2_idle();
+  checkpoint();
+  wait_trie_idle(400);
+  first = urand(128 - nbits + 1);
+  for (int i = 0; i < TC_SECTORS; i++) tc_flipped[i] = 0;
+  flipped = 0;
+  if (t0 < u_mon.trie_total - u_mon.TRIE_RING) t0 = u_mon.trie_total - u_mon.TRIE_RING;
+  for (int i = t0; i < u_mon.trie_total; i++) begin
+    a = u_mon.trie_ring[i%u_mon.TRIE_RING];
+    idx = int'((a - u_ref.cfg_meta_base) >> 4);
+    if (a < u_ref.cfg_meta_base || idx >= TC_SECTORS || tc_flipped[idx]) continue;
+    tc_flipped[idx] = 1;
+    u_dram.flip_bits(a, first, nbits);
+    flipped++;
+  end
+  check(flipped > 0, $sformatf("%s: no sector with entries written", what));
+
+  // The second writes read the corrupt sectors back
+  e0 = errors;
+  reg_read(R_GEN, g0);
+  prior = u_ref.advances;
+  irq_clear_all();
+  reg_write(R_ERRLOG_CLEAR, 0);
+  u_ref.lose_trie();
+  for (int p = 0; p < 64; p++) write_rand_line(p % 16, DATA_BASE + 36'(p * 4096 + 64 * (1 + k)));
+  wait_advance(prior, {what, ": forced checkpoint"});
+  l2_idle();
+  find_event(EV_TRIE_LOST, -1, 64, found, d0, addr);
+  reg_read(R_IRQ_STATUS, iq);
+  reg_read(R_GEN, g1);
+  lost = found && iq[IRQ_TRACKING_LOST] && g1[15:0] == g0[15:0] + 16'd1;
+  check(lost, $sformatf("%s: %0d bits from bit %0d in %0d sectors: TRIE_LOST %0b, IRQ_STATUS %h, GEN %0d after %0d",
+        what, nbits, first, flipped, found, iq, g1[15:0], g0[15:0]));
+  u_ref.stamp = 0;
+  u_ref.gen = int'(g0[15:0]) + 1;
+  ct_add(CT_TRIE, nbits, lost && errors == e0);
+  $display("trie_corrupt %s: %0d bits from bit %0d in each of %0d sectors, %0s", what, nbits, first, flipped,
+           lost ? "detected" : "not detected");
+  ct_report("trie_corrupt", what, CT_TRIE, CT_TRIE);
 endtask
 
 task automatic t_trie_corrupt();
@@ -187,5 +261,11 @@ task automatic t_trie_corrupt();
   rollback(2, 0);
   rollback(1, 1);
   compare_dram("after trie loss");
+
+  // Sample of single bits and bursts, each pattern in every sector with entries
+  for (int k = 0; k < TC_SAMPLES; k++) tc_sample(k, k < TC_SAMPLES / 2 ? 1 : 2 + urand(31));
+  ct_figures("trie_corrupt", CT_TRIE, CT_TRIE);
+  check(ct_all(CT_TRIE), "a corrupted trie sector was not detected");
+  compare_dram("after the trie samples");
   end_checks();
 endtask

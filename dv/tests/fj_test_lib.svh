@@ -391,3 +391,57 @@ task automatic wait_trie_idle(input int quiet);
   end
   check(n < 100000, "trie port never went quiet");
 endtask
+
+// -----------------------------------------------------------------------------
+// Corruption tallies
+// -----------------------------------------------------------------------------
+// Detected over injected per structure, single bits in [0] and bursts in [1]
+localparam int CT_RECORD = 0;
+localparam int CT_TRIE = 1;
+localparam int CT_NODE = 2;
+localparam int CT_TAG = 3;
+localparam int CT_SB = 4;
+localparam int CT_RING = 5;
+localparam int CT_KINDS = 6;
+
+int    ct_inj [CT_KINDS][2];
+int    ct_det [CT_KINDS][2];
+string ct_name[CT_KINDS];
+
+initial begin
+  ct_name[CT_RECORD] = "undo record";
+  ct_name[CT_TRIE]   = "trie node in DRAM";
+  ct_name[CT_NODE]   = "MRAM node";
+  ct_name[CT_TAG]    = "line tag";
+  ct_name[CT_SB]     = "superblock";
+  ct_name[CT_RING]   = "free-ring line";
+  for (int k = 0; k < CT_KINDS; k++) begin
+    ct_inj[k][0] = 0;
+    ct_inj[k][1] = 0;
+    ct_det[k][0] = 0;
+    ct_det[k][1] = 0;
+  end
+end
+
+task automatic ct_add(input int kind, input int nbits, input bit detected);
+  ct_inj[kind][nbits>1]++;
+  if (detected) ct_det[kind][nbits>1]++;
+endtask
+
+function automatic bit ct_all(input int kind);
+  return ct_det[kind][0] == ct_inj[kind][0] && ct_det[kind][1] == ct_inj[kind][1];
+endfunction
+
+task automatic ct_report(input string test, input string when, input int first, input int last);
+  for (int k = first; k <= last; k++)
+    if (ct_inj[k][0] + ct_inj[k][1] > 0)
+      $display("%s %s: %s detected %0d of %0d (single bits %0d of %0d, bursts of 2 to 32 bits %0d of %0d)", test,
+               when, ct_name[k], ct_det[k][0] + ct_det[k][1], ct_inj[k][0] + ct_inj[k][1], ct_det[k][0],
+               ct_inj[k][0], ct_det[k][1], ct_inj[k][1]);
+endtask
+
+task automatic ct_figures(input string test, input int first, input int last);
+  for (int k = first; k <= last; k++)
+    $display("FIGURE %s %s detected %0d of %0d injected (target all) : %s", test, ct_name[k],
+             ct_det[k][0] + ct_det[k][1], ct_inj[k][0] + ct_inj[k][1], ct_all(k) ? "PASS" : "FAIL");
+endtask

@@ -555,3 +555,6 @@ end
 `endif
 `include "restore.svh"
 `include "redo_top.svh"
+`include "redo_abort.svh"
+`include "resets.svh"
+`include "ring_sample.svh"

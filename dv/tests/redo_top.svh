@@ -633,12 +633,15 @@ task automatic t_redo_corrupt_sample();
     reg_read(R_RESTORE_STATUS, st);
     fell_back = st[1:0] == 2'd2 && (int'(st[2]) != cur || (kind != 0 && int'(st[11:9]) == len - 1));
     if (seen && fell_back && errors == e0) detected++;
+    ct_add(kind == 0 ? CT_SB : kind == 1 ? CT_NODE : CT_TAG, nbits, seen && fell_back && errors == e0);
     $display("%s: %0d bits at bit %0d of %s, RESTORE_STATUS %h, %0s", name, nbits, first, what, st,
              fell_back ? "fell back" : "not detected");
     check(fell_back, $sformatf("%s: %0d bits in %s, restore did not fall back (RESTORE_STATUS %h)", name, nbits,
           what, st));
+    ct_report("redo_corrupt_sample", $sformatf("after sample %0d", k), CT_NODE, CT_SB);
     rs_resume(name);
   end
+  ct_figures("redo_corrupt_sample", CT_NODE, CT_SB);
   $display("FIGURE redo_corrupt_sample detected %0d of %0d injected (target all) : %s", detected, injected,
            detected == injected && injected == CS_SAMPLES ? "PASS" : "FAIL");
   check(injected == CS_SAMPLES && detected == injected, $sformatf("%0d of %0d corruptions detected", detected,

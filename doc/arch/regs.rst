@@ -12,9 +12,11 @@ fj_regs Register Block
 ``fj_regs`` is the APB4 slave of the engine. It holds the register map of
 the interface specification, runs the programming checks when the engine
 is enabled, raises interrupts, keeps the counters and writes the error log.
-It is built from five modules:
+It is built from six modules:
 
-* ``fj_regs`` holds the registers, the enable state and the commands,
+* ``fj_regs`` holds the registers, the APB access and the read multiplexer,
+* ``fj_regs_cmd`` holds the enable state, decodes the commands and rejects
+  writes that are not allowed, with the programming error code,
 * ``fj_regs_dec`` decodes the APB address,
 * ``fj_regs_check`` runs the start-time checks in sequence,
 * ``fj_regs_log`` queues events and writes them into the log RAM,
@@ -28,7 +30,9 @@ Parameters are ``REDO_EN`` and ``CONSOLIDATOR_EN`` (both shown in
 =======
 
 The integrator wires the ports listed below. Pulses are one cycle wide.
-Types are from ``fj_cpr_pkg``.
+Types are from ``fj_cpr_pkg``. The register offsets, the fields that only the
+register block decodes and the programming error codes are in
+``fj_regs_pkg``.
 
 .. list-table:: fj_regs ports
    :header-rows: 1
@@ -443,5 +447,6 @@ testbench. The cases are listed below.
 ``dv/unit/regmap/run.sh`` builds ``tb_regmap`` with Verilator. A C file
 includes ``sw/fj_cpr_regs.h`` and returns its values over DPI-C by package
 name. The testbench compares all 189 ``REG_*`` offsets, field positions,
-interrupt bits, counter indices and codes of ``fj_cpr_pkg`` with the C side
+interrupt bits, counter indices and codes of ``fj_cpr_pkg`` and
+``fj_regs_pkg`` with the C side
 and checks that the C table holds no other name.

@@ -321,7 +321,7 @@ tags are compared in the next cycle and a non-zero syndrome counts as a miss.
      - Log requests and marks to the undo-log writer, in decision order
    * - ``i_abort``
      - in
-     - Free-list head reset: claims held are refused
+     - Free-list head reset: claims and forward lookups held are refused
    * - ``i_pclaim_valid``, ``o_pclaim_ready``, ``i_pclaim_line``
      - in, out, in
      - Copier claim of an entry of the previous trie

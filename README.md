@@ -133,7 +133,7 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | First writes on a new page while the copier runs | 13.08 cycles per line, 13.48 from the first AW, against 12 (`redo_first_write_copier`) after a second attempt. The first writes of the new-page phase wait several hundred cycles for their forward decisions while the copier claims T(n) nearby. The copier still reads T(n)'s leaves itself instead of taking them from the walker's leaf frame, so each leaf is read twice (the copier part of the plan's fix for the copy path is not built). |
 | Walker figures | The forwarding-window rate of the unit test is 9.23 cycles per first write on Verilator and 8.04 on Icarus against the unit budget of 8 (unit test `trie`, known-fail), up from 8.34 before the undo writer's decision latch and the fold bursts, while the top-level window rates now pass. First writes during a flood of folds take 4.96 cycles per op (4.38 before the fold bursts). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals. |
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |
-| Forward lookup after a head reset | The committer resets the free-list head at the end of an abort while a forward lookup may still be in the walker and take a pointer after the reset. Claims are refused at the reset, but this case is not covered and may hand out a line twice. |
+| Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
 | Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, `fj_commit` -1.103 ns (beat store macro through SECDED into the output queue), and before timing repair `fj_icpt` -13.703 ns. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply, copier, interceptor and register file decode the read word in the same cycle. `fj_restore` was stopped in global placement and `fj_trie` in synthesis after two and a half hours. Of 290 signals between units, 105 are not registered at both ends (`make ports`); 81 of them have split budgets in the SDC and 24 are covered only by `make synth`. |
 | Files over the size rule | `fj_cpr_top.sv` has 1,258 lines of logic and `fj_cpr_redo.sv` 755, most of them instance connections, and `fj_regs.sv` 684, `fj_commit_ctl.sv` 640, `fj_commit.sv` 632, `fj_commit_node.sv` 627, `fj_cpr_pkg.sv` 611, `fj_mem_port.sv` 607 and `fj_restore.sv` 602, against the house limit of about 600. |

@@ -1228,3 +1228,90 @@ one line per task with its status and time, and fails when any task is not
 ``PASS``. An undecided induction counts as a failure. The work folders are
 placed in ``<dir>/formal``, where the models are removed after each task and
 the traces are kept.
+
+9 Mutants
+=========
+
+The rows of the mutant table (``dv/mutants/mutants.tsv``) are deliberate
+test bugs. Each is a one-line fault in the RTL, given by the old and the new
+text of its line and by the test that must catch it. A row is applied only
+to a temporary copy of the tree and never to the product. The table is
+committed before any of its rows is run, a row leaves it only when it does
+not build or its line is gone, and later draws only add rows.
+
+9.1 Drawing
+-----------
+
+``dv/mutants/draw.py`` draws the lines of each unit listed in
+``dv/mutants/units.txt`` with ``shuf`` from a fixed random source, and takes
+each line's fault from a fixed operator list (``==`` and ``!=`` swapped,
+``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>=`` to ``>``, a constant bit
+inverted, a negation dropped, ``+ 1`` to ``- 1``, ``&`` to ``|``). Half of
+each unit's rows are drawn from control lines (conditions, states,
+handshakes). Comments, assertions, declarations and lines that name the
+reset are not drawn. Each unit line names the test of its rows, and a row
+may name the part of that test that covers its line.
+
+The draws are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Draw
+     - Units
+     - Rows
+   * - Earlier draws
+     - common, mem_port, filter, undo_wr, sched, recov, regs, icpt, trie,
+       copier, freelist, apply
+     - M01 to M46, of which M17, M19 and M28 left the table when their
+       lines were gone
+   * - Latest draw
+     - commit, restore, consol, walk (the five walker files of the trie),
+       and two more rows of mem_port, whose file now holds the traffic
+       classes
+     - M47 to M56
+
+9.2 Deciding a kill
+-------------------
+
+``dv/mutants/run.py`` copies ``rtl``, ``dv`` and ``sw``, replaces the row's
+line in the copy and runs the row's test there. A row is killed when the
+test builds, runs to its end or to a failing check and reports a failure.
+The cycle watchdog of a testbench counts as a failure. A build error, a
+wall-clock time-out and a missing line are reported and never counted as a
+kill.
+
+A test that fails on the unmutated tree is run once on an unmodified copy
+as a baseline. Such a test is one whose unit script or top-level test
+carries a ``known_fail:`` marker in ``dv/tests.list``, which is the case
+for the trie unit test. Its rows run every part of the test, and a row is
+killed only by a failing check that the baseline does not report. The
+failure lines are compared after cycle numbers, values and log paths are
+removed. A row that fails only the baseline's checks has survived. Every
+other test passes on the unmutated tree in ``make test``, so any failure of
+its rows is new. ``--baseline all`` runs a baseline for every test.
+
+A survivor gets a new test, which must pass on the unmutated tree and take
+its expected values from the unit's model, or an equivalence proof with
+eqy. At most two survivors may be waived, each with its reason in
+``dv/mutants/waivers.tsv``.
+
+9.3 Results
+-----------
+
+The results of the rows are recorded here from a full run of ``make
+mutants`` only. Two rows are known to survive. M02 is waived with the eqy
+proof ``dv/mutants/eqy/M02.eqy``, because the reset value of
+``scrub_stale_r`` is never read. M56 is an open survivor listed in
+``dv/mutants/known.tsv``. It changes only which of an operation and a claim
+offered in the same cycle the walker takes first after a reset or a start.
+
+9.4 Running
+-----------
+
+``make mutants`` runs every row. ``--ids`` and ``--units`` select rows,
+and ``-j`` sets the number of rows run at once. Each result line gives the
+verdict with the row's wall and processor time, and the baseline of a
+known-failing test is printed with its failing checks. The run fails when a
+row is neither killed, waived, listed as a known survivor nor gone, or when
+more than two rows are waived.

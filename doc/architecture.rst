@@ -327,7 +327,10 @@ tags are compared in the next cycle and a non-zero syndrome counts as a miss.
      - Copier claim of an entry of the previous trie
    * - ``o_pclaim_rsp_valid``, ``o_pclaim_rsp``
      - out
-     - ``claim_rsp_t``
+     - ``claim_rsp_t``, also the answers of leaf scans (``CLAIM_SCAN``)
+   * - ``i_scan_valid``, ``o_scan_ready``, ``i_scan``
+     - in, out, in
+     - Copier scan of a leaf of the previous trie for its lines to copy
    * - ``i_fwd_done``
      - in
      - Copier finished: close the forwarding window
@@ -508,7 +511,10 @@ job runs at a time. The scheduler postpones a redo boundary while
 
 The trie walker orders every forward and every copier claim on a line, and
 the interceptor holds writes to a line while the copier's claim on it is
-granted and the line is not yet read. Forward decisions reach the undo-log
+granted and the line is not yet read. The copier reads only the interior
+nodes of the previous trie. It hands each leaf to the walker as a scan and
+claims the lines that the walker finds valid with pointer 0 in its leaf
+frame, so each leaf is read from DRAM once per copy. Forward decisions reach the undo-log
 writer on their own channel (``o_fwd_valid``, ``o_fwd_ent``) because the
 previous-trie lookup runs in parallel with the current-trie walk.
 

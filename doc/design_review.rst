@@ -502,9 +502,14 @@ below.
      - Major
      - At most 8 background read beats are outstanding while a write-path
        read waits or is outstanding, and background gets 2 of every 12 read
-       beats when both wait. The copier still reads T(n)'s leaves itself
-       rather than from the walker's leaf frame
-     - Unit test ``mem_port`` (limit and share); ``make formal`` (limit)
+       beats when both wait. The copier reads only T(n)'s interior nodes and
+       takes its lines from walker scans of each leaf (valid entries with
+       pointer 0 in the walker's leaf frame), so each leaf is read once per
+       copy
+     - Unit test ``mem_port`` (limit and share); ``make formal`` (limit);
+       unit tests ``copier`` (no leaf read in a copy, only offered lines
+       claimed) and ``trie`` (scans racing forwards and claims); top-level
+       ``redo_first_write_copier`` (13.53 cycles per line, still above 12)
    * - CR-6
      - Write beats inside the forwarding window were undercounted
      - Budget

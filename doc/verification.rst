@@ -990,8 +990,8 @@ groups are summarised below.
    * - Tests
      - Departure
    * - redo_first_write_copier
-     - First writes on a new page while the copier runs take 13.08 cycles
-       per line (13.48 from the first AW) against 12. The sequential phase
+     - First writes on a new page while the copier runs take 13.53 cycles
+       per line (14.21 from the first AW) against 12. The sequential phase
        passes
    * - redo_corrupt_sample
      - At sample 7 the commit after the restore does not come within

@@ -21,10 +21,15 @@ The walk reads sectors well ahead of their use. Each of the four trie levels
 has its own queue of nodes to read, its own sector queue and its own reader,
 and a level passes the children it finds to the next level in order. Because
 every level keeps the order of its input, leaf sectors leave the walk in
-address order without a stack. The copy path then keeps eight interceptor
-claims in flight, one per claim tag, and holds each claim only from its
-acceptance until the line data is buffered. The walker's answer, which may
-come later, decides whether the buffered line is written to MRAM.
+address order without a stack. A ``COPY`` job reads only the interior nodes.
+Each leaf it reaches is sent to the trie walker as a scan, and the walker
+answers with the lines of the leaf that still need a copy, taken from its own
+leaf frame. Each leaf is therefore read from DRAM once per copy, by the
+walker's fill, and the walker claims that follow find it resident. The copy
+path keeps eight interceptor claims in flight, one per claim tag, and holds
+each claim only from its acceptance until the line data is buffered. The
+walker's answer, which may come later, decides whether the buffered line is
+written to MRAM.
 
 The unit is split into the modules below.
 
@@ -34,8 +39,8 @@ The unit is split into the modules below.
    * - Module
      - Function
    * - ``fj_copier``
-     - Job sequence, leaf actions, capture generator, fold and return
-       outputs, DRAM read arbitration
+     - Job sequence, leaf scans, leaf actions, capture generator, fold and
+       return outputs, DRAM read arbitration
    * - ``fj_copier_walk``
      - Sector reads of the four levels, sector CRC and child checks, leaf
        sector stream
@@ -76,6 +81,22 @@ The job port is used as follows.
    * - ``o_cnt_copied``
      - One pulse per line whose data and tag writes both returned OKAY
 
+The scan port to the walker is listed below. Its answers share the claim
+answer port.
+
+.. list-table:: Scan port
+   :header-rows: 1
+
+   * - Signal
+     - Use
+   * - ``o_scan_valid``, ``i_scan_ready``, ``o_scan``
+     - Valid/ready. ``scan_req_t`` with the page of a leaf of the previous
+       trie and the scan's tag (0 or 1)
+   * - ``i_pclaim_rsp_valid``, ``i_pclaim_rsp``
+     - Code ``CLAIM_SCAN`` marks a scan answer. Its tag names the scan, and
+       its pointer field holds a ``scan_ans_t`` with the sector, the mask of
+       its valid lines with pointer 0, and the last and fail flags
+
 The job ends with one of the status codes below. When several causes are
 seen, the first in the table is reported.
 
@@ -87,11 +108,12 @@ seen, the first in the table is reported.
    * - ``COPY_MRAM_ERR``
      - An MRAM write response other than OKAY
    * - ``COPY_NODE_BAD``
-     - A trie sector failed its CRC or came with an error response, a child
-       number was not below the interior or leaf count, or the read of a
-       line that the walker allocated came with an error response
+     - A trie sector read by the copier failed its CRC or came with an error
+       response, a child number was not below the interior or leaf count, or
+       the read of a line that the walker allocated came with an error
+       response
    * - ``COPY_EXHAUSTED``
-     - The walker answered a claim with ``CLAIM_FAIL``
+     - The walker answered a claim with ``CLAIM_FAIL`` or failed a scan
    * - ``COPY_ABORTED``
      - ``i_abort`` during a ``COPY`` job
    * - ``COPY_OK``
@@ -109,7 +131,7 @@ IDs are given below.
      - Use
    * - DRAM
      - ``{2'b10, 2'b00, level}``
-     - Sector reads of trie level 0 (root) to 3 (leaves)
+     - Sector reads of trie level 0 (root) to 3 (leaves, fold modes only)
    * - DRAM
      - ``{2'b10, 1'b1, tag}``
      - Line read under claim tag 0 to 7
@@ -163,7 +185,9 @@ of the copy path go before all of them.
 An interior level passes every non-zero child of a sector to the next level,
 one child a cycle, with the page prefix built from the sector and position.
 Children of level 2 are leaves and must be below the leaf count. All other
-children must be below the interior count. A leaf sector is sent on when
+children must be below the interior count. In a ``COPY`` job the leaf level
+issues no reads, and each leaf leaves the walk as a scan of its page
+instead (3.2). A leaf sector is sent on when
 either entry is valid or holds a pointer. A bad sector, or a child out of
 range, stops the walk. The reads already issued are then drained and their
 data dropped.
@@ -171,9 +195,22 @@ data dropped.
 3.2 Copy
 --------
 
-Every valid leaf entry with pointer 0 becomes a line to copy. It takes one
-of 16 line slots, numbered {tag, bank}, and uses the slot's claim tag at the
-interceptor, on its DRAM read and at the walker. The two slots of a tag may
+Each leaf of the walk is sent to the walker as a scan of its page, with the
+tag of a free scan buffer. There are two buffers, so one leaf is scanned
+while the lines of the one before it are claimed. The walker steps through
+the leaf's 32 sectors in its node cache, filling the leaf in one burst when
+it is not resident. It answers every sector that holds a valid line with
+pointer 0 with the mask of those lines, and the last sector in any case. The
+buffer collects the masks, and its lines leave as candidates, lowest first,
+while the scan still runs, because the walker answers the sectors in order.
+Buffers are emptied in walk order, so lines are claimed in address order. A
+scan fails when the walker has no walkable previous trie, and the job then
+stops with ``COPY_EXHAUSTED``. A line that a forward took after its sector
+was scanned is still a candidate, and its walker claim is answered
+``CLAIM_SKIP``.
+
+Every candidate takes one of 16 line slots, numbered {tag, bank}, and uses
+the slot's claim tag at the interceptor, on its DRAM read and at the walker. The two slots of a tag may
 share it only in different phases, so a slot waits when its sibling holds
 the same tag in the phase it needs. A line passes through the steps below.
 
@@ -240,8 +277,10 @@ actions already started and then runs the same capture. It ends with
 ---------
 
 A ``COPY`` job stops on ``i_abort``, ``i_halt``, a ``CLAIM_FAIL`` answer, a
-bad node, a line read error on an allocated line or an MRAM write error.
-After the stop no new interceptor or walker claim is issued. Every granted
+failed scan, a bad node, a line read error on an allocated line or an MRAM
+write error. After the stop no new interceptor claim, walker claim or scan
+is issued. A scan already sent runs to its last answer, and its lines are
+dropped. Every granted
 claim is allowed to finish, because writes held by the claim would
 otherwise never drain. The rules are listed below.
 
@@ -259,8 +298,8 @@ otherwise never drain. The rules are listed below.
      - Reads the line, drops the claim at the data and waits for the
        answer. An allocated line is written to MRAM
 
-The job ends when every claim is dropped, every walker claim has its answer
-and every MRAM write has its response.
+The job ends when every claim is dropped, every walker claim and scan has
+its last answer and every MRAM write has its response.
 
 4 Verification
 ==============
@@ -286,17 +325,27 @@ The models are listed below.
      - Random latency and gaps, beats of different IDs interleaved, an
        error response on a chosen allocated line or on every skipped line.
        In the out-of-order run, reads of different IDs also complete out of
-       order. Checks that a line read is sent under its open, granted claim
-       and that no burst crosses 4 KB
+       order. Checks that a line read is sent under its open, granted claim,
+       that no burst crosses 4 KB and that a ``COPY`` job reads no leaf
+       sector
    * - Interceptor
      - Random ready and grant delay. Checks that a tag is not claimed twice,
-       that a drop follows the grant and the fourth data beat, and that
-       claims come in address order
+       that a drop follows the grant and the fourth data beat, that claims
+       come in address order and that a claimed line was offered by a scan
+       answer before its claim
    * - Walker
      - Random ready and answer latency, answers out of order. ``CLAIM_SKIP``
        for lines taken by a simulated forward, ``CLAIM_FAIL`` after a chosen
        number of allocations, fresh pointers otherwise. Checks that a walker
-       claim follows the grant of its line, once per line and tag
+       claim follows the grant of its line, once per line and tag.
+       A scan is answered from the trie model after the walker latency and
+       the DRAM latency, then one sector every 3 cycles (plusarg
+       ``SCAN_STEP``), as the walker steps through a leaf it has filled.
+       Half of the lines that a simulated forward took are left out, as if
+       the forward had written its pointer first, and a leaf sector that
+       fails its CRC in DRAM fails the scan, as the walker loses its trie.
+       Checks that scans come only in a ``COPY`` job, in address order and
+       one per tag at a time
    * - MRAM
      - Random ready and latency, W only behind its AW, an error response on
        a chosen write. Checks that every write lands on the pool line or tag
@@ -340,10 +389,10 @@ mode are listed below.
    * - Job
      - Checks
    * - ``COPY``
-     - Every valid entry with pointer 0 claimed exactly once and no other
-       line claimed. Every allocated pool line holds the DRAM line and a tag
-       with the right line, pointer and CRC. Two writes and one count per
-       line
+     - Every leaf scanned once. Every line offered by a scan claimed exactly
+       once and no other line claimed. Every allocated pool line holds the
+       DRAM line and a tag with the right line, pointer and CRC. Two writes
+       and one count per line
    * - ``FOLD``
      - One fold per sector with a valid entry, with its mask, in address
        order
@@ -352,10 +401,11 @@ mode are listed below.
    * - ``CAPTURE``
      - Every sector of every used region page exactly once, no trie read
    * - Stops
-     - ``EXHAUSTED`` after the set number of allocations, ``ABORTED`` with
-       random and with prompt timing, a pause by ``i_halt``, ``MRAM_ERR``
-       with the failed line not counted, ``NODE_BAD`` on a read error of an
-       allocated line, a flipped bit in a leaf or interior sector, and an
+     - ``EXHAUSTED`` after the set number of allocations and on a failed
+       scan of a leaf with a flipped bit, ``ABORTED`` with random and with
+       prompt timing, a pause by ``i_halt``, ``MRAM_ERR`` with the failed
+       line not counted, ``NODE_BAD`` on a read error of an allocated line,
+       a flipped bit in a leaf (fold modes) or interior sector, and an
        interior count below a child, followed by a full capture in the fold
        modes
 
@@ -365,43 +415,45 @@ backpressure, a grant delay of 2 cycles and a walker latency of 3 cycles
 divided by lines copied, so it includes the start of the walk. The run fails
 above 8 cycles per line when at least half of the lines of a leaf are valid.
 The figures below are for seed 1 unless a range over seeds 1 to 5 is given,
-before and after the read was moved to the grant.
+with the copier reading the leaves itself (line read at the grant) and with
+the leaves taken from walker scans.
 
 .. list-table:: Copy rate
    :header-rows: 1
 
    * - Trie
      - Grants
-     - Before (cycles per line)
-     - After (cycles per line)
+     - Copier reads leaves (cycles per line)
+     - Walker scans (cycles per line)
    * - 85 % of lines valid (default)
      - 2 cycles
-     - 7.28 (7.27 to 7.34)
      - 6.72 (6.70 to 6.76)
+     - 6.38 (6.37 to 6.42)
    * - 85 % of lines valid
      - 0 to 40 cycles late
-     - 9.51 (9.51 to 9.61)
      - 8.97 (8.90 to 8.97)
+     - 8.82 (8.75 to 8.82)
    * - 50 % of lines valid
      - 2 cycles
-     - 7.66
      - 7.01
+     - 6.50
    * - 20 % of lines valid
      - 2 cycles
-     - 8.59
      - 8.05
+     - 7.44
    * - 5 % of lines valid
      - 2 cycles
-     - 18.07
      - 17.08
+     - 23.70
 
-A sparse trie is bound by the leaf reads, because every leaf costs 32 beats
-of the DRAM read channel however few lines it holds.
+A sparse trie is bound by the scans. In the testbench each scan takes the
+walker latency, the DRAM latency and 3 cycles for each of the 32 sectors,
+and two scans run at a time, however few lines the leaf holds.
 
 Every claim is held from its acceptance until its line data is buffered, and
 eight claims are open at a time, so a dense copy takes about one eighth of
 the mean claim hold per line. The hold is the grant delay, the DRAM latency
-and the four data beats. The walker latency no longer adds to it, as the
+and the four data beats. The walker latency does not add to it, as the
 figures below show for seed 1 at 85 % of lines valid.
 
 .. list-table:: Copy rate against claim latency
@@ -409,28 +461,28 @@ figures below show for seed 1 at 85 % of lines valid.
 
    * - Grant delay
      - Walker latency
-     - Before (cycles per line)
-     - After (cycles per line)
+     - Copier reads leaves (cycles per line)
+     - Walker scans (cycles per line)
    * - 2
      - 3
-     - 7.28
      - 6.72
+     - 6.38
    * - 2
      - 20
-     - 9.33
      - 6.72
+     - 6.38
    * - 2
      - 50
-     - 12.87
      - 6.73
+     - 6.65
    * - 20
      - 3
-     - 9.44
      - 8.84
+     - 8.63
    * - 20
      - 50
-     - 15.13
      - 8.84
+     - 8.64
 
 Three more ``COPY`` jobs follow the rate run. In the out-of-order run grants
 come 0 to 40 cycles after the claim, the walker answers in 1 to 12 cycles,
@@ -449,12 +501,15 @@ below.
    * - Run
      - Mean claim hold (cycles)
      - Cycles per line
-   * - Out of order, before
-     - 106.2 to 107.2
-     - 13.63 to 13.77
-   * - Out of order, after
+   * - Out of order, copier reads leaves
      - 98.2 to 99.0
      - 12.59 to 12.72
-   * - Slow answers, after
+   * - Out of order, walker scans
+     - 97.5 to 98.4
+     - 12.58 to 12.63
+   * - Slow answers, copier reads leaves
      - 50.5 to 50.7
      - 11.49 to 11.58
+   * - Slow answers, walker scans
+     - 49.2
+     - 10.98 to 11.19

@@ -53,10 +53,11 @@ The unit is split into the modules below.
 
 Every request is held in a table of 32 walk contexts. An operation takes one
 context for its walk of the current trie and, while the forwarding window is
-open, a second one for its lookup in the previous trie. A claim takes one
-context in the previous trie and a fold one in the current trie. At most 22
-contexts hold operations and their lookups, 8 hold claims and 2 hold folds,
-so neither side can lock the other out.
+open, a second one for its lookup in the previous trie. A claim or a scan
+takes one context in the previous trie and a fold one in the current trie.
+At most 22 contexts hold operations and their lookups, 8 hold claims and 2
+hold folds or scans, so neither side can lock the other out. The copier
+sends folds and scans in different jobs, so they share their contexts.
 
 The walk pipeline has three stages: lookup, read and decide. A ready context
 is picked round robin and sends one node-cache lookup. The sector is
@@ -82,6 +83,7 @@ it. Folds are never locked out. A fold that has waited ``FOLD_AGE`` (32)
 cycles at the input with a context free for it is taken ahead of the
 operations, and once a ready fold has waited 32 cycles in the table, folds
 join the round robin with every other context until one of them is picked.
+The copier's leaf scans are picked in the same way as folds.
 
 Requests on one page are chained in arrival order within each trie.
 Operations and folds of a page form one chain in the current trie, and a
@@ -155,7 +157,12 @@ of the redo path are listed below. They are tied inactive inside when
    * - ``o_pclaim_rsp_valid``, ``o_pclaim_rsp``
      - out
      - logic, ``claim_rsp_t``
-     - Claim answer with the tag of its claim
+     - Claim answer with the tag of its claim, or scan answer
+       (``CLAIM_SCAN``) with a ``scan_ans_t`` in its pointer field
+   * - ``i_scan_valid``, ``o_scan_ready``, ``i_scan``
+     - in, out, in
+     - ``scan_req_t``
+     - Leaf scan of a page of the previous trie and its tag
    * - ``o_fwd_valid``, ``o_fwd_ent``
      - out
      - logic, ``ent_t``
@@ -227,8 +234,12 @@ The handshake rules are given in the table below.
      - Up to two folds are open. A fold is taken when no operation or claim
        can be taken in the cycle, or after it has waited 32 cycles with a
        context free for it.
+   * - ``i_scan_valid``, ``o_scan_ready``
+     - Up to two scans are open, in the contexts of folds. A scan is taken
+       in the turn of the claims, ahead of a claim.
    * - ``o_pclaim_rsp_valid``
-     - One pulse per claim, in any order.
+     - One pulse per claim, in any order, and one per answered sector of a
+       scan, in sector order.
    * - ``o_alloc_take``
      - One-cycle pulse, only while ``i_alloc_valid`` is high. A step that
        needs a pointer while neither ``i_alloc_valid`` nor
@@ -317,6 +328,20 @@ cycle is refused as well. It takes no pointer and, once its operation is
 decided and logged, is answered with ``o_fwd`` 0 and no exhaustion. A forward
 decided before the reset but not yet sent is sent with ``o_fwd`` 0, because
 the reset gives its pointer back to the free list.
+
+A scan walks the previous trie to the leaf of its page and then steps
+through the leaf's 32 sectors in order, one lookup each. It parks after each
+sector and is picked like a fold, so it takes the lookup stage only in
+cycles that no operation, lookup or claim needs. A scan that misses
+its leaf reads the rest of it in one burst, as a claim does, so the copier's
+claims of the leaf find it resident. Every sector that holds a valid line
+with pointer 0 is answered ``CLAIM_SCAN`` with the mask of those lines, and
+sector 31 is answered with the last flag. A scan whose page has no path
+answers last with no lines, and a scan without a walkable previous trie
+answers last with the fail flag. A scan takes no pointer, writes nothing and
+joins no chain, so the lookups and claims of its page never wait for it. A
+line that a forward or claim takes after its sector was scanned is claimed
+by the copier and answered ``CLAIM_SKIP``.
 
 A fold sets each masked line of its leaf sector valid and folded with stamp
 0 and pointer 0 in the current trie, and leaves a valid line unchanged.
@@ -508,7 +533,14 @@ the previous trie waits 300 cycles for an interior fill. A claim of the same
 line arrives during that fill and reaches its resident leaf sector while the
 lookup waits for its decision. The claim must not be answered before the log
 queue is released, it must be answered ``CLAIM_SKIP``, and the forward must
-take the pointer. An assertion in ``fj_trie_walk_ctx`` checks in every run
+take the pointer. Scans of the pages just written race their forward
+lookups and claims. Every line a scan offers must be valid with pointer 0 in
+the model, and a line it leaves out that the model has valid with pointer 0
+must be given a pointer by a forward or claim by the end of the window,
+unless a forward lookup of the line was refused at a head reset.
+Sectors must be answered in order, a scan that finds no leaf must be on a
+page with no valid line, and a scan may fail only without a walkable
+previous trie. An assertion in ``fj_trie_walk_ctx`` checks in every run
 that no claim takes its leaf step while an older forward lookup of its line
 has not taken its own. In some intervals ``i_abort`` is held high while
 operations and claims run, and every claim held or taken during it must be
@@ -556,6 +588,14 @@ phase after 6 random intervals instead of 24.
    * - First writes, a new page each time, during a fold flood of 3,072
        folds (without the flood)
      - 4.96 (4.79)
+   * - Scans, 2 open, 8 full leaves that are not resident, cycles per scan
+     - 105.4
+   * - Claims, 8 open, every line of the 8 leaves left by those scans
+     - 1.93
+
+A scan of a leaf that is not resident waits for the DRAM latency and the
+burst of its leaf, and then takes one lookup per sector in the cycles that
+other requests leave free. The claims that follow find the leaf resident.
 
 A claim on a new page reads the rest of its leaf, 16 beats on average in
 this stream, so the one-beat-per-cycle read channel of the testbench sets

@@ -176,7 +176,8 @@ package fj_cpr_pkg;
   typedef enum logic [1:0] {
     CLAIM_SKIP  = 2'd0,
     CLAIM_ALLOC = 2'd1,
-    CLAIM_FAIL  = 2'd2
+    CLAIM_FAIL  = 2'd2,
+    CLAIM_SCAN  = 2'd3
   } claim_rsp_e;
 
   typedef struct packed {
@@ -184,6 +185,24 @@ package fj_cpr_pkg;
     mptr_t      ptr;
     claim_tag_t tag;
   } claim_rsp_t;
+
+  // Leaf scan of the previous trie for the copier. The walker answers on the
+  // claim answer port with CLAIM_SCAN, the scan's tag and a scan_ans_t in the
+  // pointer field.
+  localparam int unsigned SCAN_ENTRIES = 2;
+
+  typedef struct packed {
+    page_t      page;
+    claim_tag_t tag;
+  } scan_req_t;
+
+  typedef struct packed {
+    logic [14:0] rsvd;
+    logic        fail;
+    logic        last;
+    logic [1:0]  mask;
+    logic [4:0]  sector;
+  } scan_ans_t;
 
   // Fold into the current trie: one leaf sector, a mask of its two lines
   typedef struct packed {

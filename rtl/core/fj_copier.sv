@@ -36,6 +36,11 @@ module fj_copier
     input  logic       i_pclaim_rsp_valid,
     input  claim_rsp_t i_pclaim_rsp,
 
+    // Walker leaf scans, answered on the claim answer port
+    output logic      o_scan_valid,
+    input  logic      i_scan_ready,
+    output scan_req_t o_scan,
+
     // Folds into the current trie
     output logic      o_fold_valid,
     input  logic      i_fold_ready,
@@ -106,6 +111,9 @@ module fj_copier
   logic                        leaf_valid;
   logic                        leaf_ready;
   leaf_item_t                  leaf;
+  logic                        walk_scan_valid;
+  logic                        walk_scan_take;
+  page_t                       walk_scan_page;
 
   logic                        cand_valid;
   logic                        cand_ready;
@@ -113,6 +121,8 @@ module fj_copier
   logic                        line_ar_valid;
   logic                        line_ar_take;
   mem_a_t                      line_ar;
+  logic                        claim_fail;
+  logic                        scan_fail;
   logic                        line_fail;
   logic                        line_rd_err;
   logic                        line_init_done;
@@ -152,6 +162,7 @@ module fj_copier
       .i_leaf_base (leaf_base_r),
       .i_int_count (int_count_r),
       .i_leaf_count(leaf_count_r),
+      .i_scan_mode (copying),
       .i_stop      (stop_r),
       .o_bad       (walk_bad),
       .o_idle      (walk_idle),
@@ -162,14 +173,120 @@ module fj_copier
       .i_r         (i_dram_r),
       .o_leaf_valid(leaf_valid),
       .i_leaf_ready(leaf_ready),
-      .o_leaf      (leaf)
+      .o_leaf      (leaf),
+      .o_scan_valid(walk_scan_valid),
+      .i_scan_take (walk_scan_take),
+      .o_scan_page (walk_scan_page)
   );
+
+  // ---------------------------------------------------------------------------
+  // Leaf scans
+  // ---------------------------------------------------------------------------
+  // A copy takes its lines from the walker, which scans each leaf in its own
+  // cache and answers every sector that holds a valid line with pointer 0.
+  // Each scan has a buffer with a mask of the leaf's lines, and the buffers
+  // are used in walk order, so the lines leave in address order. Answers of
+  // one scan come in sector order, so a line can be claimed before its scan
+  // has ended.
+  localparam int unsigned SCAN_W = $clog2(SCAN_ENTRIES);
+
+  logic      [  SCAN_ENTRIES-1:0] sb_busy_r;
+  logic      [  SCAN_ENTRIES-1:0] sb_done_r;
+  page_t                          sb_page_r     [SCAN_ENTRIES];
+  logic      [  LEAF_ENTRIES-1:0] sb_mask_r     [SCAN_ENTRIES];
+  logic      [        SCAN_W-1:0] sb_wr_r;
+  logic      [        SCAN_W-1:0] sb_rd_r;
+  logic      [  LEAF_ENTRIES-1:0] sb_head;
+  logic      [               5:0] sb_pick;
+  logic                           sb_free;
+  logic                           scan_valid_r;
+  scan_req_t                      scan_r;
+  logic                           scan_load;
+  logic                           scan_rsp;
+  // The reserved bits are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  scan_ans_t                      scan_ans;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [        SCAN_W-1:0] scan_id;
+  logic      [  LEAF_ENTRIES-1:0] scan_bits;
+  logic                           cand_take;
+
+  assign scan_load      = !scan_valid_r || i_scan_ready;
+  assign walk_scan_take = scan_load && walk_scan_valid && !sb_busy_r[sb_wr_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) scan_valid_r <= 1'b0;
+    else if (scan_load) scan_valid_r <= walk_scan_take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walk_scan_take) begin
+      scan_r.page <= walk_scan_page;
+      scan_r.tag  <= claim_tag_t'(sb_wr_r);
+    end
+  end
+
+  assign o_scan_valid = scan_valid_r;
+  assign o_scan       = scan_r;
+
+  // Answers
+  assign scan_rsp  = i_pclaim_rsp_valid && (i_pclaim_rsp.rsp == CLAIM_SCAN);
+  assign scan_ans  = scan_ans_t'(i_pclaim_rsp.ptr);
+  assign scan_id   = i_pclaim_rsp.tag[SCAN_W-1:0];
+  assign scan_fail = scan_rsp && scan_ans.fail;
+  assign scan_bits = LEAF_ENTRIES'(scan_ans.mask) << {scan_ans.sector, 1'b0};
+
+  // Lowest line of the oldest buffer
+  assign sb_head = sb_mask_r[sb_rd_r];
+
+  always_comb begin
+    sb_pick = '0;
+    for (int i = LEAF_ENTRIES - 1; i >= 0; i--) begin
+      if (sb_head[i]) sb_pick = 6'(i);
+    end
+  end
+
+  assign cand_valid = copying && sb_busy_r[sb_rd_r] && (sb_head != '0) && !stop_r;
+  assign cand_line  = {sb_page_r[sb_rd_r], sb_pick};
+  assign cand_take  = cand_valid && cand_ready;
+
+  // A stopped copy drops the lines of a buffer once its scan has ended
+  assign sb_free = sb_busy_r[sb_rd_r] && sb_done_r[sb_rd_r] && ((sb_head == '0) || stop_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sb_busy_r <= '0;
+      sb_done_r <= '0;
+      sb_wr_r   <= '0;
+      sb_rd_r   <= '0;
+      for (int unsigned b = 0; b < SCAN_ENTRIES; b++) sb_mask_r[b] <= '0;
+    end else begin
+      for (int unsigned b = 0; b < SCAN_ENTRIES; b++) begin
+        if (scan_rsp && (scan_id == SCAN_W'(b))) begin
+          sb_mask_r[b] <= sb_mask_r[b] | scan_bits;
+          if (scan_ans.last) sb_done_r[b] <= 1'b1;
+        end
+      end
+      if (cand_take) sb_mask_r[sb_rd_r][sb_pick] <= 1'b0;
+      if (sb_free) begin
+        sb_busy_r[sb_rd_r] <= 1'b0;
+        sb_done_r[sb_rd_r] <= 1'b0;
+        sb_mask_r[sb_rd_r] <= '0;
+        sb_rd_r            <= sb_rd_r + 1'b1;
+      end
+      if (walk_scan_take) begin
+        sb_busy_r[sb_wr_r] <= 1'b1;
+        sb_page_r[sb_wr_r] <= walk_scan_page;
+        sb_wr_r            <= sb_wr_r + 1'b1;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Leaf actions
   // ---------------------------------------------------------------------------
-  // Bit 0 and 1 act on the even and odd line (claim in COPY, return in
-  // FOLD_FREE), bit 2 is the fold of the sector.
+  // Bit 0 and 1 return the pointer of the even and odd line (FOLD_FREE), bit 2
+  // is the fold of the sector. A copy takes its lines from the scans.
   logic             act_valid_r;
   leaf_item_t       act_r;
   logic       [2:0] act_pend_r;
@@ -186,10 +303,6 @@ module fj_copier
   always_comb begin
     new_pend = '0;
     case (mode_r)
-      JOB_COPY: begin
-        new_pend[0] = leaf.valid[0] && (leaf.ptr[0] == '0);
-        new_pend[1] = leaf.valid[1] && (leaf.ptr[1] == '0);
-      end
       JOB_FOLD: new_pend[2] = (leaf.valid != '0);
       JOB_FOLD_FREE: begin
         new_pend[0] = (leaf.ptr[0] != '0);
@@ -210,14 +323,11 @@ module fj_copier
 
   assign act_side = act_pick[1];
   assign act_to_fold = act_valid_r && act_pick[2];
-  assign act_to_ret = act_valid_r && !act_pick[2] && (act_pick != '0) && !copying;
-  assign cand_valid = act_valid_r && !act_pick[2] && (act_pick != '0) && copying && !stop_r;
-  assign cand_line = {act_r.page, act_r.sector, act_side};
+  assign act_to_ret = act_valid_r && !act_pick[2] && (act_pick != '0);
 
-  assign act_fire = (act_to_fold && fold_free) || (act_to_ret && ret_free) ||
-      (cand_valid && cand_ready);
+  assign act_fire = (act_to_fold && fold_free) || (act_to_ret && ret_free);
   assign act_left = act_fire ? (act_pend_r & ~act_pick) : act_pend_r;
-  assign leaf_ready = !act_valid_r || (act_left == '0) || (copying && stop_r);
+  assign leaf_ready = !act_valid_r || (act_left == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -337,7 +447,7 @@ module fj_copier
       .i_pclaim_ready    (i_pclaim_ready),
       .o_pclaim_line     (o_pclaim_line),
       .o_pclaim_tag      (o_pclaim_tag),
-      .i_pclaim_rsp_valid(i_pclaim_rsp_valid),
+      .i_pclaim_rsp_valid(i_pclaim_rsp_valid && !scan_rsp),
       .i_pclaim_rsp      (i_pclaim_rsp),
       .o_ar_valid        (line_ar_valid),
       .i_ar_take         (line_ar_take),
@@ -352,11 +462,15 @@ module fj_copier
       .o_buf_rdata       (buf_rdata),
       .i_slot_free       (slot_free),
       .i_slot_free_idx   (slot_free_idx),
-      .o_fail            (line_fail),
+      .o_fail            (claim_fail),
       .o_rd_err          (line_rd_err),
       .o_init_done       (line_init_done),
       .o_idle            (line_idle)
   );
+
+  // A scan fails only when the walker has no previous trie to walk, as a
+  // claim does
+  assign line_fail = claim_fail || scan_fail;
 
   // ---------------------------------------------------------------------------
   // DRAM reads
@@ -423,7 +537,7 @@ module fj_copier
 
   assign walk_end = walk_idle && !act_valid_r;
   assign all_idle = walk_idle && !act_valid_r && !cap_active_r && !fold_valid_r && !ret_valid_r &&
-      line_idle && mwr_idle;
+      line_idle && mwr_idle && !scan_valid_r && (sb_busy_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -539,6 +653,18 @@ module fj_copier
   a_sources_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(act_to_fold && cap_active_r))
   else $error("fj_copier: walk fold during a capture");
+
+  a_scan_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_scan_valid && !i_scan_ready) |=> (o_scan_valid && $stable(
+      o_scan
+  )))
+  else $error("fj_copier: scan changed before its handshake");
+
+  a_scan_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(scan_rsp && (!sb_busy_r[scan_id] || sb_done_r[scan_id])))
+  else $error("fj_copier: scan answer for no open scan");
 `endif
 
 endmodule

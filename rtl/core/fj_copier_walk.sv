@@ -15,6 +15,7 @@ module fj_copier_walk
     input  pa_t   i_leaf_base,
     input  node_t i_int_count,
     input  node_t i_leaf_count,
+    input  logic  i_scan_mode,
     input  logic  i_stop,
     output logic  o_bad,
     output logic  o_idle,
@@ -29,7 +30,12 @@ module fj_copier_walk
     // Leaf sectors in address order
     output logic       o_leaf_valid,
     input  logic       i_leaf_ready,
-    output leaf_item_t o_leaf
+    output leaf_item_t o_leaf,
+
+    // Leaves in address order, in scan mode
+    output logic  o_scan_valid,
+    input  logic  i_scan_take,
+    output page_t o_scan_page
 );
 
   localparam int unsigned WALK_LEVELS = 4;
@@ -79,6 +85,7 @@ module fj_copier_walk
   sec_ent_t   [WALK_LEVELS-1:0] dq_head;
 
   logic       [WALK_LEVELS-1:0] take;
+  logic       [WALK_LEVELS-1:0] fetch_ok;
   logic       [WALK_LEVELS-1:0] req;
   logic       [WALK_LEVELS-1:0] last_chunk;
   logic       [WALK_LEVELS-1:0] level_bad;
@@ -213,10 +220,18 @@ module fj_copier_walk
     localparam logic [2:0] LAST = (lv == LEAF_LEVEL) ? 3'd1 : 3'd7;
 
     assign last_chunk[lv] = (chunk_r[lv] == LAST);
-    assign req[lv] = active_r && nq_valid[lv] && !halt && (space_r[lv] >= SPACE_W'(CHUNK)) && bq_ready[lv] &&
-        ((chunk_r[lv] != '0) || iq_ready[lv]);
+    assign fetch_ok[lv] = active_r && nq_valid[lv] && !halt && (space_r[lv] >= SPACE_W'(CHUNK)) &&
+        bq_ready[lv] && ((chunk_r[lv] != '0) || iq_ready[lv]);
     assign take[lv] = i_ar_take && grant[lv];
-    assign nq_pop[lv] = take[lv] && last_chunk[lv];
+
+    // In scan mode the leaves are handed on instead of read
+    if (lv == LEAF_LEVEL) begin : g_leaf_fetch
+      assign req[lv] = fetch_ok[lv] && !i_scan_mode;
+      assign nq_pop[lv] = i_scan_mode ? i_scan_take : (take[lv] && last_chunk[lv]);
+    end else begin : g_int_fetch
+      assign req[lv] = fetch_ok[lv];
+      assign nq_pop[lv] = take[lv] && last_chunk[lv];
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_start) begin
@@ -406,6 +421,9 @@ module fj_copier_walk
 
   assign dq_pop[LEAF_LEVEL] = dq_valid[LEAF_LEVEL] && (halt || level_bad[LEAF_LEVEL] || !leaf_used ||
       i_leaf_ready);
+
+  assign o_scan_valid = i_scan_mode && active_r && nq_valid[LEAF_LEVEL] && !halt;
+  assign o_scan_page  = nq_head[LEAF_LEVEL].prefix;
   assign iq_pop[LEAF_LEVEL] = dq_pop[LEAF_LEVEL] && (leaf_sec_r == 5'd31);
 
   always_ff @(posedge i_clk) begin
@@ -467,6 +485,15 @@ module fj_copier_walk
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ar_take && !o_ar_valid))
   else $error("fj_copier_walk: read taken without a request");
+
+  a_scan_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_scan_take && !o_scan_valid))
+  else $error("fj_copier_walk: leaf taken without a request");
+
+  a_scan_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_scan_mode && i_ar_take && grant[LEAF_LEVEL]))
+  else $error("fj_copier_walk: leaf sectors read in scan mode");
 `endif
 
 endmodule

@@ -42,6 +42,9 @@ module fj_trie
     input  claim_tag_t i_pclaim_tag,
     output logic       o_pclaim_rsp_valid,
     output claim_rsp_t o_pclaim_rsp,
+    input  logic       i_scan_valid,
+    output logic       o_scan_ready,
+    input  scan_req_t  i_scan,
     input  logic       i_fwd_done,
 
     input  logic      i_fold_valid,
@@ -215,6 +218,9 @@ module fj_trie
       .i_pclaim_tag      (i_pclaim_tag),
       .o_pclaim_rsp_valid(o_pclaim_rsp_valid),
       .o_pclaim_rsp      (o_pclaim_rsp),
+      .i_scan_valid      (i_scan_valid),
+      .o_scan_ready      (o_scan_ready),
+      .i_scan            (i_scan),
       .i_fwd_done        (i_fwd_done),
       .i_fold_valid      (i_fold_valid),
       .o_fold_ready      (o_fold_ready),
@@ -536,8 +542,8 @@ module fj_trie
 
   a_pclaim_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      REDO_EN || !(o_pclaim_ready || o_pclaim_rsp_valid || o_alloc_take || o_fold_ready ||
-      o_fwd_valid || o_prev_valid))
+      REDO_EN || !(o_pclaim_ready || o_scan_ready || o_pclaim_rsp_valid || o_alloc_take ||
+      o_fold_ready || o_fwd_valid || o_prev_valid))
   else $error("fj_trie: previous-trie port active without the redo path");
 `endif
 

@@ -53,12 +53,14 @@ package fj_trie_pkg;
   } level_e;
 
   // Operation on the current trie, its forward lookup in the previous trie,
-  // a copier claim on the previous trie, a fold into the current trie
-  typedef enum logic [1:0] {
+  // a copier claim on the previous trie, a fold into the current trie, a
+  // copier leaf scan of the previous trie
+  typedef enum logic [2:0] {
     ROLE_OP,
     ROLE_FWD,
     ROLE_CLAIM,
-    ROLE_FOLD
+    ROLE_FOLD,
+    ROLE_SCAN
   } role_e;
 
   typedef enum logic [3:0] {

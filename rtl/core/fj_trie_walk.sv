@@ -42,6 +42,9 @@ module fj_trie_walk
     input  claim_tag_t i_pclaim_tag,
     output logic       o_pclaim_rsp_valid,
     output claim_rsp_t o_pclaim_rsp,
+    input  logic       i_scan_valid,
+    output logic       o_scan_ready,
+    input  scan_req_t  i_scan,
     input  logic       i_fwd_done,
 
     input  logic      i_fold_valid,
@@ -277,6 +280,8 @@ module fj_trie_walk
   logic                         x_wait;
   logic                         x_refused;
   logic                         x_leaf_dec;
+  logic                         x_scan;
+  scan_ans_t                    x_scan_ans;
 
   // Step results
   logic                         pipe_empty;
@@ -284,6 +289,7 @@ module fj_trie_walk
   ctx_t                         x_idx;
   logic                         x_prev;
   walk_pos_t                    x_park_pos;
+  line_t                        x_park_line;
   logic       [     FILL_W-1:0] x_park_tag;
   logic       [            5:0] x_park_frame;
   logic                         x_park;
@@ -330,6 +336,9 @@ module fj_trie_walk
       .o_pclaim_ready   (o_pclaim_ready),
       .i_pclaim_line    (i_pclaim_line),
       .i_pclaim_tag     (i_pclaim_tag),
+      .i_scan_valid     (i_scan_valid),
+      .o_scan_ready     (o_scan_ready),
+      .i_scan           (i_scan),
       .i_fold_valid     (i_fold_valid),
       .o_fold_ready     (o_fold_ready),
       .i_fold           (i_fold),
@@ -361,6 +370,7 @@ module fj_trie_walk
       .i_x_park         (x_park),
       .i_x_park_state   (x_park_state),
       .i_x_pos          (x_park_pos),
+      .i_x_line         (x_park_line),
       .i_x_tag          (x_park_tag),
       .i_x_pinned       (x_pinned),
       .i_x_pin_int      (o_wr_int),
@@ -466,6 +476,7 @@ module fj_trie_walk
       .o_park           (x_park),
       .o_park_state     (x_park_state),
       .o_park_pos       (x_park_pos),
+      .o_park_line      (x_park_line),
       .o_park_tag       (x_park_tag),
       .o_park_frame     (x_park_frame),
       .o_pinned         (x_pinned),
@@ -487,6 +498,8 @@ module fj_trie_walk
       .o_dec            (x_dec),
       .o_dec_log        (x_dec_log),
       .o_leaf_dec       (x_leaf_dec),
+      .o_scan           (x_scan),
+      .o_scan_ans       (x_scan_ans),
       .o_wr_valid       (o_wr_valid),
       .o_wr_int         (o_wr_int),
       .o_wr_frame       (o_wr_frame),
@@ -584,10 +597,14 @@ module fj_trie_walk
       o_fill_valid       <= x_valid && x_fill;
       o_fill.line        <= x_line_r;
       o_fill.tag         <= x_epoch.gin[7:0];
-      o_pclaim_rsp_valid <= REDO_EN && x_valid && x_claim;
+      o_pclaim_rsp_valid <= REDO_EN && x_valid && (x_claim || x_scan);
       o_pclaim_rsp.rsp   <= x_claim_code;
       o_pclaim_rsp.ptr   <= x_claim_ptr;
       o_pclaim_rsp.tag   <= x_tag;
+      if (x_scan) begin
+        o_pclaim_rsp.rsp <= CLAIM_SCAN;
+        o_pclaim_rsp.ptr <= mptr_t'(x_scan_ans);
+      end
       o_cnt_trie_hit     <= x_valid && x_hit;
     end
   end

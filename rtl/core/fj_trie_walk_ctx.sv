@@ -20,6 +20,9 @@ module fj_trie_walk_ctx
     output logic       o_pclaim_ready,
     input  line_t      i_pclaim_line,
     input  claim_tag_t i_pclaim_tag,
+    input  logic       i_scan_valid,
+    output logic       o_scan_ready,
+    input  scan_req_t  i_scan,
     input  logic       i_fold_valid,
     output logic       o_fold_ready,
     input  fold_req_t  i_fold,
@@ -57,6 +60,7 @@ module fj_trie_walk_ctx
     input logic                    i_x_park,
     input ctx_state_e              i_x_park_state,
     input walk_pos_t               i_x_pos,
+    input line_t                   i_x_line,
     input logic       [FILL_W-1:0] i_x_tag,
     input logic                    i_x_pinned,
     input logic                    i_x_pin_int,
@@ -136,16 +140,19 @@ module fj_trie_walk_ctx
   int unsigned              claim_count;
   int unsigned              fold_count;
 
+  // Scans share the contexts of folds, because the copier sends folds and
+  // scans in different jobs
   always_comb begin
     op_count    = 0;
     claim_count = 0;
     fold_count  = 0;
     for (int unsigned i = 0; i < CTX; i++) begin
       free_vec[i] = (c_state_r[i] == C_FREE);
-      prev_vec[i] = (c_role_r[i] == ROLE_FWD) || (c_role_r[i] == ROLE_CLAIM);
+      prev_vec[i] = (c_role_r[i] == ROLE_FWD) || (c_role_r[i] == ROLE_CLAIM) ||
+          (c_role_r[i] == ROLE_SCAN);
       if (!free_vec[i] && (c_role_r[i] == ROLE_OP || c_role_r[i] == ROLE_FWD)) op_count++;
       if (!free_vec[i] && c_role_r[i] == ROLE_CLAIM) claim_count++;
-      if (!free_vec[i] && c_role_r[i] == ROLE_FOLD) fold_count++;
+      if (!free_vec[i] && (c_role_r[i] == ROLE_FOLD || c_role_r[i] == ROLE_SCAN)) fold_count++;
     end
   end
 
@@ -167,9 +174,10 @@ module fj_trie_walk_ctx
   // ---------------------------------------------------------------------------
   // Input acceptance
   // ---------------------------------------------------------------------------
-  // One source per cycle. Operations and claims take turns. Folds come after
-  // both, so that a full capture does not slow the writes, and a fold that
-  // has waited FOLD_AGE cycles goes ahead of them once.
+  // One source per cycle. Operations and claims take turns, and a scan takes
+  // the turn of the claims ahead of them. Folds come after all three, so that
+  // a full capture does not slow the writes, and a fold that has waited
+  // FOLD_AGE cycles goes ahead of them once.
   ctx_t                   free_lo;
   ctx_t                   free_hi;
   logic                   op_room;
@@ -178,11 +186,13 @@ module fj_trie_walk_ctx
   logic                   op_first_r;
   logic                   op_want;
   logic                   claim_want;
+  logic                   scan_want;
   logic                   fold_want;
   logic  [FOLD_AGE_W-1:0] fold_in_age_r;
   logic                   fold_in_due;
   logic                   take_op;
   logic                   take_claim;
+  logic                   take_scan;
   logic                   take_fold;
   logic                   take_fwd;
   line_t                  side_line;
@@ -199,12 +209,17 @@ module fj_trie_walk_ctx
   assign fold_room = REDO_EN && (fold_count < CTX_FOLDS);
   assign op_want = i_op_valid && op_room;
   assign claim_want = i_pclaim_valid && claim_room;
+  assign scan_want = i_scan_valid && fold_room;
   assign fold_want = i_fold_valid && fold_room;
   assign fold_in_due = fold_want && (fold_in_age_r == FOLD_AGE_W'(FOLD_AGE));
 
-  assign o_op_ready = i_accept && op_room && !(claim_want && !op_first_r) && !fold_in_due;
-  assign o_pclaim_ready = i_accept && claim_room && !(op_want && op_first_r) && !fold_in_due;
-  assign o_fold_ready = i_accept && fold_room && (fold_in_due || (!op_want && !claim_want));
+  assign o_op_ready = i_accept && op_room && !((claim_want || scan_want) && !op_first_r) &&
+      !fold_in_due;
+  assign o_pclaim_ready = i_accept && claim_room && !(op_want && op_first_r) && !fold_in_due &&
+      !scan_want;
+  assign o_scan_ready = i_accept && fold_room && !(op_want && op_first_r) && !fold_in_due;
+  assign o_fold_ready = i_accept && fold_room &&
+      (fold_in_due || (!op_want && !claim_want && !scan_want));
 
   // Cycles a fold has waited at the input with a context free for it
   always_ff @(posedge i_clk) begin
@@ -216,15 +231,17 @@ module fj_trie_walk_ctx
   assign take_op = i_op_valid && o_op_ready && (i_op.kind != DEC_MARK);
   assign o_take_mark = i_op_valid && o_op_ready && (i_op.kind == DEC_MARK);
   assign take_claim = i_pclaim_valid && o_pclaim_ready;
+  assign take_scan = i_scan_valid && o_scan_ready;
   assign take_fold = i_fold_valid && o_fold_ready;
   assign take_fwd = REDO_EN && take_op && i_fwd_open && i_prev_walk;
-  assign side_line = take_claim ? i_pclaim_line : {i_fold.page, i_fold.sector, 1'b0};
+  assign side_line = take_claim ? i_pclaim_line :
+      (take_scan ? {i_scan.page, 6'd0} : {i_fold.page, i_fold.sector, 1'b0});
   assign o_take_op = take_op;
 
   // Operations and folds on a page walk the current trie in arrival order,
   // each after the whole walk of its predecessor. Forward lookups and claims
   // on a page walk the previous trie at once and take their leaf steps in
-  // arrival order.
+  // arrival order. A scan takes no pointer and joins no chain.
   logic      [CTX-1:0] tail_cur;
   logic      [CTX-1:0] tail_prev;
   ctx_t                tail_cur_idx;
@@ -239,7 +256,7 @@ module fj_trie_walk_ctx
   logic      [CTX-1:0] leaf_pos;
 
   assign new_page = line_page(take_op ? i_op.line : side_line);
-  assign new_chained = !take_claim && (tail_cur != '0);
+  assign new_chained = !take_claim && !take_scan && (tail_cur != '0);
   assign new_wait    = (tail_prev != '0) && !c_leaf_done_r[tail_prev_idx] &&
       !leaf_done_now[tail_prev_idx];
 
@@ -255,7 +272,7 @@ module fj_trie_walk_ctx
       tail_cur[i] = !free_vec[i] && !c_succ_r[i] && !free_now[i] && !prev_vec[i] &&
           (line_page(c_line_r[i]) == new_page);
       tail_prev[i] = !free_vec[i] && !c_succ_r[i] && !free_now[i] && prev_vec[i] &&
-          (line_page(c_line_r[i]) == new_page);
+          (c_role_r[i] != ROLE_SCAN) && (line_page(c_line_r[i]) == new_page);
       if (tail_cur[i]) tail_cur_idx = ctx_t'(i);
       if (tail_prev[i]) tail_prev_idx = ctx_t'(i);
     end
@@ -298,9 +315,9 @@ module fj_trie_walk_ctx
   // A context that goes on to its next node keeps the lookup slot
   assign pick = (ready_vec != '0) && !i_next;
 
-  // Folds are picked after every other ready context. A fold that holds up
-  // a chained successor, or whose wait has reached FOLD_AGE, is picked as an
-  // operation. A lookup or claim whose leaf step must still wait for an older
+  // Folds and scans are picked after every other ready context. A fold that
+  // holds up a chained successor, or a fold or scan whose wait has reached
+  // FOLD_AGE, is picked as an operation. A lookup or claim whose leaf step must still wait for an older
   // one of its page walks only in cycles that nothing else needs.
   logic [       CTX-1:0] fold_kind;
   logic [       CTX-1:0] fold_low;
@@ -314,7 +331,7 @@ module fj_trie_walk_ctx
 
   always_comb begin
     for (int unsigned i = 0; i < CTX; i++) begin
-      fold_kind[i] = (c_role_r[i] == ROLE_FOLD) && !c_succ_r[i];
+      fold_kind[i] = ((c_role_r[i] == ROLE_FOLD) || (c_role_r[i] == ROLE_SCAN)) && !c_succ_r[i];
     end
   end
 
@@ -324,7 +341,8 @@ module fj_trie_walk_ctx
   assign ready_high = ready_vec & ~fold_low & ~order_low;
   assign pick_req = (ready_high != '0) ? ready_high : ready_vec;
   assign fold_ready = (ready_vec & fold_kind) != '0;
-  assign fold_picked = pick && (c_role_r[pick_idx] == ROLE_FOLD);
+  assign fold_picked = pick && ((c_role_r[pick_idx] == ROLE_FOLD) ||
+      (c_role_r[pick_idx] == ROLE_SCAN));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) fold_pick_age_r <= '0;
@@ -489,6 +507,7 @@ module fj_trie_walk_ctx
         c_pos_r[i_x_idx]       <= i_x_pos;
         c_fill_r[i_x_idx]      <= i_x_tag;
         c_fill_sec_r[i_x_idx]  <= i_x_sector;
+        if (c_role_r[i_x_idx] == ROLE_SCAN) c_line_r[i_x_idx] <= i_x_line;
         c_pinned_r[i_x_idx]    <= i_x_pinned;
         c_pin_int_r[i_x_idx]   <= i_x_pin_int;
         c_pin_frame_r[i_x_idx] <= i_x_frame;
@@ -501,7 +520,7 @@ module fj_trie_walk_ctx
       end
 
       // Accept
-      if (take_op || take_claim || take_fold) begin
+      if (take_op || take_claim || take_scan || take_fold) begin
         op_first_r <= !take_op;
         c_state_r[free_lo] <= ctx_state_e'(new_chained ? C_CHAIN : C_READY);
         c_chain_r[free_lo] <= take_claim ? tail_prev_idx : tail_cur_idx;
@@ -509,12 +528,13 @@ module fj_trie_walk_ctx
         c_wait_r[free_lo] <= take_claim && new_wait;
         c_leaf_done_r[free_lo] <= 1'b0;
         c_refused_r[free_lo] <= take_claim && i_abort;
-        c_role_r[free_lo] <= role_e'(take_op ? ROLE_OP : (take_claim ? ROLE_CLAIM : ROLE_FOLD));
+        c_role_r[free_lo] <= role_e'(take_op ? ROLE_OP : (take_claim ? ROLE_CLAIM :
+            (take_scan ? ROLE_SCAN : ROLE_FOLD)));
         c_kind_r[free_lo] <= dec_kind_e'(take_op ? i_op.kind : DEC_WRITE);
         c_ent_r[free_lo] <= i_op.ent;
         c_line_r[free_lo] <= take_op ? i_op.line : side_line;
         c_epoch_r[free_lo] <= i_op.epoch;
-        c_tag_r[free_lo] <= i_pclaim_tag;
+        c_tag_r[free_lo] <= take_scan ? i_scan.tag : i_pclaim_tag;
         c_mask_r[free_lo] <= i_fold.mask;
         c_pos_r[free_lo] <= pos_start;
         c_has_sib_r[free_lo] <= take_fwd;
@@ -583,7 +603,8 @@ module fj_trie_walk_ctx
 
   a_accept_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !((take_op || take_claim || take_fold) && free_vec == '0) && !(take_fwd && free_lo == free_hi))
+      !((take_op || take_claim || take_scan || take_fold) && free_vec == '0) &&
+      !(take_fwd && free_lo == free_hi))
   else $error("fj_trie_walk_ctx: context accepted with no free entry");
 
   // A claim never takes its leaf step while an older forward lookup of its
@@ -595,7 +616,7 @@ module fj_trie_walk_ctx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seq_r <= '0;
-    end else if (take_op || take_claim || take_fold) begin
+    end else if (take_op || take_claim || take_scan || take_fold) begin
       seq_r <= seq_r + 1'b1;
       c_seq_r[free_lo] <= seq_r;
       if (take_fwd) c_seq_r[free_hi] <= seq_r;

@@ -81,6 +81,7 @@ module fj_trie_walk_pipe
     output logic                    o_park,
     output ctx_state_e              o_park_state,
     output walk_pos_t               o_park_pos,
+    output line_t                   o_park_line,
     output logic       [FILL_W-1:0] o_park_tag,
     output logic       [       5:0] o_park_frame,
     output logic                    o_pinned,
@@ -102,6 +103,8 @@ module fj_trie_walk_pipe
     output logic                    o_dec,
     output logic                    o_dec_log,
     output logic                    o_leaf_dec,
+    output logic                    o_scan,
+    output scan_ans_t               o_scan_ans,
 
     output logic         o_wr_valid,
     output logic         o_wr_int,
@@ -152,6 +155,8 @@ module fj_trie_walk_pipe
 
   logic                    x_next;
   walk_pos_t               x_next_pos;
+  line_t                   x_next_line;
+  logic                    x_advance;
   logic                    x_prev;
   slot_t                   x_slot;
   logic                    x_woke;
@@ -164,10 +169,11 @@ module fj_trie_walk_pipe
   logic                    s1_off;
   logic       [       5:0] s1_index_sector;
 
-  assign s1_prev = (s1_role_r == ROLE_FWD) || (s1_role_r == ROLE_CLAIM);
+  assign s1_prev = (s1_role_r == ROLE_FWD) || (s1_role_r == ROLE_CLAIM) || (s1_role_r == ROLE_SCAN);
   assign s1_int  = (s1_pos_r.level == LV_ROOT) || (s1_pos_r.level == LV_L1) ||
       (s1_pos_r.level == LV_L2);
-  assign s1_off = i_lost || !i_enable || ((s1_role_r == ROLE_CLAIM) && !i_prev_walk);
+  assign s1_off = i_lost || !i_enable ||
+      (((s1_role_r == ROLE_CLAIM) || (s1_role_r == ROLE_SCAN)) && !i_prev_walk);
 
   always_comb begin
     unique case (s1_pos_r.level)
@@ -203,10 +209,11 @@ module fj_trie_walk_pipe
   assign o_req_sector = s1_int ? s1_index_sector : {1'b0, s1_line_r[5:1]};
   assign o_req_install = (s1_pos_r.level != LV_TAG);
   assign o_req_new = s1_pos_r.new_node;
-  // A fold that misses its leaf reads the rest of it too, because the folds of
-  // a capture or trie walk come sector after sector, and a one-sector fill each
-  // would cost a DRAM round trip per fold
-  assign o_req_burst = (s1_role_r == ROLE_CLAIM) || (s1_role_r == ROLE_FOLD);
+  // A fold or a scan that misses its leaf reads the rest of it too, because
+  // both come sector after sector, and a one-sector fill each would cost a
+  // DRAM round trip per sector
+  assign o_req_burst = (s1_role_r == ROLE_CLAIM) || (s1_role_r == ROLE_FOLD) ||
+      (s1_role_r == ROLE_SCAN);
 
   // A leaf tag lookup carries the level-2 node of the shortcut, and the cache
   // answers from that node when the leaf is not resident
@@ -258,7 +265,7 @@ module fj_trie_walk_pipe
     if (x_next) begin
       s1_idx_r  <= x_idx_r;
       s1_role_r <= x_role_r;
-      s1_line_r <= x_line_r;
+      s1_line_r <= x_next_line;
       s1_pos_r  <= x_next_pos;
     end else begin
       s1_idx_r  <= i_pick_idx;
@@ -298,7 +305,7 @@ module fj_trie_walk_pipe
   // ---------------------------------------------------------------------------
   // Decide
   // ---------------------------------------------------------------------------
-  assign x_prev = (x_role_r == ROLE_FWD) || (x_role_r == ROLE_CLAIM);
+  assign x_prev = (x_role_r == ROLE_FWD) || (x_role_r == ROLE_CLAIM) || (x_role_r == ROLE_SCAN);
   assign x_slot = x_prev ? i_prev_slot : i_cur_slot;
   assign x_woke = x_woke_r || (i_wake_valid && (i_wake_tag == x_tag_r));
 
@@ -357,6 +364,8 @@ module fj_trie_walk_pipe
       .o_alloc_take     (o_alloc_take),
       .o_next           (x_next),
       .o_next_pos       (x_next_pos),
+      .o_next_line      (x_next_line),
+      .o_advance        (x_advance),
       .o_park           (o_park),
       .o_park_state     (o_park_state),
       .o_pinned         (o_pinned),
@@ -383,7 +392,9 @@ module fj_trie_walk_pipe
       .o_fwd_exhausted  (o_fwd_exhausted),
       .o_dec            (o_dec),
       .o_dec_log        (o_dec_log),
-      .o_leaf_dec       (o_leaf_dec)
+      .o_leaf_dec       (o_leaf_dec),
+      .o_scan           (o_scan),
+      .o_scan_ans       (o_scan_ans)
   );
 
   // ---------------------------------------------------------------------------
@@ -397,7 +408,8 @@ module fj_trie_walk_pipe
   assign o_x_prev     = x_prev;
   assign o_next       = x_next;
   assign o_next_node  = x_next_pos.node;
-  assign o_park_pos   = x_pos;
+  assign o_park_pos   = x_advance ? x_next_pos : x_pos;
+  assign o_park_line  = x_next_line;
   assign o_park_tag   = x_tag_r;
   assign o_park_frame = x_frame_r;
 

@@ -44,6 +44,8 @@ module fj_trie_walk_step
 
     output logic       o_next,
     output walk_pos_t  o_next_pos,
+    output line_t      o_next_line,
+    output logic       o_advance,
     output logic       o_park,
     output ctx_state_e o_park_state,
     output logic       o_pinned,
@@ -72,7 +74,9 @@ module fj_trie_walk_step
     output logic       o_fwd_exhausted,
     output logic       o_dec,
     output logic       o_dec_log,
-    output logic       o_leaf_dec
+    output logic       o_leaf_dec,
+    output logic       o_scan,
+    output scan_ans_t  o_scan_ans
 );
 
   // ---------------------------------------------------------------------------
@@ -94,7 +98,7 @@ module fj_trie_walk_step
   logic            leaf_step;
 
   assign int_level = (i_pos.level == LV_ROOT) || (i_pos.level == LV_L1) || (i_pos.level == LV_L2);
-  assign prev_trie = (i_role == ROLE_FWD) || (i_role == ROLE_CLAIM);
+  assign prev_trie = (i_role == ROLE_FWD) || (i_role == ROLE_CLAIM) || (i_role == ROLE_SCAN);
   assign leaf_even = i_data[47:0];
   assign leaf_odd  = i_data[95:48];
   assign leaf      = i_line[0] ? leaf_odd : leaf_even;
@@ -112,8 +116,16 @@ module fj_trie_walk_step
 
   assign child = i_data[index[1:0]*24+:24];
 
-  // A claim without a walkable previous trie fails like a lost one
-  assign off   = i_lost || !i_enable || ((i_role == ROLE_CLAIM) && !i_prev_walk);
+  // Scan answer of this leaf sector: the lines still to copy
+  logic [1:0] scan_mask;
+  logic       scan_end;
+
+  assign scan_mask = {leaf_odd.valid && (leaf_odd.ptr == '0), leaf_even.valid && (leaf_even.ptr == '0)};
+  assign scan_end  = (i_line[5:1] == 5'd31);
+
+  // A claim or scan without a walkable previous trie fails like a lost one
+  assign off   = i_lost || !i_enable || (((i_role == ROLE_CLAIM) || (i_role == ROLE_SCAN)) &&
+      !i_prev_walk);
 
   // ---------------------------------------------------------------------------
   // New sector contents
@@ -158,6 +170,11 @@ module fj_trie_walk_step
     act_next = 1'b0;
     o_next_pos = i_pos;
     o_next_pos.new_node = 1'b0;
+    o_next_line = i_line;
+    o_advance = 1'b0;
+    o_scan = 1'b0;
+    o_scan_ans = '0;
+    o_scan_ans.sector = i_line[5:1];
     o_park = 1'b0;
     o_park_state = C_READY;
     o_pinned = 1'b0;
@@ -200,6 +217,9 @@ module fj_trie_walk_step
       o_claim      = (i_role == ROLE_CLAIM);
       o_claim_code = CLAIM_FAIL;
       o_fwd_done   = (i_role == ROLE_FWD);
+      o_scan       = (i_role == ROLE_SCAN);
+      o_scan_ans.fail = 1'b1;
+      o_scan_ans.last = 1'b1;
     end else if ((i_role == ROLE_CLAIM) && i_refuse) begin
       // Refused after an abort, once the older requests of its page are done
       if (i_wait) begin
@@ -243,10 +263,12 @@ module fj_trie_walk_step
         // No path in the previous trie, so the line is not valid there
         act_next     = 1'b0;
         o_sc_set     = 1'b0;
-        o_free       = (i_role == ROLE_CLAIM);
+        o_free       = (i_role == ROLE_CLAIM) || (i_role == ROLE_SCAN);
         o_claim      = (i_role == ROLE_CLAIM);
         o_claim_code = CLAIM_SKIP;
         o_fwd_done   = (i_role == ROLE_FWD);
+        o_scan       = (i_role == ROLE_SCAN);
+        o_scan_ans.last = 1'b1;
       end else begin
         o_next_pos.node     = i_new_child;
         o_next_pos.new_node = 1'b1;
@@ -284,6 +306,27 @@ module fj_trie_walk_step
         ROLE_FOLD: begin
           o_free     = 1'b1;
           o_wr_valid = 1'b1;
+        end
+
+        ROLE_SCAN: begin
+          // One sector a step, answered when it holds a line to copy. The
+          // scan parks between sectors, so that it takes the lookup stage
+          // only when no other request needs it.
+          o_scan          = (scan_mask != '0) || scan_end;
+          o_scan_ans.mask = scan_mask;
+          o_scan_ans.last = scan_end;
+          if (scan_end) begin
+            o_free = 1'b1;
+          end else begin
+            // The next sector starts again at the leaf tag, because the
+            // node of a leaf found by its tag is not kept in the position
+            o_park           = 1'b1;
+            o_park_state     = C_READY;
+            o_advance        = 1'b1;
+            o_next_pos.level = LV_TAG;
+            o_next_pos.node  = '0;
+            o_next_line      = {i_line[LINE_W-1:6], i_line[5:1] + 1'b1, 1'b0};
+          end
         end
 
         ROLE_CLAIM: begin

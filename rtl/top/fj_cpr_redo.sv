@@ -53,6 +53,9 @@ module fj_cpr_redo
     output claim_tag_t o_pclaim_tag,
     input  logic       i_pclaim_rsp_valid,
     input  claim_rsp_t i_pclaim_rsp,
+    output logic       o_scan_valid,
+    input  logic       i_scan_ready,
+    output scan_req_t  o_scan,
     output logic       o_fold_valid,
     input  logic       i_fold_ready,
     output fold_req_t  o_fold,
@@ -307,6 +310,16 @@ module fj_cpr_redo
   assign drained = (mram_open_r == '0) && (dram_open_r == '0) && (pclaim_open_r == '0) &&
       (claim_open_r == '0);
   assign clear = stop_r && drained;
+
+  // A scan is open until its last answer
+  logic      scan_rsp_part;
+  // Only the last flag is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  scan_ans_t scan_ans;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign scan_ans      = scan_ans_t'(i_pclaim_rsp.ptr);
+  assign scan_rsp_part = (i_pclaim_rsp.rsp == CLAIM_SCAN) && !scan_ans.last;
   assign commit_en = i_enable || stop_r || stop_go;
   assign live = run_r && !stop_r;
   assign unit_rst_n = i_rst_n && !clear;
@@ -385,8 +398,8 @@ module fj_cpr_redo
           OPEN_W'(|(m_ar_valid & m_ar_ready)) - OPEN_W'(|m_b_valid) -
           OPEN_W'(|m_r_valid && m_r.last);
       dram_open_r <= dram_open_r + OPEN_W'(dram_issue) - OPEN_W'(dram_end);
-      pclaim_open_r <= pclaim_open_r + OPEN_W'(o_pclaim_valid && i_pclaim_ready) -
-          OPEN_W'(i_pclaim_rsp_valid);
+      pclaim_open_r <= pclaim_open_r + OPEN_W'(o_pclaim_valid && i_pclaim_ready) +
+          OPEN_W'(o_scan_valid && i_scan_ready) - OPEN_W'(i_pclaim_rsp_valid && !scan_rsp_part);
       for (int t = 0; t < CLAIMS; t++) begin
         if (o_claim_valid && i_claim_ready && (o_claim_tag == claim_tag_t'(t)))
           claim_open_r[t] <= 1'b1;
@@ -429,6 +442,9 @@ module fj_cpr_redo
       .o_pclaim_tag      (o_pclaim_tag),
       .i_pclaim_rsp_valid(i_pclaim_rsp_valid),
       .i_pclaim_rsp      (i_pclaim_rsp),
+      .o_scan_valid      (o_scan_valid),
+      .i_scan_ready      (i_scan_ready),
+      .o_scan            (o_scan),
       .o_fold_valid      (copy_fold_valid),
       .i_fold_ready      (copy_fold_ready),
       .o_fold            (copy_fold),

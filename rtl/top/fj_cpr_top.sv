@@ -196,6 +196,9 @@ module fj_cpr_top
   claim_tag_t pclaim_tag;
   logic pclaim_rsp_valid;
   claim_rsp_t pclaim_rsp;
+  logic scan_valid;
+  logic scan_ready;
+  scan_req_t scan;
   logic fwd_dec_valid;
   ent_t fwd_dec_ent;
   logic fwd_dec;
@@ -673,6 +676,9 @@ module fj_cpr_top
       .i_pclaim_tag      (pclaim_tag),
       .o_pclaim_rsp_valid(pclaim_rsp_valid),
       .o_pclaim_rsp      (pclaim_rsp),
+      .i_scan_valid      (scan_valid),
+      .o_scan_ready      (scan_ready),
+      .i_scan            (scan),
       .i_fwd_done        (fwd_done),
       .i_fold_valid      (fold_valid),
       .o_fold_ready      (fold_ready),
@@ -1116,6 +1122,9 @@ module fj_cpr_top
         .o_pclaim_tag        (pclaim_tag),
         .i_pclaim_rsp_valid  (pclaim_rsp_valid),
         .i_pclaim_rsp        (pclaim_rsp),
+        .o_scan_valid        (scan_valid),
+        .i_scan_ready        (scan_ready),
+        .o_scan              (scan),
         .o_fold_valid        (fold_valid),
         .i_fold_ready        (fold_ready),
         .o_fold              (fold),
@@ -1249,6 +1258,8 @@ module fj_cpr_top
     assign pclaim_valid = 1'b0;
     assign pclaim_line = '0;
     assign pclaim_tag = '0;
+    assign scan_valid = 1'b0;
+    assign scan = '0;
     assign fold_valid = 1'b0;
     assign fold = '0;
     assign claim_valid = 1'b0;
@@ -1308,7 +1319,7 @@ module fj_cpr_top
                            i_m_mram_axi_bid, i_m_mram_axi_bresp, i_m_mram_axi_arready,
                            i_m_mram_axi_rvalid, i_m_mram_axi_rid, i_m_mram_axi_rdata,
                            i_m_mram_axi_rresp, i_m_mram_axi_rlast, fwd_aw_valid, fwd_aw,
-                           fwd_w_valid, fwd_w, fwd_ar_valid, fwd_ar, redo_ar_ready, pclaim_ready,
+                           fwd_w_valid, fwd_w, fwd_ar_valid, fwd_ar, redo_ar_ready, pclaim_ready, scan_ready,
                            pclaim_rsp_valid, pclaim_rsp, fold_ready, alloc_take, prev_valid,
                            prev_slot, prev_gen, prev_int_count, prev_leaf_count, prev_synced,
                            prev_flushed, fwd_exhausted_walk, claim_take, claim_granted,

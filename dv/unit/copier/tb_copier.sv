@@ -53,6 +53,9 @@ module tb_copier;
   claim_tag_t                     pclaim_tag;
   logic                           prsp_valid;
   claim_rsp_t                     prsp;
+  logic                           scan_valid;
+  logic                           scan_ready;
+  scan_req_t                      scan_req;
   logic                           fold_valid;
   logic                           fold_ready;
   fold_req_t                      fold;
@@ -122,7 +125,7 @@ module tb_copier;
 
   // Nothing is offered while in reset or in the cycles right after it
   task automatic check_reset_quiet(input string when);
-    if (job_done || claim_valid || drop_valid || pclaim_valid || fold_valid || ret_valid ||
+    if (job_done || claim_valid || drop_valid || pclaim_valid || scan_valid || fold_valid || ret_valid ||
         dram_ar_valid || mram_aw_valid || mram_w_valid || cnt_copied)
       fail($sformatf("output valid %s", when));
   endtask
@@ -497,6 +500,9 @@ module tb_copier;
       .o_pclaim_tag      (pclaim_tag),
       .i_pclaim_rsp_valid(prsp_valid),
       .i_pclaim_rsp      (prsp),
+      .o_scan_valid      (scan_valid),
+      .i_scan_ready      (scan_ready),
+      .o_scan            (scan_req),
       .o_fold_valid      (fold_valid),
       .i_fold_ready      (fold_ready),
       .o_fold            (fold),
@@ -543,6 +549,7 @@ module tb_copier;
   int line_err_at;
   bit skip_err;
   bit dram_ooo;
+  int scan_step;
 
   task automatic knobs_random();
     dram_lat_min = 8;
@@ -559,6 +566,7 @@ module tb_copier;
     line_err_at = -1;
     skip_err = 0;
     dram_ooo = 0;
+    scan_step = 3;
   endtask
 
   task automatic knobs_budget();
@@ -578,6 +586,8 @@ module tb_copier;
     line_err_at = -1;
     skip_err    = 0;
     dram_ooo    = 0;
+    scan_step   = 3;
+    void'($value$plusargs("SCAN_STEP=%d", scan_step));
   endtask
 
   // Late grants as behind a write in flight, and line reads that return out
@@ -617,6 +627,7 @@ module tb_copier;
   bit    line_granted     [    MAX_LINES];
   bit    line_read        [    MAX_LINES];
   int    line_pclaims     [    MAX_LINES];
+  bit    line_offered     [    MAX_LINES];
   line_t last_claim_line;
   bit    any_claim;
   int    drops_total;
@@ -686,6 +697,8 @@ module tb_copier;
         cl_read[t] = 0;
         if (li < 0 || !ent_has[li] || !ent_valid[li] || ent_ptr[li] != '0) begin
           fail($sformatf("line %h claimed but has no entry to copy", claim_line));
+        end else if (!line_offered[li]) begin
+          fail($sformatf("line %h claimed but not offered by a scan", claim_line));
         end else begin
           claim_count[li]++;
           if (claim_count[li] > 1)
@@ -719,15 +732,106 @@ module tb_copier;
   int                            allocs;
   int                            skips;
 
+  // Leaf scans: each sector answers after the leaf fill, one sector every
+  // scan_step cycles, as the walker steps through its leaf frame. A line
+  // that a simulated forward took is left out by half of the scans, as if
+  // the forward had written its pointer before the scan came by.
+  bit                            scan_busy  [SCAN_ENTRIES];
+  page_t                         scan_page_of[SCAN_ENTRIES];
+  bit                            scan_hidden[   MAX_LINES];
+  page_t                         last_scan_page;
+  bit                            any_scan;
+  int                            scans;
+  int                            scan_lines;
+
+  // The walker reads the leaf itself, and a sector that fails its CRC loses
+  // the trie, so the scan fails
+  function automatic bit leaf_bad(input int slot, input int node);
+    logic [127:0] d;
+    for (int sec = 0; sec < 32; sec++) begin
+      d = dram_read(leaf_beat(slot, node, sec));
+      if (d[127:96] != crc_sector(d[95:0], {2'd0, 24'(node), 6'(sec)})) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic take_scan(input page_t page, input claim_tag_t tag);
+    int pi;
+    int li;
+    int t0;
+    bit bad;
+    claim_rsp_t a;
+    scan_ans_t ans;
+    logic [1:0] mask;
+    pi = page_index(page);
+    if (job.mode != JOB_COPY) fail($sformatf("scan of %h outside a copy", page));
+    if (int'(tag) >= SCAN_ENTRIES || scan_busy[tag]) fail($sformatf("scan on busy id %0d", tag));
+    else begin
+      scan_busy[tag] = 1;
+      scan_page_of[tag] = page;
+    end
+    if (pi < 0 || leaf_num[pi] == 0) fail($sformatf("scan of %h, which has no leaf", page));
+    if (any_scan && page <= last_scan_page) fail($sformatf("scan of %h out of address order", page));
+    any_scan = 1;
+    last_scan_page = page;
+    scans++;
+    bad = (pi >= 0) && leaf_bad(int'(job.slot), leaf_num[pi]);
+    t0 = cyc + rnd_range(walker_min, walker_max) + rnd_range(dram_lat_min, dram_lat_max);
+    for (int sec = 0; sec < 32; sec++) begin
+      mask = '0;
+      for (int k = 0; k < 2; k++) begin
+        li = (pi < 0) ? -1 : pi * 64 + 2 * sec + k;
+        if (li >= 0 && ent_has[li] && ent_valid[li] && ent_ptr[li] == '0) begin
+          if (forwarded[li] && rnd_range(0, 1) == 0) scan_hidden[li] = 1;
+          else mask[k] = 1'b1;
+        end
+      end
+      if (bad || mask != '0 || sec == 31) begin
+        ans = '0;
+        ans.sector = 5'(sec);
+        ans.mask = bad ? 2'b00 : mask;
+        ans.last = bad || (sec == 31);
+        ans.fail = bad;
+        a.rsp = CLAIM_SCAN;
+        a.ptr = mptr_t'(ans);
+        a.tag = tag;
+        prsp_due.push_back(t0 + scan_step * sec);
+        prsp_rsp.push_back(a);
+        prsp_line.push_back(-1);
+        if (bad) break;
+      end
+    end
+  endtask
+
+  // Lines are offered to the copier when their answer leaves
+  task automatic scan_answered(input claim_rsp_t a);
+    scan_ans_t ans;
+    logic [1:0] mask;
+    int pi;
+    ans = scan_ans_t'(a.ptr);
+    mask = ans.mask;
+    pi = page_index(scan_page_of[a.tag]);
+    for (int k = 0; k < 2; k++) begin
+      if (mask[k] && pi >= 0) begin
+        line_offered[pi*64+2*int'(ans.sector)+k] = 1;
+        scan_lines++;
+      end
+    end
+    if (ans.last) scan_busy[a.tag] = 0;
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pclaim_ready <= 1'b0;
+      scan_ready   <= 1'b0;
       prsp_valid   <= 1'b0;
       prsp_due.delete();
       prsp_rsp.delete();
       prsp_line.delete();
       for (int t = 0; t < CLAIM_ENTRIES; t++) pc_out[t] = 0;
+      for (int t = 0; t < SCAN_ENTRIES; t++) scan_busy[t] = 0;
     end else begin
+      if (scan_valid && scan_ready) take_scan(scan_req.page, scan_req.tag);
       if (pclaim_valid && pclaim_ready) begin
         claim_rsp_t a;
         int li;
@@ -778,16 +882,19 @@ module tb_copier;
         claim_rsp_t a;
         a = prsp_rsp[prsp_pick];
         // With slow answers and no backpressure the line is read first
-        if (walker_min > 20 && ready_pct >= 100 && !line_read[prsp_line[prsp_pick]])
+        if (prsp_line[prsp_pick] >= 0 && walker_min > 20 && ready_pct >= 100 &&
+            !line_read[prsp_line[prsp_pick]])
           fail($sformatf("line %h read after its walker answer", line_at(prsp_line[prsp_pick])));
         prsp_valid <= 1'b1;
         prsp <= a;
-        pc_out[a.tag] = 0;
+        if (a.rsp == CLAIM_SCAN) scan_answered(a);
+        else pc_out[a.tag] = 0;
         prsp_due.delete(prsp_pick);
         prsp_rsp.delete(prsp_pick);
         prsp_line.delete(prsp_pick);
       end
       pclaim_ready <= coin();
+      scan_ready   <= coin();
     end
   end
 
@@ -819,6 +926,8 @@ module tb_copier;
         if (!dram_ooo && dr_due.size() > 0 && dr_due[dr_due.size()-1] > due)
           due = dr_due[dr_due.size()-1];
         if (dram_ar.id[5:4] != 2'b10) fail($sformatf("DRAM read with IID %h", dram_ar.id));
+        if (!dram_ar.id[3] && dram_ar.id[1:0] == 2'd3 && job.mode == JOB_COPY)
+          fail($sformatf("leaf sector read at %h in a copy", dram_ar.addr));
         if (int'(dram_ar.addr[11:4]) + int'(dram_ar.len) > 255) fail("DRAM read crosses 4 KB");
         if (dram_ar.id[3]) begin
           t  = int'(dram_ar.id[2:0]);
@@ -1108,7 +1217,12 @@ module tb_copier;
       line_read[i]    = 0;
       line_pclaims[i] = 0;
       alloc_ptr[i]    = '0;
+      scan_hidden[i]  = 0;
+      line_offered[i] = 0;
     end
+    any_scan = 0;
+    scans = 0;
+    scan_lines = 0;
     for (int i = 0; i < MAX_PTR; i++) ptr_alloc[i] = 0;
     for (int i = 0; i < MAX_PAGES * 32; i++) fold_seen[i] = 0;
     alloc_lines.delete();
@@ -1181,6 +1295,7 @@ module tb_copier;
     if (!idle) fail("copier not idle after its job");
     for (int t = 0; t < CLAIM_ENTRIES; t++) if (cl_open[t]) fail($sformatf("tag %0d left open", t));
     if (prsp_due.size() != 0) fail("walker answers left after the job");
+    for (int t = 0; t < SCAN_ENTRIES; t++) if (scan_busy[t]) fail($sformatf("scan %0d left open", t));
     if (dr_due.size() != 0 || mb_due.size() != 0 || mw_q.size() != 0)
       fail("memory traffic after the job");
   endtask
@@ -1219,12 +1334,13 @@ module tb_copier;
     int expect_lines;
     expect_lines = 0;
     for (int i = 0; i < region_pages * 64; i++) begin
-      if (ent_has[i] && ent_valid[i] && ent_ptr[i] == '0) begin
+      if (ent_has[i] && ent_valid[i] && ent_ptr[i] == '0 && !scan_hidden[i]) begin
         if (claim_count[i] != 1)
           fail($sformatf("line %h claimed %0d times, want once", line_at(i), claim_count[i]));
         if (!forwarded[i]) expect_lines++;
       end
     end
+    if (scans != trie_pages.size()) fail($sformatf("%0d scans for %0d leaves", scans, trie_pages.size()));
     if (allocs != expect_lines) fail($sformatf("%0d allocations, want %0d", allocs, expect_lines));
     if (copied != allocs) fail($sformatf("%0d lines counted as copied, want %0d", copied, allocs));
     if (mram_aws != 2 * allocs) fail($sformatf("%0d MRAM writes for %0d lines", mram_aws, allocs));
@@ -1307,7 +1423,8 @@ module tb_copier;
     real hold_avg;
     rate = real'(job_cycles) / real'(allocs);
     hold_avg = real'(hold_sum) / real'(holds);
-    $display("rate: %s %0.2f cycles per line, %0.1f cycles claim hold", name, rate, hold_avg);
+    $display("rate: %s %0.2f cycles per line, %0.1f cycles claim hold, %0d scans", name, rate, hold_avg,
+             scans);
     $display(
         "%s run: %0d lines, %0d cycles, grant delay %0d to %0d, walker latency %0d to %0d, DRAM latency %0d to %0d, read wait %0d, drop wait %0d",
         name, allocs, job_cycles, grant_min, grant_max, walker_min, walker_max, dram_lat_min,
@@ -1425,8 +1542,10 @@ module tb_copier;
     run_job(JOB_FOLD, 2, -1, st);
     expect_status(st, COPY_NODE_BAD, "fold of a bad leaf");
     check_capture(0);
+    // A copy leaves the leaves to the walker, which loses its trie on the bad
+    // sector and fails the scan
     run_job(JOB_COPY, 2, -1, st);
-    expect_status(st, COPY_NODE_BAD, "copy of a bad leaf");
+    expect_status(st, COPY_EXHAUSTED, "copy of a bad leaf");
     check_pool(0);
 
     build_trie(0, 30, 20, 10, 0);

@@ -32,6 +32,7 @@ module tb_trie;
   localparam page_t STREAM_BASE = 24'h3A_0000;
   localparam page_t STREAM2_BASE = 24'h3C_0000;
   localparam page_t HIT_PAGE = 24'h3B_0000;
+  localparam page_t EMPTY_PAGE = 24'h3E_0000;
   localparam int unsigned POOL_LINES = POOL_PAGES * 64;
   localparam int unsigned MAX_ENT = 20;
   localparam int unsigned MAX_BURSTS = 64;
@@ -123,6 +124,9 @@ module tb_trie;
   claim_tag_t pclaim_tag;
   logic       pclaim_rsp_valid;
   claim_rsp_t pclaim_rsp;
+  logic       scan_valid;
+  logic       scan_ready;
+  scan_req_t  scan_req;
   logic       fwd_done;
   logic       fold_valid;
   logic       fold_ready;
@@ -195,6 +199,9 @@ module tb_trie;
       .i_pclaim_tag      (pclaim_tag),
       .o_pclaim_rsp_valid(pclaim_rsp_valid),
       .o_pclaim_rsp      (pclaim_rsp),
+      .i_scan_valid      (scan_valid),
+      .o_scan_ready      (scan_ready),
+      .i_scan            (scan_req),
       .i_fwd_done        (fwd_done),
       .i_fold_valid      (fold_valid),
       .o_fold_ready      (fold_ready),
@@ -507,6 +514,7 @@ module tb_trie;
   bit     mp_folded  [POOL_LINES];
   stamp_t mp_stamp   [POOL_LINES];
   mptr_t  mp_ptr     [POOL_LINES];
+  bit     mp_held    [POOL_LINES];
   bit     mp_exists = 0;
   gen_t   mp_gen;
   gen_t   model_gen;
@@ -581,6 +589,7 @@ module tb_trie;
           mp_folded[i] = mc_folded[i];
           mp_stamp[i]  = mc_stamp[i];
           mp_ptr[i]    = mc_ptr[i];
+          mp_held[i]   = 0;
         end
         mp_exists = REDO;
         mp_gen    = model_gen;
@@ -821,8 +830,10 @@ module tb_trie;
     if (os_fwd_line[fwd_ent] == reset_line_a) reset_a_seen = os_refused[fwd_ent] && !fwd;
     if (os_fwd_line[fwd_ent] == reset_line_b) reset_b_seen = os_refused[fwd_ent] && !fwd;
     if (os_refused[fwd_ent]) begin
-      // A lookup held across a head reset makes no forward
+      // A lookup held across a head reset makes no forward. Its entry may
+      // keep a pointer that the model does not know.
       n_fwd_refused++;
+      if (idx >= 0) mp_held[idx] = 1;
       if (fwd || fwd_exhausted) begin
         fail($sformatf("forward of %h held across a head reset was made", os_fwd_line[fwd_ent]));
       end
@@ -968,7 +979,7 @@ module tb_trie;
         qc_head++;
         if (claim_first < 0) claim_first = cycle;
       end
-      if (pclaim_rsp_valid) check_claim();
+      if (pclaim_rsp_valid && pclaim_rsp.rsp != CLAIM_SCAN) check_claim();
       if (abort) begin
         for (int k = 0; k < TAGS; k++) if (tag_busy[k]) tag_refused[k] = 1;
       end
@@ -1023,6 +1034,125 @@ module tb_trie;
   task automatic push_claim(input line_t line);
     q_claim[qc_tail%4096] = line;
     qc_tail++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scan driver: leaf scans of the previous trie, two in flight
+  // ---------------------------------------------------------------------------
+  page_t       q_scan         [1024];
+  int unsigned qs_head = 0;
+  int unsigned qs_tail = 0;
+  bit          scan_busy      [SCAN_ENTRIES];
+  page_t       scan_page      [SCAN_ENTRIES];
+  int          scan_sector    [SCAN_ENTRIES];
+  bit          scan_offered   [SCAN_ENTRIES][64];
+  int unsigned scans_out = 0;
+  longint      n_scan = 0;
+  longint      n_scan_lines = 0;
+  longint      n_scan_answers = 0;
+  longint      n_scan_fail = 0;
+  longint      n_scan_empty = 0;
+  longint      scan_first = -1;
+  longint      scan_last = 0;
+
+  always @(posedge clk) begin
+    int t;
+    if (!rst_n) begin
+      scan_valid <= 1'b0;
+    end else begin
+      if (scan_valid && scan_ready) begin
+        scan_busy[scan_req.tag]   = 1;
+        scan_page[scan_req.tag]   = scan_req.page;
+        scan_sector[scan_req.tag] = 0;
+        for (int l = 0; l < 64; l++) scan_offered[scan_req.tag][l] = 0;
+        scans_out++;
+        qs_head++;
+        if (scan_first < 0) scan_first = cycle;
+      end
+      if (pclaim_rsp_valid && pclaim_rsp.rsp == CLAIM_SCAN) check_scan();
+      if (scan_valid && !scan_ready) begin
+        // Hold
+      end else begin
+        scan_valid <= 1'b0;
+        t = -1;
+        for (int k = SCAN_ENTRIES - 1; k >= 0; k--) if (!scan_busy[k]) t = k;
+        if (qs_head != qs_tail && t >= 0) begin
+          scan_valid    <= 1'b1;
+          scan_req.page <= q_scan[qs_head%1024];
+          scan_req.tag  <= claim_tag_t'(t);
+        end
+      end
+    end
+  end
+
+  // Every offered line must be valid with pointer 0 in the model, and a line
+  // left out that the model still has valid with pointer 0 must get its
+  // pointer from a forward already decided
+  task automatic check_scan();
+    scan_ans_t  a;
+    logic [1:0] mask;
+    int         id;
+    int         idx;
+    page_t      page;
+    a    = scan_ans_t'(pclaim_rsp.ptr);
+    mask = a.mask;
+    id = int'(pclaim_rsp.tag);
+    n_scan_answers++;
+    if (id >= SCAN_ENTRIES || !scan_busy[id]) begin
+      fail($sformatf("scan answer for idle scan %0d", id));
+      return;
+    end
+    page = scan_page[id];
+    if (a.rsvd != '0) fail("scan answer with reserved bits set");
+    if (a.fail) begin
+      n_scan_fail++;
+      if (!a.last) fail("failed scan answer without its last flag");
+      if (mp_exists && !lost_q && enable) fail($sformatf("scan of %h failed", page));
+    end else begin
+      if (!mp_exists || lost_now()) fail("scan answered with no walkable previous trie");
+      if (int'(a.sector) < scan_sector[id]) begin
+        fail($sformatf("scan of %h answered sector %0d after sector %0d", page, a.sector,
+                       scan_sector[id] - 1));
+      end
+      scan_sector[id] = int'(a.sector) + 1;
+      for (int k = 0; k < 2; k++) begin
+        idx = line_index({page, a.sector, 1'(k)});
+        if (mask[k]) begin
+          n_scan_lines++;
+          scan_offered[id][2*int'(a.sector)+k] = 1;
+          if (idx < 0 || !mp_valid[idx] || mp_ptr[idx] != '0) begin
+            fail($sformatf("scan offered line %h that needs no copy", {page, a.sector, 1'(k)}));
+          end
+        end
+      end
+      if (a.last && a.sector != 5'd31) begin
+        // No path to the leaf, so no line of the page is valid
+        n_scan_empty++;
+        for (int l = 0; l < 64; l++) begin
+          idx = line_index({page, 6'(l)});
+          if (idx >= 0 && mp_valid[idx]) fail($sformatf("scan of %h found no leaf", page));
+        end
+      end
+    end
+    if (a.last) begin
+      if (!a.fail && mp_exists && !lost_now()) begin
+        for (int l = 0; l < 64; l++) begin
+          idx = line_index({page, 6'(l)});
+          if (idx >= 0 && !scan_offered[id][l] && mp_valid[idx] && mp_ptr[idx] == '0 &&
+              !mp_held[idx])
+            note_skip(idx);
+        end
+      end
+      scan_busy[id] = 0;
+      scans_out--;
+      n_scan++;
+      scan_last = cycle;
+    end
+  endtask
+
+  task automatic push_scan(input page_t page);
+    q_scan[qs_tail%1024] = page;
+    qs_tail++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1086,7 +1216,8 @@ module tb_trie;
     longint t0;
     t0 = cycle;
     while (q_head != q_tail || answered != issued || !idle || log_valid || fwd_open_any() ||
-           qc_head != qc_tail || claims_out != 0 || qf_head != qf_tail || fold_valid) begin
+           qc_head != qc_tail || claims_out != 0 || qf_head != qf_tail || fold_valid ||
+           qs_head != qs_tail || scans_out != 0 || scan_valid) begin
       @(posedge clk);
       if (cycle - t0 > 600_000) begin
         $display("FAIL: drain timeout");
@@ -1298,6 +1429,16 @@ module tb_trie;
     end
   endtask
 
+  // Scans of the pages just written race their forward lookups and claims.
+  // Some go to pages that were never written and have no leaf.
+  task automatic random_scans(input int count);
+    for (int i = 0; i < count; i++) begin
+      if (rnd(100) < 45) push_scan(line_page(recent[rnd(8)]));
+      else if (rnd(100) < 80) push_scan(pool_page[rnd(RAND_PAGES/4)]);
+      else push_scan(EMPTY_PAGE + page_t'(rnd(16)));
+    end
+  endtask
+
   task automatic random_folds(input int count);
     for (int i = 0; i < count; i++) begin
       line_t line;
@@ -1401,6 +1542,7 @@ module tb_trie;
     random_ops(20);
     if (REDO) begin
       random_claims(4);
+      random_scans(2);
       random_folds(4);
     end
     wait_drain();
@@ -1501,6 +1643,7 @@ module tb_trie;
   // Every sector of FLOOD_PAGES pages is folded, as by a full capture, while
   // first writes go to new pages and, one in eight, to a flooded page.
   localparam int unsigned COLD_PAGES = 8;
+  localparam int unsigned SCAN_PAGE0 = 16;
   localparam int unsigned ORDER_LINE = 21;
   localparam int unsigned RESET_LINE = 40;
   localparam int unsigned ORDER_LATENCY = 300;
@@ -1562,6 +1705,7 @@ module tb_trie;
     scrub_tick          = 1'b0;
     pclaim_line         = '0;
     pclaim_tag          = '0;
+    scan_req            = '0;
     fold_req            = '0;
     cfg                 = '0;
     cfg.meta_base       = page_t'(META_PAGE);
@@ -1627,6 +1771,7 @@ module tb_trie;
         abort <= 1'b1;
         random_ops(30);
         if (REDO) random_claims(12);
+        if (REDO) random_scans(2);
         wait_drain();
         abort <= 1'b0;
         @(posedge clk);
@@ -1640,6 +1785,7 @@ module tb_trie;
         for (int k = 0; k < 6; k++) begin
           random_ops(8);
           random_claims(6);
+          random_scans(1);
           random_folds(2);
         end
         wait_drain();
@@ -1669,9 +1815,11 @@ module tb_trie;
         issued, n_logged_before, n_log, n_fwd, n_nofwd, n_fold);
     $display("random: claims %0d allocated, %0d skipped, %0d failed, %0d refused", n_claim_alloc,
              n_claim_skip, n_claim_fail, n_claim_refused);
+    $display("random: %0d scans, %0d answers, %0d lines offered, %0d failed, %0d without a leaf",
+             n_scan, n_scan_answers, n_scan_lines, n_scan_fail, n_scan_empty);
     if (REDO && (n_fwd == 0 || n_claim_alloc == 0 || n_claim_skip == 0 || n_fold == 0 ||
-                 n_claim_refused == 0))
-      fail("random phase did not reach forwards, claims, refused claims and folds");
+                 n_claim_refused == 0 || n_scan_lines == 0 || n_scan_empty == 0))
+      fail("random phase did not reach forwards, claims, refused claims, folds and scans");
 
     // The previous trie is written back after the window closes, and dropped
     // without write-back after that
@@ -1790,6 +1938,9 @@ module tb_trie;
       for (int p = 0; p < COLD_PAGES; p++) begin
         for (int l = 0; l < 64; l++) push_op(DEC_WRITE, {STREAM2_BASE + page_t'(p), 6'(l)}, epoch);
       end
+      for (int p = SCAN_PAGE0; p < SCAN_PAGE0 + COLD_PAGES; p++) begin
+        for (int l = 0; l < 64; l++) push_op(DEC_WRITE, {STREAM2_BASE + page_t'(p), 6'(l)}, epoch);
+      end
       push_op(DEC_WRITE, order_line, epoch);
       push_op(DEC_WRITE, {line_page(order_line), 6'(RESET_LINE)}, epoch);
       push_op(DEC_WRITE, {line_page(order_line), 6'(RESET_LINE + 1)}, epoch);
@@ -1884,6 +2035,31 @@ module tb_trie;
                rate(claim_first, claim_last, COLD_PAGES * 64));
       if (rate(claim_first, claim_last, COLD_PAGES * 64) > 4.0)
         fail("claims on leaves that are not resident slower than 4 cycles per answer");
+
+      // Scans of full leaves that are not resident, then claims of every
+      // line they offered, as in a copy
+      begin
+        longint lines0;
+        longint scans0;
+        lines0     = n_scan_lines;
+        scans0     = n_scan;
+        scan_first = -1;
+        for (int p = SCAN_PAGE0; p < SCAN_PAGE0 + COLD_PAGES; p++) push_scan(STREAM2_BASE + page_t'(p));
+        wait_drain();
+        $display("RATE scans, 2 in flight, leaf not resident, every line valid: %0.1f cycles per scan",
+                 rate(scan_first, scan_last, COLD_PAGES));
+        if (n_scan - scans0 != COLD_PAGES || n_scan_lines - lines0 != COLD_PAGES * 64) begin
+          fail($sformatf("%0d scans offered %0d lines, want %0d and %0d", n_scan - scans0,
+                         n_scan_lines - lines0, COLD_PAGES, COLD_PAGES * 64));
+        end
+        claim_first = -1;
+        for (int p = SCAN_PAGE0; p < SCAN_PAGE0 + COLD_PAGES; p++) begin
+          for (int l = 0; l < 64; l++) push_claim({STREAM2_BASE + page_t'(p), 6'(l)});
+        end
+        wait_drain();
+        $display("RATE claims, 8 in flight, leaves left by the scans: %0.2f cycles per answer",
+                 rate(claim_first, claim_last, COLD_PAGES * 64));
+      end
       close_window();
     end
     lat_min  = 10;

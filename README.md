@@ -56,7 +56,7 @@ in the known issues.
 | SECDED on every internal RAM over 4,096 bits, with background scrubbing | Built |
 | Region guard on every engine write; DRAM port serves the write path first and limits background reads and writes | Built |
 | Trie walker with eight pipelined previous-trie claims kept in arrival order per page, burst fills of a claimed leaf, forward lookup in parallel with the current-trie walk, folds and a recoverable lost trie | Built |
-| Forwarding window, redo copier (line read at the interceptor grant, eight claims), MRAM free-list manager, metadata committer (post-order node copy, superblocks, drain on stop), base apply engine | Built and connected |
+| Forwarding window, redo copier (lines from walker leaf scans, line read at the interceptor grant, eight claims), MRAM free-list manager, metadata committer (post-order node copy, superblocks, drain on stop), base apply engine | Built and connected |
 | Consolidator (merge of two tries into a free arena, newer pointer wins, lost lines folded back), started by the committer after each commit, ratios in `CONSOL_RATIO` | Built and connected in the full build |
 | Restore engine (validate and apply passes from MRAM, choice between the two superblocks, consolidated chains), `CMD.RESTORE`, REDO policy and escalation from a failing undo record; the committer resumes on the restored chain | Built and connected; a top-level detection sample fails (known issues) |
 
@@ -104,13 +104,13 @@ random backpressure off, except where a unit test is named.
 | First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 10.47 in steady state, 10.81 from the first AW | `first_write_page` |
 | First writes inside the forwarding window, sequential | one line every 12 cycles | 10.01 in steady state, 10.36 from the first AW | `redo_first_write_seq` |
 | First writes inside the forwarding window, a new page per write | one line every 12 cycles | 10.98 in steady state, 11.33 from the first AW | `redo_first_write_page` |
-| First writes while the copier runs | one line every 12 cycles | sequential 9.99 and 10.38, new page 13.08 and 13.48 (missed) | `redo_first_write_copier` |
+| First writes while the copier runs | one line every 12 cycles | sequential 10.07 and 10.41, new page 13.53 and 14.21 (missed) | `redo_first_write_copier` |
 | First writes during the start's full capture | one line every 12 cycles | sequential 10.01 and 10.29, new page 11.05 and 11.33 | `redo_first_write_capture` |
 | First ownership hint after a start, and under load, DRAM latency 40 | at most 440 cycles to its record | 60 cycles alone, 75 under load | `hint_bound` |
 | Undo replay, full build | one line every 10 cycles | 5.33 cycles per line | `rollback_basic` |
 | Undo replay, undo-only build | one line every 10 cycles | 10.54 cycles per line (missed) | `rollback_basic` (undo-only) |
-| Redo copy at the top level, L2 idle, DRAM and MRAM latency 40 | one line every 8 cycles | 7.59 cycles per line | `redo_copier_rate` |
-| Redo copy, 8 claims, DRAM and MRAM latency 40 | one line every 8 cycles | 6.70 to 6.76 cycles per line; 8.90 to 8.97 with claim grants 0 to 40 cycles late | unit test `copier`, Verilator |
+| Redo copy at the top level, L2 idle, DRAM and MRAM latency 40 | one line every 8 cycles | 7.11 cycles per line | `redo_copier_rate` |
+| Redo copy, 8 claims, DRAM and MRAM latency 40 | one line every 8 cycles | 6.37 to 6.42 cycles per line; 8.75 to 8.82 with claim grants 0 to 40 cycles late | unit test `copier`, Verilator |
 | Walker inside the forwarding window | 8 cycles per first write (unit budget) | 9.23 on Verilator, 8.04 on Icarus (missed) | unit test `trie` |
 | Trie claims, 8 in flight | a claim every 4 cycles | 2.17 cycles per claim on a resident leaf, 3.26 on leaves that are not resident | unit test `trie` |
 | Restore apply pass, MRAM and DRAM latency 40 | several MRAM reads outstanding | 6.46 to 6.54 cycles per line (base and trie), 6.64 to 6.69 (trie only) | unit test `restore`, Verilator, three seeds |
@@ -130,13 +130,13 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Issue | Reason |
 |---|---|
 | Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except the three below, which are known-fail with their first failure. `redo_corrupt_sample` (sample 7) and, in an earlier run, `restore_loss_rounds` seed 3 (round 4) see no further commit after several restores, so a committer that does not resume after a restore is suspected. `redo_first_write_copier` misses its rate (below). The Icarus run of `redo_start_twice` (over 4 pages with `+REDO_PAGES=4`) reaches its last commit at the same cycle as Verilator and then does not finish its final checks within the runner's limit, which is not yet explained. |
-| First writes on a new page while the copier runs | 13.08 cycles per line, 13.48 from the first AW, against 12 (`redo_first_write_copier`) after a second attempt. The first writes of the new-page phase wait several hundred cycles for their forward decisions while the copier claims T(n) nearby. The copier still reads T(n)'s leaves itself instead of taking them from the walker's leaf frame, so each leaf is read twice (the copier part of the plan's fix for the copy path is not built). |
+| First writes on a new page while the copier runs | 13.53 cycles per line, 14.21 from the first AW, against 12 (`redo_first_write_copier`), and 13.08 and 13.48 while the copier still read T(n)'s leaves itself. The copier now takes its lines from walker scans of each leaf, so each leaf is read from DRAM once, and it copies faster (`redo_copier_rate`), but the first writes of the new-page phase still wait for their forward decisions while it runs. A copy of a sparse trie is slower, because every leaf costs a scan of 32 sectors (23.70 cycles per line at 5 % of lines valid against 17.08, unit test `copier`). |
 | Walker figures | The forwarding-window rate of the unit test is 9.23 cycles per first write on Verilator and 8.04 on Icarus against the unit budget of 8 (unit test `trie`, known-fail), up from 8.34 before the undo writer's decision latch and the fold bursts, while the top-level window rates now pass. First writes during a flood of folds take 4.96 cycles per op (4.38 before the fold bursts). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals. |
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |
 | Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
 | Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, `fj_commit` -1.103 ns (beat store macro through SECDED into the output queue), and before timing repair `fj_icpt` -13.703 ns. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply, copier, interceptor and register file decode the read word in the same cycle. `fj_restore` was stopped in global placement and `fj_trie` in synthesis after two and a half hours. Of 290 signals between units, 105 are not registered at both ends (`make ports`); 81 of them have split budgets in the SDC and 24 are covered only by `make synth`. |
-| Files over the size rule | `fj_cpr_top.sv` has 1,258 lines of logic and `fj_cpr_redo.sv` 755, most of them instance connections, and `fj_regs.sv` 684, `fj_commit_ctl.sv` 640, `fj_commit.sv` 632, `fj_commit_node.sv` 627, `fj_cpr_pkg.sv` 611, `fj_mem_port.sv` 607 and `fj_restore.sv` 602, against the house limit of about 600. |
+| Files over the size rule | `fj_cpr_top.sv` has 1,269 lines of logic and `fj_cpr_redo.sv` 767, most of them instance connections, and `fj_regs.sv` 684, `fj_commit_ctl.sv` 640, `fj_commit.sv` 632, `fj_commit_node.sv` 627, `fj_cpr_pkg.sv` 611, `fj_mem_port.sv` 607 and `fj_restore.sv` 602, against the house limit of about 600. |
 | Coverage target not built | `make coverage` is not written yet. `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
 | Mutant rows | M02 survives and is waived with an eqy proof. The other rows are killed (`make mutants`). Rows M26, M27, M29, M30 and M44 run the trie unit test, which fails its window-rate check on the unmutated design, so their kills decide nothing. The rows were not redrawn for this release's changes to the commit, trie, DRAM port and restore units. |
 | CI time | Clean-clone runs of `.ci/run` at main ee4c446 on the development machine, two at once: on 6 cores (`JOBS=6 taskset -c 2-7`) it took 1,902 s (lint 10, elab 22, formal 50, test 1,563, mutants 256) and 8,914 s of processor time, with 118 passed, 1 failed (`redo_rollback_claims`, whose test forced 127 software checkpoints before the commit it waited for, so the overrun aborted the checkpoint by the specification; the test now waits for the commit first and passes on its own at `-O2`) and 9 known-fail, 3 of which passed and lost their markers. The top-level builds now compile only the tests they run: 830 s (full, `-O2`), 569 s (no consolidator, `-O2`) and 82 s (undo-only, `-O0`) of processor time. On 2 cores (`JOBS=2 taskset -c 0,1`, at the same time) the run was over the 30-minute target: it had finished its builds and 52 of its 128 test results after 53 minutes when the machine was shut down, so it was not completed. The Icarus runs of the trie unit test (1,230 s and 625 s of processor time), the copier unit test (462 s) and the mutant phase are the largest remaining jobs. |

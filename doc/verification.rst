@@ -569,10 +569,11 @@ source 3 with ID bit 5 set to a protected line.
      - At most 2 added cycles and one line every 4 cycles, copier running at
        the end, empty sectors written during the measurement, no records
    * - redo_corrupt_sample
-     - Chain of three commits, then nine restores, each after one fault: a
-       single bit, then bursts of 2 to 32 bits (fixed seed), in turn in the
-       current superblock, a leaf of the newest entry and the tag of one of
-       its lines. A commit follows each restore
+     - Pool of 6P + 1 lines. Chain of three commits, then nine restores,
+       each after one fault: a single bit, then bursts of 2 to 32 bits
+       (fixed seed), in turn in the current superblock, a leaf of the
+       newest entry and the tag of one of its lines. A commit follows each
+       restore
      - The testbench decoder sees each fault, ``RESTORE_STATUS`` shows the
        fall-back (other slot, or a valid prefix one shorter), the checks of
        the restore tests pass, and detected over injected is printed per
@@ -993,10 +994,6 @@ groups are summarised below.
      - First writes on a new page while the copier runs take 13.08 cycles
        per line (13.48 from the first AW) against 12. The sequential phase
        passes
-   * - redo_corrupt_sample
-     - At sample 7 the commit after the restore does not come within
-       400,000 cycles. restore_loss_rounds (seed 3) showed the same stop
-       after four restores once and passed in this run
    * - redo_start_twice (Icarus)
      - The run over 4 pages reaches its last commit at the same cycle as
        Verilator and does not end within the runner's limit of 600 s
@@ -1040,6 +1037,23 @@ reach stamp 127 before it ends, which is an overrun by the rules of 3.5 and
 boundary, and the copy start of the redo tests now follows
 ``STATUS.STAMP``, because the reference model's stamp wraps at
 ``REDO_RATIO`` and ignores postponed boundaries.
+
+redo_corrupt_sample stopped at sample 7 in that run because its test was
+wrong, not the committer. Six of its nine restores keep the newest
+superblock and drop its newest entry, whose lines then stay out of the free
+list until the next start (10.12). With the default pool of 3P + 1 lines
+only 9 places were left after the eighth restore, so the next checkpoint
+met exhaustion and was aborted (10.8, detail 2), and the test made no
+further advance that could end the interval. The reference model also kept
+the boundary memory of only 16 generations, fewer than the restored chain
+spans by then. The test now uses a pool of 6P + 1 lines and the model keeps
+32 generations. On Verilator at ``FJ_MODEL_OPT=-O0`` (``dv/run_tests.py
+--sim verilator`` with redo_corrupt_sample, redo_corrupt_ring_sample and
+every restore line, ``-j 2``) redo_corrupt_sample detects 9 of 9 faults (3
+of 3 each in the superblock, an MRAM node and a line tag), and every
+restore line passes. restore_loss_rounds passes with seeds 1 to 6, no pool
+line left the pool in those runs, and the stop after four restores that
+seed 3 showed once in an earlier run was not seen again.
 
 7 Cases for recovery from MRAM
 ==============================

@@ -47,7 +47,8 @@ module fj_ref_model
   localparam int RQ = 256;
   localparam int NID = 1 << ID_W;
   localparam int RETAINED_MAX = 8;
-  localparam int BSNAPS = 16;
+  // A restored chain can keep entries some 20 generations behind GEN
+  localparam int BSNAPS = 32;
 
   // ---------------------------------------------------------------------------
   // Programming as the tests wrote it

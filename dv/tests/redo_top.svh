@@ -583,7 +583,14 @@ task automatic t_redo_corrupt_sample();
   logic [31:0] st;
   logic [35:0] addr;
   string name, what;
+
+  // A restore that keeps the newest superblock leaves the lines of the entry
+  // it drops out of the free list until the next start (10.12). Six of the
+  // nine samples do, about 85 lines each, so with the default pool of 3P + 1
+  // the checkpoint after the eighth restore meets exhaustion (10.8).
+  rs_pool = 6 * RS_PAGES * 64 + 1;
   rs_chain(3, 96);
+  rs_pool = 0;
   injected = 0;
   detected = 0;
   for (int k = 0; k < CS_SAMPLES; k++) begin

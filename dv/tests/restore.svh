@@ -17,6 +17,9 @@ localparam int RS_RATIO = 2;
 localparam int RS_START_WAIT = 20000;
 localparam int RS_WAIT = 300000;
 
+// Pool lines of rs_chain, 0 for the default
+int           rs_pool = 0;
+
 // -----------------------------------------------------------------------------
 // Superblocks as the restore reads them
 // -----------------------------------------------------------------------------
@@ -733,7 +736,7 @@ endtask
 // Start and commits
 task automatic rs_chain(input int commits, input int writes);
   int g;
-  redo_start_or_stop(RS_PAGES, RS_RATIO, 0, 0);
+  redo_start_or_stop(RS_PAGES, RS_RATIO, rs_pool, 0);
   for (int k = 0; k < commits; k++) begin
     redo_traffic(writes, writes / 16);
     rs_boundary($sformatf("boundary %0d", k + 1), g);

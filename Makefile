@@ -5,6 +5,7 @@
 BUILD   ?= build
 JOBS    ?= 2
 SIM     ?= both
+COVERAGE ?= 1
 RTL_F   := rtl/fj_cpr.f
 TOP     := fj_cpr_top
 
@@ -16,7 +17,7 @@ PARAMS_undo    := REDO_EN=0
 
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-fatal --top-module $(TOP)
 
-.PHONY: all lint elab test formal mutants model clean
+.PHONY: all lint elab test coverage formal mutants model clean
 
 all: lint elab test
 
@@ -37,7 +38,12 @@ elab-%:
 	  yosys -q -c syn/elab.tcl -l $(BUILD)/elab/$*.log
 
 test:
-	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) --build $(BUILD)/sim
+	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) --build $(BUILD)/sim $(if $(filter 1,$(COVERAGE)),--coverage)
+
+# Merges the data files of the last make test, which instruments its
+# top-level Verilator builds unless COVERAGE=0
+coverage:
+	python3 dv/coverage/report.py --build $(BUILD)/sim
 
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal

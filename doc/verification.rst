@@ -1147,3 +1147,123 @@ one line per task with its status and time, and fails when any task is not
 ``PASS``. An undecided induction counts as a failure. The work folders are
 placed in ``<dir>/formal``, where the models are removed after each task and
 the traces are kept.
+
+9 Coverage
+==========
+
+``make test`` builds its top-level Verilator models with line and user
+coverage (``--coverage-line --coverage-user``), so the suite runs once and
+each run writes one data file. Verilator's line coverage counts every arm of
+an ``if`` or ``case`` as a branch point, which gives the branch figure.
+The RTL is instrumented and the testbench and the test sequences are not
+(``dv/coverage/fj_cov.vlt``). A failing run ends in ``$fatal``, which
+leaves the main loop without writing the data file, so the coverage builds
+register an exit callback (``dv/coverage/fj_cov_exit.cpp``) that writes it
+there as well. The unit tests and the Icarus runs are not instrumented.
+``COVERAGE=0`` builds without instrumentation.
+
+The runner writes ``<build>/sim/coverage/manifest`` with one data file per
+top-level Verilator run, and each run writes ``<tag>.dat`` beside it.
+``make coverage`` (``dv/coverage/report.py``) merges them with
+``verilator_coverage`` into ``merged.dat`` and the lcov records of
+``merged.info``, counts the lines and branch arms of the files under
+``rtl/``, applies the exclusions and lists the cover points with their
+hits. It fails when a data file is missing, for example after a crash or a
+time-out, when a cover point was never hit, or when the total line or
+branch figure is below 90 %. Without a preceding ``make test`` it fails
+with a message and reports no figure.
+
+9.1 Exclusions
+--------------
+
+Lines are excluded only by the conditional block that holds them, as listed
+in ``dv/coverage/exclusions`` and in the table below. A branch on an
+excluded line is excluded with it. No line is excluded because no test
+reaches it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Reason
+   * - ```ifdef FJ_ASSERT``
+     - Assertion-only code, compiled only with ``FJ_ASSERT``
+   * - ```ifndef SYNTHESIS``
+     - Simulation-only code, removed by synthesis
+   * - ```ifndef FJ_SRAM_MACRO``
+     - Simulation model of a RAM macro, replaced by the macro
+
+9.2 Cover points
+----------------
+
+The cover points of the test plan are ``cover property`` statements in
+``dv/tb/fj_tb_cover.sv``, which is bound into ``tb_top`` in the coverage
+builds only. They observe the top-level ports, the APB reads made by the
+tests and the testbench's own decoding of DRAM records and MRAM
+superblocks, never a signal inside the design. An event of the error log
+counts when a test reads its ``ERRLOG_DATA0`` with the code and detail
+given, and a restore result when a test reads ``RESTORE_STATUS`` with
+``STATE`` 2. The cover points are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Scenario and observation
+   * - cp_write_held_for_record
+     - An L2 write whose DRAM write is issued after the B of its line's
+       record, which came after the write's AW at the slave. Records are
+       decoded from the undo writer's bursts (source 1)
+   * - cp_filter_evict_rewrite
+     - A line logged, evicted from the filter and written again in one
+       interval: a read of counter 3 (trie hits) other than zero
+   * - cp_abort_old_read_err, cp_abort_record_write_err
+     - ``UNDO_AXI_ERR`` with detail 0 and 1
+   * - cp_discarded_read_err
+     - ``UNDO_AXI_ERR`` with detail 2, which aborts nothing
+   * - cp_abort_ring_overflow, cp_abort_trie_lost, cp_ckpt_dropped
+     - ``RING_OVERFLOW``, ``TRIE_LOST`` and ``CKPT_DROPPED``
+   * - cp_redo_abort_mram_write, cp_redo_abort_exhaustion,
+       cp_redo_abort_commit_check, cp_redo_abort_overrun,
+       cp_redo_abort_rollback, cp_redo_abort_lost_trie,
+       cp_redo_abort_sb_write
+     - ``REDO_ABORT`` with each detail from 1 to 7 (10.8), detail 2 being
+       free-list exhaustion
+   * - cp_rollback_writes_in_flight
+     - Quiesce request in ``ROLLBACK`` mode, not yet acknowledged, while L2
+       writes accepted at the slave have no B
+   * - cp_rollback_in_checkpoint
+     - The mode rising from ``CHECKPOINT`` to ``ROLLBACK`` while the request
+       is high (3.5)
+   * - cp_error_during_rollback
+     - An error line raised during a ``ROLLBACK`` quiesce
+   * - cp_rollback_refused_depth, cp_rollback_escalate, cp_rollback_abandon
+     - ``ROLLBACK_REFUSED`` detail 1, ``ROLLBACK_ESCALATE`` and
+       ``ROLLBACK_ABANDON``
+   * - cp_reset_before_sb
+     - A reset after writes to the trie arenas and before the superblock
+       that follows them
+   * - cp_apply_on_exhaustion, cp_apply_bad_source, cp_consol_merged_lost
+     - ``POINT_LOST`` with detail 2, 1 and 3
+   * - cp_ring_line_bad
+     - ``RING_LINE_BAD``
+   * - cp_base_apply
+     - A superblock with the apply mark followed by one without it and with
+       the base valid
+   * - cp_consol_minute, cp_consol_hour
+     - A superblock whose seconds count, or minutes count, is at least 2,
+       so that a second was merged into an existing minute, or a minute into
+       an existing hour
+   * - cp_consol_hour_to_base
+     - A superblock with the apply mark set and an hour (level 2) as
+       entry 0
+   * - cp_restore_slot0, cp_restore_slot1
+     - A finished restore that chose slot 0, and one that chose slot 1
+   * - cp_restore_fallback
+     - A finished restore whose chosen superblock has a valid prefix shorter
+       than its chain, so an entry that failed was given up
+   * - cp_restore_other_slot, cp_restore_position
+     - A finished restore with ``OTHER`` set, and one with a position above 0
+   * - cp_restore_no_point, cp_restore_line_failed
+     - ``RESTORE_FAILED`` with detail 1 and 2

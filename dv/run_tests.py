@@ -60,6 +60,12 @@ DEFAULT_WATCHDOG = 400000
 # short tests.
 MODEL_OPT = {"full": "-O2", "noconsol": "-O2", "undo": "-O0"}
 
+# Coverage of the top-level Verilator builds: line and branch counts of the
+# RTL, the cover points of the testbench, and one data file per run
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "+define+FJ_COVERAGE", "dv/coverage/fj_cov.vlt",
+                  f"{ROOT}/dv/coverage/fj_cov_exit.cpp"]
+COVERAGE_TB = ["dv/tb/fj_tb_cover.sv"]
+
 
 # -----------------------------------------------------------------------------
 # Test list
@@ -244,10 +250,11 @@ def test_subset(names, folder):
     return folder
 
 
-def build(sim, variant, build_dir, no_dut, jobs, names):
+def build(sim, variant, build_dir, no_dut, jobs, names, coverage=False):
     out = os.path.join(build_dir, sim if variant == "full" else f"{sim}-{variant}")
     os.makedirs(out, exist_ok=True)
     sources = TB_FILES if no_dut else rtl_files() + TB_FILES
+    coverage = coverage and sim == "verilator" and not no_dut
     params = VARIANTS[variant]
     # Icarus 13 rejects the design's concurrent assertions, so only Verilator runs them
     defines = (["FJ_ASSERT"] if sim == "verilator" else []) + (["FJ_TB_NO_DUT"] if no_dut else [])
@@ -268,6 +275,7 @@ def build(sim, variant, build_dir, no_dut, jobs, names):
         cmd += ["--output-groups", "0"] if split else []
         cmd += [f"-G{name}={value}" for name, value in params.items()]
         cmd += [f"+define+{d}" for d in defines] + sources
+        cmd += COVERAGE_FLAGS + COVERAGE_TB if coverage else []
         # The unit scripts' single level does not apply to the top-level model
         make_env = {name: value for name, value in os.environ.items() if name != "FJ_COMPILE_OPT"}
         make = ["make", "-C", obj, "-f", "Vtb_top.mk", "-j", str(jobs), f"OPT_FAST={level}", "OPT_SLOW=-O0",
@@ -304,12 +312,18 @@ def build(sim, variant, build_dir, no_dut, jobs, names):
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-def run_top(test, sim, binary, build_dir, timeout):
+def coverage_file(build_dir, tag):
+    return os.path.join(build_dir, "coverage", tag + ".dat")
+
+
+def run_top(test, sim, binary, build_dir, timeout, coverage=False):
     args = binary + [f"+TEST={test['name']}", f"+SEED={test['seed']}"] + test["plusargs"]
     if sim == "verilator":
         args.append(f"+verilator+seed+{test['seed']}")
     else:
         args = [a for a in args if not a.startswith("+verilator+")]
+    if coverage and sim == "verilator":
+        args.append(f"+verilator+coverage+file+{coverage_file(build_dir, tag_of(test, sim))}")
     tag = tag_of(test, sim)
     log_path = os.path.join(build_dir, "logs", tag + ".log")
     start = time.time()
@@ -355,6 +369,20 @@ def run_unit(test, build_dir, timeout):
         if tail:
             reason += f" ({tail[0][:100]})"
     return tag, verdict, reason, time.time() - start, [], cpu
+
+
+def write_manifest(build_dir, tests, sims):
+    """Name the data file that every instrumented run must leave.
+
+    The caller removes old data files first, so that make coverage never
+    merges a run that was not part of this one.
+    """
+    folder = os.path.join(build_dir, "coverage")
+    os.makedirs(folder)
+    tags = [tag_of(t, "verilator") for t in tests if t["kind"] == "top" and "verilator" in sims
+            and "verilator" in t["sims"]]
+    with open(os.path.join(folder, "manifest"), "w") as handle:
+        handle.write("".join(tag + ".dat\n" for tag in tags))
 
 
 # -----------------------------------------------------------------------------
@@ -412,6 +440,8 @@ def main():
                         help="seconds per unit script, which builds and runs both simulators")
     parser.add_argument("--no-unit", action="store_true", help="skip the unit-test lines")
     parser.add_argument("--no-dut", action="store_true", help="wire the L2 master straight to DRAM")
+    parser.add_argument("--coverage", action="store_true",
+                        help="instrument the top-level Verilator builds for make coverage")
     args = parser.parse_args()
 
     build_dir = os.path.abspath(args.build)
@@ -426,6 +456,11 @@ def main():
     tests = [t for t in parse_list(args.list) if re.search(args.filter, t["name"])]
     if args.no_unit or args.no_dut:
         tests = [t for t in tests if t["kind"] == "top"]
+
+    coverage = args.coverage and not args.no_dut
+    shutil.rmtree(os.path.join(build_dir, "coverage"), ignore_errors=True)
+    if coverage:
+        write_manifest(build_dir, tests, sims)
 
     results = []
     timings = []
@@ -457,7 +492,7 @@ def main():
     def build_job(sim, variant, chosen):
         def job():
             binary, seconds, cpu = build(sim, variant, build_dir, args.no_dut, max(1, args.j),
-                                         [test["name"] for test in chosen])
+                                         [test["name"] for test in chosen], coverage)
             with lock:
                 timings.append((f"build {sim}-{variant}", seconds, cpu))
                 if binary is None:
@@ -470,8 +505,8 @@ def main():
                         cost = ICARUS_RUN_COST
                     else:
                         cost = watchdog_of(test) / VERILATOR_CYCLES_PER_SECOND
-                    pool.add(PRIO_RUN, lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)),
-                             cost)
+                    pool.add(PRIO_RUN, lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout,
+                                                                        coverage)), cost)
         return job
 
     for (sim, variant), chosen in groups.items():

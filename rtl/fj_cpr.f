@@ -5,6 +5,7 @@ rtl/core/fj_undo_wr_pkg.sv
 rtl/core/fj_recov_pkg.sv
 rtl/core/fj_copier_pkg.sv
 rtl/core/fj_commit_pkg.sv
+rtl/core/fj_regs_pkg.sv
 rtl/common/fj_secded_enc.sv
 rtl/common/fj_secded_dec.sv
 rtl/common/fj_ram_sp.sv
@@ -12,6 +13,8 @@ rtl/common/fj_ram_1r1w.sv
 rtl/common/fj_fifo.sv
 rtl/common/fj_skid.sv
 rtl/common/fj_rr_arb.sv
+rtl/core/fj_mem_port_wr.sv
+rtl/core/fj_mem_port_rd.sv
 rtl/core/fj_mem_port.sv
 rtl/core/fj_icpt_cam.sv
 rtl/core/fj_icpt_wbuf.sv
@@ -47,6 +50,7 @@ rtl/core/fj_regs_check.sv
 rtl/core/fj_regs_log.sv
 rtl/core/fj_regs_dec.sv
 rtl/core/fj_regs_irq.sv
+rtl/core/fj_regs_cmd.sv
 rtl/core/fj_regs.sv
 rtl/core/fj_copier_walk.sv
 rtl/core/fj_copier_line.sv

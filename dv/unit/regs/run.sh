@@ -12,6 +12,7 @@ build="$(cd "$build" && pwd)"
 cd "$root"
 rtl=(
   "rtl/common/fj_cpr_pkg.sv"
+  "rtl/core/fj_regs_pkg.sv"
   "rtl/common/fj_secded_enc.sv"
   "rtl/common/fj_secded_dec.sv"
   "rtl/common/fj_ram_sp.sv"
@@ -21,6 +22,7 @@ rtl=(
   "rtl/core/fj_regs_log.sv"
   "rtl/core/fj_regs_irq.sv"
   "rtl/core/fj_regs_dec.sv"
+  "rtl/core/fj_regs_cmd.sv"
   "rtl/core/fj_regs.sv"
 )
 tb="dv/unit/regs/tb_regs.sv"

@@ -41,8 +41,11 @@ test:
 	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) --build $(BUILD)/sim $(if $(filter 1,$(COVERAGE)),--coverage)
 
 # Merges the data files of the last make test, which instruments its
-# top-level Verilator builds unless COVERAGE=0
+# top-level Verilator builds unless COVERAGE=0. The self-test first shows
+# that the report fails on a low figure, a missed cover point and a missing
+# or unreadable data file.
 coverage:
+	python3 dv/coverage/selftest.py
 	python3 dv/coverage/report.py --build $(BUILD)/sim
 
 formal:

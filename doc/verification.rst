@@ -1234,38 +1234,58 @@ the traces are kept.
 
 ``make test`` builds its top-level Verilator models with line and user
 coverage (``--coverage-line --coverage-user``), so the suite runs once and
-each run writes one data file. Verilator's line coverage counts every arm of
-an ``if`` or ``case`` as a branch point, which gives the branch figure.
-The RTL is instrumented and the testbench and the test sequences are not
-(``dv/coverage/fj_cov.vlt``). A failing run ends in ``$fatal``, which
-leaves the main loop without writing the data file, so the coverage builds
-register an exit callback (``dv/coverage/fj_cov_exit.cpp``) that writes it
-there as well. The unit tests and the Icarus runs are not instrumented.
-``COVERAGE=0`` builds without instrumentation.
+each run writes one data file. The RTL is instrumented and the testbench and
+the test sequences are not (``dv/coverage/fj_cov.vlt``). A failing run ends
+in ``$fatal``, which leaves the main loop without writing the data file, so
+the coverage builds register an exit callback
+(``dv/coverage/fj_cov_exit.cpp``) that writes it there as well. The unit
+tests and the Icarus runs are not instrumented. ``COVERAGE=0`` builds
+without instrumentation.
 
 The runner writes ``<build>/sim/coverage/manifest`` with one data file per
 top-level Verilator run, and each run writes ``<tag>.dat`` beside it.
-``make coverage`` (``dv/coverage/report.py``) merges them with
-``verilator_coverage`` into ``merged.dat`` and the lcov records of
-``merged.info``, counts the lines and branch arms of the files under
-``rtl/``, applies the exclusions and lists the cover points with their
-hits. It fails when a data file is missing, for example after a crash or a
-time-out, when a cover point was never hit, or when the total line or
-branch figure is below 90 %. Without a preceding ``make test`` it fails
-with a message and reports no figure.
+``make coverage`` runs the self-test of the report (``dv/coverage/selftest.py``)
+and then the report (``dv/coverage/report.py``). The report reads every data
+file and stops at the first one that does not have the Verilator header or
+holds a line that is not a coverage point, because ``verilator_coverage``
+merges an empty, truncated or foreign file without a complaint. It then
+merges the files with ``verilator_coverage`` into ``merged.dat`` and the lcov
+records of ``merged.info``, applies the exclusions and lists the cover points
+with their hits.
+
+The figures are taken over the files under ``rtl/``, over every instance,
+parameter set and build. A line counts when its lcov record in
+``merged.info`` is above zero. A branch arm is an ``if`` or ``else`` arm, a
+side of a conditional operator or a ``case`` item, named by its file, line
+and column, so that every instance of a module shares it. The lines and arms
+that no run reached are written to ``<build>/sim/coverage/uncovered``.
+
+``make coverage`` fails in each of the cases below.
+
+* A data file named in the manifest is missing (a crash, a time-out or a
+  build that failed) or cannot be read, or the manifest is missing or empty.
+* A cover point of section 9.2 was never hit.
+* The total line or branch figure is below 90 %.
+* An exclusion rule has no reason, or an excluded function is not found or
+  was reached in simulation.
+
+The self-test writes small data sets of its own over two RTL files and the
+cover points, runs the report on each and fails unless the report passes on
+the sets that meet every figure and fails on every case above, 17 sets in
+all, including a figure of exactly 90 %.
 
 9.1 Exclusions
 --------------
 
-Lines are excluded only by the conditional block that holds them, as listed
-in ``dv/coverage/exclusions`` and in the table below. A branch on an
-excluded line is excluded with it. No line is excluded because no test
-reaches it.
+Lines are excluded only by the conditional block or the constant function
+that holds them, as listed in ``dv/coverage/exclusions`` and in the table
+below. A branch on an excluded line is excluded with it. No line is excluded
+because no test reaches it.
 
 .. list-table::
    :header-rows: 1
 
-   * - Block
+   * - Rule
      - Reason
    * - ```ifdef FJ_ASSERT``
      - Assertion-only code, compiled only with ``FJ_ASSERT``
@@ -1273,6 +1293,10 @@ reaches it.
      - Simulation-only code, removed by synthesis
    * - ```ifndef FJ_SRAM_MACRO``
      - Simulation model of a RAM macro, replaced by the macro
+   * - ``check_masks`` in ``fj_secded_enc``, ``data_positions`` in
+       ``fj_secded_dec``, ``pair_table`` in ``fj_regs_check``
+     - Constant functions, evaluated only at elaboration for a
+       ``localparam``. The report fails if any of their lines is reached.
 
 9.2 Cover points
 ----------------
@@ -1348,3 +1372,70 @@ given, and a restore result when a test reads ``RESTORE_STATUS`` with
      - A finished restore with ``OTHER`` set, and one with a position above 0
    * - cp_restore_no_point, cp_restore_line_failed
      - ``RESTORE_FAILED`` with detail 1 and 2
+
+9.3 Results
+-----------
+
+The figures below were printed by ``make coverage`` after the 103
+top-level Verilator runs of ``dv/tests.list`` (100 passed, 3 known-fail), on
+the full, no-consolidator and undo-only builds. They are listed in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - RTL lines
+     - 90 %
+     - 97.2 % (7,164 of 7,369)
+   * - RTL branch arms
+     - 90 %
+     - 95.3 % (3,048 of 3,198)
+   * - Cover points
+     - every one
+     - 32 of 37
+
+``make coverage`` therefore fails. The cover points never hit are
+cp_redo_abort_commit_check, cp_redo_abort_overrun, cp_rollback_in_checkpoint,
+cp_consol_merged_lost and cp_restore_line_failed, and no test of the list
+provokes their scenario. ``fj_recov_server.sv`` is the only file below 90 %
+of its lines (83.8 %, branch arms 76.1 %). Five more files are below 90 %
+of their branch arms: ``fj_commit.sv`` (4 of 6), ``fj_apply.sv`` (43 of 51,
+where an apply that ends with an MRAM error is never reached),
+``fj_sched.sv`` (87.3 %), ``fj_commit_ev.sv`` (7 of 8) and
+``fj_commit_ctl.sv`` (88.7 %). The ``default`` items of fully decoded
+``case`` statements are counted, and they are among the arms never reached.
+
+The instrumented builds and runs were measured on their own with
+``python3 dv/run_tests.py --sim verilator --no-unit --coverage -j 2`` under a
+build slot, at a load average of 9 to 12 on the shared machine. The times are
+given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Wall time
+     - Processor time
+   * - Build ``verilator`` (``-O2``)
+     - 861 s
+     - 1,163 s
+   * - Build ``verilator-noconsol`` (``-O2``)
+     - 406 s
+     - 476 s
+   * - Build ``verilator-undo`` (``-O0``)
+     - 87 s
+     - 92 s
+   * - 103 top-level runs
+     - 868 s (sum)
+     - 860 s
+   * - Whole run
+     - 1,252 s
+     - 2,590 s
+   * - ``make coverage`` (self-test, merge and report)
+     - 17 s
+     - 15 s
+
+The merged data of the 103 runs is 79 MB.

@@ -78,6 +78,7 @@ in the known issues.
 | `make lint` | Verilator `-Wall` and slang on the full, no-consolidator and undo-only builds |
 | `make elab` | Yosys (read_slang) elaboration of each build with latch, loop and driver checks |
 | `make test` | Unit and top-level tests on Verilator and Icarus; the test command of CI |
+| `make coverage` | RTL line and branch coverage and the test plan's cover points, merged from the top-level Verilator runs of the last `make test` |
 | `make mutants` | The mutant table against each unit's test (deliberate test bugs, applied to copies) |
 | `make formal` | SymbiYosys proofs of the FIFO, skid buffer, arbiter and memory port |
 | `make model` | Murphi models with rumur, outside CI (`apt-get install rumur`) |
@@ -86,8 +87,9 @@ in the known issues.
 | `make ports` | Yosys report of which unit ports leave or enter a flop directly, for the per-port budgets of the SDC |
 
 CI (`.ci/run`) installs ccache, runs `make lint`, `make elab`, `make formal`,
-`make test` and `make mutants` with one compiler cache, and prints the load,
-the wall and processor time of each phase and the costliest test jobs.
+`make test`, `make coverage` and `make mutants` with one compiler cache, and
+prints the load, the wall and processor time of each phase and the costliest
+test jobs.
 
 ## Measured results
 
@@ -116,6 +118,9 @@ random backpressure off, except where a unit test is named.
 | Restore apply pass, MRAM and DRAM latency 40 | several MRAM reads outstanding | 6.46 to 6.54 cycles per line (base and trie), 6.64 to 6.69 (trie only) | unit test `restore`, Verilator, three seeds |
 | Consolidator merge, MRAM latency 40 | background | 6.72 to 6.75 cycles per line | unit test `consol` |
 | Base apply, MRAM latency 40 | background | 6.1 cycles per line (7.6 with the pointer returns) | unit test `apply` |
+| RTL line coverage, top-level Verilator runs | 90 % | 97.2 % (7,164 of 7,369 lines) | `make coverage` |
+| RTL branch coverage, top-level Verilator runs | 90 % | 95.3 % (3,048 of 3,198 arms) | `make coverage` |
+| Cover points of the test plan | every one | 32 of 37 (missed) | `make coverage` |
 
 Corruption detection, sampled at the restore engine's own testbench (unit
 test `restore`, Verilator): single-bit errors in a leaf and its header 70 of
@@ -137,7 +142,8 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
 | Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, `fj_commit` -1.103 ns (beat store macro through SECDED into the output queue), and before timing repair `fj_icpt` -13.703 ns. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply, copier, interceptor and register file decode the read word in the same cycle. `fj_restore` was stopped in global placement and `fj_trie` in synthesis after two and a half hours. Of 290 signals between units, 105 are not registered at both ends (`make ports`); 81 of them have split budgets in the SDC and 24 are covered only by `make synth`. |
 | Files over the size rule | `fj_cpr_top.sv` has 1,258 lines of logic and `fj_cpr_redo.sv` 755, most of them instance connections, and `fj_regs.sv` 684, `fj_commit_ctl.sv` 640, `fj_commit.sv` 632, `fj_commit_node.sv` 627, `fj_cpr_pkg.sv` 611, `fj_mem_port.sv` 607 and `fj_restore.sv` 602, against the house limit of about 600. |
-| Coverage target not built | `make coverage` is not written yet. `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
+| Cover points missed | `make coverage` fails because 5 of the 37 cover points of the test plan are never hit: `REDO_ABORT` with detail 3 (commit check) and 4 (overrun), a rollback request raised during a checkpoint quiesce, `POINT_LOST` with detail 3 (merged trie lost) and `RESTORE_FAILED` with detail 2 (a line failing in the apply pass). No test in `dv/tests.list` provokes them. The line and branch figures meet the target, and `fj_recov_server.sv` is the only file below 90 % of its lines (83.8 %). |
+| Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
 | Mutant rows | M02 survives and is waived with an eqy proof. The other rows are killed (`make mutants`). Rows M26, M27, M29, M30 and M44 run the trie unit test, which fails its window-rate check on the unmutated design, so their kills decide nothing. The rows were not redrawn for this release's changes to the commit, trie, DRAM port and restore units. |
-| CI time | Clean-clone runs of `.ci/run` at main ee4c446 on the development machine, two at once: on 6 cores (`JOBS=6 taskset -c 2-7`) it took 1,902 s (lint 10, elab 22, formal 50, test 1,563, mutants 256) and 8,914 s of processor time, with 118 passed, 1 failed (`redo_rollback_claims`, whose test forced 127 software checkpoints before the commit it waited for, so the overrun aborted the checkpoint by the specification; the test now waits for the commit first and passes on its own at `-O2`) and 9 known-fail, 3 of which passed and lost their markers. The top-level builds now compile only the tests they run: 830 s (full, `-O2`), 569 s (no consolidator, `-O2`) and 82 s (undo-only, `-O0`) of processor time. On 2 cores (`JOBS=2 taskset -c 0,1`, at the same time) the run was over the 30-minute target: it had finished its builds and 52 of its 128 test results after 53 minutes when the machine was shut down, so it was not completed. The Icarus runs of the trie unit test (1,230 s and 625 s of processor time), the copier unit test (462 s) and the mutant phase are the largest remaining jobs. |
+| CI time | Clean-clone runs of `.ci/run` at main ee4c446 on the development machine, two at once: on 6 cores (`JOBS=6 taskset -c 2-7`) it took 1,902 s (lint 10, elab 22, formal 50, test 1,563, mutants 256) and 8,914 s of processor time, with 118 passed, 1 failed (`redo_rollback_claims`, whose test forced 127 software checkpoints before the commit it waited for, so the overrun aborted the checkpoint by the specification; the test now waits for the commit first and passes on its own at `-O2`) and 9 known-fail, 3 of which passed and lost their markers. The top-level builds now compile only the tests they run: 830 s (full, `-O2`), 569 s (no consolidator, `-O2`) and 82 s (undo-only, `-O0`) of processor time. On 2 cores (`JOBS=2 taskset -c 0,1`, at the same time) the run was over the 30-minute target: it had finished its builds and 52 of its 128 test results after 53 minutes when the machine was shut down, so it was not completed. The Icarus runs of the trie unit test (1,230 s and 625 s of processor time), the copier unit test (462 s) and the mutant phase are the largest remaining jobs. The coverage instrumentation of the top-level Verilator builds, on by default in `make test`, was measured on its own (`run_tests.py --sim verilator --no-unit --coverage -j 2` under a build slot, load 9 to 12): 1,252 s and 2,590 s of processor time, of which the builds took 1,163 s (full), 476 s (no consolidator) and 92 s (undo-only) and the 103 runs 860 s. `make coverage` itself took 17 s. |
 | Icarus and assertions | Icarus does not run the concurrent assertions. The hint-bound test and most top-level redo and restore tests run on Verilator only, the commit unit test has no Icarus run, and the copier unit test runs two short seeds on Icarus. |

@@ -1438,4 +1438,4 @@ given in the table below.
      - 17 s
      - 15 s
 
-The merged data of the 103 runs is 79 MB.
+The data files of the 103 runs take 79 MB.

@@ -826,10 +826,12 @@ same totals. The trie unit test has three lines, one for its two Verilator
 runs and one for each Icarus run, so that each simulator is reported and the
 long Icarus runs can be scheduled apart.
 
-The builds start first, the optimized one first. Every other job then starts
-in order of its expected processor time, longest first, so that the short
-Verilator runs fill the end of the run. The expected times are a fixed table
-in ``dv/run_tests.py`` and only decide the order.
+Jobs start in order of the processor time expected from their start to the
+end of the last job that waits for them, longest first. A build counts with
+its longest run, so that it starts ahead of shorter jobs and the short
+Verilator runs fill the end of the run. On 2 cores the Icarus run of the trie
+unit test with redo starts at once beside the full build. The expected times
+are a fixed table in ``dv/run_tests.py`` and only decide the order.
 
 The options are listed below.
 
@@ -900,77 +902,151 @@ quicker debugging build, and ``make mutants`` sets it to ``-O0``.
      - ``-O0``
      - Five short tests, and ``-O2`` adds about 300 s of compile time
 
+Every model file goes through the compiler wrapper ``dv/model_compile.py``,
+which adds ``-fno-exceptions``. Neither Verilator's output nor its headers
+throw or catch, and at ``-O0`` the exception tables of a large test sequence
+cost about a fifth of its compile time. The objects of the Verilator runtime
+library keep their usual flags and are compiled once per run.
+
+The unit scripts compile their Verilator builds through the same wrapper,
+at ``-O0`` unless ``FJ_COMPILE_OPT`` set before the runner gives another
+level. Each unit testbench runs its tests from one ``initial`` block whose
+tasks Verilator inlines at every call, so most of its C++ is one large
+function. The trie, copier and commit scripts unroll loops four deep
+(``--unroll-count 4``), which cuts their C++ to between a half and a quarter,
+and raise any level the runner gives to ``-Og``. The build then costs about
+as much as before, and the Verilator runs take a quarter of their time. This
+applies in ``make mutants`` too. The apply, consolidator, free-list and
+restore scripts already unrolled four deep and stay at ``-O0``, the restore
+testbench because its main function is 45 MB of C++ that ``-Og`` does not
+compile in a reasonable time. The logs of the trie, copier and commit units
+are the same under both settings, apart from the simulators' timing lines.
+
 5.1 Run time
 ------------
 
-CI runs ``.ci/run`` on a clean clone with 2 cores, and the run must end well
-inside 120 minutes, with a target of 30 minutes. The processor time of one
-``make test`` with an empty compiler cache, before the subset builds and the
-split of the trie lines, is broken down in the table below. It was measured
-with ``make test JOBS=4`` under the machine's build slots, at a load average
-that rose from 4 to between 22 and 31 while other sessions shared the
-machine, so every figure carries that load. The run took 3,115 s and 7,045 s
-of processor time, of which the builds took 2,714 s, the top-level runs
-1,669 s (823 s on Verilator, 842 s on Icarus) and the unit lines 2,662 s.
+CI runs ``.ci/run`` on a clean clone with 2 cores. A run must end within 120
+minutes, and the target is 30 minutes. The phases run one after the other,
+and the test and mutant phases keep two jobs running, so on 2 cores the wall
+time is about half the processor time of those two phases plus the wall time
+of lint, elaboration and formal. The target therefore needs the whole run to
+stay near 3,300 s of processor time.
+
+The clean-clone run of ``.ci/run`` at main ee4c446 on 6 cores (``JOBS=6``,
+``taskset -c 2-7``) is the reference. Its phases are given in the table
+below. Only the processor time of the whole run was recorded from it, so
+the processor time of lint, elaboration and formal was measured again with
+``.ci/run`` (``JOBS=4``) at main 6f6ef17 while the load average was 37. None
+of the changes below touch those three phases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Wall time, 6 cores
+     - Processor time, before
+     - Processor time, after (estimate)
+   * - lint
+     - 10 s
+     - 30 s
+     - 30 s
+   * - elab
+     - 22 s
+     - 75 s
+     - 75 s
+   * - formal
+     - 50 s
+     - 103 s
+     - 103 s
+   * - test
+     - 1,563 s
+     - Not printed
+     - About 300 s less
+   * - mutants
+     - 256 s
+     - Not printed
+     - About 250 s less
+   * - Total
+     - 1,902 s
+     - 8,914 s
+     - About 8,350 s
+
+The largest jobs are compared in the table below. Each pair of unit lines
+was run side by side with the runner (``dv/run_tests.py --filter`` with the
+unit names, the before column from a clone at main 6f6ef17) while other work
+kept the load average between 40 and 51, which raises processor time by
+about 1.6 times over the reference run. The compile figures are one file
+compiled with and without ``-fno-exceptions`` at the same time. The first
+column gives the job's processor time in the reference run where it was
+recorded.
 
 .. list-table::
    :header-rows: 1
 
    * - Job
-     - Processor time
-   * - Build ``verilator-noconsol`` (``-O2``, every test)
-     - 1,118 s
-   * - Build ``verilator`` (``-O2``, every test)
-     - 1,098 s
-   * - Unit ``copier``
-     - 540 s
-   * - Build ``verilator-undo`` (``-O0``, every test)
-     - 495 s
-   * - Unit ``restore``
-     - 417 s
-   * - ``redo_start_twice`` on Icarus, stopped at 600 s
-     - 344 s
-   * - Unit ``consol``
-     - 316 s
-   * - Unit ``commit``
-     - 306 s
-   * - Units ``regs``, ``apply``, ``undo_wr`` and ``recov``
-     - 171 to 185 s each
-   * - ``rollback_basic`` on Icarus
-     - 132 s
-
-The full build is 159 MB of C++, of which 138 MB are the test sequences at
-``-O0`` and 21 MB the model at ``-O2``. A build with the three tests of a
-filter took 91 s (``noconsol``) and 101 s (``full``) at ``-O0``. The Icarus
-runs of the trie unit test were not part of the run above, and one of them
-over a single interval took 890 s of processor time on the loaded machine.
-
-A clean-clone run of ``.ci/run`` on 2 cores (``JOBS=2``, ``taskset -c 0,1``)
-with these changes was started at a load average of 21 and had not finished
-50 minutes later, so its time is not measured. The figures it had printed by
-then are given in the table below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Job
-     - Wall time
-     - Processor time
+     - Reference run
+     - Before, side by side
+     - After, side by side
+   * - Unit ``trie_icarus_on`` (Icarus only, known-fail)
+     - 1,230 s
+     - Unchanged
+     - Unchanged
    * - Build ``verilator`` (``-O2``, every full-build test)
-     - 1,472 s
-     - 1,064 s
-   * - Build ``verilator-noconsol`` (``-O2``, 9 tests)
-     - 967 s
-     - 677 s
-   * - Build ``verilator-undo`` (``-O0``, 5 tests)
-     - 93 s
-     - 73 s
-   * - Unit ``trie_icarus_off``
-     - 720 s
-     - 607 s
-   * - Unit ``trie_icarus_on`` (known-fail)
-     - 1,522 s
-     - 1,250 s
+     - 830 s
+     - 43.5 s for a 5.6 MB sequence file
+     - 37.2 s for that file, model files unchanged
+   * - Unit ``trie_icarus_off`` (Icarus only)
+     - 625 s
+     - Unchanged
+     - Unchanged
+   * - ``redo_start_twice`` on Icarus (known-fail, stopped at the limit)
+     - 600 s
+     - Unchanged
+     - Unchanged
+   * - Build ``verilator-noconsol`` (``-O2``)
+     - 569 s
+     - As the full build
+     - As the full build
+   * - Unit ``copier``
+     - 462 s
+     - 795 s
+     - 704 s
+   * - Unit ``restore``
+     - Not printed
+     - Not run
+     - 652 s
+   * - Unit ``commit``
+     - Not printed
+     - 340 s
+     - 254 s
+   * - Unit ``trie`` (both Verilator runs)
+     - Not printed
+     - 282 s
+     - 145 s
+
+The units consol, apply, undo_wr, filter and freelist took the same
+processor time within 5 % at ``-Og`` with loops unrolled four deep, and regs
+took 381 s against 255 s, because its runs last under a second, so these
+units keep their previous settings. Scaled to the reference run, the changes save about
+300 s in the test phase, and the trie and copier rows of the mutant phase
+save about 250 s by their faster builds, so the whole run is estimated at
+8,350 s of processor time. On 2 cores that is about 4,100 s of wall time for
+the test and mutant phases and about 150 s for the others, or 71 minutes.
+That is inside the 120-minute limit and over the 30-minute target. A
+clean-clone run on 2 cores was not made with these changes.
+
+The jobs that decide the rest are Icarus runs and the test sequences of the
+top-level builds, which no build option reaches. The Icarus work alone is
+about 3,000 s of processor time: the two trie runs, the known-fail
+``redo_start_twice`` run at its 600 s limit, the two copier seeds and the
+top-level Icarus tests. A Verilator run of the trie unit test shows where
+its time goes. The random intervals take under 1 % of it. Most of its cycles
+format metadata slots of 16,384 beats, three at each start and one at each
+new generation and each recovery from a lost trie, so fewer intervals do not
+shorten the Icarus run, and a shorter Icarus configuration needs a smaller
+slot or fewer generation changes in the testbench. The test sequences are
+about 150 MB of C++ in the full build, because Verilator inlines every
+library task at each call.
 
 6 Results
 =========

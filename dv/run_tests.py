@@ -37,19 +37,23 @@ VARIANTS = {
     "undo": {"REDO_EN": 0},
 }
 
-# Builds gate every top-level test, so they go first, the longest first.
-# After them the longest jobs start first, so that the short Verilator runs
-# fill the gaps at the end. The figures are rough processor seconds, measured
-# on the loaded development machine, and only decide the order.
-PRIO_BUILD, PRIO_RUN = 0, 1
-UNIT_COST = {
-    "trie_icarus_on":  900, "trie_icarus_off": 800, "copier":   540, "restore": 420,
-    "consol":          320, "commit":          310, "regs":     185, "apply":   180,
-    "undo_wr":         180, "recov":           170, "trie":     250, "freelist": 65,
-    "filter":           50, "icpt":             45, "common":    40, "mem_port": 25,
-    "regmap":           15, "sched":             5,
+# Jobs start in order of the processor time from their start to the end of
+# the last job that waits for them, the longest first: a build counts with
+# its longest run, so that it starts ahead of shorter jobs and its runs are
+# not left to the end. The figures are processor seconds in make test with an
+# empty compiler cache and only decide the order.
+BUILD_COST = {
+    ("verilator", "full"): 830, ("verilator", "noconsol"): 570, ("verilator", "undo"): 80,
+    ("icarus", "full"): 5, ("icarus", "noconsol"): 5, ("icarus", "undo"): 2,
 }
-ICARUS_RUN_COST = 120
+UNIT_COST = {
+    "trie_icarus_on":  1230, "trie_icarus_off": 625, "copier":   410, "restore": 420,
+    "consol":           320, "commit":          280, "regs":     185, "apply":   180,
+    "undo_wr":          180, "recov":           170, "trie":     130, "freelist": 65,
+    "filter":            50, "icpt":             45, "common":    40, "mem_port": 25,
+    "regmap":            15, "sched":             5,
+}
+ICARUS_CYCLES_PER_SECOND = 3000
 VERILATOR_CYCLES_PER_SECOND = 100000
 DEFAULT_WATCHDOG = 400000
 
@@ -361,7 +365,7 @@ def run_unit(test, build_dir, timeout):
 # Scheduler
 # -----------------------------------------------------------------------------
 class Pool:
-    """Worker threads that take the most urgent ready job first."""
+    """Worker threads that take the costliest ready job first."""
 
     def __init__(self, workers):
         self.heap = []
@@ -370,9 +374,9 @@ class Pool:
         self.lock = threading.Condition()
         self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
 
-    def add(self, priority, job, size=0):
+    def add(self, cost, job):
         with self.lock:
-            heapq.heappush(self.heap, (priority, -size, self.order, job))
+            heapq.heappush(self.heap, (-cost, self.order, job))
             self.order += 1
             self.lock.notify()
 
@@ -445,7 +449,7 @@ def main():
                 state, note = verdict, reason
             print(f"{state:17s} {tag:44s} {seconds:6.1f} s (processor {outcome[5]:5.1f} s)  {note}".rstrip(), flush=True)
 
-    # Top-level tests wait for their build; the longest builds start first
+    # Top-level tests wait for their build
     groups = {}
     for test in tests:
         if test["kind"] != "top":
@@ -453,6 +457,10 @@ def main():
         for sim in sims:
             if sim in test["sims"]:
                 groups.setdefault((sim, test["variant"]), []).append(test)
+
+    def run_cost(test, sim):
+        rate = ICARUS_CYCLES_PER_SECOND if sim == "icarus" else VERILATOR_CYCLES_PER_SECOND
+        return min(args.timeout, watchdog_of(test) / rate)
 
     def build_job(sim, variant, chosen):
         def job():
@@ -466,22 +474,17 @@ def main():
                 if binary is None:
                     record(test, (tag_of(test, sim), "FAIL", "build failed", 0.0, [], 0.0))
                 else:
-                    if sim == "icarus":
-                        cost = ICARUS_RUN_COST
-                    else:
-                        cost = watchdog_of(test) / VERILATOR_CYCLES_PER_SECOND
-                    pool.add(PRIO_RUN, lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)),
-                             cost)
+                    pool.add(run_cost(test, sim),
+                             lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)))
         return job
 
     for (sim, variant), chosen in groups.items():
-        # Icarus builds take seconds, so their long runs join the queue at once
-        cost = 3 if sim == "icarus" else 2 if MODEL_OPT[variant] != "-O0" else 1
-        pool.add(PRIO_BUILD, build_job(sim, variant, chosen), cost)
+        longest = max(run_cost(test, sim) for test in chosen)
+        pool.add(BUILD_COST.get((sim, variant), 300) + longest, build_job(sim, variant, chosen))
     for test in tests:
         if test["kind"] == "unit":
-            pool.add(PRIO_RUN, lambda t=test: record(t, run_unit(t, build_dir, args.unit_timeout)),
-                     UNIT_COST.get(test["name"], 60))
+            pool.add(UNIT_COST.get(test["name"], 60),
+                     lambda t=test: record(t, run_unit(t, build_dir, args.unit_timeout)))
     pool.run()
 
     # Summary

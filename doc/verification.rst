@@ -904,9 +904,10 @@ quicker debugging build, and ``make mutants`` sets it to ``-O0``.
 
 Every model file goes through the compiler wrapper ``dv/model_compile.py``,
 which adds ``-fno-exceptions``. Neither Verilator's output nor its headers
-throw or catch, and at ``-O0`` the exception tables of a large test sequence
-cost about a fifth of its compile time. The objects of the Verilator runtime
-library keep their usual flags and are compiled once per run.
+throw or catch, and at ``-O0`` the exception tables cost about a seventh of
+the compile time of a large test sequence (section 5.1). The objects of the
+Verilator runtime library keep their usual flags and are compiled once per
+run.
 
 The unit scripts compile their Verilator builds through the same wrapper,
 at ``-O0`` unless ``FJ_COMPILE_OPT`` set before the runner gives another
@@ -914,9 +915,9 @@ level. Each unit testbench runs its tests from one ``initial`` block whose
 tasks Verilator inlines at every call, so most of its C++ is one large
 function. The trie, copier and commit scripts unroll loops four deep
 (``--unroll-count 4``), which cuts their C++ to between a half and a quarter,
-and raise any level the runner gives to ``-Og``. The build then costs about
-as much as before, and the Verilator runs take a quarter of their time. This
-applies in ``make mutants`` too. The apply, consolidator, free-list and
+and raise any level the runner gives to ``-Og``. Their lines then take
+between a half and nine tenths of their earlier processor time (section
+5.1). This applies in ``make mutants`` too. The apply, consolidator, free-list and
 restore scripts already unrolled four deep and stay at ``-O0``, the restore
 testbench because its main function is 45 MB of C++ that ``-Og`` does not
 compile in a reasonable time. The logs of the trie, copier and commit units

@@ -7,11 +7,11 @@
 FJ_COMPILE_OPT, when set, replaces every -O option of a model compile, since
 compile time dominates the short test runs. The model files are compiled
 without exception tables, because neither Verilator's output nor its headers
-throw or catch, and the tables cost a fifth of the compile time of a large
-test sequence at -O0. FJ_COMPILE_CACHE, when set, names a folder where the
-objects of the Verilator runtime library are kept under a hash of their full
-compiler command, so that every later build with the same command copies
-them instead of compiling them again.
+throw or catch, and the tables cost about a seventh of the compile time of a
+large test sequence at -O0. FJ_COMPILE_CACHE, when set, names a folder where
+the objects of the Verilator runtime library are kept under a hash of their
+full compiler command, so that every later build with the same command
+copies them instead of compiling them again.
 """
 import hashlib
 import os

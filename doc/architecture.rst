@@ -321,7 +321,7 @@ tags are compared in the next cycle and a non-zero syndrome counts as a miss.
      - Log requests and marks to the undo-log writer, in decision order
    * - ``i_abort``
      - in
-     - Free-list head reset: claims held are refused
+     - Free-list head reset: claims and forward lookups held are refused
    * - ``i_pclaim_valid``, ``o_pclaim_ready``, ``i_pclaim_line``
      - in, out, in
      - Copier claim of an entry of the previous trie
@@ -583,8 +583,10 @@ the new generation at the next redo boundary.
 
 The committer resets the free-list head to the committed head at the end of
 a checkpoint abort (``o_alloc_reset``). The same pulse drives the walker's
-``i_abort``, so that claims still in the walker are refused instead of taking
-pointers that the reset has given back.
+``i_abort``, so that claims and forward lookups still in the walker are
+refused instead of taking pointers that the reset has given back. A forward
+that took its pointer before the reset but has not been sent is sent as no
+forward, because its line is given out again after the reset.
 
 4 Storage formats
 =================

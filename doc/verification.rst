@@ -380,9 +380,20 @@ The tests are listed below.
    * - hint_alone
      - One hint with no traffic behind it, 1,000 idle cycles, checkpoint
      - One record for the line, in the interval that accepted the hint
+   * - stream_latency
+     - 128 logged lines, then 600 paced INCR writes of one to four beats
+       from the line start, each issued through the engine and the direct
+       harness in the same cycle, DRAM latency 10
+     - Added latency of every write at most 2 cycles, one record per line,
+       DRAM contents
+   * - hint_bound
+     - Eight lone hints, then 24 hints among 640 first writes to other
+       lines, DRAM latency 40 (full and undo-only builds)
+     - Every hint recorded within the hint bound at latency 40
 
 The undo-only part (``REDO_EN`` = 0) is a second build of the testbench. It
-runs rollback_basic and record_corrupt. old_read_order and
+runs rollback_basic, record_corrupt, policy_redo_refused, hint_bound and
+restore_refused_undo. old_read_order and
 filter_fill_advance come from the counterexamples of the write-path model
 (old-line read overtaking an older write, filter fill carrying an old tag).
 
@@ -510,6 +521,15 @@ still part of the run.
        superblocks unchanged, no ``REDO_ABORT`` and no commit, the current
        slot (the marked one for the apply) decodes to its boundary, start
        checks of 10.4 for the late start
+   * - redo_checker_selftest
+     - No start. A one-page image of generation 4 written into MRAM by the
+       testbench (trie, pool lines, tags, free ring, two superblocks), then
+       faults planted one at a time: a pool bit, a changed memory line, a
+       referenced line among the free places, a leaf header bit, a leaked
+       pool line, a line both free and referenced, second and missing
+       copies, and superblock writes out of order
+     - The clean image decodes to one point with no checker error, every
+       planted fault is reported, and the restored image is clean again
 
 The tests below exercise the connected path where requests of the write
 path, the copier and the aborts meet. The DRAM model takes a read latency

@@ -461,6 +461,7 @@ module fj_restore
     if (!i_rst_n) begin
       state_r     <= T_IDLE;
       ret_r       <= T_IDLE;
+      pos_r       <= '0;
       run_trie_r  <= 1'b0;
       run_write_r <= 1'b0;
       run_ok_r    <= 1'b0;

@@ -1283,28 +1283,92 @@ kill.
 
 A test that fails on the unmutated tree is run once on an unmodified copy
 as a baseline. Such a test is one whose unit script or top-level test
-carries a ``known_fail:`` marker in ``dv/tests.list``, which is the case
-for the trie unit test. Its rows run every part of the test, and a row is
-killed only by a failing check that the baseline does not report. The
-failure lines are compared after cycle numbers, values and log paths are
-removed. A row that fails only the baseline's checks has survived. Every
-other test passes on the unmutated tree in ``make test``, so any failure of
-its rows is new. ``--baseline all`` runs a baseline for every test.
+carries a ``known_fail:`` marker in ``dv/tests.list``. Its rows run every
+part of the test, and a row is killed only by a failing check that the
+baseline does not report. The failure lines are compared after cycle
+numbers, values and log paths are removed. A row that fails only the
+baseline's checks is undecided, because its fault may show only in those
+checks. Every other test carries no marker, so any failure of its rows is
+taken as new. ``--baseline all`` runs a baseline for every test.
+
+The trie unit test carries a marker, because the walker misses its budget of
+8 cycles per first write in the forwarding window. The trie and walker rows
+therefore run its two Verilator parts with the plusarg ``+no_window_budget``
+(given through ``FJ_SIM_ARGS``), which prints that figure without checking
+it. Their baseline then passes, so each of these rows is decided by every
+other check of the test. A fault whose only effect is a slower window is not
+caught by these rows.
 
 A survivor gets a new test, which must pass on the unmutated tree and take
 its expected values from the unit's model, or an equivalence proof with
 eqy. At most two survivors may be waived, each with its reason in
-``dv/mutants/waivers.tsv``.
+``dv/mutants/waivers.tsv``. The waived rows are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Reason
+   * - M02
+     - The reset value of ``scrub_stale_r`` in ``fj_ram_1r1w`` is never
+       read, because the flag is used only in the cycle after a scrub read,
+       which loads it. This is proved by ``dv/mutants/eqy/M02.eqy``.
+   * - M56
+     - The reset value of ``op_first_r`` in ``fj_trie_walk_ctx`` only
+       decides which of an operation and a claim offered in the same cycle
+       is taken first after a reset or a start. The walker must take the
+       two in turn and neither is named as first, so both orders meet
+       every rule and no test can expect one of them. The module differs
+       at its ports in that cycle, so no equivalence proof applies.
 
 9.3 Results
 -----------
 
-The results of the rows are recorded here from a full run of ``make
-mutants`` only. Two rows are known to survive. M02 is waived with the eqy
-proof ``dv/mutants/eqy/M02.eqy``, because the reset value of
-``scrub_stale_r`` is never read. M56 is an open survivor listed in
-``dv/mutants/known.tsv``. It changes only which of an operation and a claim
-offered in the same cycle the walker takes first after a reset or a start.
+The trie and walker rows were run with ``+no_window_budget`` by
+``python3 dv/mutants/run.py --ids M26,M27,M29,M30,M44,M55,M56 -j 2`` on
+Verilator 5.052. Their baseline passed (250 s). The results are given in
+the table below, each with the first failing check that the baseline did
+not report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 40 42
+
+   * - Row
+     - Unit
+     - Line
+     - Result
+   * - M26
+     - trie
+     - ``fj_trie_wb.sv`` 258
+     - Killed (no drain in 600,000 cycles)
+   * - M27
+     - trie
+     - ``fj_trie_fmt.sv`` 117
+     - Killed (sector written with a bad CRC)
+   * - M29
+     - trie
+     - ``fj_trie_walk_slots.sv`` 274
+     - Killed (assertion ``a_format_idle``)
+   * - M30
+     - trie
+     - ``fj_trie_walk_step.sv`` 155
+     - Killed (fill while its write-back is in flight)
+   * - M44
+     - trie
+     - ``fj_trie_walk_step.sv`` 220
+     - Killed (no drain in 600,000 cycles)
+   * - M55
+     - walk
+     - ``fj_trie_walk_ctx.sv`` 480
+     - Killed (no drain in 600,000 cycles)
+   * - M56
+     - walk
+     - ``fj_trie_walk_ctx.sv`` 444
+     - Survived, waived
+
+The other rows were not run for this table.
 
 9.4 Running
 -----------
@@ -1312,6 +1376,8 @@ offered in the same cycle the walker takes first after a reset or a start.
 ``make mutants`` runs every row. ``--ids`` and ``--units`` select rows,
 and ``-j`` sets the number of rows run at once. Each result line gives the
 verdict with the row's wall and processor time, and the baseline of a
-known-failing test is printed with its failing checks. The run fails when a
-row is neither killed, waived, listed as a known survivor nor gone, or when
-more than two rows are waived.
+known-failing test is printed with its failing checks. The last line counts
+the rows killed, survived, waived, with their line gone and undecided. A
+build error, a time-out and a row that fails only its baseline's checks are
+undecided. The run fails when a row survives without a waiver or is
+undecided, or when more than two rows are waived.

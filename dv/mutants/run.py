@@ -297,8 +297,6 @@ def main():
     parser.add_argument("--ids", default="",
                         help="comma-separated mutant ids to run (default all)")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
-    parser.add_argument("--known", default="dv/mutants/known.tsv",
-                        help="open survivors listed as known issues")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"),
                         help="folder for the shared Verilator runtime objects")
     parser.add_argument("--tests-list", default="dv/tests.list",
@@ -310,7 +308,6 @@ def main():
     args = parser.parse_args()
 
     waived = load_notes(args.waivers)
-    known = load_notes(args.known)
 
     # Every mutant build compiles unoptimized and takes the runtime library
     # from one cache
@@ -330,8 +327,8 @@ def main():
     ids = set(filter(None, args.ids.split(",")))
     rows = [row for row in load(args.table)
             if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
-    counts = {"killed": 0, "survived": 0, "error": 0, "timeout": 0,
-              "line-gone": 0}
+    counts = {"killed": 0, "survived": 0, "waived": 0, "line-gone": 0,
+              "undecided": 0}
     bad = 0
     wall = time.time()
     order = sorted(rows, key=cost, reverse=True)
@@ -365,25 +362,33 @@ def main():
         verdict, output, seconds, cpu = results[row["id"]]
         cpu_total += cpu
         note = ""
-        # A row that fails only the checks its baseline fails has survived
+        # A row that fails only the checks its baseline fails may hide its
+        # fault behind them, so it is neither killed nor a survivor
         if verdict == "baseline":
-            verdict = "survived"
             note = " (fails only the checks that the unmutated tree fails)"
-        counts[verdict] += 1
+        elif verdict == "error":
+            note = " (error, no failing check)"
+        elif verdict == "timeout":
+            note = " (time-out)"
         if verdict == "survived" and row["id"] in waived:
-            note += f" (waived: {waived[row['id']]})"
-        elif verdict == "survived" and row["id"] in known:
-            note += f" (known issue: {known[row['id']]})"
-        elif verdict not in ("killed", "line-gone"):
+            verdict = "waived"
+            note = f" ({waived[row['id']]})"
+        if verdict in ("killed", "survived", "waived", "line-gone"):
+            counts[verdict] += 1
+        else:
+            counts["undecided"] += 1
+        if verdict not in ("killed", "waived", "line-gone"):
             bad += 1
+        shown = verdict if verdict in counts else "undecided"
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "
-              f"{row['operator']}: {verdict}{note} "
+              f"{row['operator']}: {shown}{note} "
               f"[{seconds:.0f} s, processor {cpu:.0f} s]", flush=True)
         if verdict in ("error", "timeout"):
             print("\n".join(output.splitlines()[-5:]))
         elif verdict == "killed" and row["test"] in baselines:
             print(output.splitlines()[-1])
-    print(", ".join(f"{count} {name}" for name, count in counts.items()))
+    print(f"{len(rows)} rows: " +
+          ", ".join(f"{count} {name}" for name, count in counts.items()))
     print(f"wall time {time.time() - wall:.0f} s, processor time {cpu_total:.0f} s")
     if len(waived) > 2:
         print("more than two waivers")

@@ -39,15 +39,17 @@ status=0
 summary=()
 
 # Each part is run and reported on its own, so that a failure on one
-# simulator does not hide the other
+# simulator does not hide the other. FJ_SIM_ARGS adds plusargs to every run.
 part() {
   local name=$1 log=$2
+  local plusargs=()
   shift 2
-  if "$@" > "$log" 2>&1 && grep -q "^PASS" "$log"; then
+  read -ra plusargs <<< "${FJ_SIM_ARGS:-}"
+  if "$@" "${plusargs[@]}" > "$log" 2>&1 && grep -q "^PASS" "$log"; then
     echo "$name: $(grep -E '^PASS' "$log")"
     summary+=("$name pass")
   else
-    grep -E '^(FAIL|ERROR)' "$log" | head -5 || true
+    grep -E '^(FAIL|ERROR)|Assertion failed' "$log" | head -5 || true
     echo "FAIL: $name (see $log)"
     summary+=("$name FAIL")
     status=1

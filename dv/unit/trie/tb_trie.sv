@@ -1716,7 +1716,10 @@ module tb_trie;
       probe_report("window");
       $display("RATE first writes, new page, window open: %0.2f cycles per op, last forward at %0.2f cycles per op",
                rate(first_take, last_answer, STREAM_PAGES), rate(first_take, last_fwd, STREAM_PAGES));
-      if (rate(first_take, last_answer, STREAM_PAGES) > 8.0)
+      // +no_window_budget reports this figure without checking it, so that
+      // the mutant rows of the walker can be decided while it is missed
+      if ($test$plusargs("no_window_budget")) $display("window budget of 8 cycles per op not checked");
+      else if (rate(first_take, last_answer, STREAM_PAGES) > 8.0)
         fail("first writes in the window slower than 8 cycles per op");
 
       claim_first = -1;

@@ -1626,8 +1626,8 @@ given, and a restore result when a test reads ``RESTORE_STATUS`` with
 10.3 Results
 ------------
 
-The figures below were printed by ``make coverage`` after the 103
-top-level Verilator runs of ``dv/tests.list`` (100 passed, 3 known-fail), on
+The figures below were printed by ``make coverage`` after the 106
+top-level Verilator runs of ``dv/tests.list`` (102 passed, 4 known-fail), on
 the full, no-consolidator and undo-only builds. They are listed in the table
 below.
 
@@ -1639,7 +1639,7 @@ below.
      - Measured
    * - RTL lines
      - 90 %
-     - 97.2 % (7,164 of 7,369)
+     - 97.2 % (7,168 of 7,374)
    * - RTL branch arms
      - 90 %
      - 95.3 % (3,048 of 3,198)
@@ -1660,7 +1660,7 @@ where an apply that ends with an MRAM error is never reached),
 
 The instrumented builds and runs were measured on their own with
 ``python3 dv/run_tests.py --sim verilator --no-unit --coverage -j 2`` under a
-build slot, at a load average of 9 to 12 on the shared machine. The times are
+build slot, at a load average of about 9 on the shared machine. The times are
 given in the table below.
 
 .. list-table::
@@ -1670,22 +1670,22 @@ given in the table below.
      - Wall time
      - Processor time
    * - Build ``verilator`` (``-O2``)
-     - 861 s
-     - 1,163 s
+     - 833 s
+     - 1,136 s
    * - Build ``verilator-noconsol`` (``-O2``)
-     - 406 s
-     - 476 s
+     - 366 s
+     - 453 s
    * - Build ``verilator-undo`` (``-O0``)
-     - 87 s
-     - 92 s
-   * - 103 top-level runs
-     - 868 s (sum)
-     - 860 s
+     - 67 s
+     - 93 s
+   * - 106 top-level runs
+     - 909 s (sum)
+     - 901 s
    * - Whole run
-     - 1,252 s
-     - 2,590 s
+     - 1,247 s
+     - 2,583 s
    * - ``make coverage`` (self-test, merge and report)
-     - 17 s
-     - 15 s
+     - 14 s
+     - 13 s
 
-The data files of the 103 runs take 79 MB.
+The data files of the 106 runs take 81 MB.

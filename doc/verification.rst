@@ -1626,10 +1626,10 @@ given, and a restore result when a test reads ``RESTORE_STATUS`` with
 10.3 Results
 ------------
 
-The figures below were printed by ``make coverage`` after the 106
-top-level Verilator runs of ``dv/tests.list`` (102 passed, 4 known-fail), on
-the full, no-consolidator and undo-only builds. They are listed in the table
-below.
+The figures below were printed by ``make coverage`` at a74eea8 after the
+106 top-level Verilator runs of ``dv/tests.list`` on the full,
+no-consolidator and undo-only builds, of which 102 passed and 4 were
+known-fail, one of them passing. They are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1658,7 +1658,7 @@ where an apply that ends with an MRAM error is never reached),
 ``fj_commit_ctl.sv`` (88.7 %). The ``default`` items of fully decoded
 ``case`` statements are counted, and they are among the arms never reached.
 
-The instrumented builds and runs were measured on their own with
+The instrumented builds and runs of a74eea8 were measured on their own with
 ``python3 dv/run_tests.py --sim verilator --no-unit --coverage -j 2`` under a
 build slot, at a load average of about 9 on the shared machine. The times are
 given in the table below.

@@ -64,6 +64,33 @@ The figure below shows the units and the main paths.
      | base apply                                                      |
      +-----------------------------------------------------------------+
 
+The units are grouped into cluster modules that only wire them together and
+hold the glue logic between them. The hierarchy is given below.
+
+.. list-table:: Top-level hierarchy
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Contents
+   * - ``u_undo``
+     - ``fj_cpr_undo``
+     - The control cluster and the write-path cluster
+   * - ``u_undo.u_control``
+     - ``fj_cpr_ctl``
+     - ``fj_regs``, ``fj_sched`` and ``fj_recov``, the start and restore-clear
+       sequence, the tracking state and the collection of events, counter
+       pulses and interrupts
+   * - ``u_undo.u_write``
+     - ``fj_cpr_write``
+     - ``fj_icpt``, ``fj_filter``, ``fj_trie``, ``fj_undo_wr`` and the DRAM
+       ``fj_mem_port`` with its guard windows, and the sharing of DRAM source 3
+       between recovery and the redo cluster
+   * - ``u_mram``
+     - ``fj_cpr_mram``
+     - ``fj_cpr_redo`` in the redo builds, the constant outputs of the
+       undo-only build otherwise
+
 2 Decision pipeline
 ===================
 

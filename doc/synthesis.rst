@@ -19,7 +19,10 @@ Yosys reads ``rtl/fj_cpr.f`` through ``read_slang`` with ``SYNTHESIS`` and
 ``FJ_SRAM_MACRO`` defined, so every RAM wrapper instantiates SRAM macros,
 which are read as black boxes from their Liberty files. The hierarchy is kept
 down to the units and their direct children (``u_trie/u_cache`` for example)
-and flattened below, so that timing can be reported per unit. Flops are
+and flattened below, so that timing can be reported per unit. The cluster
+modules of the top level (``fj_cpr_undo``, ``fj_cpr_ctl``, ``fj_cpr_write``
+and ``fj_cpr_mram``) only wire units together and are flattened, so a unit's
+instance name in the netlist carries its cluster path. Flops are
 mapped by ``dfflibmap`` and logic by ABC with a delay target of one clock
 period, followed by buffering and gate sizing. FSM extraction is disabled
 because it unrolls wide counters. Synthesis stops with an error if an array
@@ -226,7 +229,8 @@ clock-to-output delay or the setup time of the flop, the wire and any logic of
 the top.
 
 ``make ports`` (``syn/ports.tcl``) finds these ends in the RTL. It elaborates
-the full build with Yosys, flattens each unit instantiated by ``fj_cpr_top``,
+the full build with Yosys, flattens the cluster modules into the top and
+each unit instantiated by them,
 merges synchronous resets into the flops but not enables, and classes every
 port. An output is a flop when no combinational cell lies between it and the
 flops that drive it, and an input is a flop when none lies between it and the

@@ -45,17 +45,30 @@ proc depth {args} {
 # -----------------------------------------------------------------------------
 read_slang -f $rtl_f --top fj_cpr_top {*}$params -D SYNTHESIS --keep-hierarchy
 hierarchy -check -top fj_cpr_top
+
+# The cluster modules only wire units together, so they are flattened into
+# the top and every unit is then a cell of the top
+set clusters {u_undo u_control u_write u_mram}
+setattr -mod -set keep_hierarchy 1 *
+setattr -mod -unset keep_hierarchy fj_cpr_undo$* fj_cpr_ctl$* fj_cpr_write$* fj_cpr_mram$*
+flatten
+setattr -mod -unset keep_hierarchy *
+hierarchy -top fj_cpr_top
 yosys proc
 opt_clean
 
-# Units are the modules instantiated by the top itself
+# Units are the modules instantiated by the top or by its clusters
 tee -q -o $scratch ls
 set fh [open $scratch]
 set instances {}
 foreach line [lrange [split [string trim [read $fh]] \n] 1 end] {
   set module [string trim $line]
   set path   [lindex [split $module \$] end]
-  if {[string first \$ $module] > 0 && [llength [lsearch -all -glob [split $path .] u_*]] == 1} {
+  set units  [lsearch -all -inline -glob [split $path .] u_*]
+  foreach cluster $clusters {
+    set units [lsearch -all -inline -not -exact $units $cluster]
+  }
+  if {[string first \$ $module] > 0 && [llength $units] == 1} {
     dict set instances [string range $path [string length fj_cpr_top.] end] \
       [string map {[ \\[ ] \\]} $module]
   }

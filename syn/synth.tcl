@@ -46,7 +46,9 @@ read_slang -f $rtl_f syn/fj_ram_macro_sp.sv syn/fj_ram_macro_1r1w.sv \
 hierarchy -check -top fj_cpr_top
 
 # Units and their direct children stay separate modules, so that timing can be
-# reported per unit. Everything below them is flattened.
+# reported per unit. Everything below them is flattened, and so are the
+# cluster modules that only wire the units together.
+set clusters {u_undo u_control u_write u_mram}
 tee -q -o $out_dir/modules.txt ls
 set fh [open $out_dir/modules.txt]
 set lines [lrange [split [string trim [read $fh]] \n] 1 end]
@@ -54,8 +56,12 @@ close $fh
 foreach line $lines {
   set module [string trim $line]
   set instance_path [lindex [split $module \$] end]
-  set levels [llength [lsearch -all -glob [split $instance_path .] u_*]]
-  if {[string first \$ $module] > 0 && $levels <= 2} {
+  set units [lsearch -all -inline -glob [split $instance_path .] u_*]
+  foreach cluster $clusters {
+    set units [lsearch -all -inline -not -exact $units $cluster]
+  }
+  set levels [llength $units]
+  if {[string first \$ $module] > 0 && $levels >= 1 && $levels <= 2} {
     setattr -mod -set keep_hierarchy 1 [string map {[ \\[ ] \\]} $module]
   }
 }

@@ -50,7 +50,7 @@ The figure below shows the units and the main paths.
                                       v  AXI4 to the DRAM controller
      fj_sched: timers, quiesce handshake, interval advance, redo boundary
 
-     fj_cpr_redo: redo cluster
+     fj_cpr_redo and fj_cpr_redo_mram: redo cluster
      +------------+  jobs  +-----------------------------+  +----------+
      | fj_copier  |<-------| fj_commit: controller, node |->| fj_apply |
      | copy, fold,|        | mover, superblocks,         |  | base     |
@@ -64,8 +64,8 @@ The figure below shows the units and the main paths.
      | base apply                                                      |
      +-----------------------------------------------------------------+
 
-The units are grouped into cluster modules that only wire them together and
-hold the glue logic between them. The hierarchy is given below.
+The units are grouped into cluster modules that hold only the wiring and the
+glue logic between them. The hierarchy is given below.
 
 .. list-table:: Top-level hierarchy
    :header-rows: 1
@@ -88,8 +88,18 @@ hold the glue logic between them. The hierarchy is given below.
        between recovery and the redo cluster
    * - ``u_mram``
      - ``fj_cpr_mram``
-     - ``fj_cpr_redo`` in the redo builds, the constant outputs of the
+     - The two redo clusters in the redo builds, the constant outputs of the
        undo-only build otherwise
+   * - ``u_mram.g_redo.u_redo``
+     - ``fj_cpr_redo``
+     - ``fj_copier``, ``fj_commit`` and ``fj_apply``, the run and stop
+       sequence, the folds into the current trie and the DRAM reads of the
+       copier and the committer
+   * - ``u_mram.g_redo.u_redo_mram``
+     - ``fj_cpr_redo_mram``
+     - ``fj_restore`` and the MRAM ``fj_mem_port`` with its guard windows, the
+       sharing of MRAM client 2 between the committer and the restore engine,
+       the stop gate and the count of open MRAM bursts
 
 2 Decision pipeline
 ===================
@@ -523,8 +533,8 @@ through a small event queue into the error log RAM.
 
 ``fj_cpr_redo`` holds the redo copier, the commit cluster (controller, node
 mover, superblock writer, free-list manager and, with ``CONSOLIDATOR_EN`` =
-1, the consolidator), the base apply engine, the restore engine and the MRAM
-master port. The controller is the only sequencer of redo jobs. It starts a
+1, the consolidator) and the base apply engine. ``fj_cpr_redo_mram`` beside
+it holds the restore engine and the MRAM master port. The controller is the only sequencer of redo jobs. It starts a
 copy of the previous trie at the scheduler's ``o_mid`` pulse, closes the
 forwarding window when the copier finishes, waits for every forward and copy
 write to have its MRAM B response and for the walker's ``o_prev_synced``, and

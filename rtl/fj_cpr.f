@@ -84,6 +84,7 @@ rtl/core/fj_restore_ar.sv
 rtl/core/fj_restore_choice.sv
 rtl/core/fj_restore.sv
 rtl/top/fj_cpr_redo.sv
+rtl/top/fj_cpr_redo_mram.sv
 rtl/top/fj_cpr_mram.sv
 rtl/top/fj_cpr_ctl.sv
 rtl/top/fj_cpr_write.sv

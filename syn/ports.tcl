@@ -27,10 +27,13 @@ proc selected {args} {
   return $names
 }
 
-# Longest path of a selection in RTL cells, flops excluded
+# Longest path of a selection in RTL cells, flops excluded. Every output
+# wire of a selected cell is added, because ltp stops with an exception when
+# a selected cell drives a wire outside the selection. Such a wire ends a
+# path at the same cell as the cone does, so the depth is unchanged.
 proc depth {args} {
   global scratch
-  tee -q -o $scratch ltp -noff {*}$args
+  tee -q -o $scratch ltp -noff {*}$args %co1 w:* %i {*}$args %u
   set fh [open $scratch]
   set text [read $fh]
   close $fh
@@ -46,11 +49,12 @@ proc depth {args} {
 read_slang -f $rtl_f --top fj_cpr_top {*}$params -D SYNTHESIS --keep-hierarchy
 hierarchy -check -top fj_cpr_top
 
-# The cluster modules only wire units together, so they are flattened into
-# the top and every unit is then a cell of the top
-set clusters {u_undo u_control u_write u_mram}
+# The cluster modules hold only the wiring and glue logic between units, so
+# they are flattened into the top and every unit is then a cell of the top
+set clusters {u_undo u_control u_write u_mram u_redo u_redo_mram}
 setattr -mod -set keep_hierarchy 1 *
-setattr -mod -unset keep_hierarchy fj_cpr_undo$* fj_cpr_ctl$* fj_cpr_write$* fj_cpr_mram$*
+setattr -mod -unset keep_hierarchy fj_cpr_undo$* fj_cpr_ctl$* fj_cpr_write$* fj_cpr_mram$* \
+  fj_cpr_redo$* fj_cpr_redo_mram$*
 flatten
 setattr -mod -unset keep_hierarchy *
 hierarchy -top fj_cpr_top

@@ -21,8 +21,10 @@ which are read as black boxes from their Liberty files. The hierarchy is kept
 down to the units and their direct children (``u_trie/u_cache`` for example)
 and flattened below, so that timing can be reported per unit. The cluster
 modules of the top level (``fj_cpr_undo``, ``fj_cpr_ctl``, ``fj_cpr_write``
-and ``fj_cpr_mram``) only wire units together and are flattened, so a unit's
-instance name in the netlist carries its cluster path. Flops are
+and ``fj_cpr_mram``) hold only wiring and glue logic and are flattened, so a
+unit's instance name in the netlist carries its cluster path. The two redo
+clusters (``fj_cpr_redo`` and ``fj_cpr_redo_mram``) are kept as if they were
+units, so the redo units are kept but their children are flattened. Flops are
 mapped by ``dfflibmap`` and logic by ABC with a delay target of one clock
 period, followed by buffering and gate sizing. FSM extraction is disabled
 because it unrolls wide counters. Synthesis stops with an error if an array
@@ -229,9 +231,9 @@ clock-to-output delay or the setup time of the flop, the wire and any logic of
 the top.
 
 ``make ports`` (``syn/ports.tcl``) finds these ends in the RTL. It elaborates
-the full build with Yosys, flattens the cluster modules into the top and
-each unit instantiated by them,
-merges synchronous resets into the flops but not enables, and classes every
+the full build with Yosys, flattens every cluster module into the top (the two
+redo clusters included) and each unit instantiated by them, merges synchronous
+resets into the flops but not enables, and classes every
 port. An output is a flop when no combinational cell lies between it and the
 flops that drive it, and an input is a flop when none lies between it and the
 flops it feeds, so a port that reaches a flop only through an enable counts as
@@ -254,6 +256,18 @@ split in proportion to the two depths but at least a quarter period goes to
 each side, and a port on several crossings keeps its largest delay. The depth
 in RTL cells only ranks the two sides, so the shares are a first split to be
 corrected from the placed paths.
+
+These counts, the two tables below and the budgets of ``constraints.sdc`` come
+from an earlier design and have not been redrawn. On the current full build
+``make ports`` finds 420 crossings, 251 of them covered and 169 with logic at
+both ends. Of the 169, 97 run from one unit to another and 72 enter a unit
+from logic of the top or of a cluster module. The same script on the design
+before the cluster modules finds 416 crossings and 165 open ones (97 and 68),
+with the same kind and depth for every unit port and the same budgets. The
+four crossings added are the multiplexer through which the committer and the
+restore engine share MRAM client 2. It drives ``i_c_aw``, ``i_c_ar``,
+``i_c_w`` and ``i_c_w_valid`` of the MRAM port, and it was counted before
+under the net of the copier and the base apply engine of the same name.
 
 .. list-table:: Open crossings between units
    :header-rows: 1
@@ -753,7 +767,7 @@ The paths of the block are covered as listed below.
    * - Between units, logic at both ends
      - ``make pnr-<unit>`` of both ends, with the shares of
        ``constraints.sdc``
-   * - Through logic of ``fj_cpr_top`` itself
+   * - Through logic of ``fj_cpr_top`` and its cluster modules
      - ``make synth`` only, with a wire-load model and no placement
    * - In units without a ``make pnr`` figure (section 5)
      - ``make synth`` only

@@ -280,6 +280,10 @@ def run_one(row, root, timeout, baseline=None):
             if names:
                 output += "\nnew failing checks: " + "; ".join(sorted(names)[:3])
         if names:
+            if baseline is None:
+                first = next(name for line in output.splitlines()
+                             for name in failure_names(line, work))
+                output += "\nfirst failing check: " + first
             return "killed", output, wall, cpu
         return "error", output, wall, cpu
     finally:
@@ -385,7 +389,7 @@ def main():
               f"[{seconds:.0f} s, processor {cpu:.0f} s]", flush=True)
         if verdict in ("error", "timeout"):
             print("\n".join(output.splitlines()[-5:]))
-        elif verdict == "killed" and row["test"] in baselines:
+        elif verdict == "killed":
             print(output.splitlines()[-1])
     print(f"{len(rows)} rows: " +
           ", ".join(f"{count} {name}" for name, count in counts.items()))

@@ -12,9 +12,25 @@ export DESIGN_NICKNAME = fj_cpr_$(FJ_UNIT)
 export PLATFORM        = ihp-sg13g2
 FJ_RTL_F              ?= $(FJ_ROOT)/rtl/fj_cpr.f
 
-export VERILOG_FILES := $(addprefix $(FJ_ROOT)/,$(shell cat $(FJ_RTL_F))) \
-                        $(FJ_ROOT)/syn/fj_ram_macro_sp.sv \
-                        $(FJ_ROOT)/syn/fj_ram_macro_1r1w.sv
+FJ_SOURCES            := $(addprefix $(FJ_ROOT)/,$(shell cat $(FJ_RTL_F)))
+
+# Reduced node cache. FJ_LEAF_FRAMES and FJ_INT_FRAMES replace the frame
+# counts of the package in a copy written below WORK_HOME, for a unit that
+# does not finish synthesis at its full size.
+FJ_LEAF_FRAMES        ?=
+FJ_INT_FRAMES         ?=
+ifneq ($(FJ_LEAF_FRAMES)$(FJ_INT_FRAMES),)
+FJ_PKG                := $(FJ_ROOT)/rtl/common/fj_cpr_pkg.sv
+FJ_PKG_COPY           := $(WORK_HOME)/fj_cpr_pkg.sv
+FJ_PKG_EDIT           := $(if $(FJ_LEAF_FRAMES),-e 's/(LEAF_FRAMES +=) [0-9]+;/\1 $(FJ_LEAF_FRAMES);/') \
+                         $(if $(FJ_INT_FRAMES),-e 's/(INT_FRAMES +=) [0-9]+;/\1 $(FJ_INT_FRAMES);/')
+$(shell mkdir -p $(WORK_HOME) && sed -E $(FJ_PKG_EDIT) $(FJ_PKG) > $(FJ_PKG_COPY))
+FJ_SOURCES            := $(patsubst $(FJ_PKG),$(FJ_PKG_COPY),$(FJ_SOURCES))
+endif
+
+export VERILOG_FILES  := $(FJ_SOURCES) \
+                         $(FJ_ROOT)/syn/fj_ram_macro_sp.sv \
+                         $(FJ_ROOT)/syn/fj_ram_macro_1r1w.sv
 export VERILOG_DEFINES = -D FJ_SRAM_MACRO
 export SDC_FILE        = $(FJ_ROOT)/syn/constraints.sdc
 
@@ -27,6 +43,12 @@ export SYNTH_HDL_FRONTEND = slang
 # after placement instead.
 export SYNTH_ARGS         = -noabc -nofsm
 export ABC_AREA           = 1
+
+# FJ_SYNTH_HIER=1 keeps the module hierarchy through ABC, so that each module
+# is mapped on its own. ABC on the flat fj_trie ran for over two and a half
+# hours.
+FJ_SYNTH_HIER            ?= 0
+export SYNTH_HIERARCHICAL = $(FJ_SYNTH_HIER)
 
 # -----------------------------------------------------------------------------
 # SRAM macros

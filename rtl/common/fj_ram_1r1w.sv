@@ -3,9 +3,10 @@
 // =============================================================================
 
 module fj_ram_1r1w #(
-    parameter  int unsigned DATA_W = 64,
-    parameter  int unsigned DEPTH  = 512,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DATA_W  = 64,
+    parameter  int unsigned DEPTH   = 512,
+    parameter  bit          OUT_REG = 1'b0,
+    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -111,7 +112,9 @@ module fj_ram_1r1w #(
   // User read data
   // ---------------------------------------------------------------------------
   // The array output register is shared with the scrubber, so user data is
-  // held in its own register to keep it stable across scrub reads.
+  // held in its own register to keep it stable across scrub reads. With
+  // OUT_REG the word is decoded only from that register, two cycles after the
+  // read, so that no logic follows the macro access.
   logic              user_rd_r;
   logic [WORD_W-1:0] user_word_r;
   logic [WORD_W-1:0] user_word;
@@ -133,7 +136,11 @@ module fj_ram_1r1w #(
     if (user_rd_r) user_word_r <= array_rword;
   end
 
-  assign user_word = user_rd_r ? array_rword : user_word_r;
+  if (OUT_REG) begin : g_out_reg
+    assign user_word = user_word_r;
+  end else begin : g_out_direct
+    assign user_word = user_rd_r ? array_rword : user_word_r;
+  end
 
   // The any-error flag is not needed here, single and double cover it
   /* verilator lint_off PINCONNECTEMPTY */
@@ -157,9 +164,12 @@ module fj_ram_1r1w #(
   logic              tick_pending_r;
   logic [ADDR_W-1:0] scrub_next_r;
   logic              scrub_rd;
+  logic              scrub_load_r;
   logic              scrub_check_r;
   logic [ADDR_W-1:0] scrub_addr_r;
   logic              scrub_stale_r;
+  logic              scrub_hit_r;
+  logic [WORD_W-1:0] scrub_word_r;
   logic              user_hits_scrub;
   logic              scrub_skip;
   logic              wb_blocked;
@@ -172,7 +182,7 @@ module fj_ram_1r1w #(
   logic              wb_go;
 
   assign scrub_rd = init_done_r && (tick_pending_r || i_scrub_tick) && !i_rd_en &&
-      !scrub_check_r && !wb_pending_r;
+      !scrub_load_r && !scrub_check_r && !wb_pending_r;
   assign user_hits_scrub = i_wr_en && (i_wr_addr == scrub_addr_r);
 
   // A step whose word the user writes in the same cycle does not read the
@@ -184,13 +194,19 @@ module fj_ram_1r1w #(
   assign wb_blocked = i_rd_en && (i_rd_addr == scrub_addr_r);
   assign wb_go = wb_pending_r && !i_wr_en && !wb_blocked;
 
+  // The scrub word is registered before its check, so the decoder and the
+  // re-encoder never follow the macro access in one cycle.
+  always_ff @(posedge i_clk) begin
+    if (scrub_load_r) scrub_word_r <= array_rword;
+  end
+
   // The any-error flag is not needed here, single and double cover it
   /* verilator lint_off PINCONNECTEMPTY */
   fj_secded_dec #(
       .DATA_W(DATA_W)
   ) u_scrub_dec (
-      .i_data       (array_rword[DATA_W-1:0]),
-      .i_ecc        (array_rword[WORD_W-1:DATA_W]),
+      .i_data       (scrub_word_r[DATA_W-1:0]),
+      .i_ecc        (scrub_word_r[WORD_W-1:DATA_W]),
       .o_data       (scrub_fixed),
       .o_syndrome_nz(),
       .o_single     (scrub_single),
@@ -213,9 +229,11 @@ module fj_ram_1r1w #(
     if (!i_rst_n) begin
       tick_pending_r <= 1'b0;
       scrub_next_r   <= '0;
+      scrub_load_r   <= 1'b0;
       scrub_check_r  <= 1'b0;
       scrub_addr_r   <= '0;
       scrub_stale_r  <= 1'b0;
+      scrub_hit_r    <= 1'b0;
       wb_pending_r   <= 1'b0;
       o_scrub_corr   <= 1'b0;
       o_scrub_uncorr <= 1'b0;
@@ -227,17 +245,19 @@ module fj_ram_1r1w #(
       if (scrub_rd) tick_pending_r <= 1'b0;
       else if (i_scrub_tick && init_done_r) tick_pending_r <= 1'b1;
 
-      // Read
-      scrub_check_r <= scrub_rd;
+      // Read, then load
+      scrub_load_r  <= scrub_rd;
+      scrub_check_r <= scrub_load_r;
       if (scrub_rd) begin
         scrub_addr_r  <= scrub_next_r;
         scrub_next_r  <= (scrub_next_r == LAST_ADDR) ? '0 : scrub_next_r + 1'b1;
         scrub_stale_r <= scrub_skip;
       end
+      if (scrub_load_r) scrub_hit_r <= user_hits_scrub;
 
       // Check, then write back unless the user got there first
       if (scrub_check_r) begin
-        wb_pending_r <= scrub_single && !scrub_stale_r && !user_hits_scrub;
+        wb_pending_r <= scrub_single && !scrub_stale_r && !scrub_hit_r && !user_hits_scrub;
       end else if (wb_go || user_hits_scrub) begin
         wb_pending_r <= 1'b0;
       end

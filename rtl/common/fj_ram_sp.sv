@@ -3,9 +3,10 @@
 // =============================================================================
 
 module fj_ram_sp #(
-    parameter  int unsigned DATA_W = 64,
-    parameter  int unsigned DEPTH  = 512,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DATA_W  = 64,
+    parameter  int unsigned DEPTH   = 512,
+    parameter  bit          OUT_REG = 1'b0,
+    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -76,6 +77,7 @@ module fj_ram_sp #(
   logic              user_rd;
   logic              user_wr;
   logic [WORD_W-1:0] read_word_r;
+  logic [WORD_W-1:0] user_word;
   logic [ ECC_W-1:0] user_ecc;
 
   assign user_rd = i_req && !i_we;
@@ -94,13 +96,33 @@ module fj_ram_sp #(
   end
 `endif
 
+  // With OUT_REG the word is registered once more after the array and
+  // decoded from there, two cycles after the read.
+  if (OUT_REG) begin : g_out_reg
+    logic              user_rd_r;
+    logic [WORD_W-1:0] user_word_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) user_rd_r <= 1'b0;
+      else user_rd_r <= user_rd;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (user_rd_r) user_word_r <= read_word_r;
+    end
+
+    assign user_word = user_word_r;
+  end else begin : g_out_direct
+    assign user_word = read_word_r;
+  end
+
   // The any-error flag is not needed here, single and double cover it
   /* verilator lint_off PINCONNECTEMPTY */
   fj_secded_dec #(
       .DATA_W(DATA_W)
   ) u_read_dec (
-      .i_data       (read_word_r[DATA_W-1:0]),
-      .i_ecc        (read_word_r[WORD_W-1:DATA_W]),
+      .i_data       (user_word[DATA_W-1:0]),
+      .i_ecc        (user_word[WORD_W-1:DATA_W]),
       .o_data       (o_rdata),
       .o_syndrome_nz(),
       .o_single     (o_rd_single),
@@ -108,7 +130,7 @@ module fj_ram_sp #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign o_rdata_raw = read_word_r[DATA_W-1:0];
+  assign o_rdata_raw = user_word[DATA_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Scrubber
@@ -116,8 +138,11 @@ module fj_ram_sp #(
   logic              tick_pending_r;
   logic [ADDR_W-1:0] scrub_next_r;
   logic              scrub_rd;
+  logic              scrub_load_r;
   logic              scrub_check_r;
   logic [ADDR_W-1:0] scrub_addr_r;
+  logic              scrub_hit_r;
+  logic [WORD_W-1:0] scrub_rword;
   logic [WORD_W-1:0] scrub_word_r;
   logic              user_hits_scrub;
   logic [DATA_W-1:0] scrub_fixed;
@@ -129,7 +154,7 @@ module fj_ram_sp #(
   logic              wb_go;
 
   assign scrub_rd = init_done_r && (tick_pending_r || i_scrub_tick) && !i_req &&
-      !scrub_check_r && !wb_pending_r;
+      !scrub_load_r && !scrub_check_r && !wb_pending_r;
   assign user_hits_scrub = user_wr && (i_addr == scrub_addr_r);
   assign wb_go = wb_pending_r && !i_req;
 
@@ -156,9 +181,15 @@ module fj_ram_sp #(
 
 `ifndef FJ_SRAM_MACRO
   always_ff @(posedge i_clk) begin
-    if (scrub_rd) scrub_word_r <= mem[scrub_next_r];
+    if (scrub_rd) scrub_rword <= mem[scrub_next_r];
   end
 `endif
+
+  // The scrub word is registered before its check, so the decoder and the
+  // re-encoder never follow the macro access in one cycle.
+  always_ff @(posedge i_clk) begin
+    if (scrub_load_r) scrub_word_r <= scrub_rword;
+  end
 
   always_ff @(posedge i_clk) begin
     if (scrub_check_r) wb_word_r <= {scrub_fixed_ecc, scrub_fixed};
@@ -168,8 +199,10 @@ module fj_ram_sp #(
     if (!i_rst_n) begin
       tick_pending_r <= 1'b0;
       scrub_next_r   <= '0;
+      scrub_load_r   <= 1'b0;
       scrub_check_r  <= 1'b0;
       scrub_addr_r   <= '0;
+      scrub_hit_r    <= 1'b0;
       wb_pending_r   <= 1'b0;
       o_scrub_corr   <= 1'b0;
       o_scrub_uncorr <= 1'b0;
@@ -181,16 +214,18 @@ module fj_ram_sp #(
       if (scrub_rd) tick_pending_r <= 1'b0;
       else if (i_scrub_tick && init_done_r) tick_pending_r <= 1'b1;
 
-      // Read
-      scrub_check_r <= scrub_rd;
+      // Read, then load
+      scrub_load_r  <= scrub_rd;
+      scrub_check_r <= scrub_load_r;
       if (scrub_rd) begin
         scrub_addr_r <= scrub_next_r;
         scrub_next_r <= (scrub_next_r == LAST_ADDR) ? '0 : scrub_next_r + 1'b1;
       end
+      if (scrub_load_r) scrub_hit_r <= user_hits_scrub;
 
       // Check, then write back unless the user got there first
       if (scrub_check_r) begin
-        wb_pending_r <= scrub_single && !user_hits_scrub;
+        wb_pending_r <= scrub_single && !scrub_hit_r && !user_hits_scrub;
       end else if (wb_go || user_hits_scrub) begin
         wb_pending_r <= 1'b0;
       end
@@ -242,7 +277,7 @@ module fj_ram_sp #(
       .o_user_word (read_word_r),
       .i_scrub_read(scrub_rd),
       .i_scrub_addr(scrub_next_r),
-      .o_scrub_word(scrub_word_r)
+      .o_scrub_word(scrub_rword)
   );
 `endif
 

@@ -56,9 +56,10 @@ module fj_apply
     A_DONE
   } apply_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RG_DESC,
     RG_READ,
+    RG_WAIT,
     RG_EVEN,
     RG_ODD
   } ret_state_e;
@@ -327,6 +328,8 @@ module fj_apply
   logic             rg_even_ok;
   logic             rg_odd_ok;
   logic             rg_step;
+  logic             rg_odd_ok_r;
+  mptr_t            rg_odd_ptr_r;
 
   assign rg_even_ok = !leaf_double && leaf_rdata.even_valid && (leaf_rdata.even_ptr != '0) &&
       (leaf_rdata.even_ptr < i_cfg.mram_pool_lines);
@@ -334,13 +337,23 @@ module fj_apply
       (leaf_rdata.odd_ptr < i_cfg.mram_pool_lines);
 
   assign o_ret_valid = ((rg_state_r == RG_EVEN) && rg_even_ok) ||
-      ((rg_state_r == RG_ODD) && rg_odd_ok);
-  assign o_ret_ptr = (rg_state_r == RG_EVEN) ? leaf_rdata.even_ptr : leaf_rdata.odd_ptr;
+      ((rg_state_r == RG_ODD) && rg_odd_ok_r);
+  assign o_ret_ptr = (rg_state_r == RG_EVEN) ? leaf_rdata.even_ptr : rg_odd_ptr_r;
   assign rg_step = !o_ret_valid || i_ret_ready;
 
-  // The next sector is read while the odd entry leaves, so a sector takes two cycles
+  // The leaf RAM registers its read word, so the next sector is read as the
+  // even entry leaves, and the odd entry is held here meanwhile. A sector
+  // takes two cycles.
   assign rg_rd_en = (rg_state_r == RG_READ) ||
-      ((rg_state_r == RG_ODD) && rg_step && (rg_sector_r != '1));
+      ((rg_state_r == RG_EVEN) && rg_step && (rg_sector_r != '1));
+
+  always_ff @(posedge i_clk) begin
+    if ((rg_state_r == RG_EVEN) && rg_step) begin
+      rg_odd_ok_r  <= rg_odd_ok;
+      rg_odd_ptr_r <= leaf_rdata.odd_ptr;
+    end
+  end
+
   assign rg_release = (rg_state_r == RG_ODD) && rg_step && (rg_sector_r == '1);
   assign rg_pop = ((state_r == A_RETURN) && (rg_state_r == RG_DESC) && desc_valid &&
       (desc.kind != PAGE_LEAF)) || rg_release;
@@ -359,7 +372,8 @@ module fj_apply
             rg_state_r  <= RG_READ;
           end
         end
-        RG_READ: rg_state_r <= RG_EVEN;
+        RG_READ: rg_state_r <= RG_WAIT;
+        RG_WAIT: rg_state_r <= RG_EVEN;
         RG_EVEN: if (rg_step) rg_state_r <= RG_ODD;
         RG_ODD: begin
           if (rg_step) begin
@@ -379,7 +393,7 @@ module fj_apply
       desc_pop     = rg_pop;
       leaf_release = rg_release;
       leaf_rd_en   = rg_rd_en;
-      leaf_rd_addr = {desc.leaf, (rg_state_r == RG_ODD) ? rg_sector_r + 1'b1 : rg_sector_r};
+      leaf_rd_addr = {desc.leaf, (rg_state_r == RG_EVEN) ? rg_sector_r + 1'b1 : rg_sector_r};
     end else begin
       desc_pop     = copy_desc_ready;
       leaf_release = copy_release;

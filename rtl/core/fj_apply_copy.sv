@@ -62,9 +62,10 @@ module fj_apply_copy
   localparam logic [7:0] LINE_LEN = 8'(LINE_BEATS - 1);
   localparam int unsigned W_FIFO_DEPTH = 4;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SQ_IDLE,
     SQ_READ,
+    SQ_ENTRY,
     SQ_DECIDE,
     SQ_TAG
   } seq_state_e;
@@ -137,7 +138,11 @@ module fj_apply_copy
     end
   end
 
-  assign o_leaf_rd_en = (seq_r == SQ_READ) && i_desc_valid && (i_desc.kind == PAGE_LEAF);
+  // One leaf word holds the entries of an even and an odd line, so only the
+  // even line reads it. The walker's RAM registers its read word, so the entry
+  // is decided two cycles after the read.
+  assign o_leaf_rd_en = (seq_r == SQ_READ) && i_desc_valid && (i_desc.kind == PAGE_LEAF) &&
+      !idx_r[0];
   assign o_leaf_rd_addr = {i_desc.leaf, idx_r[5:1]};
 
   assign slot_alloc = (seq_r == SQ_DECIDE) && (n_alloc_r != SLOTS_FULL) && ar_free;
@@ -167,10 +172,13 @@ module fj_apply_copy
             if (i_desc_valid && desc_end) begin
               sweep_done_r <= 1'b1;
               seq_r        <= SQ_IDLE;
+            end else if (o_leaf_rd_en) begin
+              seq_r <= SQ_ENTRY;
             end else if (i_desc_valid) begin
               seq_r <= SQ_DECIDE;
             end
           end
+          SQ_ENTRY: seq_r <= SQ_DECIDE;
           SQ_DECIDE: begin
             if (slot_alloc && (use_pool || use_base)) seq_r <= SQ_TAG;
             else if (slot_alloc) seq_r <= SQ_READ;
@@ -178,7 +186,7 @@ module fj_apply_copy
           SQ_TAG: begin
             if (ar_free) seq_r <= SQ_READ;
           end
-          default: ;
+          default:  ;
         endcase
         if (line_step) idx_r <= idx_r + 1'b1;
       end
@@ -289,7 +297,7 @@ module fj_apply_copy
   line_t chk_line;
   logic  job_take;
   logic  fold_free;
-  logic  wfold_req;
+  logic  efold_req;
   logic  job_valid_r;
   logic  job_finish;
 
@@ -311,7 +319,7 @@ module fj_apply_copy
   // A bad line is written as zeros with a zero tag, which fails every check,
   // so the destination never keeps an older image of the line.
   assign job_take = chk_ready && (!job_valid_r || job_finish) &&
-      (chk_good || (fold_free && !wfold_req));
+      (chk_good || (fold_free && !efold_req));
   assign slot_check = job_take;
 
   // ---------------------------------------------------------------------------
@@ -319,7 +327,6 @@ module fj_apply_copy
   // ---------------------------------------------------------------------------
   logic   [ SLOT_W-1:0] job_slot_r;
   logic                 job_zero_r;
-  logic                 job_ecc_r;
   mtag_t                job_tag_r;
   line_t                job_line_r;
   logic   [        1:0] job_aw_r;
@@ -340,18 +347,29 @@ module fj_apply_copy
   logic                 buf_double;
   logic                 buf_init_done;
   logic                 rd_pend_r;
+  logic                 rd_pend_first_r;
   logic                 rd_pend_last_r;
+  logic                 rd_out_r;
+  logic                 rd_out_first_r;
+  logic                 rd_out_last_r;
+  logic                 line_ecc_r;
   logic                 wq_push;
   mem_w_t               wq_in;
   logic   [        2:0] wq_count;
   logic                 wq_valid;
   logic                 dir_pend_r;
+  logic                 dir_tag_r;
+  line_t                dir_line_r;
   mem_w_t               dir_r;
+  logic                 dir_out_r;
+  mem_w_t               dir_out_word_r;
+  logic                 tag_ecc;
   logic                 w_credit;
   logic                 w_step;
   logic                 zero_step;
   logic                 tag_step;
-  logic                 ecc_now;
+  logic                 efold_r;
+  line_t                efold_line_r;
 
   assign aw_fire = aw_valid_r && i_aw_ready;
   assign aw_load = job_valid_r && (job_aw_r != 2'd2) && (!aw_valid_r || i_aw_ready) &&
@@ -360,12 +378,15 @@ module fj_apply_copy
   assign job_finish = job_valid_r && ((job_w_r == 3'd5) || tag_step) &&
       ((job_aw_r == 2'd2) || (job_aw_r == 2'd1 && aw_load));
 
-  // Every W beat enters the queue one cycle after its step, from the buffer
-  // or from the direct register, so a step can issue every cycle.
-  assign w_credit = (32'(wq_count) + 32'(rd_pend_r) + 32'(dir_pend_r)) < (W_FIFO_DEPTH - 1);
-  assign ecc_now = job_ecc_r || (rd_pend_r && buf_double);
-  assign wfold_req = job_valid_r && (job_w_r == 3'd4) && ecc_now;
-  assign tag_step = job_valid_r && (job_w_r == 3'd4) && w_credit && (!ecc_now || fold_free);
+  // Every W beat enters the queue two cycles after its step, from the buffer,
+  // whose RAM registers its read word, or from the direct registers, so a
+  // step can issue every cycle. The ECC flag of the last data beat is known
+  // one cycle after the tag step, so the tag CRC is spoiled and the fold is
+  // raised in the second direct stage.
+  assign w_credit = (32'(wq_count) + 32'(rd_pend_r) + 32'(rd_out_r) + 32'(dir_pend_r) +
+      32'(dir_out_r)) < W_FIFO_DEPTH;
+  assign tag_ecc = dir_pend_r && dir_tag_r && (line_ecc_r || (rd_out_r && buf_double));
+  assign tag_step = job_valid_r && (job_w_r == 3'd4) && w_credit && !efold_r;
   assign zero_step = job_valid_r && (job_w_r < 3'd4) && job_zero_r && w_credit;
   assign buf_rd_en = job_valid_r && (job_w_r < 3'd4) && !job_zero_r && w_credit;
   assign buf_rd_addr = {job_slot_r, job_w_r[1:0]};
@@ -376,41 +397,61 @@ module fj_apply_copy
       dir_r.data <= '0;
       dir_r.strb <= '1;
       dir_r.last <= (job_w_r == 3'd3);
+      dir_tag_r  <= 1'b0;
     end else if (tag_step) begin
       dir_r.data <= job_tag_r;
       dir_r.strb <= '1;
       dir_r.last <= 1'b1;
-      if (ecc_now) dir_r.data[127:96] <= ~job_tag_r.crc;
+      dir_tag_r  <= !job_zero_r;
+      dir_line_r <= job_line_r;
     end
+    if (dir_pend_r) begin
+      dir_out_word_r <= dir_r;
+      if (tag_ecc) dir_out_word_r.data[127:96] <= ~dir_r.data[127:96];
+    end
+  end
+
+  // ECC flags of the data beats of the line in the buffer pipeline
+  always_ff @(posedge i_clk) begin
+    if (rd_out_r) line_ecc_r <= (line_ecc_r && !rd_out_first_r) || buf_double;
   end
 
   always_comb begin
-    wq_in = dir_r;
-    if (rd_pend_r) begin
+    wq_in = dir_out_word_r;
+    if (rd_out_r) begin
       wq_in.data = buf_rdata;
       wq_in.strb = '1;
-      wq_in.last = rd_pend_last_r;
+      wq_in.last = rd_out_last_r;
     end
   end
 
-  assign wq_push = rd_pend_r || dir_pend_r;
+  assign wq_push = rd_out_r || dir_out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      job_valid_r    <= 1'b0;
-      job_aw_r       <= '0;
-      job_w_r        <= '0;
-      job_ecc_r      <= 1'b0;
-      aw_valid_r     <= 1'b0;
-      rd_pend_r      <= 1'b0;
-      rd_pend_last_r <= 1'b0;
-      dir_pend_r     <= 1'b0;
-      b_out_r        <= '0;
-      mram_err_r     <= 1'b0;
+      job_valid_r     <= 1'b0;
+      job_aw_r        <= '0;
+      job_w_r         <= '0;
+      aw_valid_r      <= 1'b0;
+      rd_pend_r       <= 1'b0;
+      rd_pend_first_r <= 1'b0;
+      rd_pend_last_r  <= 1'b0;
+      rd_out_r        <= 1'b0;
+      rd_out_first_r  <= 1'b0;
+      rd_out_last_r   <= 1'b0;
+      dir_pend_r      <= 1'b0;
+      dir_out_r       <= 1'b0;
+      b_out_r         <= '0;
+      mram_err_r      <= 1'b0;
     end else begin
-      rd_pend_r      <= buf_rd_en;
-      rd_pend_last_r <= buf_rd_en && (job_w_r == 3'd3);
-      dir_pend_r     <= zero_step || tag_step;
+      rd_pend_r       <= buf_rd_en;
+      rd_pend_first_r <= buf_rd_en && (job_w_r == 3'd0);
+      rd_pend_last_r  <= buf_rd_en && (job_w_r == 3'd3);
+      rd_out_r        <= rd_pend_r;
+      rd_out_first_r  <= rd_pend_first_r;
+      rd_out_last_r   <= rd_pend_last_r;
+      dir_pend_r      <= zero_step || tag_step;
+      dir_out_r       <= dir_pend_r;
 
       if (aw_load) aw_valid_r <= 1'b1;
       else if (i_aw_ready) aw_valid_r <= 1'b0;
@@ -425,12 +466,10 @@ module fj_apply_copy
         job_valid_r <= 1'b1;
         job_aw_r    <= '0;
         job_w_r     <= '0;
-        job_ecc_r   <= 1'b0;
       end else begin
         if (job_finish) job_valid_r <= 1'b0;
         if (aw_load) job_aw_r <= job_aw_r + 1'b1;
         if (w_step) job_w_r <= job_w_r + 1'b1;
-        if (rd_pend_r && buf_double) job_ecc_r <= 1'b1;
       end
     end
   end
@@ -463,8 +502,9 @@ module fj_apply_copy
 
   /* verilator lint_off PINCONNECTEMPTY */
   fj_ram_1r1w #(
-      .DATA_W(DATA_W),
-      .DEPTH (COPY_SLOTS * LINE_BEATS)
+      .DATA_W (DATA_W),
+      .DEPTH  (COPY_SLOTS * LINE_BEATS),
+      .OUT_REG(1'b1)
   ) u_line_ram (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -510,16 +550,26 @@ module fj_apply_copy
   logic      fold_load;
   line_t     fold_line;
 
+  // A fold for a buffer ECC error waits here until the fold register is
+  // free, and it goes ahead of the folds of lines that failed their check.
+  // No further tag step is taken meanwhile.
   assign fold_free = !fold_valid_r || i_fold_ready;
-  assign fold_load = (job_take && !chk_good) || (tag_step && ecc_now);
-  assign fold_line = (tag_step && ecc_now) ? job_line_r : chk_line;
+  assign efold_req = tag_ecc || efold_r;
+  assign fold_load = (efold_req && fold_free) || (job_take && !chk_good);
+  assign fold_line = !efold_req ? chk_line : efold_r ? efold_line_r : dir_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (tag_ecc) efold_line_r <= dir_line_r;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fold_valid_r <= 1'b0;
+      efold_r      <= 1'b0;
       o_lost       <= 1'b0;
     end else begin
-      o_lost <= fold_load;
+      o_lost  <= fold_load;
+      efold_r <= efold_req && !fold_free;
       if (fold_load) fold_valid_r <= 1'b1;
       else if (i_fold_ready) fold_valid_r <= 1'b0;
     end
@@ -538,7 +588,8 @@ module fj_apply_copy
   assign o_fold = fold_r;
 
   assign o_done = sweep_done_r && (seq_r == SQ_IDLE) && (n_alloc_r == '0) && !job_valid_r &&
-      !wq_valid && !aw_valid_r && (b_out_r == '0) && !fold_valid_r && !ar_valid_r;
+      !rd_pend_r && !rd_out_r && !dir_pend_r && !dir_out_r && !wq_valid && !aw_valid_r &&
+      (b_out_r == '0) && !fold_valid_r && !efold_r && !ar_valid_r;
   assign o_mram_err = mram_err_r;
 
   // Inputs and fields that this unit does not need
@@ -599,7 +650,7 @@ module fj_apply_copy
   else $error("fj_apply_copy: W queue overflow");
 
   a_one_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_pend_r && dir_pend_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_out_r && dir_out_r))
   else $error("fj_apply_copy: two W pushes in one cycle");
 
   a_slot_order :

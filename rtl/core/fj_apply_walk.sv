@@ -55,6 +55,7 @@ module fj_apply_walk
     W_LK1,
     W_LK2,
     W_LKL,
+    W_READ,
     W_LOAD,
     W_HDR,
     W_WAIT,
@@ -110,11 +111,13 @@ module fj_apply_walk
   assign r_leaf = leaf_sec_t'(i_r.data);
   assign leaf_wdata = {r_leaf.odd.ptr, r_leaf.odd.valid, r_leaf.even.ptr, r_leaf.even.valid};
 
-  // The scrubber stays idle, because entries only live for one node visit
+  // The scrubber stays idle, because entries only live for one node visit.
+  // Both RAMs register their read word, so a lookup takes two cycles.
   /* verilator lint_off PINCONNECTEMPTY */
   fj_ram_1r1w #(
-      .DATA_W(96),
-      .DEPTH (256)
+      .DATA_W (96),
+      .DEPTH  (256),
+      .OUT_REG(1'b1)
   ) u_int_ram (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -134,8 +137,9 @@ module fj_apply_walk
   );
 
   fj_ram_1r1w #(
-      .DATA_W($bits(leaf_pair_t)),
-      .DEPTH (LEAF_BUFS * LEAF_SECTORS)
+      .DATA_W ($bits(leaf_pair_t)),
+      .DEPTH  (LEAF_BUFS * LEAF_SECTORS),
+      .OUT_REG(1'b1)
   ) u_leaf_ram (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -176,6 +180,7 @@ module fj_apply_walk
   logic        [LEAF_BUF_W-1:0] lb_wr_r;
   logic        [  LEAF_BUF_W:0] lb_used_r;
   page_kind_e                   emit_kind_r;
+  walk_state_e                  read_next_r;
 
   assign cur_region = regions[region_r[1:0]];
 
@@ -310,13 +315,14 @@ module fj_apply_walk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= W_IDLE;
-      region_r   <= '0;
-      lv_valid_r <= '0;
-      lb_wr_r    <= '0;
-      lb_used_r  <= '0;
-      ar_valid_r <= 1'b0;
-      o_node_bad <= 1'b0;
+      state_r     <= W_IDLE;
+      read_next_r <= W_IDLE;
+      region_r    <= '0;
+      lv_valid_r  <= '0;
+      lb_wr_r     <= '0;
+      lb_used_r   <= '0;
+      ar_valid_r  <= 1'b0;
+      o_node_bad  <= 1'b0;
     end else begin
       o_node_bad <= 1'b0;
 
@@ -353,7 +359,10 @@ module fj_apply_walk
           else if (!lv_ok_r[0]) begin
             emit_kind_r <= PAGE_BAD;
             state_r     <= W_EMIT;
-          end else state_r <= W_LK1;
+          end else begin
+            read_next_r <= W_LK1;
+            state_r     <= W_READ;
+          end
         end
 
         W_LK1, W_LK2, W_LKL: begin
@@ -373,11 +382,16 @@ module fj_apply_walk
             emit_kind_r <= PAGE_BAD;
             state_r     <= W_EMIT;
           end else if (state_r == W_LK1) begin
-            state_r <= W_LK2;
+            read_next_r <= W_LK2;
+            state_r     <= W_READ;
           end else begin
-            state_r <= W_LKL;
+            read_next_r <= W_LKL;
+            state_r     <= W_READ;
           end
         end
+
+        // Interior word on its way through the RAM output register
+        W_READ: state_r <= read_next_r;
 
         W_LOAD: begin
           if (!ar_valid_r || i_ar_ready) begin
@@ -525,6 +539,13 @@ module fj_apply_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_r_valid |-> (state_r == W_WAIT || state_r == W_HDR))
   else $error("fj_apply_walk: node data outside a load");
+
+  a_read_before_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r inside {W_LK1, W_LK2, W_LKL}) |-> ($past(
+      state_r
+  ) == W_READ))
+  else $error("fj_apply_walk: lookup without its interior read");
 
   a_r_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -673,6 +673,264 @@ module tb_common;
   endtask
 
   // ===========================================================================
+  // RAM wrappers with registered read data
+  // ===========================================================================
+  logic             sq_req;
+  logic             sq_we;
+  logic [      3:0] sq_addr;
+  logic [RAM_W-1:0] sq_wdata;
+  logic [RAM_W-1:0] sq_rdata;
+  logic [RAM_W-1:0] sq_raw;
+  logic             sq_single;
+  logic             sq_double;
+  logic             sq_init_done;
+  logic             sq_tick;
+  logic             sq_corr;
+  logic             sq_uncorr;
+
+  fj_ram_sp #(
+      .DATA_W (RAM_W),
+      .DEPTH  (RAM_DEPTH),
+      .OUT_REG(1'b1)
+  ) u_sq (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_req         (sq_req),
+      .i_we          (sq_we),
+      .i_addr        (sq_addr),
+      .i_wdata       (sq_wdata),
+      .o_rdata       (sq_rdata),
+      .o_rdata_raw   (sq_raw),
+      .o_rd_single   (sq_single),
+      .o_rd_double   (sq_double),
+      .o_init_done   (sq_init_done),
+      .i_scrub_tick  (sq_tick),
+      .o_scrub_corr  (sq_corr),
+      .o_scrub_uncorr(sq_uncorr)
+  );
+
+  logic             tq_wr_en;
+  logic [      3:0] tq_wr_addr;
+  logic [RAM_W-1:0] tq_wdata;
+  logic             tq_rd_en;
+  logic [      3:0] tq_rd_addr;
+  logic [RAM_W-1:0] tq_rdata;
+  logic [RAM_W-1:0] tq_raw;
+  logic             tq_single;
+  logic             tq_double;
+  logic             tq_init_done;
+  logic             tq_tick;
+  logic             tq_corr;
+  logic             tq_uncorr;
+
+  fj_ram_1r1w #(
+      .DATA_W (RAM_W),
+      .DEPTH  (RAM_DEPTH),
+      .OUT_REG(1'b1)
+  ) u_tq (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_wr_en       (tq_wr_en),
+      .i_wr_addr     (tq_wr_addr),
+      .i_wdata       (tq_wdata),
+      .i_rd_en       (tq_rd_en),
+      .i_rd_addr     (tq_rd_addr),
+      .o_rdata       (tq_rdata),
+      .o_rdata_raw   (tq_raw),
+      .o_rd_single   (tq_single),
+      .o_rd_double   (tq_double),
+      .o_init_done   (tq_init_done),
+      .i_scrub_tick  (tq_tick),
+      .o_scrub_corr  (tq_corr),
+      .o_scrub_uncorr(tq_uncorr)
+  );
+
+  int sq_corr_count;
+  int tq_corr_count;
+  int tq_uncorr_count;
+
+  always @(posedge clk) begin
+    if (sq_corr) sq_corr_count <= sq_corr_count + 1;
+    if (tq_corr) tq_corr_count <= tq_corr_count + 1;
+    if (tq_uncorr) tq_uncorr_count <= tq_uncorr_count + 1;
+  end
+
+  logic [RAM_W-1:0] sq_model[RAM_DEPTH];
+  logic [RAM_W-1:0] tq_model[RAM_DEPTH];
+
+  task automatic sq_idle();
+    sq_req  = 1'b0;
+    sq_we   = 1'b0;
+    sq_tick = 1'b0;
+  endtask
+
+  task automatic sq_write(input int addr, input logic [RAM_W-1:0] data);
+    sq_req   = 1'b1;
+    sq_we    = 1'b1;
+    sq_addr  = 4'(addr);
+    sq_wdata = data;
+    step();
+    sq_idle();
+    sq_model[addr] = data;
+  endtask
+
+  // The word is checked two cycles after the request, and the cycle before
+  // that must still show the word of the previous read
+  task automatic sq_read(input int addr, output logic single, output logic [RAM_W-1:0] raw);
+    logic [RAM_W-1:0] held_word;
+    held_word = sq_rdata;
+    sq_req = 1'b1;
+    sq_we = 1'b0;
+    sq_addr = 4'(addr);
+    step();
+    sq_idle();
+    check(sq_rdata == held_word, "sq word held in the cycle after the read");
+    step();
+    check(sq_rdata == sq_model[addr] || sq_double, $sformatf(
+          "sq read %0d: %h vs %h", addr, sq_rdata, sq_model[addr]));
+    single = sq_single;
+    raw    = sq_raw;
+  endtask
+
+  task automatic sq_scrub_all();
+    for (int n = 0; n < RAM_DEPTH; n++) begin
+      sq_tick = 1'b1;
+      step();
+      sq_tick = 1'b0;
+      repeat (4) step();
+    end
+  endtask
+
+  task automatic test_ram_sp_out_reg();
+    logic single;
+    logic [RAM_W-1:0] raw;
+    int base_corr;
+
+    sq_idle();
+    while (!sq_init_done) step();
+    for (int a = 0; a < RAM_DEPTH; a++) sq_model[a] = '0;
+
+    for (int n = 0; n < 2000; n++) begin
+      int a;
+      a = $urandom_range(RAM_DEPTH - 1);
+      if ($urandom_range(1)) sq_write(a, RAM_W'($urandom));
+      else begin
+        sq_read(a, single, raw);
+        check(!single && !sq_double && raw == sq_model[a], "sq clean read");
+        sq_tick = 1'($urandom_range(1));
+        step();
+        sq_tick = 1'b0;
+        check(sq_rdata == sq_model[a], "sq read data held");
+      end
+    end
+    repeat (5) step();
+
+    base_corr = sq_corr_count;
+    sq_write(4, 20'h3C3C3);
+    u_sq.flip_bit(4'd4, 5'd6);
+    step();
+    sq_read(4, single, raw);
+    check(single && !sq_double && raw == (20'h3C3C3 ^ 20'h40), "sq single error seen");
+    sq_scrub_all();
+    check(sq_corr_count == base_corr + 1, "sq scrub corrected one word");
+    sq_read(4, single, raw);
+    check(!single && !sq_double && raw == 20'h3C3C3, "sq word clean after scrub");
+    $display("sp ram with registered output: done");
+  endtask
+
+  task automatic tq_idle();
+    tq_wr_en = 1'b0;
+    tq_rd_en = 1'b0;
+    tq_tick  = 1'b0;
+  endtask
+
+  task automatic test_ram_1r1w_out_reg();
+    logic [RAM_W-1:0] next_data;
+    logic             next_valid;
+    logic [RAM_W-1:0] shown_data;
+    logic             shown_valid;
+    int               base_corr;
+
+    tq_idle();
+    while (!tq_init_done) step();
+    for (int a = 0; a < RAM_DEPTH; a++) tq_model[a] = '0;
+
+    // A read shows its word two cycles later and holds it until the word of
+    // the next read replaces it
+    next_valid  = 1'b0;
+    next_data   = '0;
+    shown_valid = 1'b0;
+    shown_data  = '0;
+    for (int n = 0; n < 4000; n++) begin
+      tq_wr_en   = 1'($urandom_range(1));
+      tq_wr_addr = 4'($urandom);
+      tq_wdata   = RAM_W'($urandom);
+      tq_rd_en   = 1'($urandom_range(1));
+      tq_rd_addr = 4'($urandom);
+      tq_tick    = ($urandom_range(3) == 0);
+      // Often write the word the scrubber reads next or has just read
+      case ($urandom_range(
+          5
+      ))
+        0: tq_wr_addr = u_tq.scrub_next_r;
+        1: tq_wr_addr = u_tq.scrub_addr_r;
+        default: ;
+      endcase
+      if (tq_wr_en && tq_rd_addr == tq_wr_addr) tq_rd_en = 1'b0;
+      #1;
+      if (shown_valid) begin
+        check(tq_rdata == shown_data && !tq_single && !tq_double, $sformatf(
+              "1r1w registered read %h vs %h", tq_rdata, shown_data));
+      end
+      if (next_valid) begin
+        shown_valid = 1'b1;
+        shown_data  = next_data;
+      end
+      next_valid = tq_rd_en;
+      if (tq_rd_en) next_data = tq_model[tq_rd_addr];
+      @(posedge clk);
+      if (tq_wr_en) tq_model[tq_wr_addr] = tq_wdata;
+      step();
+    end
+    tq_idle();
+    repeat (4) step();
+    for (int a = 0; a < RAM_DEPTH; a++) begin
+      tq_rd_en   = 1'b1;
+      tq_rd_addr = 4'(a);
+      step();
+      tq_idle();
+      step();
+      check(!tq_single && !tq_double && tq_raw == tq_model[a], "1r1w registered word intact");
+    end
+
+    base_corr = tq_corr_count;
+    u_tq.flip_bit(4'd11, 5'd9);
+    step();
+    tq_rd_en   = 1'b1;
+    tq_rd_addr = 4'd11;
+    step();
+    tq_idle();
+    step();
+    check(tq_single && tq_rdata == tq_model[11] && tq_raw != tq_model[11],
+          "1r1w registered single seen");
+    for (int n = 0; n < RAM_DEPTH; n++) begin
+      tq_tick = 1'b1;
+      step();
+      tq_tick = 1'b0;
+      repeat (3) step();
+    end
+    check(tq_corr_count == base_corr + 1 && tq_uncorr_count == 0,
+          "1r1w registered scrub corrected one word");
+    tq_rd_en   = 1'b1;
+    tq_rd_addr = 4'd11;
+    step();
+    tq_idle();
+    step();
+    check(!tq_single && tq_raw == tq_model[11], "1r1w registered word clean after scrub");
+    $display("1r1w ram with registered output: done");
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -702,12 +960,28 @@ module tb_common;
     tp_rd_en        = 1'b0;
     tp_rd_addr      = '0;
     tp_tick         = 1'b0;
+    sq_corr_count   = 0;
+    tq_corr_count   = 0;
+    tq_uncorr_count = 0;
+    sq_req          = 1'b0;
+    sq_we           = 1'b0;
+    sq_addr         = '0;
+    sq_wdata        = '0;
+    sq_tick         = 1'b0;
+    tq_wr_en        = 1'b0;
+    tq_wr_addr      = '0;
+    tq_wdata        = '0;
+    tq_rd_en        = 1'b0;
+    tq_rd_addr      = '0;
+    tq_tick         = 1'b0;
     repeat (3) step();
     rst_n = 1'b1;
 
     fork
       test_ram_sp();
       test_ram_1r1w();
+      test_ram_sp_out_reg();
+      test_ram_1r1w_out_reg();
     join
     test_secded();
     test_fifo();

@@ -102,6 +102,15 @@ macros. ``FJ_RTL_F`` may name another file list than ``rtl/fj_cpr.f``, with
 paths relative to the repository, for a unit whose new files are not yet in
 the shared list.
 
+Two settings of ``syn/config.mk`` serve units that do not finish synthesis.
+``FJ_SYNTH_HIER=1`` keeps the module hierarchy through ABC, so that each
+module is mapped on its own. ``FJ_LEAF_FRAMES`` and ``FJ_INT_FRAMES`` replace
+the frame counts of the node cache (32 and 64) in a copy of the package
+written below ``$(BUILD)/pnr/<unit>/``. At 16 and 32 the node cache RAMs and
+frame tables are half their size. Both are given on the command line, for
+example ``make pnr-fj_trie FJ_SYNTH_HIER=1 FJ_LEAF_FRAMES=16
+FJ_INT_FRAMES=32``, and neither changes the sources.
+
 ``syn/pnr_report.tcl`` writes ``summary.txt``, the 50 worst endpoints
 (``failing.txt``), the five worst paths in full (``paths.txt``), every
 failing endpoint with its start point (``failing_start.txt``) and the failing
@@ -121,6 +130,33 @@ largest macro, into banks selected by the upper address bits. The bank of a
 read is registered, so the read word is multiplexed one cycle later, which
 matches the registered read of the behavioural array. The last slice uses the
 narrowest macro that holds the remaining bits.
+
+The scrubber registers the word it reads from the array and decodes and
+re-encodes it in the next cycle, so no SECDED logic follows a macro access on
+the scrub path. A scrub step takes four cycles (read, load, check,
+write-back), and a user write to the word during the load or check cycle
+cancels its write-back. The ``OUT_REG`` parameter of both wrappers (default
+off) does the same for the user read. The read word is registered after the
+array and decoded from that register, so the data and the ECC flags appear
+two cycles after the read instead of one and are held until the next read
+word arrives. The users with ``OUT_REG`` set, all in ``fj_apply``, are listed
+below.
+
+.. list-table:: RAMs with a registered read word
+   :header-rows: 1
+
+   * - Instance
+     - Change in the user for the second read cycle
+   * - ``u_walk.u_int_ram``
+     - A ``W_READ`` state between each interior read and its lookup
+   * - ``u_walk.u_leaf_ram``
+     - The copy sequencer reads a leaf word on the even line only and waits
+       one cycle (``SQ_ENTRY``) before its decision. The return pass reads
+       the next word as the even entry leaves and holds the odd entry.
+   * - ``u_copy.u_line_ram``
+     - W beats from the direct registers take two stages, like the buffer
+       beats. The ECC flag of the last data beat spoils the tag CRC in the
+       second stage and raises its fold from there.
 
 ``fj_ram_1r1w`` maps to the two-port macros ``RM_IHPSG13_2P_*``. Port A
 writes and port B reads, both on ``i_clk``. ``fj_ram_sp`` maps to the
@@ -1140,6 +1176,28 @@ with it. The same
 access time applies to every macro user (``fj_icpt``, ``fj_regs``,
 ``fj_apply`` and ``fj_trie_cache``).
 
+The scrubber of ``fj_ram_1r1w`` now registers its word before the check
+(section 2), which removes the second group above. The lookup itself was not
+changed. Its read cannot start a cycle earlier, because ``fj_icpt`` already
+presents the decision combinationally in the cycle of the AW handshake, so no
+earlier address exists. The register on the macro output can instead take
+the place of the register in ``fj_icpt`` that holds ``i_rel_flt_valid`` and
+``i_rel_flt_ent`` as they arrive. The compare then runs from flops in the
+second cycle and ``fj_icpt`` takes the release in the same cycle, which keeps
+the added write latency at 2 cycles. That change needs the items below, and
+it was not built.
+
+* Forwarding of fills and walk write-backs over two cycles instead of one,
+  and a walk that skips the ways filled in either cycle and rewinds past both
+  stages.
+* One more request in the room of the miss queue, so ``o_dec_ready`` falls
+  a cycle earlier under backpressure, and a miss reaches the trie one cycle
+  later.
+* A split budget in ``syn/constraints.sdc`` for the release crossing, which
+  is then registered at neither end.
+* The unit test of the filter expects a release one cycle after the
+  handshake, and the unit datasheet states it, so both change with it.
+
 6.3 Register file
 -----------------
 
@@ -1331,6 +1389,36 @@ list RAM path holds an access of 5.33 ns (``2P_256x32``) and the SECDED
 decoder of ``fj_ram_1r1w``, the class of 6.2, as does the beat store path.
 The ``i_resume``, ``i_cfg`` and superblock paths lie in ``fj_freelist``,
 ``fj_commit_chain`` and ``fj_commit_sb``.
+
+6.7 Base apply
+--------------
+
+Every failing path of ``fj_apply`` in section 5 (first row) starts at a macro
+output. The line buffer of ``u_copy`` feeds its SECDED decoder, the ECC flag
+of the W beat, the fold decision and ``o_lost_line`` in one cycle, and the
+interior-node RAM of ``u_walk`` feeds the entry pick, the node compare and the
+next read address. The three RAMs of the unit now set ``OUT_REG``, with the
+changes of section 2. The unit test (``dv/unit/apply/run.sh``, Verilator,
+seeds 1 to 3) measured the rates below. A new scenario of that test (buffer
+ECC) flips two bits of a buffered beat and checks that the line is folded and
+lost and that its destination tag carries the inverted CRC.
+
+.. list-table:: Base apply rates, MRAM latency 40, 2,048 lines
+   :header-rows: 1
+
+   * - Sources
+     - Copy pass (cycles per line)
+     - With the return pass (cycles per line)
+   * - Before the change
+     - 6.05 to 6.13
+     - 7.51 to 7.59
+   * - Registered RAM reads
+     - 6.11 to 6.16
+     - 7.62 to 7.67
+
+The test fails above 8 cycles per line with the return pass. A first version
+held the tag step until the last data beat had left the RAM and read the
+next leaf word after the odd entry, and it measured 6.81 and 8.55.
 
 7 Flop arrays with many write ports
 ===================================

@@ -382,7 +382,7 @@ module fj_apply_copy
   // whose RAM registers its read word, or from the direct registers, so a
   // step can issue every cycle. The ECC flag of the last data beat is known
   // one cycle after the tag step, so the tag CRC is spoiled and the fold is
-  // raised in the second direct stage.
+  // raised as the tag beat moves to its second stage.
   assign w_credit = (32'(wq_count) + 32'(rd_pend_r) + 32'(rd_out_r) + 32'(dir_pend_r) +
       32'(dir_out_r)) < W_FIFO_DEPTH;
   assign tag_ecc = dir_pend_r && dir_tag_r && (line_ecc_r || (rd_out_r && buf_double));

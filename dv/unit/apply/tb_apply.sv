@@ -545,6 +545,32 @@ module tb_apply;
   end
 
   // ---------------------------------------------------------------------------
+  // Double error in the line buffer
+  // ---------------------------------------------------------------------------
+  // Two data bits of the second beat of one line are flipped once the beat is
+  // in the buffer. The line must be folded and lost, and its destination tag
+  // must carry the inverted CRC.
+  int  ecc_j;
+  bit  ecc_armed;
+  bit  ecc_pending;
+  bit  ecc_done;
+  int  ecc_addr;
+
+  always @(negedge clk) begin
+    if (ecc_pending) begin
+      u_dut.u_copy.u_line_ram.flip_bit(6'(ecc_addr), 8'd0);
+      u_dut.u_copy.u_line_ram.flip_bit(6'(ecc_addr), 8'd1);
+      ecc_pending = 1'b0;
+      ecc_done    = 1'b1;
+    end else if (ecc_armed && !ecc_done && u_dut.u_copy.buf_wr_en &&
+                 u_dut.u_copy.sl_line_r[u_dut.u_copy.r_slot] == line_of[ecc_j] &&
+                 u_dut.u_copy.sl_beats_r[u_dut.u_copy.r_slot] == 3'd1) begin
+      ecc_addr    = int'(u_dut.u_copy.buf_wr_addr);
+      ecc_pending = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Run and check one apply
   // ---------------------------------------------------------------------------
   int t_start;
@@ -601,7 +627,11 @@ module tb_apply;
     for (int j = 0; j < p_lines; j++) begin
       d = peek_line(base_line_addr(1 - area, j));
       t = u_mram.peek(base_tag_addr(1 - area, j));
-      if (d != exp_data[j] || t != exp_tag[j])
+      if (j == ecc_j) begin
+        if (t != (exp_tag[j] ^ {32'hFFFF_FFFF, 96'd0}))
+          fail($sformatf("%s: base line %0d (line 0x%0h) with a buffer error has tag %h", name,
+                         j, line_of[j], t));
+      end else if (d != exp_data[j] || t != exp_tag[j])
         fail($sformatf("%s: base line %0d (line 0x%0h) differs, bad expected %0d", name, j,
                        line_of[j], exp_bad[j]));
       if (exp_bad[j]) bad_lines = bad_lines + 1;
@@ -637,6 +667,7 @@ module tb_apply;
     if (saw_err != exp_mram_err) fail($sformatf("%s: error status %0d, expected %0d", name, saw_err, exp_mram_err));
     if (saw_bad != exp_node_bad) fail($sformatf("%s: node status %0d, expected %0d", name, saw_bad, exp_node_bad));
     if (u_mram.bad_access != 0) fail($sformatf("%s: MRAM model saw a protocol error", name));
+    if (ecc_armed && !ecc_done) fail($sformatf("%s: buffer error was not injected", name));
     $display("  %s: %0d lines, %0d bad, %0d returns, %0d cycles, error %0d, node bad %0d", name,
              p_lines, bad_lines, n_ret, t_done - t_start, saw_err, saw_bad);
   endtask
@@ -710,6 +741,20 @@ module tb_apply;
     end
 
     expect_results(area, with_base);
+    ecc_j       = -1;
+    ecc_armed   = 1'b0;
+    ecc_pending = 1'b0;
+    ecc_done    = 1'b0;
+    if (fault == 4) begin
+      // A good line near the middle of the sweep
+      for (j = p_lines / 2; j < p_lines && exp_bad[j]; j++);
+      if (j == p_lines) fail("no good line for the buffer error");
+      else begin
+        ecc_j      = j;
+        ecc_armed  = 1'b1;
+        exp_bad[j] = 1'b1;
+      end
+    end
     run_apply(name, area, with_base, pct == 100);
   endtask
 
@@ -736,6 +781,10 @@ module tb_apply;
     n_fold = 0;
     n_lost = 0;
     n_ret = 0;
+    ecc_j = -1;
+    ecc_armed = 1'b0;
+    ecc_pending = 1'b0;
+    ecc_done = 1'b0;
     set_regions(0);
 
     rst_n = 1'b0;
@@ -749,6 +798,7 @@ module tb_apply;
     scenario("bad tags", 0, 50, 1'b1, 1);
     scenario("bad nodes", 0, 50, 1'b1, 2);
     scenario("error responses", 0, 50, 1'b1, 3);
+    scenario("buffer ECC", 0, 50, 1'b1, 4);
 
     if (!quick) begin
       // Throughput at a fixed MRAM latency of 40 with no backpressure

@@ -35,19 +35,25 @@ rtl=(
 )
 tb="dv/unit/trie/tb_trie.sv"
 
+# A compile level given by the runner is raised to -Og. With loops unrolled
+# four deep the build costs about the same, and the runs take a quarter.
+[ -z "${FJ_COMPILE_OPT:-}" ] || export FJ_COMPILE_OPT=-Og
+
 status=0
 summary=()
 
 # Each part is run and reported on its own, so that a failure on one
-# simulator does not hide the other
+# simulator does not hide the other. FJ_SIM_ARGS adds plusargs to every run.
 part() {
   local name=$1 log=$2
+  local plusargs=()
   shift 2
-  if "$@" > "$log" 2>&1 && grep -q "^PASS" "$log"; then
+  read -ra plusargs <<< "${FJ_SIM_ARGS:-}"
+  if "$@" "${plusargs[@]}" > "$log" 2>&1 && grep -q "^PASS" "$log"; then
     echo "$name: $(grep -E '^PASS' "$log")"
     summary+=("$name pass")
   else
-    grep -E '^(FAIL|ERROR)' "$log" | head -5 || true
+    grep -E '^(FAIL|ERROR)|Assertion failed' "$log" | head -5 || true
     echo "FAIL: $name (see $log)"
     summary+=("$name FAIL")
     status=1
@@ -64,7 +70,7 @@ for redo in on off; do
 
   if [[ "$parts" == *",verilator-$redo,"* ]]; then
     obj="$build/obj_vl_$redo"
-    verilator --binary --timing -j 2 -Wno-fatal -DFJ_ASSERT --assert "${defs[@]}" \
+    verilator --binary --timing -j 2 --unroll-count 4 -Wno-fatal -DFJ_ASSERT --assert "${defs[@]}" \
       --top-module tb_trie --Mdir "$obj" "${rtl[@]}" "$tb" > "$build/verilator_build_$redo.log" 2>&1 ||
       { cat "$build/verilator_build_$redo.log"; echo "FAIL: Verilator build, redo $redo"; exit 1; }
     part "verilator redo $redo" "$build/verilator_run_$redo.log" "$obj/Vtb_trie"

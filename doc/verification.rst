@@ -1658,34 +1658,54 @@ where an apply that ends with an MRAM error is never reached),
 ``fj_commit_ctl.sv`` (88.7 %). The ``default`` items of fully decoded
 ``case`` statements are counted, and they are among the arms never reached.
 
-The instrumented builds and runs of a74eea8 were measured on their own with
-``python3 dv/run_tests.py --sim verilator --no-unit --coverage -j 2`` under a
-build slot, at a load average of about 9 on the shared machine. The times are
-given in the table below.
+The builds and runs of a74eea8 were measured with and without
+instrumentation, one after the other under one build slot, with
+``python3 dv/run_tests.py --sim verilator --no-unit -j 2`` and the same
+command with ``--coverage``, at a load average of about 9 on the shared
+machine. The times are given in the table below.
 
 .. list-table::
    :header-rows: 1
 
    * - Job
-     - Wall time
-     - Processor time
+     - Wall, instrumented
+     - Processor, instrumented
+     - Wall, plain
+     - Processor, plain
    * - Build ``verilator`` (``-O2``)
      - 833 s
      - 1,136 s
+     - 439 s
+     - 766 s
    * - Build ``verilator-noconsol`` (``-O2``)
      - 366 s
      - 453 s
+     - 344 s
+     - 542 s
    * - Build ``verilator-undo`` (``-O0``)
      - 67 s
      - 93 s
+     - 43 s
+     - 72 s
    * - 106 top-level runs
      - 909 s (sum)
      - 901 s
+     - 654 s (sum)
+     - 653 s
    * - Whole run
      - 1,247 s
      - 2,583 s
+     - 742 s
+     - 2,032 s
    * - ``make coverage`` (self-test, merge and report)
      - 14 s
      - 13 s
+     -
+     -
 
-The data files of the 106 runs take 81 MB.
+The instrumentation adds 551 s of processor time (27 %) to the top-level
+Verilator part of ``make test``, most of it in the full build and in the
+runs. The 35 runs of at least 5 s took 1.0 to 1.7 times as long, 1.36 times
+at the median. The no-consolidator build took
+less processor time with instrumentation than without, which is within the
+spread of the shared machine. The data files of the 106 runs take 81 MB.

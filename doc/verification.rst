@@ -1626,10 +1626,10 @@ given, and a restore result when a test reads ``RESTORE_STATUS`` with
 10.3 Results
 ------------
 
-The figures below were printed by ``make coverage`` at a74eea8 after the
+The figures below were printed by ``make coverage`` at 8c83b8b after the
 106 top-level Verilator runs of ``dv/tests.list`` on the full,
-no-consolidator and undo-only builds, of which 102 passed and 4 were
-known-fail, one of them passing. They are listed in the table below.
+no-consolidator and undo-only builds, of which 103 passed and 3 were
+known-fail. They are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1639,10 +1639,10 @@ known-fail, one of them passing. They are listed in the table below.
      - Measured
    * - RTL lines
      - 90 %
-     - 97.2 % (7,168 of 7,374)
+     - 97.2 % (7,218 of 7,424)
    * - RTL branch arms
      - 90 %
-     - 95.3 % (3,048 of 3,198)
+     - 95.4 % (3,072 of 3,221)
    * - Cover points
      - every one
      - 32 of 37
@@ -1652,7 +1652,7 @@ cp_redo_abort_commit_check, cp_redo_abort_overrun, cp_rollback_in_checkpoint,
 cp_consol_merged_lost and cp_restore_line_failed, and no test of the list
 provokes their scenario. ``fj_recov_server.sv`` is the only file below 90 %
 of its lines (83.8 %, branch arms 76.1 %). Five more files are below 90 %
-of their branch arms: ``fj_commit.sv`` (4 of 6), ``fj_apply.sv`` (43 of 51,
+of their branch arms: ``fj_commit.sv`` (4 of 6), ``fj_apply.sv`` (46 of 54,
 where an apply that ends with an MRAM error is never reached),
 ``fj_sched.sv`` (87.3 %), ``fj_commit_ev.sv`` (7 of 8) and
 ``fj_commit_ctl.sv`` (88.7 %). The ``default`` items of fully decoded

@@ -118,9 +118,9 @@ random backpressure off, except where a unit test is named.
 | Restore apply pass, MRAM and DRAM latency 40 | several MRAM reads outstanding | 6.46 to 6.54 cycles per line (base and trie), 6.64 to 6.69 (trie only) | unit test `restore`, Verilator, three seeds |
 | Consolidator merge, MRAM latency 40 | background | 6.72 to 6.75 cycles per line | unit test `consol` |
 | Base apply, MRAM latency 40 | background | 6.1 cycles per line (7.6 with the pointer returns) | unit test `apply` |
-| RTL line coverage, top-level Verilator runs | 90 % | 97.2 % (7,168 of 7,374 lines) | `make coverage` at a74eea8 |
-| RTL branch coverage, top-level Verilator runs | 90 % | 95.3 % (3,048 of 3,198 arms) | `make coverage` at a74eea8 |
-| Cover points of the test plan | every one | 32 of 37 (missed) | `make coverage` at a74eea8 |
+| RTL line coverage, top-level Verilator runs | 90 % | 97.2 % (7,218 of 7,424 lines) | `make coverage` at 8c83b8b |
+| RTL branch coverage, top-level Verilator runs | 90 % | 95.4 % (3,072 of 3,221 arms) | `make coverage` at 8c83b8b |
+| Cover points of the test plan | every one | 32 of 37 (missed) | `make coverage` at 8c83b8b |
 
 Corruption detection, sampled at the restore engine's own testbench (unit
 test `restore`, Verilator): single-bit errors in a leaf and its header 70 of

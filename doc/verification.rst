@@ -380,9 +380,20 @@ The tests are listed below.
    * - hint_alone
      - One hint with no traffic behind it, 1,000 idle cycles, checkpoint
      - One record for the line, in the interval that accepted the hint
+   * - stream_latency
+     - 128 logged lines, then 600 paced INCR writes of one to four beats
+       from the line start, each issued through the engine and the direct
+       harness in the same cycle, DRAM latency 10
+     - Added latency of every write at most 2 cycles, one record per line,
+       DRAM contents
+   * - hint_bound
+     - Eight lone hints, then 24 hints among 640 first writes to other
+       lines, DRAM latency 40 (full and undo-only builds)
+     - Every hint recorded within the hint bound at latency 40
 
 The undo-only part (``REDO_EN`` = 0) is a second build of the testbench. It
-runs rollback_basic and record_corrupt. old_read_order and
+runs rollback_basic, record_corrupt, policy_redo_refused, hint_bound and
+restore_refused_undo. old_read_order and
 filter_fill_advance come from the counterexamples of the write-path model
 (old-line read overtaking an older write, filter fill carrying an old tag).
 
@@ -510,6 +521,15 @@ still part of the run.
        superblocks unchanged, no ``REDO_ABORT`` and no commit, the current
        slot (the marked one for the apply) decodes to its boundary, start
        checks of 10.4 for the late start
+   * - redo_checker_selftest
+     - No start. A one-page image of generation 4 written into MRAM by the
+       testbench (trie, pool lines, tags, free ring, two superblocks), then
+       faults planted one at a time: a pool bit, a changed memory line, a
+       referenced line among the free places, a leaf header bit, a leaked
+       pool line, a line both free and referenced, second and missing
+       copies, and superblock writes out of order
+     - The clean image decodes to one point with no checker error, every
+       planted fault is reported, and the restored image is clean again
 
 The tests below exercise the connected path where requests of the write
 path, the copier and the aborts meet. The DRAM model takes a read latency
@@ -827,10 +847,12 @@ same totals. The trie unit test has three lines, one for its two Verilator
 runs and one for each Icarus run, so that each simulator is reported and the
 long Icarus runs can be scheduled apart.
 
-The builds start first, the optimized one first. Every other job then starts
-in order of its expected processor time, longest first, so that the short
-Verilator runs fill the end of the run. The expected times are a fixed table
-in ``dv/run_tests.py`` and only decide the order.
+Jobs start in order of the processor time expected from their start to the
+end of the last job that waits for them, longest first. A build counts with
+its longest run, so that it starts ahead of shorter jobs and the short
+Verilator runs fill the end of the run. On 2 cores the Icarus run of the trie
+unit test with redo starts at once beside the full build. The expected times
+are a fixed table in ``dv/run_tests.py`` and only decide the order.
 
 The options are listed below.
 
@@ -901,77 +923,152 @@ quicker debugging build, and ``make mutants`` sets it to ``-O0``.
      - ``-O0``
      - Five short tests, and ``-O2`` adds about 300 s of compile time
 
+Every model file goes through the compiler wrapper ``dv/model_compile.py``,
+which adds ``-fno-exceptions``. Neither Verilator's output nor its headers
+throw or catch, and at ``-O0`` the exception tables cost about a seventh of
+the compile time of a large test sequence (section 5.1). The objects of the
+Verilator runtime library keep their usual flags and are compiled once per
+run.
+
+The unit scripts compile their Verilator builds through the same wrapper,
+at ``-O0`` unless ``FJ_COMPILE_OPT`` set before the runner gives another
+level. Each unit testbench runs its tests from one ``initial`` block whose
+tasks Verilator inlines at every call, so most of its C++ is one large
+function. The trie, copier and commit scripts unroll loops four deep
+(``--unroll-count 4``), which cuts their C++ to between a half and a quarter,
+and raise any level the runner gives to ``-Og``. Their lines then take
+between a half and nine tenths of their earlier processor time (section
+5.1). This applies in ``make mutants`` too. The apply, consolidator, free-list and
+restore scripts already unrolled four deep and stay at ``-O0``, the restore
+testbench because its main function is 45 MB of C++ that ``-Og`` does not
+compile in a reasonable time. The logs of the trie, copier and commit units
+are the same under both settings, apart from the simulators' timing lines.
+
 5.1 Run time
 ------------
 
-CI runs ``.ci/run`` on a clean clone with 2 cores, and the run must end well
-inside 120 minutes, with a target of 30 minutes. The processor time of one
-``make test`` with an empty compiler cache, before the subset builds and the
-split of the trie lines, is broken down in the table below. It was measured
-with ``make test JOBS=4`` under the machine's build slots, at a load average
-that rose from 4 to between 22 and 31 while other sessions shared the
-machine, so every figure carries that load. The run took 3,115 s and 7,045 s
-of processor time, of which the builds took 2,714 s, the top-level runs
-1,669 s (823 s on Verilator, 842 s on Icarus) and the unit lines 2,662 s.
+CI runs ``.ci/run`` on a clean clone with 2 cores. A run must end within 120
+minutes, and the target is 30 minutes. The phases run one after the other,
+and the test and mutant phases keep two jobs running, so on 2 cores the wall
+time is about half the processor time of those two phases plus the wall time
+of lint, elaboration and formal. The target therefore needs the whole run to
+stay near 3,300 s of processor time.
+
+The clean-clone run of ``.ci/run`` at main ee4c446 on 6 cores (``JOBS=6``,
+``taskset -c 2-7``) is the reference. Its phases are given in the table
+below. Only the processor time of the whole run was recorded from it, so
+the processor time of lint, elaboration and formal was measured again with
+``.ci/run`` (``JOBS=4``) at main 6f6ef17 while the load average was 37. None
+of the changes below touch those three phases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Wall time, 6 cores
+     - Processor time, before
+     - Processor time, after (estimate)
+   * - lint
+     - 10 s
+     - 30 s
+     - 30 s
+   * - elab
+     - 22 s
+     - 75 s
+     - 75 s
+   * - formal
+     - 50 s
+     - 103 s
+     - 103 s
+   * - test
+     - 1,563 s
+     - Not printed
+     - About 300 s less
+   * - mutants
+     - 256 s
+     - Not printed
+     - About 250 s less
+   * - Total
+     - 1,902 s
+     - 8,914 s
+     - About 8,350 s
+
+The largest jobs are compared in the table below. Each pair of unit lines
+was run side by side with the runner (``dv/run_tests.py --filter`` with the
+unit names, the before column from a clone at main 6f6ef17) while other work
+kept the load average between 40 and 51, which raises processor time by
+about 1.6 times over the reference run. The compile figures are one file
+compiled with and without ``-fno-exceptions`` at the same time. The first
+column gives the job's processor time in the reference run where it was
+recorded.
 
 .. list-table::
    :header-rows: 1
 
    * - Job
-     - Processor time
-   * - Build ``verilator-noconsol`` (``-O2``, every test)
-     - 1,118 s
-   * - Build ``verilator`` (``-O2``, every test)
-     - 1,098 s
-   * - Unit ``copier``
-     - 540 s
-   * - Build ``verilator-undo`` (``-O0``, every test)
-     - 495 s
-   * - Unit ``restore``
-     - 417 s
-   * - ``redo_start_twice`` on Icarus, stopped at 600 s
-     - 344 s
-   * - Unit ``consol``
-     - 316 s
-   * - Unit ``commit``
-     - 306 s
-   * - Units ``regs``, ``apply``, ``undo_wr`` and ``recov``
-     - 171 to 185 s each
-   * - ``rollback_basic`` on Icarus
-     - 132 s
-
-The full build is 159 MB of C++, of which 138 MB are the test sequences at
-``-O0`` and 21 MB the model at ``-O2``. A build with the three tests of a
-filter took 91 s (``noconsol``) and 101 s (``full``) at ``-O0``. The Icarus
-runs of the trie unit test were not part of the run above, and one of them
-over a single interval took 890 s of processor time on the loaded machine.
-
-A clean-clone run of ``.ci/run`` on 2 cores (``JOBS=2``, ``taskset -c 0,1``)
-with these changes was started at a load average of 21 and had not finished
-50 minutes later, so its time is not measured. The figures it had printed by
-then are given in the table below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Job
-     - Wall time
-     - Processor time
+     - Reference run
+     - Before, side by side
+     - After, side by side
+   * - Unit ``trie_icarus_on`` (Icarus only, known-fail)
+     - 1,230 s
+     - Unchanged
+     - Unchanged
    * - Build ``verilator`` (``-O2``, every full-build test)
-     - 1,472 s
-     - 1,064 s
-   * - Build ``verilator-noconsol`` (``-O2``, 9 tests)
-     - 967 s
-     - 677 s
-   * - Build ``verilator-undo`` (``-O0``, 5 tests)
-     - 93 s
-     - 73 s
-   * - Unit ``trie_icarus_off``
-     - 720 s
-     - 607 s
-   * - Unit ``trie_icarus_on`` (known-fail)
-     - 1,522 s
-     - 1,250 s
+     - 830 s
+     - 43.5 s for a 5.6 MB sequence file
+     - 37.2 s for that file, model files unchanged
+   * - Unit ``trie_icarus_off`` (Icarus only)
+     - 625 s
+     - Unchanged
+     - Unchanged
+   * - ``redo_start_twice`` on Icarus (known-fail, stopped at the limit)
+     - 600 s
+     - Unchanged
+     - Unchanged
+   * - Build ``verilator-noconsol`` (``-O2``)
+     - 569 s
+     - As the full build
+     - As the full build
+   * - Unit ``copier``
+     - 462 s
+     - 795 s
+     - 704 s
+   * - Unit ``restore``
+     - Not printed
+     - Not run
+     - 652 s
+   * - Unit ``commit``
+     - Not printed
+     - 340 s
+     - 254 s
+   * - Unit ``trie`` (both Verilator runs)
+     - Not printed
+     - 282 s
+     - 145 s
+
+The units consol, apply, undo_wr, filter and freelist took the same
+processor time within 5 % at ``-Og`` with loops unrolled four deep, and regs
+took 381 s against 255 s, because its runs last under a second, so these
+units keep their previous settings. Scaled to the reference run, the changes save about
+300 s in the test phase, and the trie and copier rows of the mutant phase
+save about 250 s by their faster builds, so the whole run is estimated at
+8,350 s of processor time. On 2 cores that is about 4,100 s of wall time for
+the test and mutant phases and about 150 s for the others, or 71 minutes.
+That is inside the 120-minute limit and over the 30-minute target. A
+clean-clone run on 2 cores was not made with these changes.
+
+The jobs that decide the rest are Icarus runs and the test sequences of the
+top-level builds, which no build option reaches. The Icarus work alone is
+about 3,000 s of processor time: the two trie runs, the known-fail
+``redo_start_twice`` run at its 600 s limit, the two copier seeds and the
+top-level Icarus tests. A Verilator run of the trie unit test shows where
+its time goes. The random intervals take under 1 % of it. Most of its cycles
+format metadata slots of 16,384 beats, three at each start and one at each
+new generation and each recovery from a lost trie, so fewer intervals do not
+shorten the Icarus run, and a shorter Icarus configuration needs a smaller
+slot or fewer generation changes in the testbench. The test sequences are
+about 150 MB of C++ in the full build, because Verilator inlines every
+library task at each call.
 
 6 Results
 =========
@@ -1242,3 +1339,387 @@ one line per task with its status and time, and fails when any task is not
 ``PASS``. An undecided induction counts as a failure. The work folders are
 placed in ``<dir>/formal``, where the models are removed after each task and
 the traces are kept.
+
+9 Mutants
+=========
+
+The rows of the mutant table (``dv/mutants/mutants.tsv``) are deliberate
+test bugs. Each is a one-line fault in the RTL, given by the old and the new
+text of its line and by the test that must catch it. A row is applied only
+to a temporary copy of the tree and never to the product. The table is
+committed before any of its rows is run, a row leaves it only when it does
+not build or its line is gone, and later draws only add rows.
+
+9.1 Drawing
+-----------
+
+``dv/mutants/draw.py`` draws the lines of each unit listed in
+``dv/mutants/units.txt`` with ``shuf`` from a fixed random source, and takes
+each line's fault from a fixed operator list (``==`` and ``!=`` swapped,
+``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>=`` to ``>``, a constant bit
+inverted, a negation dropped, ``+ 1`` to ``- 1``, ``&`` to ``|``). Half of
+each unit's rows are drawn from control lines (conditions, states,
+handshakes). Comments, assertions, declarations and lines that name the
+reset are not drawn. Each unit line names the test of its rows, and a row
+may name the part of that test that covers its line.
+
+The draws are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Draw
+     - Units
+     - Rows
+   * - Earlier draws
+     - common, mem_port, filter, undo_wr, sched, recov, regs, icpt, trie,
+       copier, freelist, apply
+     - M01 to M46, of which M17, M19 and M28 left the table when their
+       lines were gone
+   * - Latest draw
+     - commit, restore, consol, walk (the five walker files of the trie),
+       and two more rows of mem_port, whose file now holds the traffic
+       classes
+     - M47 to M56
+
+9.2 Deciding a kill
+-------------------
+
+``dv/mutants/run.py`` copies ``rtl``, ``dv`` and ``sw``, replaces the row's
+line in the copy and runs the row's test there. A row is killed when the
+test builds, runs to its end or to a failing check and reports a failure.
+The cycle watchdog of a testbench counts as a failure. A build error, a
+wall-clock time-out and a missing line are reported and never counted as a
+kill.
+
+A test that fails on the unmutated tree is run once on an unmodified copy
+as a baseline. Such a test is one whose unit script or top-level test
+carries a ``known_fail:`` marker in ``dv/tests.list``. Its rows run every
+part of the test, and a row is killed only by a failing check that the
+baseline does not report. The failure lines are compared after cycle
+numbers, values and log paths are removed. A row that fails only the
+baseline's checks is undecided, because its fault may show only in those
+checks. Every other test carries no marker, so any failure of its rows is
+taken as new. ``--baseline all`` runs a baseline for every test.
+
+The trie unit test carries a marker, because the walker misses its budget of
+8 cycles per first write in the forwarding window. The trie and walker rows
+therefore run its two Verilator parts with the plusarg ``+no_window_budget``
+(given through ``FJ_SIM_ARGS``), which prints that figure without checking
+it. Their baseline then passes, so each of these rows is decided by every
+other check of the test. A fault whose only effect is a slower window is not
+caught by these rows.
+
+A survivor gets a new test, which must pass on the unmutated tree and take
+its expected values from the unit's model, or an equivalence proof with
+eqy. At most two survivors may be waived, each with its reason in
+``dv/mutants/waivers.tsv``. The waived rows are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Reason
+   * - M02
+     - The reset value of ``scrub_stale_r`` in ``fj_ram_1r1w`` is never
+       read, because the flag is used only in the cycle after a scrub read,
+       which loads it. This is proved by ``dv/mutants/eqy/M02.eqy``.
+   * - M56
+     - The reset value of ``op_first_r`` in ``fj_trie_walk_ctx`` only
+       decides which of an operation and a claim offered in the same cycle
+       is taken first after a reset or a start. The walker must take the
+       two in turn and neither is named as first, so both orders meet
+       every rule and no test can expect one of them. The module differs
+       at its ports in that cycle, so no equivalence proof applies.
+
+9.3 Results
+-----------
+
+The trie and walker rows were run with ``+no_window_budget`` by
+``python3 dv/mutants/run.py --ids M26,M27,M29,M30,M44,M55,M56 -j 2`` on
+Verilator 5.052. Their baseline passed (250 s). The results are given in
+the table below, each with the first failing check that the baseline did
+not report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 40 42
+
+   * - Row
+     - Unit
+     - Line
+     - Result
+   * - M26
+     - trie
+     - ``fj_trie_wb.sv`` 258
+     - Killed (no drain in 600,000 cycles)
+   * - M27
+     - trie
+     - ``fj_trie_fmt.sv`` 117
+     - Killed (sector written with a bad CRC)
+   * - M29
+     - trie
+     - ``fj_trie_walk_slots.sv`` 274
+     - Killed (assertion ``a_format_idle``)
+   * - M30
+     - trie
+     - ``fj_trie_walk_step.sv`` 155
+     - Killed (fill while its write-back is in flight)
+   * - M44
+     - trie
+     - ``fj_trie_walk_step.sv`` 220
+     - Killed (no drain in 600,000 cycles)
+   * - M55
+     - walk
+     - ``fj_trie_walk_ctx.sv`` 480
+     - Killed (no drain in 600,000 cycles)
+   * - M56
+     - walk
+     - ``fj_trie_walk_ctx.sv`` 444
+     - Survived, waived
+
+The other rows were not run for this table.
+
+9.4 Running
+-----------
+
+``make mutants`` runs every row. ``--ids`` and ``--units`` select rows,
+and ``-j`` sets the number of rows run at once. Each result line gives the
+verdict with the row's wall and processor time, and the baseline of a
+known-failing test is printed with its failing checks. The last line counts
+the rows killed, survived, waived, with their line gone and undecided. A
+build error, a time-out and a row that fails only its baseline's checks are
+undecided. The run fails when a row survives without a waiver or is
+undecided, or when more than two rows are waived.
+
+10 Coverage
+===========
+
+``make test`` builds its top-level Verilator models with line and user
+coverage (``--coverage-line --coverage-user``), so the suite runs once and
+each run writes one data file. The RTL is instrumented and the testbench and
+the test sequences are not (``dv/coverage/fj_cov.vlt``). A failing run ends
+in ``$fatal``, which leaves the main loop without writing the data file, so
+the coverage builds register an exit callback
+(``dv/coverage/fj_cov_exit.cpp``) that writes it there as well. The unit
+tests and the Icarus runs are not instrumented. ``COVERAGE=0`` builds
+without instrumentation.
+
+The runner writes ``<build>/sim/coverage/manifest`` with one data file per
+top-level Verilator run, and each run writes ``<tag>.dat`` beside it.
+``make coverage`` runs the self-test of the report (``dv/coverage/selftest.py``)
+and then the report (``dv/coverage/report.py``). The report reads every data
+file and stops at the first one that does not have the Verilator header or
+holds a line that is not a coverage point, because ``verilator_coverage``
+merges an empty, truncated or foreign file without a complaint. It then
+merges the files with ``verilator_coverage`` into ``merged.dat`` and the lcov
+records of ``merged.info``, applies the exclusions and lists the cover points
+with their hits.
+
+The figures are taken over the files under ``rtl/``, over every instance,
+parameter set and build. A line counts when its lcov record in
+``merged.info`` is above zero. A branch arm is an ``if`` or ``else`` arm, a
+side of a conditional operator or a ``case`` item, named by its file, line
+and column, so that every instance of a module shares it. The lines and arms
+that no run reached are written to ``<build>/sim/coverage/uncovered``.
+
+``make coverage`` fails in each of the cases below.
+
+* A data file named in the manifest is missing (a crash, a time-out or a
+  build that failed) or cannot be read, or the manifest is missing or empty.
+* A cover point of section 10.2 was never hit.
+* The total line or branch figure is below 90 %.
+* An exclusion rule has no reason, or an excluded function is not found or
+  was reached in simulation.
+
+The self-test writes small data sets of its own over two RTL files and the
+cover points, runs the report on each and fails unless the report passes on
+the sets that meet every figure and fails on every case above, 17 sets in
+all, including a figure of exactly 90 %.
+
+10.1 Exclusions
+---------------
+
+Lines are excluded only by the conditional block or the constant function
+that holds them, as listed in ``dv/coverage/exclusions`` and in the table
+below. A branch on an excluded line is excluded with it. No line is excluded
+because no test reaches it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Reason
+   * - ```ifdef FJ_ASSERT``
+     - Assertion-only code, compiled only with ``FJ_ASSERT``
+   * - ```ifndef SYNTHESIS``
+     - Simulation-only code, removed by synthesis
+   * - ```ifndef FJ_SRAM_MACRO``
+     - Simulation model of a RAM macro, replaced by the macro
+   * - ``check_masks`` in ``fj_secded_enc``, ``data_positions`` in
+       ``fj_secded_dec``, ``pair_table`` in ``fj_regs_check``
+     - Constant functions, evaluated only at elaboration for a
+       ``localparam``. The report fails if any of their lines is reached.
+
+10.2 Cover points
+-----------------
+
+The cover points of the test plan are ``cover property`` statements in
+``dv/tb/fj_tb_cover.sv``, which is bound into ``tb_top`` in the coverage
+builds only. They observe the top-level ports, the APB reads made by the
+tests and the testbench's own decoding of DRAM records and MRAM
+superblocks, never a signal inside the design. An event of the error log
+counts when a test reads its ``ERRLOG_DATA0`` with the code and detail
+given, and a restore result when a test reads ``RESTORE_STATUS`` with
+``STATE`` 2. The cover points are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Scenario and observation
+   * - cp_write_held_for_record
+     - An L2 write whose DRAM write is issued after the B of its line's
+       record, which came after the write's AW at the slave. Records are
+       decoded from the undo writer's bursts (source 1)
+   * - cp_filter_evict_rewrite
+     - A line logged, evicted from the filter and written again in one
+       interval: a read of counter 3 (trie hits) other than zero
+   * - cp_abort_old_read_err, cp_abort_record_write_err
+     - ``UNDO_AXI_ERR`` with detail 0 and 1
+   * - cp_discarded_read_err
+     - ``UNDO_AXI_ERR`` with detail 2, which aborts nothing
+   * - cp_abort_ring_overflow, cp_abort_trie_lost, cp_ckpt_dropped
+     - ``RING_OVERFLOW``, ``TRIE_LOST`` and ``CKPT_DROPPED``
+   * - cp_redo_abort_mram_write, cp_redo_abort_exhaustion,
+       cp_redo_abort_commit_check, cp_redo_abort_overrun,
+       cp_redo_abort_rollback, cp_redo_abort_lost_trie,
+       cp_redo_abort_sb_write
+     - ``REDO_ABORT`` with each detail from 1 to 7 (10.8), detail 2 being
+       free-list exhaustion
+   * - cp_rollback_writes_in_flight
+     - Quiesce request in ``ROLLBACK`` mode, not yet acknowledged, while L2
+       writes accepted at the slave have no B
+   * - cp_rollback_in_checkpoint
+     - The mode rising from ``CHECKPOINT`` to ``ROLLBACK`` while the request
+       is high (3.5)
+   * - cp_error_during_rollback
+     - An error line raised during a ``ROLLBACK`` quiesce
+   * - cp_rollback_refused_depth, cp_rollback_escalate, cp_rollback_abandon
+     - ``ROLLBACK_REFUSED`` detail 1, ``ROLLBACK_ESCALATE`` and
+       ``ROLLBACK_ABANDON``
+   * - cp_reset_before_sb
+     - A reset after writes to the trie arenas and before the superblock
+       that follows them
+   * - cp_apply_on_exhaustion, cp_apply_bad_source, cp_consol_merged_lost
+     - ``POINT_LOST`` with detail 2, 1 and 3
+   * - cp_ring_line_bad
+     - ``RING_LINE_BAD``
+   * - cp_base_apply
+     - A superblock with the apply mark followed by one without it and with
+       the base valid
+   * - cp_consol_minute, cp_consol_hour
+     - A superblock whose seconds count, or minutes count, is at least 2,
+       so that a second was merged into an existing minute, or a minute into
+       an existing hour
+   * - cp_consol_hour_to_base
+     - A superblock with the apply mark set and an hour (level 2) as
+       entry 0
+   * - cp_restore_slot0, cp_restore_slot1
+     - A finished restore that chose slot 0, and one that chose slot 1
+   * - cp_restore_fallback
+     - A finished restore whose chosen superblock has a valid prefix shorter
+       than its chain, so an entry that failed was given up
+   * - cp_restore_other_slot, cp_restore_position
+     - A finished restore with ``OTHER`` set, and one with a position above 0
+   * - cp_restore_no_point, cp_restore_line_failed
+     - ``RESTORE_FAILED`` with detail 1 and 2
+
+10.3 Results
+------------
+
+The figures below were printed by ``make coverage`` at 8c83b8b after the
+106 top-level Verilator runs of ``dv/tests.list`` on the full,
+no-consolidator and undo-only builds, of which 103 passed and 3 were
+known-fail. They are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - RTL lines
+     - 90 %
+     - 97.2 % (7,218 of 7,424)
+   * - RTL branch arms
+     - 90 %
+     - 95.4 % (3,072 of 3,221)
+   * - Cover points
+     - every one
+     - 32 of 37
+
+``make coverage`` therefore fails. The cover points never hit are
+cp_redo_abort_commit_check, cp_redo_abort_overrun, cp_rollback_in_checkpoint,
+cp_consol_merged_lost and cp_restore_line_failed, and no test of the list
+provokes their scenario. ``fj_recov_server.sv`` is the only file below 90 %
+of its lines (83.8 %, branch arms 76.1 %). Five more files are below 90 %
+of their branch arms: ``fj_commit.sv`` (4 of 6), ``fj_apply.sv`` (46 of 54,
+where an apply that ends with an MRAM error is never reached),
+``fj_sched.sv`` (87.3 %), ``fj_commit_ev.sv`` (7 of 8) and
+``fj_commit_ctl.sv`` (88.7 %). The ``default`` items of fully decoded
+``case`` statements are counted, and they are among the arms never reached.
+
+The builds and runs of a74eea8 were measured with and without
+instrumentation, one after the other under one build slot, with
+``python3 dv/run_tests.py --sim verilator --no-unit -j 2`` and the same
+command with ``--coverage``, at a load average of about 9 on the shared
+machine. The times are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Wall, instrumented
+     - Processor, instrumented
+     - Wall, plain
+     - Processor, plain
+   * - Build ``verilator`` (``-O2``)
+     - 833 s
+     - 1,136 s
+     - 439 s
+     - 766 s
+   * - Build ``verilator-noconsol`` (``-O2``)
+     - 366 s
+     - 453 s
+     - 344 s
+     - 542 s
+   * - Build ``verilator-undo`` (``-O0``)
+     - 67 s
+     - 93 s
+     - 43 s
+     - 72 s
+   * - 106 top-level runs
+     - 909 s (sum)
+     - 901 s
+     - 654 s (sum)
+     - 653 s
+   * - Whole run
+     - 1,247 s
+     - 2,583 s
+     - 742 s
+     - 2,032 s
+   * - ``make coverage`` (self-test, merge and report)
+     - 14 s
+     - 13 s
+     -
+     -
+
+The instrumentation adds 551 s of processor time (27 %) to the top-level
+Verilator part of ``make test``, most of it in the full build and in the
+runs. The 35 runs of at least 5 s took 1.0 to 1.7 times as long, 1.36 times
+at the median. The no-consolidator build took
+less processor time with instrumentation than without, which is within the
+spread of the shared machine. The data files of the 106 runs take 81 MB.

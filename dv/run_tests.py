@@ -37,19 +37,23 @@ VARIANTS = {
     "undo": {"REDO_EN": 0},
 }
 
-# Builds gate every top-level test, so they go first, the longest first.
-# After them the longest jobs start first, so that the short Verilator runs
-# fill the gaps at the end. The figures are rough processor seconds, measured
-# on the loaded development machine, and only decide the order.
-PRIO_BUILD, PRIO_RUN = 0, 1
-UNIT_COST = {
-    "trie_icarus_on":  900, "trie_icarus_off": 800, "copier":   540, "restore": 420,
-    "consol":          320, "commit":          310, "regs":     185, "apply":   180,
-    "undo_wr":         180, "recov":           170, "trie":     250, "freelist": 65,
-    "filter":           50, "icpt":             45, "common":    40, "mem_port": 25,
-    "regmap":           15, "sched":             5,
+# Jobs start in order of the processor time from their start to the end of
+# the last job that waits for them, the longest first: a build counts with
+# its longest run, so that it starts ahead of shorter jobs and its runs are
+# not left to the end. The figures are processor seconds in make test with an
+# empty compiler cache and only decide the order.
+BUILD_COST = {
+    ("verilator", "full"): 830, ("verilator", "noconsol"): 570, ("verilator", "undo"): 80,
+    ("icarus", "full"): 5, ("icarus", "noconsol"): 5, ("icarus", "undo"): 2,
 }
-ICARUS_RUN_COST = 120
+UNIT_COST = {
+    "trie_icarus_on":  1230, "trie_icarus_off": 625, "copier":   410, "restore": 420,
+    "consol":           320, "commit":          280, "regs":     185, "apply":   180,
+    "undo_wr":          180, "recov":           170, "trie":     130, "freelist": 65,
+    "filter":            50, "icpt":             45, "common":    40, "mem_port": 25,
+    "regmap":            15, "sched":             5,
+}
+ICARUS_CYCLES_PER_SECOND = 3000
 VERILATOR_CYCLES_PER_SECOND = 100000
 DEFAULT_WATCHDOG = 400000
 
@@ -59,6 +63,12 @@ DEFAULT_WATCHDOG = 400000
 # run and adds about 300 s of compile time. The undo-only build runs a few
 # short tests.
 MODEL_OPT = {"full": "-O2", "noconsol": "-O2", "undo": "-O0"}
+
+# Coverage of the top-level Verilator builds: line and branch counts of the
+# RTL, the cover points of the testbench, and one data file per run
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "+define+FJ_COVERAGE", "dv/coverage/fj_cov.vlt",
+                  f"{ROOT}/dv/coverage/fj_cov_exit.cpp"]
+COVERAGE_TB = ["dv/tb/fj_tb_cover.sv"]
 
 
 # -----------------------------------------------------------------------------
@@ -244,10 +254,11 @@ def test_subset(names, folder):
     return folder
 
 
-def build(sim, variant, build_dir, no_dut, jobs, names):
+def build(sim, variant, build_dir, no_dut, jobs, names, coverage=False):
     out = os.path.join(build_dir, sim if variant == "full" else f"{sim}-{variant}")
     os.makedirs(out, exist_ok=True)
     sources = TB_FILES if no_dut else rtl_files() + TB_FILES
+    coverage = coverage and sim == "verilator" and not no_dut
     params = VARIANTS[variant]
     # Icarus 13 rejects the design's concurrent assertions, so only Verilator runs them
     defines = (["FJ_ASSERT"] if sim == "verilator" else []) + (["FJ_TB_NO_DUT"] if no_dut else [])
@@ -268,6 +279,7 @@ def build(sim, variant, build_dir, no_dut, jobs, names):
         cmd += ["--output-groups", "0"] if split else []
         cmd += [f"-G{name}={value}" for name, value in params.items()]
         cmd += [f"+define+{d}" for d in defines] + sources
+        cmd += COVERAGE_FLAGS + COVERAGE_TB if coverage else []
         # The unit scripts' single level does not apply to the top-level model
         make_env = {name: value for name, value in os.environ.items() if name != "FJ_COMPILE_OPT"}
         make = ["make", "-C", obj, "-f", "Vtb_top.mk", "-j", str(jobs), f"OPT_FAST={level}", "OPT_SLOW=-O0",
@@ -304,12 +316,18 @@ def build(sim, variant, build_dir, no_dut, jobs, names):
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-def run_top(test, sim, binary, build_dir, timeout):
+def coverage_file(build_dir, tag):
+    return os.path.join(build_dir, "coverage", tag + ".dat")
+
+
+def run_top(test, sim, binary, build_dir, timeout, coverage=False):
     args = binary + [f"+TEST={test['name']}", f"+SEED={test['seed']}"] + test["plusargs"]
     if sim == "verilator":
         args.append(f"+verilator+seed+{test['seed']}")
     else:
         args = [a for a in args if not a.startswith("+verilator+")]
+    if coverage and sim == "verilator":
+        args.append(f"+verilator+coverage+file+{coverage_file(build_dir, tag_of(test, sim))}")
     tag = tag_of(test, sim)
     log_path = os.path.join(build_dir, "logs", tag + ".log")
     start = time.time()
@@ -357,11 +375,25 @@ def run_unit(test, build_dir, timeout):
     return tag, verdict, reason, time.time() - start, [], cpu
 
 
+def write_manifest(build_dir, tests, sims):
+    """Name the data file that every instrumented run must leave.
+
+    The caller removes old data files first, so that make coverage never
+    merges a run that was not part of this one.
+    """
+    folder = os.path.join(build_dir, "coverage")
+    os.makedirs(folder)
+    tags = [tag_of(t, "verilator") for t in tests if t["kind"] == "top" and "verilator" in sims
+            and "verilator" in t["sims"]]
+    with open(os.path.join(folder, "manifest"), "w") as handle:
+        handle.write("".join(tag + ".dat\n" for tag in tags))
+
+
 # -----------------------------------------------------------------------------
 # Scheduler
 # -----------------------------------------------------------------------------
 class Pool:
-    """Worker threads that take the most urgent ready job first."""
+    """Worker threads that take the costliest ready job first."""
 
     def __init__(self, workers):
         self.heap = []
@@ -370,9 +402,9 @@ class Pool:
         self.lock = threading.Condition()
         self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
 
-    def add(self, priority, job, size=0):
+    def add(self, cost, job):
         with self.lock:
-            heapq.heappush(self.heap, (priority, -size, self.order, job))
+            heapq.heappush(self.heap, (-cost, self.order, job))
             self.order += 1
             self.lock.notify()
 
@@ -412,6 +444,8 @@ def main():
                         help="seconds per unit script, which builds and runs both simulators")
     parser.add_argument("--no-unit", action="store_true", help="skip the unit-test lines")
     parser.add_argument("--no-dut", action="store_true", help="wire the L2 master straight to DRAM")
+    parser.add_argument("--coverage", action="store_true",
+                        help="instrument the top-level Verilator builds for make coverage")
     args = parser.parse_args()
 
     build_dir = os.path.abspath(args.build)
@@ -426,6 +460,11 @@ def main():
     tests = [t for t in parse_list(args.list) if re.search(args.filter, t["name"])]
     if args.no_unit or args.no_dut:
         tests = [t for t in tests if t["kind"] == "top"]
+
+    coverage = args.coverage and not args.no_dut
+    shutil.rmtree(os.path.join(build_dir, "coverage"), ignore_errors=True)
+    if coverage:
+        write_manifest(build_dir, tests, sims)
 
     results = []
     timings = []
@@ -445,7 +484,7 @@ def main():
                 state, note = verdict, reason
             print(f"{state:17s} {tag:44s} {seconds:6.1f} s (processor {outcome[5]:5.1f} s)  {note}".rstrip(), flush=True)
 
-    # Top-level tests wait for their build; the longest builds start first
+    # Top-level tests wait for their build
     groups = {}
     for test in tests:
         if test["kind"] != "top":
@@ -454,10 +493,14 @@ def main():
             if sim in test["sims"]:
                 groups.setdefault((sim, test["variant"]), []).append(test)
 
+    def run_cost(test, sim):
+        rate = ICARUS_CYCLES_PER_SECOND if sim == "icarus" else VERILATOR_CYCLES_PER_SECOND
+        return min(args.timeout, watchdog_of(test) / rate)
+
     def build_job(sim, variant, chosen):
         def job():
             binary, seconds, cpu = build(sim, variant, build_dir, args.no_dut, max(1, args.j),
-                                         [test["name"] for test in chosen])
+                                         [test["name"] for test in chosen], coverage)
             with lock:
                 timings.append((f"build {sim}-{variant}", seconds, cpu))
                 if binary is None:
@@ -466,22 +509,17 @@ def main():
                 if binary is None:
                     record(test, (tag_of(test, sim), "FAIL", "build failed", 0.0, [], 0.0))
                 else:
-                    if sim == "icarus":
-                        cost = ICARUS_RUN_COST
-                    else:
-                        cost = watchdog_of(test) / VERILATOR_CYCLES_PER_SECOND
-                    pool.add(PRIO_RUN, lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout)),
-                             cost)
+                    pool.add(run_cost(test, sim),
+                             lambda t=test: record(t, run_top(t, sim, binary, build_dir, args.timeout, coverage)))
         return job
 
     for (sim, variant), chosen in groups.items():
-        # Icarus builds take seconds, so their long runs join the queue at once
-        cost = 3 if sim == "icarus" else 2 if MODEL_OPT[variant] != "-O0" else 1
-        pool.add(PRIO_BUILD, build_job(sim, variant, chosen), cost)
+        longest = max(run_cost(test, sim) for test in chosen)
+        pool.add(BUILD_COST.get((sim, variant), 300) + longest, build_job(sim, variant, chosen))
     for test in tests:
         if test["kind"] == "unit":
-            pool.add(PRIO_RUN, lambda t=test: record(t, run_unit(t, build_dir, args.unit_timeout)),
-                     UNIT_COST.get(test["name"], 60))
+            pool.add(UNIT_COST.get(test["name"], 60),
+                     lambda t=test: record(t, run_unit(t, build_dir, args.unit_timeout)))
     pool.run()
 
     # Summary

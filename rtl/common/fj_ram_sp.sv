@@ -27,7 +27,23 @@ module fj_ram_sp #(
   localparam int unsigned ECC_W = fj_cpr_pkg::ecc_bits(DATA_W);
   localparam int unsigned WORD_W = DATA_W + ECC_W;
   localparam int unsigned BIT_W = $clog2(WORD_W);
+  localparam int unsigned HAM_W = ECC_W - 1;
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
+
+  // Codeword position of each data bit, as in fj_secded_enc
+  function automatic logic [DATA_W*HAM_W-1:0] data_positions();
+    logic [DATA_W*HAM_W-1:0] positions;
+    int unsigned pos;
+    pos = 3;
+    for (int unsigned i = 0; i < DATA_W; i++) begin
+      if ((pos & (pos - 1)) == 0) pos++;
+      positions[i*HAM_W+:HAM_W] = HAM_W'(pos);
+      pos++;
+    end
+    return positions;
+  endfunction
+
+  localparam logic [DATA_W*HAM_W-1:0] DATA_POS = data_positions();
 
   // ---------------------------------------------------------------------------
   // Array
@@ -145,10 +161,12 @@ module fj_ram_sp #(
   logic [WORD_W-1:0] scrub_rword;
   logic [WORD_W-1:0] scrub_word_r;
   logic              user_hits_scrub;
-  logic [DATA_W-1:0] scrub_fixed;
   logic              scrub_single;
   logic              scrub_double;
-  logic [ ECC_W-1:0] scrub_fixed_ecc;
+  logic [ ECC_W-1:0] scrub_ecc;
+  logic              scrub_parity_unused;
+  logic [ HAM_W-1:0] scrub_syndrome;
+  logic [WORD_W-1:0] scrub_flip;
   logic              wb_pending_r;
   logic [WORD_W-1:0] wb_word_r;
   logic              wb_go;
@@ -158,26 +176,43 @@ module fj_ram_sp #(
   assign user_hits_scrub = user_wr && (i_addr == scrub_addr_r);
   assign wb_go = wb_pending_r && !i_req;
 
-  // The any-error flag is not needed here, single and double cover it
+  // Only the error class is taken from the decoder here
   /* verilator lint_off PINCONNECTEMPTY */
   fj_secded_dec #(
       .DATA_W(DATA_W)
   ) u_scrub_dec (
       .i_data       (scrub_word_r[DATA_W-1:0]),
       .i_ecc        (scrub_word_r[WORD_W-1:DATA_W]),
-      .o_data       (scrub_fixed),
+      .o_data       (),
       .o_syndrome_nz(),
       .o_single     (scrub_single),
       .o_double     (scrub_double)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Write-back word
+  // A single error is repaired by flipping the codeword bit that the syndrome
+  // names, data or check bit, with the overall parity bit for a zero syndrome.
+  // This gives the re-encoded word without an encoder after the correction.
   fj_secded_enc #(
       .DATA_W(DATA_W)
   ) u_scrub_enc (
-      .i_data(scrub_fixed),
-      .o_ecc (scrub_fixed_ecc)
+      .i_data(scrub_word_r[DATA_W-1:0]),
+      .o_ecc (scrub_ecc)
   );
+
+  assign scrub_syndrome      = scrub_ecc[HAM_W-1:0] ^ scrub_word_r[DATA_W+:HAM_W];
+  assign scrub_parity_unused = scrub_ecc[HAM_W];
+
+  always_comb begin
+    for (int unsigned i = 0; i < DATA_W; i++) begin
+      scrub_flip[i] = (scrub_syndrome == DATA_POS[i*HAM_W+:HAM_W]);
+    end
+    for (int unsigned j = 0; j < HAM_W; j++) begin
+      scrub_flip[DATA_W+j] = (scrub_syndrome == HAM_W'(1 << j));
+    end
+    scrub_flip[WORD_W-1] = (scrub_syndrome == '0);
+  end
 
 `ifndef FJ_SRAM_MACRO
   always_ff @(posedge i_clk) begin
@@ -185,14 +220,14 @@ module fj_ram_sp #(
   end
 `endif
 
-  // The scrub word is registered before its check, so the decoder and the
-  // re-encoder never follow the macro access in one cycle.
+  // The scrub word is registered before its check, so no SECDED logic
+  // follows the macro access in one cycle.
   always_ff @(posedge i_clk) begin
     if (scrub_load_r) scrub_word_r <= scrub_rword;
   end
 
   always_ff @(posedge i_clk) begin
-    if (scrub_check_r) wb_word_r <= {scrub_fixed_ecc, scrub_fixed};
+    if (scrub_check_r) wb_word_r <= scrub_word_r ^ scrub_flip;
   end
 
   always_ff @(posedge i_clk) begin

@@ -486,6 +486,19 @@ module tb_common;
     sp_read(9, single, double, raw);
     check(!single && !double, "sp check bit clean after scrub");
 
+    // Every codeword bit, data, check and overall parity, is written back
+    for (int k = 0; k < RAM_W + RAM_ECC; k++) begin
+      base_corr = sp_corr_count;
+      sp_write(12, RAM_W'($urandom));
+      u_sp.flip_bit(4'd12, 5'(k));
+      step();
+      sp_scrub_all();
+      check(sp_corr_count == base_corr + 1, $sformatf("sp bit %0d scrubbed", k));
+      sp_read(12, single, double, raw);
+      check(!single && !double && raw == sp_model[12], $sformatf(
+            "sp bit %0d clean after scrub", k));
+    end
+
     // Double error: reported, never written back
     base_uncorr = sp_uncorr_count;
     u_sp.flip_bit(4'd7, 5'd0);
@@ -594,6 +607,32 @@ module tb_common;
     step();
     tp_idle();
     check(!tp_single && tp_raw == tp_model[3], "1r1w word clean after scrub");
+
+    // Every codeword bit, data, check and overall parity, is written back
+    for (int k = 0; k < RAM_W + RAM_ECC; k++) begin
+      base_corr  = tp_corr_count;
+      tp_wr_en   = 1'b1;
+      tp_wr_addr = 4'd12;
+      tp_wdata   = RAM_W'($urandom);
+      step();
+      tp_idle();
+      tp_model[12] = tp_wdata;
+      u_tp.flip_bit(4'd12, 5'(k));
+      step();
+      for (int n = 0; n < RAM_DEPTH; n++) begin
+        tp_tick = 1'b1;
+        step();
+        tp_tick = 1'b0;
+        repeat (3) step();
+      end
+      check(tp_corr_count == base_corr + 1, $sformatf("1r1w bit %0d scrubbed", k));
+      tp_rd_en   = 1'b1;
+      tp_rd_addr = 4'd12;
+      step();
+      tp_idle();
+      check(!tp_single && !tp_double && tp_raw == tp_model[12], $sformatf(
+            "1r1w bit %0d clean after scrub", k));
+    end
 
     // Write in the scrub read cycle skips the step
     base_corr = tp_corr_count;

@@ -134,16 +134,19 @@ read is registered, so the read word is multiplexed one cycle later, which
 matches the registered read of the behavioural array. The last slice uses the
 narrowest macro that holds the remaining bits.
 
-The scrubber registers the word it reads from the array and decodes and
-re-encodes it in the next cycle, so no SECDED logic follows a macro access on
-the scrub path. A scrub step takes four cycles (read, load, check,
-write-back), and a user write to the word during the load or check cycle
-cancels its write-back. The ``OUT_REG`` parameter of both wrappers (default
-off) does the same for the user read. The read word is registered after the
-array and decoded from that register, so the data and the ECC flags appear
-two cycles after the read instead of one and are held until the next read
-word arrives. The users with ``OUT_REG`` set, all in ``fj_apply``, are listed
-below.
+The scrubber registers the word it reads from the array and checks it in the
+next cycle, so no SECDED logic follows a macro access on the scrub path. The
+write-back word is the stored word with the bit flipped that the syndrome
+names, a data bit, a check bit or, for a zero syndrome, the overall parity
+bit. For a single error this equals the corrected data with new check bits,
+without an encoder after the correction (6.8). A scrub step takes four cycles
+(read, load, check, write-back), and a user write to the word during the load
+or check cycle cancels its write-back. The ``OUT_REG`` parameter of both
+wrappers (default off) registers the user read word in the same way. The read
+word is registered after the array and decoded from that register, so the data
+and the ECC flags appear two cycles after the read instead of one and are held
+until the next read word arrives. The users with ``OUT_REG`` set, all in
+``fj_apply``, are listed below.
 
 .. list-table:: RAMs with a registered read word
    :header-rows: 1
@@ -926,13 +929,20 @@ differ from the released sources, and section 6 names those cases.
      - +0.024
      - 0
      - 0
-   * - ``fj_apply``
+   * - ``fj_apply``, direct RAM reads
      - ``make pnr-fj_apply``
      - Timing repair
      - 53,313
      - -5.568
      - -7,029.349
      - 3,475
+   * - ``fj_apply``, registered RAM reads
+     - ``make pnr-fj_apply``
+     - Timing repair
+     - 54,066
+     - -0.155
+     - -1.187
+     - 41
    * - ``fj_mem_port``, earlier sources
      - ``make pnr-fj_mem_port``
      - Timing repair
@@ -968,13 +978,41 @@ differ from the released sources, and section 6 names those cases.
      - -1.103
      - -1,123.911
      - 2,471
-   * - ``fj_icpt``
+   * - ``fj_commit``, registered scrub word
+     - ``make pnr-fj_commit``
+     - Timing repair
+     - 105,614
+     - -1.293
+     - -1,662.135
+     - 3,477
+   * - ``fj_icpt``, earlier sources
      - ``make pnr-fj_icpt``, stopped, then ``make pnr-report-fj_icpt PNR_ODB=3_5_place_dp.odb``
      - Detailed placement, before timing repair
      - 67,103
      - -13.703
      - -51,057.415
      - 6,480
+   * - ``fj_icpt``, registered scrub word
+     - ``make pnr-fj_icpt``
+     - Timing repair
+     - 68,615
+     - -7.162
+     - -25,806.746
+     - 6,513
+   * - ``fj_icpt``, scrub write-back by syndrome (6.8)
+     - ``make pnr-fj_icpt``
+     - Timing repair
+     - 69,177
+     - -7.455
+     - -23,205.867
+     - 6,626
+   * - ``fj_restore``
+     - ``make pnr-fj_restore``
+     - Timing repair
+     - 115,523
+     - -10.591
+     - -33,128.909
+     - 9,960
 
 ``fj_regs`` and ``fj_recov`` first stopped in synthesis, because the shared
 file list did not yet name their new modules, and were then run with
@@ -985,22 +1023,134 @@ measured again on the current sources. The first ``fj_mem_port`` row is
 carried over from the earlier release and the second is the released unit
 (6.5).
 
-The ``fj_copier``, ``fj_commit`` and ``fj_icpt`` rows were run with two
-cores each on a shared machine, on the sources of that day before the
-changes of the copy path (section 7 of the design review), so they describe
-the earlier copier and interceptor. ``fj_commit`` and ``fj_icpt`` were
-stopped in timing repair and are reported from detailed placement. The worst
+The ``fj_copier`` row and the first rows of ``fj_commit`` and ``fj_icpt``
+were run with two cores each on a shared machine, on the sources of that day
+before the changes of the copy path (section 7 of the design review), so they
+describe the earlier copier and interceptor. The first ``fj_icpt`` run was
+stopped in timing repair and is reported from detailed placement. The worst
 ``fj_copier`` paths (256 endpoints) run from the line-buffer macro through
 the SECDED decoder of ``fj_ram_1r1w`` into the W queue, the class of 6.2. The
 first ``fj_commit`` run describes the one-level child scan that section 6.6
-replaces. The
-worst ``fj_icpt`` paths run from the read-buffer macro through its SECDED
-decoder into the scrubber's write-back register, and from
-``i_s_axi_awaddr`` through the unit to ``o_dec``, which spends both port
-budgets. ``fj_restore`` was stopped in global placement with its nets still
-unbuffered, so it has no meaningful figure. A run of ``fj_trie``
-(``make pnr-fj_trie``) spent over two and a half hours in the ABC mapping of
-synthesis on the shared machine and was stopped, so it has no figure either.
+replaces.
+
+The rows marked registered scrub word, the second ``fj_apply`` row and the
+``fj_restore`` row were run on sources in which both RAM wrappers register the
+scrub word before its check (section 2) but still re-encode the corrected
+word, and the row marked 6.8 on the released wrappers. Two runs shared the
+machine at a time with two cores each. Timing repair took 6 minutes on
+``fj_apply``, 10 minutes on ``fj_commit``, 17 minutes on ``fj_icpt`` and 13
+minutes on ``fj_restore``, which this time passed global placement. The new
+``fj_commit`` figure is 0.19 ns below the earlier two-level run, and its worst
+groups are those of 6.6. The failing endpoints of the first of these
+``fj_icpt`` runs are grouped by their start below.
+
+.. list-table:: Failing paths of fj_icpt after timing repair
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Endpoints
+     - Worst slack (ns)
+   * - Write-buffer macro
+     - ``o_dram_w``
+     - 158
+     - -7.162
+   * - ``i_s_axi_awaddr``
+     - ``o_s_axi_awready``, ``o_dec``, hazard flags of ``u_cam``, ``u_wr``
+       and ``u_wbuf`` entry fields
+     - 3,378
+     - -6.811
+   * - Read-buffer macro
+     - ``o_s_axi_rdata``, ``o_s_axi_rresp``
+     - 132
+     - -6.767
+   * - ``u_rd.valid_r``
+     - ``o_dram_ar``, ``u_rd.order_r``, read-buffer macro
+     - 1,355
+     - -6.636
+   * - ``i_read_open``
+     - ``o_dram_aw``, ``o_dram_w``, ``u_wbuf`` queue
+     - 111
+     - -6.373
+   * - Scrub word of both buffer RAMs
+     - Write-back register of the scrubber
+     - 58
+     - -6.047
+   * - ``i_s_axi_arlen``
+     - ``u_cam.rd_line_r``, ``u_rd`` entry fields
+     - 917
+     - -4.999
+   * - ``u_rd.u_ram.o_init_done``
+     - ``u_cam.rd_line_r``, ``u_rd`` entry fields
+     - 274
+     - -3.214
+   * - ``i_rst_n`` and others
+     - Various
+     - 130
+     - -2.454
+
+The macro paths hold an access of about 6.4 ns and the SECDED decoder of the
+wrapper, followed by an output budget of 3.125 ns or more, so they cannot
+close without a register between the decoder and the port, which adds a
+cycle to the read or write. The paths from ``i_s_axi_awaddr`` and
+``i_s_axi_arlen`` end in the hazard flags and line registers of ``u_cam`` and
+in the entry fields of ``u_rd`` and ``u_wr``. The scrub path is taken up
+in 6.8.
+
+The failing endpoints of ``fj_restore`` are grouped below. The leaf and node
+RAM paths start at the macro output and end in registers of ``u_leaf`` and
+``u_walk`` in the same cycle, the class of 6.2.
+
+.. list-table:: Failing paths of fj_restore after timing repair
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Endpoints
+     - Worst slack (ns)
+   * - A flop renamed in synthesis
+     - ``u_walk.idx_r``
+     - 4
+     - -10.591
+   * - Leaf RAM macro of ``u_leaf``
+     - ``u_leaf.o_job``, ``u_leaf.used_r``, ``u_leaf.cons_ptr_r`` and
+       other ``u_leaf`` registers
+     - 163
+     - -10.334
+   * - ``u_sb.wbeat_r``
+     - ``o_mram_w``, ``u_sb.wcrc_r``, ``u_sb.o_written``
+     - 193
+     - -10.153
+   * - Node RAM macro of ``u_walk``
+     - ``u_walk.mask_r``, ``u_walk.ld_node_r``, ``u_walk.ld_pfx_r``,
+       ``u_walk.o_leaf``
+     - 870
+     - -8.203
+   * - ``vk_r``
+     - ``map_r``, ``run_entry_r``, ``state_r``
+     - 186
+     - -7.009
+   * - ``i_mram_r``
+     - ``u_sb.img_beat_r``, ``u_sb.ring_beat_r``, ``u_line.sl_ok_r``
+     - 5,567
+     - -5.901
+   * - ``u_sb.state_r``, ``u_sb.o_valid``, ``pos_r``, ``state_r``
+     - Various
+     - 1,224
+     - -5.040
+   * - Line RAM macro of ``u_line``, its read register
+     - ``u_line`` registers
+     - 922
+     - -4.471
+   * - ``i_rst_n`` and others
+     - Various
+     - 831
+     - -3.789
+
+``fj_trie`` has no figure. A run of ``make pnr-fj_trie`` spent over two and
+a half hours in the ABC mapping of synthesis on the shared machine and was
+stopped. A run with ``FJ_SYNTH_HIER=1`` was not made, because less than an
+hour was left for it, and the flat synthesis alone had taken longer.
 
 The clock-to-output delay of the SRAM macros at the slow corner is 6.56 ns
 for 512 x 32, 6.42 ns for the single-port 512 x 64 and 7.41 ns for
@@ -1039,12 +1189,22 @@ The worst path of each failing unit is given below.
      - Macro access, the SECDED decoder and encoder of the scrubber in
        ``fj_ram_sp``, then its write-back register
    * - ``fj_apply``
-     - ``u_copy.u_line_ram`` macro output
-     - ``u_copy.o_lost_line``
-     - -5.57
-     - Macro access, then the tag check of the source line and the lost
-       decision in the same cycle; the interior-node RAM of ``u_walk``
-       fails the same way at -5.23 ns
+     - ``i_cfg.region``
+     - ``src_tag_base_r[29]``
+     - -0.16
+     - Sum of the region sizes, the tag area base and the area select,
+       from the input budget of 3.125 ns, 37 cells
+   * - ``fj_commit``
+     - List RAM macro
+     - ``u_node.child_r``
+     - -1.29
+     - Macro access and the SECDED decoder of ``fj_ram_1r1w`` (6.6)
+   * - ``fj_icpt``
+     - ``u_wbuf.u_ram`` macro
+     - ``o_dram_w``
+     - -7.16
+     - Macro access and the SECDED decoder of ``fj_ram_1r1w``, then the
+       output budget of ``d_w`` (5.89 ns)
    * - ``fj_recov``
      - ``u_replay.chk_ptr_r[0]``
      - ``u_replay.flags_r[3]``
@@ -1423,6 +1583,71 @@ lost and that its destination tag carries the inverted CRC.
 The test fails above 8 cycles per line with the return pass. A first version
 held the tag step until the last data beat had left the RAM and read the
 next leaf word after the odd entry, and it measured 6.81 and 8.55.
+
+Placed with the registered reads (``make pnr-fj_apply``, section 5), the unit
+reached -0.155 ns with 41 failing endpoints, against -5.568 ns and 3,475
+endpoints before. The groups left are listed below.
+
+.. list-table:: Failing paths of fj_apply with registered RAM reads
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Endpoints
+     - Worst slack (ns)
+   * - ``i_cfg``
+     - ``src_tag_base_r``, ``dst_tag_base_r``, ``src_data_base_r``,
+       ``dst_data_base_r``, ``u_walk.leaf_hdr_base_r``
+     - 11
+     - -0.155
+   * - A flop renamed in synthesis
+     - ``u_copy.o_fold``, ``u_copy.o_lost_line``
+     - 5
+     - -0.052
+   * - ``u_walk.u_int_ram`` read register
+     - ``u_walk.ld_crc_r``, ``u_walk.ld_prefix_r``, interior-node macro
+     - 15
+     - -0.033
+   * - ``u_walk.u_leaf_ram`` read register
+     - ``o_ret_ptr``, ``u_copy.o_ar``
+     - 7
+     - -0.017
+   * - ``i_mram_r``
+     - ``u_copy.sl_crc_r``, ``u_copy.sl_beats_r``
+     - 3
+     - -0.013
+
+The configuration paths add the four region sizes, the tag area base and the
+area select after the input budget. The configuration cannot change while
+the engine is enabled, so the sums can be registered ahead of the start.
+
+6.8 Scrub write-back
+--------------------
+
+With the scrub word registered (section 2), the scrub check still ran the
+SECDED decoder and then an encoder over the corrected data into the
+write-back register. In ``fj_icpt`` this path failed by -6.047 ns in the read
+buffer (41 endpoints, 139-bit word) and by -4.806 ns in the write buffer (17
+endpoints). Its worst path held 35 cells, 20 of them XOR gates, nine in the
+syndrome tree and eleven in the encoder. Every wrapper user has the same path, with a depth set by
+its word width.
+
+The wrappers now flip the one codeword bit that the syndrome names, as
+section 2 describes. The corrected data and its new check bits equal the
+stored word with that bit inverted, so the result is the same for every
+single error, and a double error is never written back. The unit test
+(``dv/unit/common``) flips each of the 26 codeword bits of a word in turn in
+both wrappers and checks that the scrubber counts one correction and that
+the word then reads clean. With the parity flip removed from a copy of
+``fj_ram_1r1w``, the test fails at bit 25.
+
+On the same unit the scrub group fell to 22 endpoints at -0.668 ns, all in
+the read buffer, and the write-buffer group passed. The path left is the
+syndrome tree of eight XNOR gates, the compare and the flip, 16 cells,
+several of them minimum-size gates driving over 0.1 pF. The unit figure moved from
+-7.162 to -7.455 ns, because the worst group of that run, ``i_s_axi_awaddr``
+to ``o_s_axi_awready``, placed differently, and TNS fell from -25,806.746 to
+-23,205.867 ns.
 
 7 Flop arrays with many write ports
 ===================================

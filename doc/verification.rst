@@ -1422,50 +1422,240 @@ eqy. At most two survivors may be waived, each with its reason in
 9.3 Results
 -----------
 
-The trie and walker rows were run with ``+no_window_budget`` by
-``python3 dv/mutants/run.py --ids M26,M27,M29,M30,M44,M55,M56 -j 2`` on
-Verilator 5.052. Their baseline passed (250 s). The results are given in
-the table below, each with the first failing check that the baseline did
-not report.
+Every row was run by ``make mutants JOBS=2`` at main ``8c83b8b`` on
+Verilator 5.052. The run printed 53 rows: 51 killed, 0 survived, 2 waived,
+0 with their line gone and 0 undecided. It took 1,032 s of wall time and
+1,898 s of processor time. The baseline of the trie and walker rows, run
+with ``+no_window_budget``, passed with no failing check. The rows of the
+DRAM port (M03 to M05, M39, M40, M47, M48) and M43 name the files that
+their lines moved to when ``fj_mem_port`` and ``fj_regs`` were split.
+
+The results are given in the table below with the first failing check that
+the runner printed, in which values are replaced by ``#``. Several unit
+scripts print only that their run failed, and the simulator log that names
+the check is removed with the copy, so for those rows the check is not
+shown.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 10 40 42
+   :widths: 8 10 30 52
 
    * - Row
      - Unit
      - Line
      - Result
+   * - M01
+     - common
+     - ``fj_ram_1r1w.sv`` 241
+     - Killed, cycle watchdog
+   * - M02
+     - common
+     - ``fj_ram_1r1w.sv`` 218
+     - Survived, waived
+   * - M03
+     - mem_port
+     - ``fj_mem_port_wr.sv`` 262
+     - Killed, assertion ``a_w_early_needs_aw``
+   * - M04
+     - mem_port
+     - ``fj_mem_port_wr.sv`` 261
+     - Killed, ``background AW started with write data still owed``
+   * - M05
+     - mem_port
+     - ``fj_mem_port_wr.sv`` 306
+     - Killed, ``client # iid # resp #``
+   * - M06
+     - filter
+     - ``fj_filter.sv`` 157
+     - Killed, ``release without a hit``
+   * - M07
+     - filter
+     - ``fj_filter.sv`` 226
+     - Killed, ``hit not released one cycle after handshake``
+   * - M08
+     - filter
+     - ``fj_filter.sv`` 289
+     - Killed, ``after fills during a sweep: # entries differ from the model``
+   * - M09
+     - undo_wr
+     - ``fj_undo_seg.sv`` 81
+     - Killed, run failed, check not shown
+   * - M10
+     - undo_wr
+     - ``fj_undo_wr.sv`` 237
+     - Killed, run failed, check not shown
+   * - M11
+     - undo_wr
+     - ``fj_undo_wr.sv`` 232
+     - Killed, run failed, check not shown
+   * - M12
+     - undo_wr
+     - ``fj_undo_wr.sv`` 742
+     - Killed, run failed, check not shown
+   * - M13
+     - sched
+     - ``fj_sched.sv`` 244
+     - Killed, run failed, check not shown
+   * - M14
+     - sched
+     - ``fj_sched.sv`` 102
+     - Killed, run failed, check not shown
+   * - M15
+     - recov
+     - ``fj_recov_server.sv`` 189
+     - Killed, ``sequencer did not return to idle``
+   * - M16
+     - recov
+     - ``fj_recov.sv`` 576
+     - Killed, ``one ABANDON of depth #``
+   * - M18
+     - recov
+     - ``fj_recov_server.sv`` 265
+     - Killed, ``FREEZE event``
+   * - M20
+     - regs
+     - ``fj_regs_check.sv`` 93
+     - Killed, ``metadata on the ring: PROG_ERR #, expected #``
+   * - M21
+     - icpt
+     - ``fj_icpt_wbuf.sv`` 352
+     - Killed, run failed, check not shown
+   * - M22
+     - icpt
+     - ``fj_icpt_wbuf.sv`` 282
+     - Killed, ``stream_latency`` latency check
+   * - M23
+     - icpt
+     - ``fj_icpt_rd.sv`` 336
+     - Killed, run failed, check not shown
+   * - M24
+     - icpt
+     - ``fj_icpt_rd.sv`` 95
+     - Killed, run failed, check not shown
+   * - M25
+     - icpt
+     - ``fj_icpt_wr.sv`` 194
+     - Killed, run failed, check not shown
    * - M26
      - trie
      - ``fj_trie_wb.sv`` 258
-     - Killed (no drain in 600,000 cycles)
+     - Killed, drain not finished in 600,000 cycles
    * - M27
      - trie
      - ``fj_trie_fmt.sv`` 117
-     - Killed (sector written with a bad CRC)
+     - Killed, ``sector written to # carries a bad CRC``
    * - M29
      - trie
      - ``fj_trie_walk_slots.sv`` 274
-     - Killed (assertion ``a_format_idle``)
+     - Killed, assertion ``a_format_idle``
    * - M30
      - trie
      - ``fj_trie_walk_step.sv`` 155
-     - Killed (fill while its write-back is in flight)
+     - Killed, ``fill of # while its write-back is in flight``
+   * - M31
+     - recov
+     - ``fj_recov_replay.sv`` 417
+     - Killed, assertion ``a_done_in_run``
+   * - M32
+     - copier
+     - ``fj_copier.sv`` 448
+     - Killed, run failed, check not shown
+   * - M33
+     - copier
+     - ``fj_copier_walk.sv`` 431
+     - Killed, run failed, check not shown
+   * - M34
+     - copier
+     - ``fj_copier.sv`` 298
+     - Killed, run failed, check not shown
+   * - M35
+     - freelist
+     - ``fj_freelist.sv`` 324
+     - Killed, run failed, check not shown
+   * - M36
+     - freelist
+     - ``fj_freelist.sv`` 203
+     - Killed, run failed, check not shown
+   * - M37
+     - apply
+     - ``fj_apply_walk.sv`` 339
+     - Killed, run failed, check not shown
+   * - M38
+     - apply
+     - ``fj_apply_walk.sv`` 286
+     - Killed, run failed, check not shown
+   * - M39
+     - mem_port
+     - ``fj_mem_port_rd.sv`` 483
+     - Killed, ``too few background starts: # AW, # soon after the hold, # AR under the limit``
+   * - M40
+     - mem_port
+     - ``fj_mem_port_rd.sv`` 553
+     - Killed, assertion ``a_bg_ar_limit``
+   * - M41
+     - undo_wr
+     - ``fj_undo_wr.sv`` 400
+     - Killed, run failed, check not shown
+   * - M42
+     - undo_wr
+     - ``fj_undo_early.sv`` 117
+     - Killed, run failed, check not shown
+   * - M43
+     - regs
+     - ``fj_regs_cmd.sv`` 387
+     - Killed, ``restore start not kept``
    * - M44
      - trie
      - ``fj_trie_walk_step.sv`` 220
-     - Killed (no drain in 600,000 cycles)
+     - Killed, drain not finished in 600,000 cycles
+   * - M45
+     - copier
+     - ``fj_copier.sv`` 280
+     - Killed, run failed, check not shown
+   * - M46
+     - copier
+     - ``fj_copier_mwr.sv`` 139
+     - Killed, run failed, check not shown
+   * - M47
+     - mem_port
+     - ``fj_mem_port_rd.sv`` 476
+     - Killed, assertion ``a_read_count``
+   * - M48
+     - mem_port
+     - ``fj_mem_port_rd.sv`` 536
+     - Killed, ``background AR of # beats with # outstanding behind write-path reads``
+   * - M49
+     - commit
+     - ``fj_commit.sv`` 451
+     - Killed, run failed, check not shown
+   * - M50
+     - commit
+     - ``fj_commit.sv`` 456
+     - Killed, run failed, check not shown
+   * - M51
+     - restore
+     - ``fj_restore_line.sv`` 316
+     - Killed, run failed, check not shown
+   * - M52
+     - restore
+     - ``fj_restore_leaf.sv`` 153
+     - Killed, run failed, check not shown
+   * - M53
+     - consol
+     - ``fj_consol_chk.sv`` 218
+     - Killed, run failed, check not shown
+   * - M54
+     - consol
+     - ``fj_consol_chk.sv`` 281
+     - Killed, run failed, check not shown
    * - M55
      - walk
      - ``fj_trie_walk_ctx.sv`` 480
-     - Killed (no drain in 600,000 cycles)
+     - Killed, drain not finished in 600,000 cycles
    * - M56
      - walk
      - ``fj_trie_walk_ctx.sv`` 444
      - Survived, waived
-
-The other rows were not run for this table.
 
 9.4 Running
 -----------

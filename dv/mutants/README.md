@@ -32,6 +32,7 @@ top level runs one top-level test through `dv/run_tests.py` instead, and its
 build is the longest, so `run.py` starts such rows first. Every build compiles
 its model unoptimized (the trie unit script raises the level to `-Og`) and
 copies the Verilator runtime library from a cache in the folder given by
-`--build` (`dv/model_compile.py`). `--ids` runs chosen rows, for example `python3 dv/mutants/run.py --ids M22 -j 1`. Each result line
-gives the row's wall time and processor time, and a killed row is followed by
-its first failing check.
+`--build` (`dv/model_compile.py`). `--ids` runs chosen rows, for example
+`python3 dv/mutants/run.py --ids M22 -j 1`. Each result line gives the row's
+wall time and processor time, and a killed row is followed by its first
+failing check.

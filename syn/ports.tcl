@@ -149,25 +149,12 @@ close $fh
 # A crossing is open when logic drives it and logic reads it. A net from a
 # port of the top counts as a flop, as the SoC meets its budget. A net from
 # the top itself is listed with source "top" and counts as a flop only when
-# a register of the top drives it without logic.
-# Each open crossing between units splits one period between the output
-# delay of its source and the input delay of its sink, in proportion to the
-# depth on each side but at least a quarter period each, and a port keeps
-# its largest delay.
-set period  10.417
-set floor   [expr {$period / 4.0}]
-set budgets [dict create]
-proc keep_budget {module port dir delay} {
-  global budgets
-  set unit [lindex [split $module \$] 0]
-  set key  [list $unit $port $dir]
-  if {![dict exists $budgets $key] || [dict get $budgets $key] < $delay} {
-    dict set budgets $key $delay
-  }
-}
-
+# a register of the top drives it without logic. Otherwise its kind is the
+# depth of the logic of the top, and glue.txt lists the unit outputs, ports
+# and registers of the top that feed that logic.
 set fh [open $out_dir/crossings.txt w]
 puts $fh [format "%-28s %-30s %-9s %-34s %-9s %s" net source kind sink kind covered]
+set open_crossings {}
 foreach sink [dict keys $instances] {
   foreach in_port [lsort [dict keys [dict get $net_in $sink]]] {
     set in_kind [dict get $kinds $sink $in_port]
@@ -185,10 +172,11 @@ foreach sink [dict keys $instances] {
         lappend sources port $net flop
       } elseif {[llength $sources] == 0} {
         set top_wire fj_cpr_top/w:$net
-        set top_kind logic
         if {[llength [selected $top_wire %cie* w:* %d]] == 0 &&
             [llength [selected $top_wire %a %ci1 w:* %d t:\$*dff* %i]] > 0} {
           set top_kind flop
+        } else {
+          set top_kind "logic [depth $top_wire %cie*]"
         }
         lappend sources top $net $top_kind
       }
@@ -196,14 +184,8 @@ foreach sink [dict keys $instances] {
         set open [expr {[lindex $out_kind 0] eq "logic" && [lindex $in_kind 0] eq "logic"}]
         puts $fh [format "%-28s %-30s %-9s %-34s %-9s %s" $net $source.$out_port $out_kind \
           $sink.$in_port $in_kind [expr {$open ? "no" : "yes"}]]
-        if {$open && [llength $out_kind] == 2 && [llength $in_kind] == 2} {
-          set source_depth [lindex $out_kind 1]
-          set sink_depth   [lindex $in_kind 1]
-          set share [expr {$period * $source_depth / double($source_depth + $sink_depth)}]
-          set share [expr {min(max($share, $floor), $period - $floor)}]
-          keep_budget [dict get $instances $source] $out_port out \
-            [format %.2f [expr {$period - $share}]]
-          keep_budget [dict get $instances $sink] $in_port in [format %.2f $share]
+        if {$open} {
+          lappend open_crossings [list $net $source $out_port $out_kind $sink $in_port $in_kind]
         }
       }
     }
@@ -211,16 +193,120 @@ foreach sink [dict keys $instances] {
 }
 close $fh
 
-# Shares by unit, in the form of the table in constraints.sdc
-set fh [open $out_dir/budgets.txt w]
+# -----------------------------------------------------------------------------
+# Budgets
+# -----------------------------------------------------------------------------
+# Each open crossing splits one period between the output delay of its
+# source and the input delay of its sink, in proportion to the depth on each
+# side but at least a quarter period each, and a port keeps its largest
+# delay. Logic of the top adds its depth between the two sides and has no
+# floor, as no unit run contains it. A register feeding it starts the path
+# at zero. A port of the top, or a unit output that only passes on a signal,
+# starts it at the input delay of the top.
+set period     10.417
+set floor      [expr {$period / 4.0}]
+set port_delay [expr {0.30 * $period}]
+set budgets    [dict create]
+
+proc keep_budget {module port dir delay} {
+  global budgets
+  set unit [lindex [split $module \$] 0]
+  set key  [list $unit $port $dir]
+  if {![dict exists $budgets $key] || [dict get $budgets $key] < $delay} {
+    dict set budgets $key $delay
+  }
+}
+
+# Times at which a path leaves its source and reaches its sink
+proc split_path {start source_depth glue_depth sink_depth} {
+  global period floor
+  set rest  [expr {$period - $start}]
+  set total [expr {double(max($source_depth + $glue_depth + $sink_depth, 1))}]
+  set leave [expr {$start + $rest * $source_depth / $total}]
+  set reach [expr {$start + $rest * ($source_depth + $glue_depth) / $total}]
+  set leave [expr {min(max($leave, $floor), $period - $floor)}]
+  set reach [expr {min(max($reach, $floor), $period - $floor)}]
+  return [list $leave $reach]
+}
+
+set glue_fh [open $out_dir/glue.txt w]
+puts $glue_fh [format "%-28s %-5s %-44s %-9s %-34s %s" net depth feeder kind sink kind]
+foreach crossing $open_crossings {
+  lassign $crossing net source out_port out_kind sink in_port in_kind
+  set sink_depth [lindex $in_kind 1]
+
+  # Between units
+  if {$source ne "top"} {
+    lassign [split_path 0.0 [lindex $out_kind 1] 0 $sink_depth] leave reach
+    keep_budget [dict get $instances $source] $out_port out [format %.2f [expr {$period - $leave}]]
+    keep_budget [dict get $instances $sink] $in_port in [format %.2f $reach]
+    continue
+  }
+
+  # Through logic of the top
+  set glue_depth [lindex $out_kind 1]
+  set cone_wires [selected fj_cpr_top/w:$net %cie* w:* %i]
+  set feeders {}
+  foreach feeder [dict keys $instances] {
+    dict for {feeder_port nets} [dict get $net_out $feeder] {
+      foreach wire $nets {
+        if {[lsearch -exact $cone_wires $wire] >= 0} {
+          lappend feeders $feeder.$feeder_port [dict get $kinds $feeder $feeder_port]
+          break
+        }
+      }
+    }
+  }
+  foreach wire [selected fj_cpr_top/w:$net %cie* fj_cpr_top/i:* %i] {
+    lappend feeders port.$wire port
+  }
+  foreach wire [selected fj_cpr_top/w:$net %cie* %ci1 t:\$*dff* %i %co1 w:* %i] {
+    lappend feeders top.$wire flop
+  }
+  if {[llength $feeders] == 0} {
+    lappend feeders none none
+  }
+  foreach {feeder feeder_kind} $feeders {
+    puts $glue_fh [format "%-28s %-5s %-44s %-9s %-34s %s" $net $glue_depth $feeder \
+      $feeder_kind $sink.$in_port $in_kind]
+    set start 0.0
+    set source_depth 0
+    if {$feeder_kind in {port none}} {
+      set start $port_delay
+    } elseif {[lindex $feeder_kind 0] eq "logic"} {
+      set source_depth [lindex $feeder_kind 1]
+    }
+    lassign [split_path $start $source_depth $glue_depth $sink_depth] leave reach
+    if {$source_depth > 0} {
+      set feeder_instance [join [lrange [split $feeder .] 0 end-1] .]
+      keep_budget [dict get $instances $feeder_instance] [lindex [split $feeder .] end] out \
+        [format %.2f [expr {$period - $leave}]]
+    }
+    keep_budget [dict get $instances $sink] $in_port in [format %.2f $reach]
+  }
+}
+close $glue_fh
+
+# Budgets by unit, read by constraints.sdc
+set fh [open $out_dir/unit_budgets.tcl w]
+puts $fh "# [string repeat = 77]"
+puts $fh "# unit_budgets.tcl : crossing budgets of the unit ports"
+puts $fh "# [string repeat = 77]"
+puts $fh ""
+puts $fh "# Generated by make ports (syn/ports.tcl) from the full build, do not edit."
+puts $fh "# Each row gives a port, its direction and its delay in ns."
+puts $fh "set unit_budgets \{"
 foreach unit [lsort -unique [lmap key [dict keys $budgets] {lindex $key 0}]] {
   puts $fh "  $unit \{"
-  dict for {key delay} $budgets {
-    if {[lindex $key 0] eq $unit} {
-      puts $fh [format "    %-24s %-3s %s" [lindex $key 1] [lindex $key 2] $delay]
+  foreach dir {out in} {
+    foreach key [lsort [dict keys $budgets]] {
+      if {[lindex $key 0] eq $unit && [lindex $key 2] eq $dir} {
+        puts $fh [format "    %-24s %-3s %s" [lindex $key 1] $dir [dict get $budgets $key]]
+      }
     }
   }
   puts $fh "  \}"
 }
+puts $fh "\}"
 close $fh
 file delete $scratch

@@ -140,7 +140,7 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |
 | Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
-| Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, `fj_commit` -1.103 ns (beat store macro through SECDED into the output queue), and before timing repair `fj_icpt` -13.703 ns. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply, copier, interceptor and register file decode the read word in the same cycle. `fj_restore` was stopped in global placement and `fj_trie` in synthesis after two and a half hours. Of 290 signals between units, 105 are not registered at both ends (`make ports`); 81 of them have split budgets in the SDC and 24 are covered only by `make synth`. |
+| Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, `fj_commit` -1.103 ns (beat store macro through SECDED into the output queue), and before timing repair `fj_icpt` -13.703 ns. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply, copier, interceptor and register file decode the read word in the same cycle. `fj_restore` was stopped in global placement and `fj_trie` in synthesis after two and a half hours. Of 420 signals between units, 169 are registered at neither end (`make ports`). All 169 have split budgets in the SDC, and on 72 of them the logic of the top or a cluster module between the two units is covered only by `make synth`. |
 | Files over the size rule | `fj_commit_ctl.sv` has 640 lines of logic, `fj_commit.sv` 630, `fj_commit_node.sv` 617 and `fj_restore.sv` 603, against the house limit of about 600. A line of logic is a line that still holds code once comments and blank lines are removed. The top level and the redo cluster are split into cluster modules of 351 to 599 lines of logic. |
 | Cover points missed | `make coverage` fails because 5 of the 37 cover points of the test plan are never hit: `REDO_ABORT` with detail 3 (commit check) and 4 (overrun), a rollback request raised during a checkpoint quiesce, `POINT_LOST` with detail 3 (merged trie lost) and `RESTORE_FAILED` with detail 2 (a line failing in the apply pass). No test in `dv/tests.list` provokes them. The line and branch figures meet the target, and `fj_recov_server.sv` is the only file below 90 % of its lines (83.8 %). |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |

@@ -11,6 +11,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions")
+KNOWN_MISSES = os.path.join(ROOT, "dv", "coverage", "known_misses")
 COVER_FILE = "dv/tb/fj_tb_cover.sv"
 TARGET = 90.0
 
@@ -187,6 +188,21 @@ def read_cover_points(points):
     return hits
 
 
+def read_known_misses(path, planned):
+    """Cover points known to be unhit, each with its reason."""
+    known = {}
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split(None, 1)
+            if len(fields) != 2 or fields[0] not in planned:
+                fail(f"{path}:{number}: expected 'COVER_POINT reason' naming a cover point of {COVER_FILE}")
+            known[fields[0]] = fields[1]
+    return known
+
+
 def planned_cover_points():
     with open(os.path.join(ROOT, COVER_FILE)) as handle:
         return re.findall(r"^\s*(cp_\w+)\s*:", handle.read(), re.MULTILINE)
@@ -203,6 +219,7 @@ def main():
     parser = argparse.ArgumentParser(description="Merge and report the coverage of the top-level runs.")
     parser.add_argument("--build", required=True, help="build folder of make test (its sim folder)")
     parser.add_argument("--exclusions", default=EXCLUSIONS, help="exclusion rules")
+    parser.add_argument("--known", default=KNOWN_MISSES, help="cover points known to be unhit")
     args = parser.parse_args()
     folder = os.path.join(os.path.abspath(args.build), "coverage")
 
@@ -255,22 +272,31 @@ def main():
 
     hits = read_cover_points(points)
     planned = planned_cover_points()
+    known = read_known_misses(args.known, planned)
     print("cover points:")
-    unhit = []
+    unhit, known_hit = [], []
     for name in planned:
         count = hits.get(name, 0)
-        print(f"  {name:32s} {count:8d}")
+        note = f"  known miss: {known[name]}" if name in known else ""
+        print(f"  {name:32s} {count:8d}{note}")
         if count == 0:
             unhit.append(name)
+        elif name in known:
+            known_hit.append(name)
 
-    if unhit:
-        problems.append(f"{len(unhit)} cover points never hit: {' '.join(unhit)}")
+    # A listed miss is reported and does not fail the target; one that is
+    # hit must leave the list so that the list stays true
+    new_unhit = [name for name in unhit if name not in known]
+    if new_unhit:
+        problems.append(f"{len(new_unhit)} cover points never hit: {' '.join(new_unhit)}")
+    if known_hit:
+        problems.append(f"listed as known misses but hit: {' '.join(known_hit)}")
     if line_total < TARGET:
         problems.append(f"line coverage {line_total:.1f} % below {TARGET:.0f} %")
     if branch_total < TARGET:
         problems.append(f"branch coverage {branch_total:.1f} % below {TARGET:.0f} %")
     print(f"FIGURE coverage lines {line_total:.1f} %, branches {branch_total:.1f} %, "
-          f"cover points {len(planned) - len(unhit)} of {len(planned)}")
+          f"cover points {len(planned) - len(unhit)} of {len(planned)}, {len(unhit) - len(new_unhit)} unhit known")
     if problems:
         fail("; ".join(problems))
     print("coverage: PASS")

@@ -58,7 +58,7 @@ def data_file(line_hits=LINES, branch_hits=LINES, cover_skip=None, asserts=False
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
-def run(case, files, manifest=None, exclusions=RULES):
+def run(case, files, manifest=None, exclusions=RULES, known=""):
     """Write the data files of one case and return the report's status."""
     folder = tempfile.mkdtemp(prefix="fj_cov_")
     data = os.path.join(folder, "coverage")
@@ -69,7 +69,9 @@ def run(case, files, manifest=None, exclusions=RULES):
     if manifest is not False:
         with open(os.path.join(data, "manifest"), "w") as handle:
             handle.write("".join(f"{name}\n" for name in (files if manifest is None else manifest)))
-    command = [sys.executable, REPORT, "--build", folder]
+    command = [sys.executable, REPORT, "--build", folder, "--known", os.path.join(folder, "known_misses")]
+    with open(command[-1], "w") as handle:
+        handle.write(known)
     if exclusions:
         command += ["--exclusions", os.path.join(folder, "exclusions")]
         with open(command[-1], "w") as handle:
@@ -115,8 +117,15 @@ def main():
         ("an excluded function ran", 1, {"a.dat": constant_ran}, None, RULES),
         ("an excluded function absent", 1, {"a.dat": good}, None, no_function),
     ]
-    for case, expected, files, manifest, exclusions in cases:
-        status, last = run(case, files, manifest, exclusions)
+    cases = [case + ("",) for case in cases]
+    cases += [
+        ("a listed cover point unhit", 0, {"a.dat": missed}, None, RULES, f"{names[-1]} no test\n"),
+        ("a listed cover point hit", 1, {"a.dat": good}, None, RULES, f"{names[-1]} no test\n"),
+        ("a listed point without reason", 1, {"a.dat": missed}, None, RULES, f"{names[-1]}\n"),
+        ("a listed point not planned", 1, {"a.dat": missed}, None, RULES, f"cp_none no test\n{names[-1]} x\n"),
+    ]
+    for case, expected, files, manifest, exclusions, known in cases:
+        status, last = run(case, files, manifest, exclusions, known)
         ok = (status == 0) == (expected == 0)
         wrong += not ok
         print(f"{'ok' if ok else 'WRONG':5s} {case:28s} status {status}  {last}")

@@ -892,15 +892,15 @@ quicker debugging build, and ``make mutants`` sets it to ``-O0``.
      - Model files
      - Reason
    * - ``full``
-     - ``-O2``
+     - ``-O1``
      - Carries the long redo and random tests
    * - ``noconsol``
-     - ``-O2``
+     - ``-O1``
      - Carries long redo and restore tests, which run about three times as
        fast as at ``-O0``
    * - ``undo``
      - ``-O0``
-     - Five short tests, and ``-O2`` adds about 300 s of compile time
+     - Five short tests, which do not repay an optimized model
 
 Every model file goes through the compiler wrapper ``dv/model_compile.py``,
 which adds ``-fno-exceptions``. Neither Verilator's output nor its headers
@@ -1035,6 +1035,41 @@ save about 250 s by their faster builds, so the whole run is estimated at
 the test and mutant phases and about 150 s for the others, or 71 minutes.
 That is inside the 120-minute limit and over the 30-minute target. A
 clean-clone run on 2 cores was not made with these changes.
+
+The model files of the full and no-consolidator builds were then lowered
+from ``-O2`` to ``-O1``. The full build was made at both levels from the same
+tree, one after the other under one build slot, and the 89 Verilator lines of
+that build were then run on both binaries side by side. The figures are
+given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Processor time, full build
+     - ``-O2``
+     - ``-O1``
+   * - Verilation
+     - 72 s
+     - 68 s
+   * - Model files (21 MB of C++)
+     - 280 s
+     - 81 s
+   * - Test sequences at ``-O0`` (157 MB of C++)
+     - 396 s
+     - 402 s
+   * - Whole build
+     - 783 s
+     - 579 s
+   * - Runs of the 89 lines
+     - 581 s
+     - 584 s
+
+Every line had the same verdict and reason at both levels. The
+no-consolidator build took 198 s at ``-O1``, against 569 s at ``-O2`` in the
+reference run, and its nine lines passed in 47 s (``dv/run_tests.py --list``
+with those lines). The change saves about 200 s in the full build and about
+370 s in the no-consolidator build, so the estimate of the whole run falls
+to about 7,780 s of processor time, or about 66 minutes on 2 cores.
 
 The jobs that decide the rest are Icarus runs and the test sequences of the
 top-level builds, which no build option reaches. The Icarus work alone is

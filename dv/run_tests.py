@@ -43,7 +43,7 @@ VARIANTS = {
 # not left to the end. The figures are processor seconds in make test with an
 # empty compiler cache and only decide the order.
 BUILD_COST = {
-    ("verilator", "full"): 830, ("verilator", "noconsol"): 570, ("verilator", "undo"): 80,
+    ("verilator", "full"): 580, ("verilator", "noconsol"): 200, ("verilator", "undo"): 80,
     ("icarus", "full"): 5, ("icarus", "noconsol"): 5, ("icarus", "undo"): 2,
 }
 UNIT_COST = {
@@ -59,10 +59,11 @@ DEFAULT_WATCHDOG = 400000
 
 # C++ optimization of the files that evaluate the model every cycle, per
 # Verilator build. The full and no-consolidator builds carry the long redo,
-# restore and random tests, so they pay for -O2, which triples the speed of a
-# run and adds about 300 s of compile time. The undo-only build runs a few
-# short tests.
-MODEL_OPT = {"full": "-O2", "noconsol": "-O2", "undo": "-O0"}
+# restore and random tests, which run about three times as fast as at -O0.
+# -O1 compiles the model in a third of the time that -O2 takes, and the runs
+# are within a tenth of their -O2 time. The undo-only build runs a few short
+# tests.
+MODEL_OPT = {"full": "-O1", "noconsol": "-O1", "undo": "-O0"}
 
 
 # -----------------------------------------------------------------------------

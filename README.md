@@ -139,5 +139,5 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Files over the size rule | `fj_cpr_top.sv` has 1,258 lines of logic and `fj_cpr_redo.sv` 755, most of them instance connections, and `fj_regs.sv` 684, `fj_commit_ctl.sv` 640, `fj_commit.sv` 632, `fj_commit_node.sv` 627, `fj_cpr_pkg.sv` 611, `fj_mem_port.sv` 607 and `fj_restore.sv` 602, against the house limit of about 600. |
 | Coverage target not built | `make coverage` is not written yet. `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
 | Mutant rows | M02 survives and is waived with an eqy proof. The other rows are killed (`make mutants`). Rows M26, M27, M29, M30 and M44 run the trie unit test, which fails its window-rate check on the unmutated design, so their kills decide nothing. The rows were not redrawn for this release's changes to the commit, trie, DRAM port and restore units. |
-| CI time | Clean-clone runs of `.ci/run` at main ee4c446 on the development machine, two at once: on 6 cores (`JOBS=6 taskset -c 2-7`) it took 1,902 s (lint 10, elab 22, formal 50, test 1,563, mutants 256) and 8,914 s of processor time, with 118 passed, 1 failed (`redo_rollback_claims`, whose test forced 127 software checkpoints before the commit it waited for, so the overrun aborted the checkpoint by the specification; the test now waits for the commit first and passes on its own at `-O2`) and 9 known-fail, 3 of which passed and lost their markers. The top-level builds now compile only the tests they run: 830 s (full, `-O2`), 569 s (no consolidator, `-O2`) and 82 s (undo-only, `-O0`) of processor time. On 2 cores (`JOBS=2 taskset -c 0,1`, at the same time) the run was over the 30-minute target: it had finished its builds and 52 of its 128 test results after 53 minutes when the machine was shut down, so it was not completed. The Icarus runs of the trie unit test (1,230 s and 625 s of processor time), the copier unit test (462 s) and the mutant phase are the largest remaining jobs. |
+| CI time | Clean-clone runs of `.ci/run` at main ee4c446 on the development machine, two at once: on 6 cores (`JOBS=6 taskset -c 2-7`) it took 1,902 s (lint 10, elab 22, formal 50, test 1,563, mutants 256) and 8,914 s of processor time, with 118 passed, 1 failed (`redo_rollback_claims`, whose test forced 127 software checkpoints before the commit it waited for, so the overrun aborted the checkpoint by the specification; the test now waits for the commit first and passes on its own at `-O2`) and 9 known-fail, 3 of which passed and lost their markers. The top-level builds now compile only the tests they run: 830 s (full, `-O2`), 569 s (no consolidator, `-O2`) and 82 s (undo-only, `-O0`) of processor time. With the model at `-O1` the full build took 579 s and the no-consolidator build 198 s, and the runs of the full build's 89 Verilator lines took 584 s against 581 s at `-O2` (section 5.1 of the test plan). On 2 cores (`JOBS=2 taskset -c 0,1`, at the same time) the run was over the 30-minute target: it had finished its builds and 52 of its 128 test results after 53 minutes when the machine was shut down, so it was not completed. The Icarus runs of the trie unit test (1,230 s and 625 s of processor time), the copier unit test (462 s) and the mutant phase are the largest remaining jobs. |
 | Icarus and assertions | Icarus does not run the concurrent assertions. The hint-bound test and most top-level redo and restore tests run on Verilator only, the commit unit test has no Icarus run, and the copier unit test runs two short seeds on Icarus. |

@@ -19,7 +19,12 @@ Yosys reads ``rtl/fj_cpr.f`` through ``read_slang`` with ``SYNTHESIS`` and
 ``FJ_SRAM_MACRO`` defined, so every RAM wrapper instantiates SRAM macros,
 which are read as black boxes from their Liberty files. The hierarchy is kept
 down to the units and their direct children (``u_trie/u_cache`` for example)
-and flattened below, so that timing can be reported per unit. Flops are
+and flattened below, so that timing can be reported per unit. The cluster
+modules of the top level (``fj_cpr_undo``, ``fj_cpr_ctl``, ``fj_cpr_write``
+and ``fj_cpr_mram``) hold only wiring and glue logic and are flattened, so a
+unit's instance name in the netlist carries its cluster path. The two redo
+clusters (``fj_cpr_redo`` and ``fj_cpr_redo_mram``) are kept as if they were
+units, so the redo units are kept but their children are flattened. Flops are
 mapped by ``dfflibmap`` and logic by ABC with a delay target of one clock
 period, followed by buffering and gate sizing. FSM extraction is disabled
 because it unrolls wide counters. Synthesis stops with an error if an array
@@ -102,6 +107,15 @@ macros. ``FJ_RTL_F`` may name another file list than ``rtl/fj_cpr.f``, with
 paths relative to the repository, for a unit whose new files are not yet in
 the shared list.
 
+Two settings of ``syn/config.mk`` serve units that do not finish synthesis.
+``FJ_SYNTH_HIER=1`` keeps the module hierarchy through ABC, so that each
+module is mapped on its own. ``FJ_LEAF_FRAMES`` and ``FJ_INT_FRAMES`` replace
+the frame counts of the node cache (32 and 64) in a copy of the package
+written below ``$(BUILD)/pnr/<unit>/``. At 16 and 32 the node cache RAMs and
+frame tables are half their size. Both are given on the command line, for
+example ``make pnr-fj_trie FJ_SYNTH_HIER=1 FJ_LEAF_FRAMES=16
+FJ_INT_FRAMES=32``, and neither changes the sources.
+
 ``syn/pnr_report.tcl`` writes ``summary.txt``, the 50 worst endpoints
 (``failing.txt``), the five worst paths in full (``paths.txt``), every
 failing endpoint with its start point (``failing_start.txt``) and the failing
@@ -121,6 +135,33 @@ largest macro, into banks selected by the upper address bits. The bank of a
 read is registered, so the read word is multiplexed one cycle later, which
 matches the registered read of the behavioural array. The last slice uses the
 narrowest macro that holds the remaining bits.
+
+The scrubber registers the word it reads from the array and decodes and
+re-encodes it in the next cycle, so no SECDED logic follows a macro access on
+the scrub path. A scrub step takes four cycles (read, load, check,
+write-back), and a user write to the word during the load or check cycle
+cancels its write-back. The ``OUT_REG`` parameter of both wrappers (default
+off) does the same for the user read. The read word is registered after the
+array and decoded from that register, so the data and the ECC flags appear
+two cycles after the read instead of one and are held until the next read
+word arrives. The users with ``OUT_REG`` set, all in ``fj_apply``, are listed
+below.
+
+.. list-table:: RAMs with a registered read word
+   :header-rows: 1
+
+   * - Instance
+     - Change in the user for the second read cycle
+   * - ``u_walk.u_int_ram``
+     - A ``W_READ`` state between each interior read and its lookup
+   * - ``u_walk.u_leaf_ram``
+     - The copy sequencer reads a leaf word on the even line only and waits
+       one cycle (``SQ_ENTRY``) before its decision. The return pass reads
+       the next word as the even entry leaves and holds the odd entry.
+   * - ``u_copy.u_line_ram``
+     - W beats from the direct registers take two stages, like the buffer
+       beats. The ECC flag of the last data beat spoils the tag CRC in the
+       second stage and raises its fold from there.
 
 ``fj_ram_1r1w`` maps to the two-port macros ``RM_IHPSG13_2P_*``. Port A
 writes and port B reads, both on ``i_clk``. ``fj_ram_sp`` maps to the
@@ -226,8 +267,9 @@ clock-to-output delay or the setup time of the flop, the wire and any logic of
 the top.
 
 ``make ports`` (``syn/ports.tcl``) finds these ends in the RTL. It elaborates
-the full build with Yosys, flattens each unit instantiated by ``fj_cpr_top``,
-merges synchronous resets into the flops but not enables, and classes every
+the full build with Yosys, flattens every cluster module into the top (the two
+redo clusters included) and each unit instantiated by them, merges synchronous
+resets into the flops but not enables, and classes every
 port. An output is a flop when no combinational cell lies between it and the
 flops that drive it, and an input is a flop when none lies between it and the
 flops it feeds, so a port that reaches a flop only through an enable counts as
@@ -250,6 +292,18 @@ split in proportion to the two depths but at least a quarter period goes to
 each side, and a port on several crossings keeps its largest delay. The depth
 in RTL cells only ranks the two sides, so the shares are a first split to be
 corrected from the placed paths.
+
+These counts, the two tables below and the budgets of ``constraints.sdc`` come
+from an earlier design and have not been redrawn. On the current full build
+``make ports`` finds 420 crossings, 251 of them covered and 169 with logic at
+both ends. Of the 169, 97 run from one unit to another and 72 enter a unit
+from logic of the top or of a cluster module. The same script on the design
+before the cluster modules finds 416 crossings and 165 open ones (97 and 68),
+with the same kind and depth for every unit port and the same budgets. The
+four crossings added are the multiplexer through which the committer and the
+restore engine share MRAM client 2. It drives ``i_c_aw``, ``i_c_ar``,
+``i_c_w`` and ``i_c_w_valid`` of the MRAM port, and it was counted before
+under the net of the copier and the base apply engine of the same name.
 
 .. list-table:: Open crossings between units
    :header-rows: 1
@@ -749,7 +803,7 @@ The paths of the block are covered as listed below.
    * - Between units, logic at both ends
      - ``make pnr-<unit>`` of both ends, with the shares of
        ``constraints.sdc``
-   * - Through logic of ``fj_cpr_top`` itself
+   * - Through logic of ``fj_cpr_top`` and its cluster modules
      - ``make synth`` only, with a wire-load model and no placement
    * - In units without a ``make pnr`` figure (section 5)
      - ``make synth`` only
@@ -1140,6 +1194,28 @@ with it. The same
 access time applies to every macro user (``fj_icpt``, ``fj_regs``,
 ``fj_apply`` and ``fj_trie_cache``).
 
+The scrubber of ``fj_ram_1r1w`` now registers its word before the check
+(section 2), which removes the second group above. The lookup itself was not
+changed. Its read cannot start a cycle earlier, because ``fj_icpt`` already
+presents the decision combinationally in the cycle of the AW handshake, so no
+earlier address exists. The register on the macro output can instead take
+the place of the register in ``fj_icpt`` that holds ``i_rel_flt_valid`` and
+``i_rel_flt_ent`` as they arrive. The compare then runs from flops in the
+second cycle and ``fj_icpt`` takes the release in the same cycle, which keeps
+the added write latency at 2 cycles. That change needs the items below, and
+it was not built.
+
+* Forwarding of fills and walk write-backs over two cycles instead of one,
+  and a walk that skips the ways filled in either cycle and rewinds past both
+  stages.
+* One more request in the room of the miss queue, so ``o_dec_ready`` falls
+  a cycle earlier under backpressure, and a miss reaches the trie one cycle
+  later.
+* A split budget in ``syn/constraints.sdc`` for the release crossing, which
+  is then registered at neither end.
+* The unit test of the filter expects a release one cycle after the
+  handshake, and the unit datasheet states it, so both change with it.
+
 6.3 Register file
 -----------------
 
@@ -1331,6 +1407,36 @@ list RAM path holds an access of 5.33 ns (``2P_256x32``) and the SECDED
 decoder of ``fj_ram_1r1w``, the class of 6.2, as does the beat store path.
 The ``i_resume``, ``i_cfg`` and superblock paths lie in ``fj_freelist``,
 ``fj_commit_chain`` and ``fj_commit_sb``.
+
+6.7 Base apply
+--------------
+
+Every failing path of ``fj_apply`` in section 5 (first row) starts at a macro
+output. The line buffer of ``u_copy`` feeds its SECDED decoder, the ECC flag
+of the W beat, the fold decision and ``o_lost_line`` in one cycle, and the
+interior-node RAM of ``u_walk`` feeds the entry pick, the node compare and the
+next read address. The three RAMs of the unit now set ``OUT_REG``, with the
+changes of section 2. The unit test (``dv/unit/apply/run.sh``, Verilator,
+seeds 1 to 3) measured the rates below. A new scenario of that test (buffer
+ECC) flips two bits of a buffered beat and checks that the line is folded and
+lost and that its destination tag carries the inverted CRC.
+
+.. list-table:: Base apply rates, MRAM latency 40, 2,048 lines
+   :header-rows: 1
+
+   * - Sources
+     - Copy pass (cycles per line)
+     - With the return pass (cycles per line)
+   * - Before the change
+     - 6.05 to 6.13
+     - 7.51 to 7.59
+   * - Registered RAM reads
+     - 6.11 to 6.16
+     - 7.62 to 7.67
+
+The test fails above 8 cycles per line with the return pass. A first version
+held the tag step until the last data beat had left the RAM and read the
+next leaf word after the odd entry, and it measured 6.81 and 8.55.
 
 7 Flop arrays with many write ports
 ===================================

@@ -380,9 +380,20 @@ The tests are listed below.
    * - hint_alone
      - One hint with no traffic behind it, 1,000 idle cycles, checkpoint
      - One record for the line, in the interval that accepted the hint
+   * - stream_latency
+     - 128 logged lines, then 600 paced INCR writes of one to four beats
+       from the line start, each issued through the engine and the direct
+       harness in the same cycle, DRAM latency 10
+     - Added latency of every write at most 2 cycles, one record per line,
+       DRAM contents
+   * - hint_bound
+     - Eight lone hints, then 24 hints among 640 first writes to other
+       lines, DRAM latency 40 (full and undo-only builds)
+     - Every hint recorded within the hint bound at latency 40
 
 The undo-only part (``REDO_EN`` = 0) is a second build of the testbench. It
-runs rollback_basic and record_corrupt. old_read_order and
+runs rollback_basic, record_corrupt, policy_redo_refused, hint_bound and
+restore_refused_undo. old_read_order and
 filter_fill_advance come from the counterexamples of the write-path model
 (old-line read overtaking an older write, filter fill carrying an old tag).
 
@@ -510,6 +521,15 @@ still part of the run.
        superblocks unchanged, no ``REDO_ABORT`` and no commit, the current
        slot (the marked one for the apply) decodes to its boundary, start
        checks of 10.4 for the late start
+   * - redo_checker_selftest
+     - No start. A one-page image of generation 4 written into MRAM by the
+       testbench (trie, pool lines, tags, free ring, two superblocks), then
+       faults planted one at a time: a pool bit, a changed memory line, a
+       referenced line among the free places, a leaf header bit, a leaked
+       pool line, a line both free and referenced, second and missing
+       copies, and superblock writes out of order
+     - The clean image decodes to one point with no checker error, every
+       planted fault is reported, and the restored image is clean again
 
 The tests below exercise the connected path where requests of the write
 path, the copier and the aborts meet. The DRAM model takes a read latency
@@ -1395,28 +1415,92 @@ kill.
 
 A test that fails on the unmutated tree is run once on an unmodified copy
 as a baseline. Such a test is one whose unit script or top-level test
-carries a ``known_fail:`` marker in ``dv/tests.list``, which is the case
-for the trie unit test. Its rows run every part of the test, and a row is
-killed only by a failing check that the baseline does not report. The
-failure lines are compared after cycle numbers, values and log paths are
-removed. A row that fails only the baseline's checks has survived. Every
-other test passes on the unmutated tree in ``make test``, so any failure of
-its rows is new. ``--baseline all`` runs a baseline for every test.
+carries a ``known_fail:`` marker in ``dv/tests.list``. Its rows run every
+part of the test, and a row is killed only by a failing check that the
+baseline does not report. The failure lines are compared after cycle
+numbers, values and log paths are removed. A row that fails only the
+baseline's checks is undecided, because its fault may show only in those
+checks. Every other test carries no marker, so any failure of its rows is
+taken as new. ``--baseline all`` runs a baseline for every test.
+
+The trie unit test carries a marker, because the walker misses its budget of
+8 cycles per first write in the forwarding window. The trie and walker rows
+therefore run its two Verilator parts with the plusarg ``+no_window_budget``
+(given through ``FJ_SIM_ARGS``), which prints that figure without checking
+it. Their baseline then passes, so each of these rows is decided by every
+other check of the test. A fault whose only effect is a slower window is not
+caught by these rows.
 
 A survivor gets a new test, which must pass on the unmutated tree and take
 its expected values from the unit's model, or an equivalence proof with
 eqy. At most two survivors may be waived, each with its reason in
-``dv/mutants/waivers.tsv``.
+``dv/mutants/waivers.tsv``. The waived rows are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Reason
+   * - M02
+     - The reset value of ``scrub_stale_r`` in ``fj_ram_1r1w`` is never
+       read, because the flag is used only in the cycle after a scrub read,
+       which loads it. This is proved by ``dv/mutants/eqy/M02.eqy``.
+   * - M56
+     - The reset value of ``op_first_r`` in ``fj_trie_walk_ctx`` only
+       decides which of an operation and a claim offered in the same cycle
+       is taken first after a reset or a start. The walker must take the
+       two in turn and neither is named as first, so both orders meet
+       every rule and no test can expect one of them. The module differs
+       at its ports in that cycle, so no equivalence proof applies.
 
 9.3 Results
 -----------
 
-The results of the rows are recorded here from a full run of ``make
-mutants`` only. Two rows are known to survive. M02 is waived with the eqy
-proof ``dv/mutants/eqy/M02.eqy``, because the reset value of
-``scrub_stale_r`` is never read. M56 is an open survivor listed in
-``dv/mutants/known.tsv``. It changes only which of an operation and a claim
-offered in the same cycle the walker takes first after a reset or a start.
+The trie and walker rows were run with ``+no_window_budget`` by
+``python3 dv/mutants/run.py --ids M26,M27,M29,M30,M44,M55,M56 -j 2`` on
+Verilator 5.052. Their baseline passed (250 s). The results are given in
+the table below, each with the first failing check that the baseline did
+not report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 40 42
+
+   * - Row
+     - Unit
+     - Line
+     - Result
+   * - M26
+     - trie
+     - ``fj_trie_wb.sv`` 258
+     - Killed (no drain in 600,000 cycles)
+   * - M27
+     - trie
+     - ``fj_trie_fmt.sv`` 117
+     - Killed (sector written with a bad CRC)
+   * - M29
+     - trie
+     - ``fj_trie_walk_slots.sv`` 274
+     - Killed (assertion ``a_format_idle``)
+   * - M30
+     - trie
+     - ``fj_trie_walk_step.sv`` 155
+     - Killed (fill while its write-back is in flight)
+   * - M44
+     - trie
+     - ``fj_trie_walk_step.sv`` 220
+     - Killed (no drain in 600,000 cycles)
+   * - M55
+     - walk
+     - ``fj_trie_walk_ctx.sv`` 480
+     - Killed (no drain in 600,000 cycles)
+   * - M56
+     - walk
+     - ``fj_trie_walk_ctx.sv`` 444
+     - Survived, waived
+
+The other rows were not run for this table.
 
 9.4 Running
 -----------
@@ -1424,6 +1508,239 @@ offered in the same cycle the walker takes first after a reset or a start.
 ``make mutants`` runs every row. ``--ids`` and ``--units`` select rows,
 and ``-j`` sets the number of rows run at once. Each result line gives the
 verdict with the row's wall and processor time, and the baseline of a
-known-failing test is printed with its failing checks. The run fails when a
-row is neither killed, waived, listed as a known survivor nor gone, or when
-more than two rows are waived.
+known-failing test is printed with its failing checks. The last line counts
+the rows killed, survived, waived, with their line gone and undecided. A
+build error, a time-out and a row that fails only its baseline's checks are
+undecided. The run fails when a row survives without a waiver or is
+undecided, or when more than two rows are waived.
+
+10 Coverage
+===========
+
+``make test`` builds its top-level Verilator models with line and user
+coverage (``--coverage-line --coverage-user``), so the suite runs once and
+each run writes one data file. The RTL is instrumented and the testbench and
+the test sequences are not (``dv/coverage/fj_cov.vlt``). A failing run ends
+in ``$fatal``, which leaves the main loop without writing the data file, so
+the coverage builds register an exit callback
+(``dv/coverage/fj_cov_exit.cpp``) that writes it there as well. The unit
+tests and the Icarus runs are not instrumented. ``COVERAGE=0`` builds
+without instrumentation.
+
+The runner writes ``<build>/sim/coverage/manifest`` with one data file per
+top-level Verilator run, and each run writes ``<tag>.dat`` beside it.
+``make coverage`` runs the self-test of the report (``dv/coverage/selftest.py``)
+and then the report (``dv/coverage/report.py``). The report reads every data
+file and stops at the first one that does not have the Verilator header or
+holds a line that is not a coverage point, because ``verilator_coverage``
+merges an empty, truncated or foreign file without a complaint. It then
+merges the files with ``verilator_coverage`` into ``merged.dat`` and the lcov
+records of ``merged.info``, applies the exclusions and lists the cover points
+with their hits.
+
+The figures are taken over the files under ``rtl/``, over every instance,
+parameter set and build. A line counts when its lcov record in
+``merged.info`` is above zero. A branch arm is an ``if`` or ``else`` arm, a
+side of a conditional operator or a ``case`` item, named by its file, line
+and column, so that every instance of a module shares it. The lines and arms
+that no run reached are written to ``<build>/sim/coverage/uncovered``.
+
+``make coverage`` fails in each of the cases below.
+
+* A data file named in the manifest is missing (a crash, a time-out or a
+  build that failed) or cannot be read, or the manifest is missing or empty.
+* A cover point of section 10.2 was never hit.
+* The total line or branch figure is below 90 %.
+* An exclusion rule has no reason, or an excluded function is not found or
+  was reached in simulation.
+
+The self-test writes small data sets of its own over two RTL files and the
+cover points, runs the report on each and fails unless the report passes on
+the sets that meet every figure and fails on every case above, 17 sets in
+all, including a figure of exactly 90 %.
+
+10.1 Exclusions
+---------------
+
+Lines are excluded only by the conditional block or the constant function
+that holds them, as listed in ``dv/coverage/exclusions`` and in the table
+below. A branch on an excluded line is excluded with it. No line is excluded
+because no test reaches it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Reason
+   * - ```ifdef FJ_ASSERT``
+     - Assertion-only code, compiled only with ``FJ_ASSERT``
+   * - ```ifndef SYNTHESIS``
+     - Simulation-only code, removed by synthesis
+   * - ```ifndef FJ_SRAM_MACRO``
+     - Simulation model of a RAM macro, replaced by the macro
+   * - ``check_masks`` in ``fj_secded_enc``, ``data_positions`` in
+       ``fj_secded_dec``, ``pair_table`` in ``fj_regs_check``
+     - Constant functions, evaluated only at elaboration for a
+       ``localparam``. The report fails if any of their lines is reached.
+
+10.2 Cover points
+-----------------
+
+The cover points of the test plan are ``cover property`` statements in
+``dv/tb/fj_tb_cover.sv``, which is bound into ``tb_top`` in the coverage
+builds only. They observe the top-level ports, the APB reads made by the
+tests and the testbench's own decoding of DRAM records and MRAM
+superblocks, never a signal inside the design. An event of the error log
+counts when a test reads its ``ERRLOG_DATA0`` with the code and detail
+given, and a restore result when a test reads ``RESTORE_STATUS`` with
+``STATE`` 2. The cover points are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Scenario and observation
+   * - cp_write_held_for_record
+     - An L2 write whose DRAM write is issued after the B of its line's
+       record, which came after the write's AW at the slave. Records are
+       decoded from the undo writer's bursts (source 1)
+   * - cp_filter_evict_rewrite
+     - A line logged, evicted from the filter and written again in one
+       interval: a read of counter 3 (trie hits) other than zero
+   * - cp_abort_old_read_err, cp_abort_record_write_err
+     - ``UNDO_AXI_ERR`` with detail 0 and 1
+   * - cp_discarded_read_err
+     - ``UNDO_AXI_ERR`` with detail 2, which aborts nothing
+   * - cp_abort_ring_overflow, cp_abort_trie_lost, cp_ckpt_dropped
+     - ``RING_OVERFLOW``, ``TRIE_LOST`` and ``CKPT_DROPPED``
+   * - cp_redo_abort_mram_write, cp_redo_abort_exhaustion,
+       cp_redo_abort_commit_check, cp_redo_abort_overrun,
+       cp_redo_abort_rollback, cp_redo_abort_lost_trie,
+       cp_redo_abort_sb_write
+     - ``REDO_ABORT`` with each detail from 1 to 7 (10.8), detail 2 being
+       free-list exhaustion
+   * - cp_rollback_writes_in_flight
+     - Quiesce request in ``ROLLBACK`` mode, not yet acknowledged, while L2
+       writes accepted at the slave have no B
+   * - cp_rollback_in_checkpoint
+     - The mode rising from ``CHECKPOINT`` to ``ROLLBACK`` while the request
+       is high (3.5)
+   * - cp_error_during_rollback
+     - An error line raised during a ``ROLLBACK`` quiesce
+   * - cp_rollback_refused_depth, cp_rollback_escalate, cp_rollback_abandon
+     - ``ROLLBACK_REFUSED`` detail 1, ``ROLLBACK_ESCALATE`` and
+       ``ROLLBACK_ABANDON``
+   * - cp_reset_before_sb
+     - A reset after writes to the trie arenas and before the superblock
+       that follows them
+   * - cp_apply_on_exhaustion, cp_apply_bad_source, cp_consol_merged_lost
+     - ``POINT_LOST`` with detail 2, 1 and 3
+   * - cp_ring_line_bad
+     - ``RING_LINE_BAD``
+   * - cp_base_apply
+     - A superblock with the apply mark followed by one without it and with
+       the base valid
+   * - cp_consol_minute, cp_consol_hour
+     - A superblock whose seconds count, or minutes count, is at least 2,
+       so that a second was merged into an existing minute, or a minute into
+       an existing hour
+   * - cp_consol_hour_to_base
+     - A superblock with the apply mark set and an hour (level 2) as
+       entry 0
+   * - cp_restore_slot0, cp_restore_slot1
+     - A finished restore that chose slot 0, and one that chose slot 1
+   * - cp_restore_fallback
+     - A finished restore whose chosen superblock has a valid prefix shorter
+       than its chain, so an entry that failed was given up
+   * - cp_restore_other_slot, cp_restore_position
+     - A finished restore with ``OTHER`` set, and one with a position above 0
+   * - cp_restore_no_point, cp_restore_line_failed
+     - ``RESTORE_FAILED`` with detail 1 and 2
+
+10.3 Results
+------------
+
+The figures below were printed by ``make coverage`` at 8c83b8b after the
+106 top-level Verilator runs of ``dv/tests.list`` on the full,
+no-consolidator and undo-only builds, of which 103 passed and 3 were
+known-fail. They are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - RTL lines
+     - 90 %
+     - 97.2 % (7,218 of 7,424)
+   * - RTL branch arms
+     - 90 %
+     - 95.4 % (3,072 of 3,221)
+   * - Cover points
+     - every one
+     - 32 of 37
+
+``make coverage`` therefore fails. The cover points never hit are
+cp_redo_abort_commit_check, cp_redo_abort_overrun, cp_rollback_in_checkpoint,
+cp_consol_merged_lost and cp_restore_line_failed, and no test of the list
+provokes their scenario. ``fj_recov_server.sv`` is the only file below 90 %
+of its lines (83.8 %, branch arms 76.1 %). Five more files are below 90 %
+of their branch arms: ``fj_commit.sv`` (4 of 6), ``fj_apply.sv`` (46 of 54,
+where an apply that ends with an MRAM error is never reached),
+``fj_sched.sv`` (87.3 %), ``fj_commit_ev.sv`` (7 of 8) and
+``fj_commit_ctl.sv`` (88.7 %). The ``default`` items of fully decoded
+``case`` statements are counted, and they are among the arms never reached.
+
+The builds and runs of a74eea8 were measured with and without
+instrumentation, one after the other under one build slot, with
+``python3 dv/run_tests.py --sim verilator --no-unit -j 2`` and the same
+command with ``--coverage``, at a load average of about 9 on the shared
+machine. The times are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Wall, instrumented
+     - Processor, instrumented
+     - Wall, plain
+     - Processor, plain
+   * - Build ``verilator`` (``-O2``)
+     - 833 s
+     - 1,136 s
+     - 439 s
+     - 766 s
+   * - Build ``verilator-noconsol`` (``-O2``)
+     - 366 s
+     - 453 s
+     - 344 s
+     - 542 s
+   * - Build ``verilator-undo`` (``-O0``)
+     - 67 s
+     - 93 s
+     - 43 s
+     - 72 s
+   * - 106 top-level runs
+     - 909 s (sum)
+     - 901 s
+     - 654 s (sum)
+     - 653 s
+   * - Whole run
+     - 1,247 s
+     - 2,583 s
+     - 742 s
+     - 2,032 s
+   * - ``make coverage`` (self-test, merge and report)
+     - 14 s
+     - 13 s
+     -
+     -
+
+The instrumentation adds 551 s of processor time (27 %) to the top-level
+Verilator part of ``make test``, most of it in the full build and in the
+runs. The 35 runs of at least 5 s took 1.0 to 1.7 times as long, 1.36 times
+at the median. The no-consolidator build took
+less processor time with instrumentation than without, which is within the
+spread of the shared machine. The data files of the 106 runs take 81 MB.

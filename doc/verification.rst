@@ -937,11 +937,20 @@ function. The trie, copier and commit scripts unroll loops four deep
 (``--unroll-count 4``), which cuts their C++ to between a half and a quarter,
 and raise any level the runner gives to ``-Og``. Their lines then take
 between a half and nine tenths of their earlier processor time (section
-5.1). This applies in ``make mutants`` too. The apply, consolidator, free-list and
-restore scripts already unrolled four deep and stay at ``-O0``, the restore
-testbench because its main function is 45 MB of C++ that ``-Og`` does not
-compile in a reasonable time. The logs of the trie, copier and commit units
-are the same under both settings, apart from the simulators' timing lines.
+5.1). This applies in ``make mutants`` too. The apply, consolidator and
+free-list scripts already unrolled four deep and stay at ``-O0``. The logs of
+the trie, copier and commit units are the same under both settings, apart
+from the simulators' timing lines.
+
+The restore testbench also unrolls four deep, but its main function is 45 MB
+of C++ that ``-Og`` does not compile in a reasonable time, while the
+evaluation of its model takes nearly all of its Verilator run time. Its
+script therefore sets ``FJ_MODEL_COMPILE_OPT`` to ``-O1`` when the runner
+gives a level, and compiles each generated file on its own
+(``--output-groups 0``). The wrapper then compiles a file whose lines are
+mostly coroutine bodies at the runner's level, with the plain header in
+place of the precompiled one, which GCC refuses at another level, and every
+other generated file at ``-O1``.
 
 5.1 Run time
 ------------
@@ -1091,6 +1100,37 @@ with those lines). The change saves about 200 s in the full build and about
 370 s in the no-consolidator build, so the estimate of the whole run falls
 to about 7,780 s of processor time, or about 66 minutes on 2 cores.
 
+The restore unit line was then run with its model at ``-O1`` and its initial
+block at ``-O0`` (``dv/run_tests.py --filter`` under one build slot, before
+beside the recov and regs lines and after alone). The figures are given in the table below. The Verilator
+and Icarus logs were the same apart from the simulators' timing lines. The
+Icarus run is not changed, and its two figures show how much the load of the
+shared machine moves a processor time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Processor time, unit ``restore``
+     - Before
+     - After
+   * - Verilator build
+     - 138 s
+     - 141 s
+   * - Verilator runs (three seeds and the sweep, wall time)
+     - 155 s
+     - 25 s
+   * - Icarus run
+     - 185 s
+     - 127 s
+   * - Whole line
+     - 475 s
+     - 291 s
+
+The change saves about 130 s in the test phase and as much in each restore
+row of ``make mutants`` that runs all of its seeds, so the estimate of the
+whole run falls to about 7,650 s of processor time, or about 65 minutes on
+2 cores.
+
 The jobs that decide the rest are Icarus runs and the test sequences of the
 top-level builds, which no build option reaches. The Icarus work alone is
 about 3,000 s of processor time: the two trie runs, the known-fail
@@ -1100,9 +1140,14 @@ its time goes. The random intervals take under 1 % of it. Most of its cycles
 format metadata slots of 16,384 beats, three at each start and one at each
 new generation and each recovery from a lost trie, so fewer intervals do not
 shorten the Icarus run, and a shorter Icarus configuration needs a smaller
-slot or fewer generation changes in the testbench. The test sequences are
-about 150 MB of C++ in the full build, because Verilator inlines every
-library task at each call.
+slot or fewer generation changes in the testbench. A profile of the first
+75 s of the Icarus run with redo (``perf record`` on ``vvp``) puts 33 % of
+its time in part writes of four-state vectors and another 19 % in copying
+and allocating vectors wider than 64 bits, so the wide registers that the
+trie units write in parts are the first place to look for a faster Icarus
+run.
+The test sequences are about 150 MB of C++ in the full build, because
+Verilator inlines every library task at each call.
 
 6 Results
 =========

@@ -12,6 +12,11 @@ large test sequence at -O0. FJ_COMPILE_CACHE, when set, names a folder where
 the objects of the Verilator runtime library are kept under a hash of their
 full compiler command, so that every later build with the same command
 copies them instead of compiling them again.
+
+FJ_MODEL_COMPILE_OPT, when set, replaces the level of every generated file
+that is not mostly test sequence. A unit testbench whose tests run from one
+large initial block then keeps that block at FJ_COMPILE_OPT and gets a fast
+model.
 """
 import hashlib
 import os
@@ -33,9 +38,36 @@ def runtime_source(command):
     return None
 
 
+def mostly_sequence(source):
+    """True when most lines of a generated file are coroutine bodies.
+
+    Verilator writes each timed initial block as a coroutine that begins on
+    a line of its own and ends with a brace in the first column.
+    """
+    inside, body, total = False, 0, 0
+    with open(source, errors="replace") as handle:
+        for line in handle:
+            total += 1
+            if inside:
+                body += 1
+                inside = not line.startswith("}")
+            elif line.startswith("VlCoroutine ") and line.rstrip().endswith("{"):
+                inside = True
+    return body * 2 > total
+
+
 def main():
     command = sys.argv[1:]
     level = os.environ.get("FJ_COMPILE_OPT", "")
+    model_level = os.environ.get("FJ_MODEL_COMPILE_OPT", "")
+    if model_level and runtime_source(command) is None:
+        sources = [arg for arg in command if arg.endswith(".cpp")]
+        if len(sources) == 1 and mostly_sequence(sources[0]):
+            # The precompiled headers are built at the model level, which
+            # GCC refuses at another level, so the plain header is read
+            command = [re.sub(r"(__pch\.h)\.(fast|slow)$", r"\1", arg) for arg in command]
+        else:
+            level = model_level
     if level:
         command = [level if re.fullmatch(r"-O[0-3sgz]?", arg) else arg for arg in command]
     if runtime_source(command) is None:

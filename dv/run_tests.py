@@ -47,7 +47,7 @@ BUILD_COST = {
     ("icarus", "full"): 5, ("icarus", "noconsol"): 5, ("icarus", "undo"): 2,
 }
 UNIT_COST = {
-    "trie_icarus_on":  1230, "trie_icarus_off": 625, "copier":   410, "restore": 420,
+    "trie_icarus_on":  1230, "trie_icarus_off": 625, "copier":   410, "restore": 300,
     "consol":           320, "commit":          280, "regs":     185, "apply":   180,
     "undo_wr":          180, "recov":           170, "trie":     130, "freelist": 65,
     "filter":            50, "icpt":             45, "common":    40, "mem_port": 25,

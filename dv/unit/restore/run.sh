@@ -27,9 +27,15 @@ src=(
 )
 seeds=(1 2 3)
 
+# The tests run from one initial block of 45 MB of C++, which keeps the
+# runner's level. The rest of the model is compiled at -O1, because its
+# evaluation takes nearly all of the run time. Each file is compiled on its
+# own so that the two levels can differ.
+[ -z "${FJ_COMPILE_OPT:-}" ] || export FJ_MODEL_COMPILE_OPT=-O1
+
 status=0
 
-verilator --binary --timing -j 2 --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
+verilator --binary --timing -j 2 --unroll-count 4 --output-groups 0 -Wno-fatal -Wno-lint -Wno-style -DFJ_ASSERT --assert \
   --top-module tb_restore -Mdir "$build/verilator" -o tb_restore "${src[@]}" > "$build/verilator_build.log" 2>&1 \
   || { echo "FAIL: Verilator build (see $build/verilator_build.log)"; exit 1; }
 for seed in "${seeds[@]}"; do

@@ -1465,11 +1465,18 @@ with ``+no_window_budget``, passed with no failing check. The rows of the
 DRAM port (M03 to M05, M39, M40, M47, M48) and M43 name the files that
 their lines moved to when ``fj_mem_port`` and ``fj_regs`` were split.
 
+In that run, 27 kills showed only that a unit script's run had failed,
+because the simulator log that names the check is removed with the copy.
+The runner now reads the log that the script names, or every log of the
+build when it names none, and counts a row whose log holds no failing check
+as undecided. Those 27 rows (M09 to M14, M21, M23 to M25, M32 to M38,
+M41, M42, M45, M46 and M49 to M54) were run again with it by
+``python3 dv/mutants/run.py --ids`` and ``-j 2`` on the same RTL and unit
+tests, and every one was killed by a named check (554 s of wall time, 1,140 s of
+processor time).
+
 The results are given in the table below with the first failing check that
-the runner printed, in which values are replaced by ``#``. Several unit
-scripts print only that their run failed, and the simulator log that names
-the check is removed with the copy, so for those rows the check is not
-shown.
+the runner printed, in which values are replaced by ``#``.
 
 .. list-table::
    :header-rows: 1
@@ -1514,27 +1521,27 @@ shown.
    * - M09
      - undo_wr
      - ``fj_undo_seg.sv`` 81
-     - Killed, run failed, check not shown
+     - Killed, ``entry # released before the B of seq #``
    * - M10
      - undo_wr
      - ``fj_undo_wr.sv`` 237
-     - Killed, run failed, check not shown
+     - Killed, ``record seq # written twice``
    * - M11
      - undo_wr
      - ``fj_undo_wr.sv`` 232
-     - Killed, run failed, check not shown
+     - Killed, assertion ``a_take_known``
    * - M12
      - undo_wr
      - ``fj_undo_wr.sv`` 742
-     - Killed, run failed, check not shown
+     - Killed, ``o_idle high in reset``
    * - M13
      - sched
      - ``fj_sched.sv`` 244
-     - Killed, run failed, check not shown
+     - Killed, ``timeout did not pulse exactly once``
    * - M14
      - sched
      - ``fj_sched.sv`` 102
-     - Killed, run failed, check not shown
+     - Killed, assertion ``a_advance_acked``
    * - M15
      - recov
      - ``fj_recov_server.sv`` 189
@@ -1554,7 +1561,7 @@ shown.
    * - M21
      - icpt
      - ``fj_icpt_wbuf.sv`` 352
-     - Killed, run failed, check not shown
+     - Killed, ``txn # beat #: strobe mismatch``
    * - M22
      - icpt
      - ``fj_icpt_wbuf.sv`` 282
@@ -1562,15 +1569,15 @@ shown.
    * - M23
      - icpt
      - ``fj_icpt_rd.sv`` 336
-     - Killed, run failed, check not shown
+     - Killed, ``traffic did not drain``
    * - M24
      - icpt
      - ``fj_icpt_rd.sv`` 95
-     - Killed, run failed, check not shown
+     - Killed, ``ready or valid high during reset``
    * - M25
      - icpt
      - ``fj_icpt_wr.sv`` 194
-     - Killed, run failed, check not shown
+     - Killed, ``B for id # with none owed``
    * - M26
      - trie
      - ``fj_trie_wb.sv`` 258
@@ -1594,31 +1601,31 @@ shown.
    * - M32
      - copier
      - ``fj_copier.sv`` 448
-     - Killed, run failed, check not shown
+     - Killed, ``line # claimed # times, want once``
    * - M33
      - copier
      - ``fj_copier_walk.sv`` 431
-     - Killed, run failed, check not shown
+     - Killed, cycle watchdog
    * - M34
      - copier
      - ``fj_copier.sv`` 298
-     - Killed, run failed, check not shown
+     - Killed, ``output valid in reset``
    * - M35
      - freelist
      - ``fj_freelist.sv`` 324
-     - Killed, run failed, check not shown
+     - Killed, ``ring line # in MRAM differs from the returns``
    * - M36
      - freelist
      - ``fj_freelist.sv`` 203
-     - Killed, run failed, check not shown
+     - Killed, ``o_ret_idle low after reset with nothing returned``
    * - M37
      - apply
      - ``fj_apply_walk.sv`` 339
-     - Killed, run failed, check not shown
+     - Killed, ``clean: base line # (line #) differs, bad expected #``
    * - M38
      - apply
      - ``fj_apply_walk.sv`` 286
-     - Killed, run failed, check not shown
+     - Killed, ``clean: base line # (line #) differs, bad expected #``
    * - M39
      - mem_port
      - ``fj_mem_port_rd.sv`` 483
@@ -1630,11 +1637,11 @@ shown.
    * - M41
      - undo_wr
      - ``fj_undo_wr.sv`` 400
-     - Killed, run failed, check not shown
+     - Killed, cycle watchdog
    * - M42
      - undo_wr
      - ``fj_undo_early.sv`` 117
-     - Killed, run failed, check not shown
+     - Killed, cycle watchdog
    * - M43
      - regs
      - ``fj_regs_cmd.sv`` 387
@@ -1646,11 +1653,11 @@ shown.
    * - M45
      - copier
      - ``fj_copier.sv`` 280
-     - Killed, run failed, check not shown
+     - Killed, cycle watchdog
    * - M46
      - copier
      - ``fj_copier_mwr.sv`` 139
-     - Killed, run failed, check not shown
+     - Killed, ``MRAM W last in the wrong place``
    * - M47
      - mem_port
      - ``fj_mem_port_rd.sv`` 476
@@ -1662,27 +1669,27 @@ shown.
    * - M49
      - commit
      - ``fj_commit.sv`` 451
-     - Killed, run failed, check not shown
+     - Killed, ``committing bit while a copy runs in the open window``
    * - M50
      - commit
      - ``fj_commit.sv`` 456
-     - Killed, run failed, check not shown
+     - Killed, ``folding bit in a run with no fold``
    * - M51
      - restore
      - ``fj_restore_line.sv`` 316
-     - Killed, run failed, check not shown
+     - Killed, assertion ``a_b_expected``
    * - M52
      - restore
      - ``fj_restore_leaf.sv`` 153
-     - Killed, run failed, check not shown
+     - Killed, ``position # without base: ok #, expected #``
    * - M53
      - consol
      - ``fj_consol_chk.sv`` 218
-     - Killed, run failed, check not shown
+     - Killed, ``marks: line # kind # ptr #, expected kind # ptr # (A #/#, B #/#)``
    * - M54
      - consol
      - ``fj_consol_chk.sv`` 281
-     - Killed, run failed, check not shown
+     - Killed, assertion ``a_ret_nonzero``
    * - M55
      - walk
      - ``fj_trie_walk_ctx.sv`` 480
@@ -1700,8 +1707,8 @@ and ``-j`` sets the number of rows run at once. Each result line gives the
 verdict with the row's wall and processor time, and the baseline of a
 known-failing test is printed with its failing checks. The last line counts
 the rows killed, survived, waived, with their line gone and undecided. A
-build error, a time-out and a row that fails only its baseline's checks are
-undecided. The run fails when a row survives without a waiver or is
+build error, a time-out, a failing run whose log holds no failing check and a
+row that fails only its baseline's checks are undecided. The run fails when a row survives without a waiver or is
 undecided, or when more than two rows are waived.
 
 10 Coverage

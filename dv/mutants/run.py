@@ -102,6 +102,37 @@ def failure_names(output, work):
     return names
 
 
+def logged_check(output, work):
+    """First failing check of a failing script, from the log it names.
+
+    Several unit scripts print only that a run failed and name its log, which
+    is removed with the copy, so the log is read here. A script that prints
+    only "<simulator>: FAIL" names no log, and every log of its build is read,
+    newest first.
+    """
+    first = next((line for line in output.splitlines() if FAIL_LINE.search(line)), "")
+    logs = re.findall(r"see (\S+?\.log)", first)
+    if not logs and not re.fullmatch(r"\s*\w+: FAIL\s*", first):
+        names = failure_names(first, work)
+        return names.pop() if names else None
+    if not logs:
+        found = []
+        for folder, _, files in os.walk(os.path.join(work, "build")):
+            found += [os.path.join(folder, name) for name in files
+                      if name.endswith(".log")]
+        logs = sorted(found, key=os.path.getmtime, reverse=True)
+    for path in logs:
+        try:
+            with open(path, errors="replace") as handle:
+                for line in handle:
+                    names = failure_names(line, work)
+                    if names:
+                        return names.pop()
+        except OSError:
+            continue
+    return None
+
+
 def known_failing(tests_list):
     """Unit scripts and top-level tests with a known_fail line in the list."""
     known = set()
@@ -281,9 +312,12 @@ def run_one(row, root, timeout, baseline=None):
                 output += "\nnew failing checks: " + "; ".join(sorted(names)[:3])
         if names:
             if baseline is None:
-                first = next(name for line in output.splitlines()
-                             for name in failure_names(line, work))
-                output += "\nfirst failing check: " + first
+                # A script that names a log without a failing check in it
+                # stopped for another reason, such as a crash
+                check = logged_check(output, work)
+                if check is None:
+                    return "error", output + "\nno failing check in the log", wall, cpu
+                output += "\nfirst failing check: " + check
             return "killed", output, wall, cpu
         return "error", output, wall, cpu
     finally:

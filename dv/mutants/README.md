@@ -35,4 +35,6 @@ copies the Verilator runtime library from a cache in the folder given by
 `--build` (`dv/model_compile.py`). `--ids` runs chosen rows, for example
 `python3 dv/mutants/run.py --ids M22 -j 1`. Each result line gives the row's
 wall time and processor time, and a killed row is followed by its first
-failing check.
+failing check. When a unit script prints only that a run failed, that check
+is read from the simulator log that the script names, and a failing run
+whose log holds no failing check is undecided.

@@ -158,6 +158,7 @@ module tb_commit #(
   logic              resume;
   sb_t               resume_sb;
   logic              resume_slot;
+  mptr_t [RING_PTRS-1:0] resume_ring;
   logic              redo_boundary;
   gen_t              gen;
   logic              mid;
@@ -250,7 +251,7 @@ module tb_commit #(
       .i_resume          (resume),
       .i_resume_sb       (resume_sb),
       .i_resume_slot     (resume_slot),
-      .i_resume_ring     ('0),
+      .i_resume_ring     (resume_ring),
       .i_redo_boundary   (redo_boundary),
       .i_gen             (gen),
       .i_mid             (mid),
@@ -1129,7 +1130,8 @@ module tb_commit #(
         foreach (good_arenas[s][i])
         if (good_arenas[s][i] == e.arena) fail("commit into an arena still referenced");
       end
-      if (img[1][31:0] != place_fpos(alloc_pos)) fail("commit superblock head wrong");
+      if (img[1][31:0] != place_fpos(alloc_pos))
+        fail($sformatf("commit superblock head %h, expected %h", img[1][31:0], place_fpos(alloc_pos)));
       exp_commit.arena = e.arena;
       exp_chain.push_back(exp_commit);
       exp_commit_valid = 1'b0;
@@ -1732,6 +1734,11 @@ module tb_commit #(
     resume_sb = sb_t'(img);
     resume_slot = 1'(1 - s);
 
+    // The restore hands over the places of the tail ring line before the tail
+    resume_ring = '0;
+    for (int k = 0; k < int'(img[128+32+:4]); k++)
+      resume_ring[k] = mptr_t'(mram_rd(longint'(ring_base) + 64 * longint'(img[128+36+:27]) + 16 * (k / 4)) >> (32 * (k % 4)));
+
     exp_chain = hist_chain[n];
     exp_secs = int'(img[128*4+32+:8]);
     exp_mins = int'(img[128*4+40+:8]);
@@ -1886,6 +1893,7 @@ module tb_commit #(
     resume = 1'b0;
     resume_sb = '0;
     resume_slot = 1'b0;
+    resume_ring = '0;
     redo_boundary = 1'b0;
     gen = '0;
     mid = 1'b0;
@@ -2416,6 +2424,30 @@ module tb_commit #(
         run_normal(3, 20);
         if (count_ev(EV_REDO_ABORT, -1) != 0) fail("abort after the resume");
         if (!CONSOL && sb_applies == 0) fail("no apply on the resumed chain");
+      end
+
+      // Restore to the second of three commits, then checkpoints larger
+      // than the restored free list: the resumed committer aborts on
+      // exhaustion, applies restored entries until P places are free and
+      // commits again on the next boundaries
+      "resume_exhaust": begin
+        int commits;
+        run_normal(3, 20);
+        restore_to(2, urand(0, 1));
+        for (int k = 0; k < 6 && count_ev(EV_REDO_ABORT, 2) == 0; k++) begin
+          boundary(150, 1'b1);
+          wait_settled();
+        end
+        expect_ev(EV_REDO_ABORT, 2, 1);
+        expect_ev(EV_POINT_LOST, 2, 1);
+        if (exp_chain.size() != 0 && free_places < protected_lines)
+          fail("apply loop stopped early on the resumed chain");
+        alloc_pos = committed_pos;
+        commits = sb_commits;
+        run_normal(2, 20);
+        if (sb_commits != commits + 2)
+          fail($sformatf("%0d commits after the exhaustion on the resumed chain, expected 2",
+                         sb_commits - commits));
       end
 
       default: fail($sformatf("unknown test %s", test));

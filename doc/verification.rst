@@ -589,10 +589,11 @@ source 3 with ID bit 5 set to a protected line.
      - At most 2 added cycles and one line every 4 cycles, copier running at
        the end, empty sectors written during the measurement, no records
    * - redo_corrupt_sample
-     - Chain of three commits, then nine restores, each after one fault: a
-       single bit, then bursts of 2 to 32 bits (fixed seed), in turn in the
-       current superblock, a leaf of the newest entry and the tag of one of
-       its lines. A commit follows each restore
+     - Pool of 6P + 1 lines. Chain of three commits, then nine restores,
+       each after one fault: a single bit, then bursts of 2 to 32 bits
+       (fixed seed), in turn in the current superblock, a leaf of the
+       newest entry and the tag of one of its lines. A commit follows each
+       restore
      - The testbench decoder sees each fault, ``RESTORE_STATUS`` shows the
        fall-back (other slot, or a valid prefix one shorter), the checks of
        the restore tests pass, and detected over injected is printed per
@@ -937,11 +938,20 @@ function. The trie, copier and commit scripts unroll loops four deep
 (``--unroll-count 4``), which cuts their C++ to between a half and a quarter,
 and raise any level the runner gives to ``-Og``. Their lines then take
 between a half and nine tenths of their earlier processor time (section
-5.1). This applies in ``make mutants`` too. The apply, consolidator, free-list and
-restore scripts already unrolled four deep and stay at ``-O0``, the restore
-testbench because its main function is 45 MB of C++ that ``-Og`` does not
-compile in a reasonable time. The logs of the trie, copier and commit units
-are the same under both settings, apart from the simulators' timing lines.
+5.1). This applies in ``make mutants`` too. The apply, consolidator and
+free-list scripts already unrolled four deep and stay at ``-O0``. The logs of
+the trie, copier and commit units are the same under both settings, apart
+from the simulators' timing lines.
+
+The restore testbench also unrolls four deep, but its main function is 45 MB
+of C++ that ``-Og`` does not compile in a reasonable time, while the
+evaluation of its model takes nearly all of its Verilator run time. Its
+script therefore sets ``FJ_MODEL_COMPILE_OPT`` to ``-O1`` when the runner
+gives a level, and compiles each generated file on its own
+(``--output-groups 0``). The wrapper then compiles a file whose lines are
+mostly coroutine bodies at the runner's level, with the plain header in
+place of the precompiled one, which GCC refuses at another level, and every
+other generated file at ``-O1``.
 
 5.1 Run time
 ------------
@@ -1091,6 +1101,37 @@ with those lines). The change saves about 200 s in the full build and about
 370 s in the no-consolidator build, so the estimate of the whole run falls
 to about 7,780 s of processor time, or about 66 minutes on 2 cores.
 
+The restore unit line was then run with its model at ``-O1`` and its initial
+block at ``-O0`` (``dv/run_tests.py --filter`` under one build slot, before
+beside the recov and regs lines and after alone). The figures are given in the table below. The Verilator
+and Icarus logs were the same apart from the simulators' timing lines. The
+Icarus run is not changed, and its two figures show how much the load of the
+shared machine moves a processor time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Processor time, unit ``restore``
+     - Before
+     - After
+   * - Verilator build
+     - 138 s
+     - 141 s
+   * - Verilator runs (three seeds and the sweep, wall time)
+     - 155 s
+     - 25 s
+   * - Icarus run
+     - 185 s
+     - 127 s
+   * - Whole line
+     - 475 s
+     - 291 s
+
+The change saves about 130 s in the test phase and as much in each restore
+row of ``make mutants`` that runs all of its seeds, so the estimate of the
+whole run falls to about 7,650 s of processor time, or about 65 minutes on
+2 cores.
+
 The jobs that decide the rest are Icarus runs and the test sequences of the
 top-level builds, which no build option reaches. The Icarus work alone is
 about 3,000 s of processor time: the two trie runs, the known-fail
@@ -1100,9 +1141,14 @@ its time goes. The random intervals take under 1 % of it. Most of its cycles
 format metadata slots of 16,384 beats, three at each start and one at each
 new generation and each recovery from a lost trie, so fewer intervals do not
 shorten the Icarus run, and a shorter Icarus configuration needs a smaller
-slot or fewer generation changes in the testbench. The test sequences are
-about 150 MB of C++ in the full build, because Verilator inlines every
-library task at each call.
+slot or fewer generation changes in the testbench. A profile of the first
+75 s of the Icarus run with redo (``perf record`` on ``vvp``) puts 33 % of
+its time in part writes of four-state vectors and another 19 % in copying
+and allocating vectors wider than 64 bits, so the wide registers that the
+trie units write in parts are the first place to look for a faster Icarus
+run.
+The test sequences are about 150 MB of C++ in the full build, because
+Verilator inlines every library task at each call.
 
 6 Results
 =========
@@ -1125,10 +1171,6 @@ groups are summarised below.
      - First writes on a new page while the copier runs take 13.08 cycles
        per line (13.48 from the first AW) against 12. The sequential phase
        passes
-   * - redo_corrupt_sample
-     - At sample 7 the commit after the restore does not come within
-       400,000 cycles. restore_loss_rounds (seed 3) showed the same stop
-       after four restores once and passed in this run
    * - redo_start_twice (Icarus)
      - The run over 4 pages reaches its last commit at the same cycle as
        Verilator and does not end within the runner's limit of 600 s
@@ -1172,6 +1214,23 @@ reach stamp 127 before it ends, which is an overrun by the rules of 3.5 and
 boundary, and the copy start of the redo tests now follows
 ``STATUS.STAMP``, because the reference model's stamp wraps at
 ``REDO_RATIO`` and ignores postponed boundaries.
+
+redo_corrupt_sample stopped at sample 7 in that run because its test was
+wrong, not the committer. Six of its nine restores keep the newest
+superblock and drop its newest entry, whose lines then stay out of the free
+list until the next start (10.12). With the default pool of 3P + 1 lines
+only 9 places were left after the eighth restore, so the next checkpoint
+met exhaustion and was aborted (10.8, detail 2), and the test made no
+further advance that could end the interval. The reference model also kept
+the boundary memory of only 16 generations, fewer than the restored chain
+spans by then. The test now uses a pool of 6P + 1 lines and the model keeps
+32 generations. On Verilator at ``FJ_MODEL_OPT=-O0`` (``dv/run_tests.py
+--sim verilator`` with redo_corrupt_sample, redo_corrupt_ring_sample and
+every restore line, ``-j 2``) redo_corrupt_sample detects 9 of 9 faults (3
+of 3 each in the superblock, an MRAM node and a line tag), and every
+restore line passes. restore_loss_rounds passes with seeds 1 to 6, no pool
+line left the pool in those runs, and the stop after four restores that
+seed 3 showed once in an earlier run was not seen again.
 
 7 Cases for recovery from MRAM
 ==============================

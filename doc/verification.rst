@@ -1534,6 +1534,14 @@ M41, M42, M45, M46 and M49 to M54) were run again with it by
 tests, and every one was killed by a named check (554 s of wall time, 1,140 s of
 processor time).
 
+After that run, ``fj_ram_1r1w``, the commit unit test and the restore unit
+script changed on main. Rows M01, M02 and M49 to M52 were run again at
+``9c749e7`` with the same verdicts. The eqy proof of M02 failed there,
+because ``scrub_load_r`` was matched by name and became a free input of the
+partition that holds the stale flag. It is now left to the sequential proof
+with the flag and ``scrub_check_r``, and ``dv/mutants/eqy/M02.eqy`` passes at
+``9c749e7``.
+
 The results are given in the table below with the first failing check that
 the runner printed, in which values are replaced by ``#``.
 

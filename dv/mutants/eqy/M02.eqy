@@ -21,13 +21,15 @@ prep -top fj_ram_1r1w
 memory_map
 opt_clean
 
-# The stale flag is read only in the cycle after a scrub read, which loads it,
-# so it and its qualifier are left to the sequential proof
+# The stale flag is read only two cycles after a scrub read, which loads it,
+# so it and the two stages of its qualifier are left to the sequential proof
 [match fj_ram_1r1w]
 gold-nomatch scrub_stale_r
 gate-nomatch scrub_stale_r
 gold-nomatch scrub_check_r
 gate-nomatch scrub_check_r
+gold-nomatch scrub_load_r
+gate-nomatch scrub_load_r
 
 [strategy sby]
 use sby

@@ -145,6 +145,6 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Files over the size rule | `fj_commit_ctl.sv` has 640 lines of logic, `fj_commit.sv` 630, `fj_commit_node.sv` 617 and `fj_restore.sv` 603, against the house limit of about 600. A line of logic is a line that still holds code once comments and blank lines are removed. The top level and the redo cluster are split into cluster modules of 351 to 599 lines of logic. |
 | Cover points missed | 5 of the 37 cover points of the test plan are never hit and are listed in `dv/coverage/known_misses`, so `make coverage` reports them and passes: `REDO_ABORT` with detail 3 (commit check) and 4 (overrun), a rollback request raised during a checkpoint quiesce, `POINT_LOST` with detail 3 (merged trie lost) and `RESTORE_FAILED` with detail 2 (a line failing in the apply pass). No test in `dv/tests.list` provokes them. The line and branch figures meet the target, and `fj_recov_server.sv` is the only file below 90 % of its lines (83.8 %). |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
-| Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof, and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the commit, trie, DRAM port and restore units. |
+| Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof (it failed after `fj_ram_1r1w` changed, because a qualifier register was matched by name, and passes again at 9c749e7 with that register left to the sequential proof), and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the commit, trie, DRAM port and restore units. |
 | CI time | Clean-clone runs of `.ci/run` at main ee4c446 on the development machine, two at once: on 6 cores (`JOBS=6 taskset -c 2-7`) it took 1,902 s (lint 10, elab 22, formal 50, test 1,563, mutants 256) and 8,914 s of processor time, with 118 passed, 1 failed (`redo_rollback_claims`, whose test forced 127 software checkpoints before the commit it waited for, so the overrun aborted the checkpoint by the specification; the test now waits for the commit first and passes on its own at `-O2`) and 9 known-fail, 3 of which passed and lost their markers. The top-level builds now compile only the tests they run: 830 s (full, `-O2`), 569 s (no consolidator, `-O2`) and 82 s (undo-only, `-O0`) of processor time. With the model at `-O1` the full build took 579 s and the no-consolidator build 198 s, and the runs of the full build's 89 Verilator lines took 584 s against 581 s at `-O2` (section 5.1 of the test plan). On 2 cores (`JOBS=2 taskset -c 0,1`, at the same time) the run was over the 30-minute target: it had finished its builds and 52 of its 128 test results after 53 minutes when the machine was shut down, so it was not completed. The Icarus runs of the trie unit test (1,230 s and 625 s of processor time), the copier unit test (462 s) and the mutant phase are the largest remaining jobs. The coverage instrumentation of the top-level Verilator builds, on by default in `make test`, was measured on its own at a74eea8 (`run_tests.py --sim verilator --no-unit --coverage -j 2` under a build slot, load average about 9): 1,247 s and 2,583 s of processor time, of which the builds took 1,136 s (full), 453 s (no consolidator) and 93 s (undo-only) and the 106 runs 901 s. The same runs without instrumentation, in the same build slot right after, took 742 s and 2,032 s, so the instrumentation adds 551 s of processor time (27 %) to this part of `make test`. `make coverage` itself took 14 s. |
 | Icarus and assertions | Icarus does not run the concurrent assertions. The hint-bound test and most top-level redo and restore tests run on Verilator only, the commit unit test has no Icarus run, and the copier unit test runs two short seeds on Icarus. |

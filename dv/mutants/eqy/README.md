@@ -13,12 +13,14 @@ eqy -f -d /tmp/eqy_M02 dv/mutants/eqy/M02.eqy
 
 The mutant changes the reset value of `scrub_stale_r` in `fj_ram_1r1w`. The
 flag is read only while `scrub_check_r` is high, and `scrub_check_r` is high
-only in the cycle after a scrub read, which loads the flag. The reset value
-therefore never reaches a port. The proof uses a small instance (`DATA_W` = 8,
-`DEPTH` = 4) so that the array maps to flops. The logic around the stale flag
-does not depend on either parameter. Both registers are excluded from name
-matching, so the sby strategy proves the partition that contains them by
-induction.
+only two cycles after a scrub read (through `scrub_load_r`), which loads the
+flag. The reset value therefore never reaches a port. The proof uses a small
+instance (`DATA_W` = 8, `DEPTH` = 4) so that the array maps to flops. The
+logic around the stale flag does not depend on either parameter. The flag and
+both stages of its qualifier are excluded from name matching, so the sby
+strategy proves the partition that contains them by induction. When
+`scrub_load_r` is matched, it becomes a free input of that partition, and
+the proof fails on a trace in which the qualifier rises without a scrub read.
 
 A negative control, in which the scrub read loads the flag with 1, fails the
-same proof in partition `wb_pending_r`.
+same proof in partitions `wb_pending_r`, `o_scrub_corr` and `o_scrub_uncorr`.

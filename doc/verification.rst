@@ -327,6 +327,14 @@ The tests are listed below.
      - Class 1 event with UNDO depth 3 during a depth-1 rollback, class 0
        event with IRQ during a depth-2 rollback
      - ``ROLLBACK_ABANDON``, final depth, snapshot compare
+   * - rollback_in_checkpoint
+     - Four intervals, then ``CMD.CHECKPOINT`` with the acknowledge held
+       by the L2 and ``CMD.ROLLBACK`` of depth 1 while its request is high,
+       again with depth 3 after more writes
+     - No refusal, the mode changes to ``ROLLBACK`` with the request high
+       and the acknowledge low, one request fall and one advance (``GIN`` up
+       by one), ``ROLLBACK_DONE`` with the depth and its interrupt,
+       snapshot compare, ``RETAINED``
    * - reset_mid_traffic
      - Reset with traffic in flight, APB read and AXI write from the first
        cycle after
@@ -633,6 +641,23 @@ source 3 with ID bit 5 set to a protected line.
        The committed entry holds exactly the first lines in ring order.
        The MRAM checks (free or referenced, pool account) run after each
        abort and commit
+   * - redo_abort_overrun
+     - ``REDO_RATIO`` 2, 4 pages, every line written in g, MRAM latency
+       6,000 from the boundary into g+1, then back-to-back
+       ``CMD.CHECKPOINT`` until the abort
+     - ``GEN`` held while T(g) is open, the abort with the stamp at 127,
+       ``REDO_ABORT`` (4) and interrupt 13, counter 14 up by one and 13
+       unchanged, ``SB_SEQ`` unchanged, ``STATUS.ABORTED`` low, T(g) not in
+       the chain, DRAM contents, the boundary into g+2 with stamp 0, and
+       the next commit holding every line
+   * - redo_abort_commit_check
+     - ``REDO_RATIO`` 2, 64 lines written in g, MRAM latency 6,000. Once
+       the copier has issued its 64 pool writes and the trie port is
+       quiet, one bit flipped in every build-slot sector of T(g) that was
+       written with entries
+     - ``REDO_ABORT`` (3) and interrupt 13, no ``TRIE_LOST``, the checks
+       of redo_abort_overrun after an abort, the boundary at the next
+       advance, and the next checkpoint full and committed
    * - reset_mid_restore
      - Chain of two commits, ``CMD.RESTORE`` of position 1 while enabled,
        reset (6 cycles) after a seeded number of lines of the apply pass, before
@@ -772,6 +797,24 @@ DRAM unchanged. The tests are listed below.
      - Undo-only build: ``CMD.RESTORE`` while enabled and disabled, policy
        REDO
      - ``NOT_BUILT``, ``ROLLBACK_REFUSED`` (4), no quiesce
+   * - restore_line_failed
+     - Chain of two commits, every protected line written again, then
+       ``CMD.RESTORE`` of position 0. After the first line of the apply
+       pass, one bit flipped in the pool line of the highest line of the
+       newest entry
+     - ``RESTORE_FAILED`` (2) with the line address, ``RESTORE_STATUS``
+       failed with detail 2, interrupt 15 without 14, quiesce released, no
+       superblock written, every line held by entry 0 alone restored, the
+       failed line not written, no line other than old or restored
+       contents, superblocks still decoding with a point, DRAM contents
+       after later writes
+   * - redo_consol_merged_lost
+     - Two commits at the reset ``CONSOL_RATIO``, one bit flipped in the
+       last interior node of the newest second, then a third commit, whose
+       first step merges that second into the current minute
+     - ``POINT_LOST`` (3) at address 0, interrupt 17, the merged entry in
+       the newest superblock with its root header CRC inverted, the next
+       checkpoint full with every line equal to the memory at its boundary
 
 Of the binding decisions of the same model, ``DEC_LINE_CRC`` is covered by
 redo_cr_src_check, ``DEC_FOLD_ALL`` by redo_lost_trie and ``DEC_LATE_FREE``

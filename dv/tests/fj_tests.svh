@@ -558,3 +558,4 @@ end
 `include "redo_abort.svh"
 `include "resets.svh"
 `include "ring_sample.svh"
+`include "corner.svh"

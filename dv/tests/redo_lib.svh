@@ -35,6 +35,8 @@ int          mck_last_gen;
 int          mck_watch_seen;
 int          mck_lost_line;
 int          mck_bad_pool;
+// Chain entries corrupted on purpose, by generations {last, first}
+logic [31:0] mck_bad_ent    [2];
 int          sbw_start;
 bit          mck_watch_hold;
 int          mck_consol;
@@ -453,6 +455,12 @@ task automatic chain_decode(input int s, input int e, output bit ok);
   logic [29:0] line;
   ok = 1;
   en = sb_ent[s][e];
+  for (int i = 0; i < mr_p; i++) tr_ptr[s][e][i] = 0;
+  tr_count[s][e] = 0;
+  if (en[47:16] == mck_bad_ent[0] || en[47:16] == mck_bad_ent[1]) begin
+    ok = 0;
+    return;
+  end
   a = ent_arena(en);
   gen = ent_last(en);
   ints = ent_ints(en);
@@ -981,6 +989,8 @@ initial begin
   mck_watch_seen = 0;
   mck_lost_line = -1;
   mck_bad_pool = -1;
+  mck_bad_ent[0] = '1;
+  mck_bad_ent[1] = '1;
   one_gen_done = -1;
   one_checked = 0;
   fr_checks = 0;

@@ -1924,7 +1924,12 @@ known-fail. They are listed in the table below.
 The cover points never hit are cp_redo_abort_commit_check,
 cp_redo_abort_overrun, cp_rollback_in_checkpoint, cp_consol_merged_lost and
 cp_restore_line_failed. No test of the list provokes their scenario, so they
-are listed as known misses. ``fj_recov_server.sv`` is the only file below 90 %
+are listed as known misses. Each of the five is now reached by its own test
+(rollback_in_checkpoint, redo_abort_overrun, redo_abort_commit_check,
+redo_consol_merged_lost and restore_line_failed, each run alone with
+``--coverage``), and ``dv/coverage/known_misses`` no longer lists them. The
+whole list has not been run with ``make coverage`` since.
+``fj_recov_server.sv`` is the only file below 90 %
 of its lines (83.8 %, branch arms 76.1 %). Five more files are below 90 %
 of their branch arms: ``fj_commit.sv`` (4 of 6), ``fj_apply.sv`` (46 of 54,
 where an apply that ends with an MRAM error is never reached),

@@ -31,7 +31,17 @@ endfunction
 task automatic cn_abort_checks(input int detail, input int commits0, input int aborts0, input logic [31:0] seq0,
                                input int gt, input string what);
   logic [31:0] st;
-  wait_redo_quiet(400000, {what, ": fold after the abort"});
+  int n;
+
+  // The window of the next checkpoint may already be open, so bit 6 is left out
+  n = 0;
+  reg_read(R_REDO_STATUS, st);
+  while (st[11:7] != 0 && n < 400000) begin
+    wait_cycles(16);
+    n += 16;
+    reg_read(R_REDO_STATUS, st);
+  end
+  check(st[11:7] == 0, $sformatf("%s: REDO_STATUS %h %0d cycles after the abort", what, st, n));
   expect_event(EV_REDO_ABORT, detail, what);
   irq_expect(IRQ_REDO_ABORT, 1, what);
   expect_counter(CNT_REDO_ABORTS, aborts0 + 1, {what, ": redo aborts"});
@@ -501,6 +511,10 @@ task automatic t_restore_line_failed();
   check(got === rs_before[u_ref.line_index({prot_line(j), 6'd0})], $sformatf(
         "%s: the failed line %h was written (%0s)", name, {prot_line(j), 6'd0}, got === pool_line(p) ?
         "with the corrupt pool line" : got === rs_want[j] ? "with the point" : "with other data"));
+  for (int b = 0; b < 4; b++)
+    $display("%s: failed line beat %0d %h (old %0b, point %0b, corrupt pool line %0b)", name, b, got[128*b+:128],
+             got[128*b+:128] === rs_before[u_ref.line_index({prot_line(j), 6'd0})][128*b+:128],
+             got[128*b+:128] === rs_want[j][128*b+:128], got[128*b+:128] === pool_line(p)[128*b+:128]);
   bad = 0;
   for (int i = 0; i < DATA_LINES; i++)
     if (!u_ref.is_protected(DATA_BASE + 36'(i * 64)) && u_dram.peek_line(DATA_BASE + 36'(i * 64)) !== rs_before[i])

@@ -134,7 +134,7 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 
 | Issue | Reason |
 |---|---|
-| Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except the two below, which are known-fail with their first failure. `redo_corrupt_sample` (sample 7) and, in an earlier run, `restore_loss_rounds` seed 3 (round 4) see no further commit after several restores, so a committer that does not resume after a restore is suspected. `redo_first_write_copier` misses its rate (below). |
+| Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except those below, which are known-fail with their first failure. `redo_corrupt_sample` (sample 7) and, in an earlier run, `restore_loss_rounds` seed 3 (round 4) see no further commit after several restores, so a committer that does not resume after a restore is suspected. `redo_first_write_copier` misses its rate (below). `restore_line_failed` (known-fail) corrupts a pool line after the validate pass of a restore: `RESTORE_FAILED` (2) with the line address is logged, but the failed line is written to DRAM with data that is neither its old contents nor the recovery point, where 10.12 ends the restore after the lines written so far. |
 | First writes on a new page while the copier runs | 13.08 cycles per line, 13.48 from the first AW, against 12 (`redo_first_write_copier`) after a second attempt. The first writes of the new-page phase wait several hundred cycles for their forward decisions while the copier claims T(n) nearby. The copier still reads T(n)'s leaves itself instead of taking them from the walker's leaf frame, so each leaf is read twice (the copier part of the plan's fix for the copy path is not built). |
 | Walker figures | The forwarding-window rate of the unit test is 9.23 cycles per first write on Verilator and 8.04 on Icarus against the unit budget of 8 (unit test `trie`, known-fail), up from 8.34 before the undo writer's decision latch and the fold bursts, while the top-level window rates now pass. First writes during a flood of folds take 4.96 cycles per op (4.38 before the fold bursts). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals. |
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |
@@ -142,7 +142,7 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
 | Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -5.568 ns, `fj_commit` -1.103 ns (beat store macro through SECDED into the output queue), and before timing repair `fj_icpt` -13.703 ns. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, base apply, copier, interceptor and register file decode the read word in the same cycle. `fj_restore` was stopped in global placement and `fj_trie` in synthesis after two and a half hours. Of 420 signals between units, 169 are registered at neither end (`make ports`). All 169 have split budgets in the SDC, and on 72 of them the logic of the top or a cluster module between the two units is covered only by `make synth`. |
 | Files over the size rule | `fj_commit_ctl.sv` has 640 lines of logic, `fj_commit.sv` 630, `fj_commit_node.sv` 617 and `fj_restore.sv` 603, against the house limit of about 600. A line of logic is a line that still holds code once comments and blank lines are removed. The top level and the redo cluster are split into cluster modules of 351 to 599 lines of logic. |
-| Cover points missed | 5 of the 37 cover points of the test plan are never hit and are listed in `dv/coverage/known_misses`, so `make coverage` reports them and passes: `REDO_ABORT` with detail 3 (commit check) and 4 (overrun), a rollback request raised during a checkpoint quiesce, `POINT_LOST` with detail 3 (merged trie lost) and `RESTORE_FAILED` with detail 2 (a line failing in the apply pass). No test in `dv/tests.list` provokes them. The line and branch figures meet the target, and `fj_recov_server.sv` is the only file below 90 % of its lines (83.8 %). |
+| Cover points missed | The 5 cover points that no test reached (`REDO_ABORT` with detail 3 and 4, a rollback request during a checkpoint quiesce, `POINT_LOST` with detail 3 and `RESTORE_FAILED` with detail 2) are each hit by a directed test run alone with `--coverage` (`redo_abort_commit_check`, `redo_abort_overrun`, `rollback_in_checkpoint`, `redo_consol_merged_lost`, `restore_line_failed`), so `dv/coverage/known_misses` lists none. `make coverage` has not been rerun over the whole list since. The line and branch figures meet the target, and `fj_recov_server.sv` is the only file below 90 % of its lines (83.8 %). |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
 | Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof, and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script prints only that its run failed, so the runner does not show the failing check. The rows were not redrawn for this release's changes to the commit, trie, DRAM port and restore units. |
 | CI time | Clean-clone runs of `.ci/run` at main ee4c446 on the development machine, two at once: on 6 cores (`JOBS=6 taskset -c 2-7`) it took 1,902 s (lint 10, elab 22, formal 50, test 1,563, mutants 256) and 8,914 s of processor time, with 118 passed, 1 failed (`redo_rollback_claims`, whose test forced 127 software checkpoints before the commit it waited for, so the overrun aborted the checkpoint by the specification; the test now waits for the commit first and passes on its own at `-O2`) and 9 known-fail, 3 of which passed and lost their markers. The top-level builds now compile only the tests they run: 830 s (full, `-O2`), 569 s (no consolidator, `-O2`) and 82 s (undo-only, `-O0`) of processor time. With the model at `-O1` the full build took 579 s and the no-consolidator build 198 s, and the runs of the full build's 89 Verilator lines took 584 s against 581 s at `-O2` (section 5.1 of the test plan). On 2 cores (`JOBS=2 taskset -c 0,1`, at the same time) the run was over the 30-minute target: it had finished its builds and 52 of its 128 test results after 53 minutes when the machine was shut down, so it was not completed. The Icarus runs of the trie unit test (1,230 s and 625 s of processor time), the copier unit test (462 s) and the mutant phase are the largest remaining jobs. The coverage instrumentation of the top-level Verilator builds, on by default in `make test`, was measured on its own at a74eea8 (`run_tests.py --sim verilator --no-unit --coverage -j 2` under a build slot, load average about 9): 1,247 s and 2,583 s of processor time, of which the builds took 1,136 s (full), 453 s (no consolidator) and 93 s (undo-only) and the 106 runs 901 s. The same runs without instrumentation, in the same build slot right after, took 742 s and 2,032 s, so the instrumentation adds 551 s of processor time (27 %) to this part of `make test`. `make coverage` itself took 14 s. |

@@ -448,7 +448,7 @@ endtask
 task automatic t_restore_line_failed();
   int cur, e, j, p, n, bad, kept, neither;
   logic [31:0] st, iq;
-  logic [511:0] got;
+  logic [511:0] got, old_line, bad_line;
   bit later;
   string name;
   name = "line failed";
@@ -511,10 +511,12 @@ task automatic t_restore_line_failed();
   check(got === rs_before[u_ref.line_index({prot_line(j), 6'd0})], $sformatf(
         "%s: the failed line %h was written (%0s)", name, {prot_line(j), 6'd0}, got === pool_line(p) ?
         "with the corrupt pool line" : got === rs_want[j] ? "with the point" : "with other data"));
+  old_line = rs_before[u_ref.line_index({prot_line(j), 6'd0})];
+  bad_line = pool_line(p);
   for (int b = 0; b < 4; b++)
     $display("%s: failed line beat %0d %h (old %0b, point %0b, corrupt pool line %0b)", name, b, got[128*b+:128],
-             got[128*b+:128] === rs_before[u_ref.line_index({prot_line(j), 6'd0})][128*b+:128],
-             got[128*b+:128] === rs_want[j][128*b+:128], got[128*b+:128] === pool_line(p)[128*b+:128]);
+             got[128*b+:128] === old_line[128*b+:128], got[128*b+:128] === rs_want[j][128*b+:128],
+             got[128*b+:128] === bad_line[128*b+:128]);
   bad = 0;
   for (int i = 0; i < DATA_LINES; i++)
     if (!u_ref.is_protected(DATA_BASE + 36'(i * 64)) && u_dram.peek_line(DATA_BASE + 36'(i * 64)) !== rs_before[i])

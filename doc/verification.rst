@@ -804,10 +804,11 @@ DRAM unchanged. The tests are listed below.
        newest entry
      - ``RESTORE_FAILED`` (2) with the line address, ``RESTORE_STATUS``
        failed with detail 2, interrupt 15 without 14, quiesce released, no
-       superblock written, every line held by entry 0 alone restored, the
-       failed line not written, no line other than old or restored
-       contents, superblocks still decoding with a point, DRAM contents
-       after later writes
+       superblock written. Entries are applied oldest first, so the failed
+       line holds the copy of the older entry, every other line of the
+       newest entry the point or that older copy, and every other line the
+       point. Unprotected lines unchanged, superblocks still decoding with a
+       point, DRAM contents after later writes
    * - redo_consol_merged_lost
      - Two commits at the reset ``CONSOL_RATIO``, one bit flipped in the
        last interior node of the newest second, then a third commit, whose

@@ -446,10 +446,9 @@ endtask
 // A pool line of the newest entry corrupted after the validate pass, once the
 // apply pass has written its first line (10.12)
 task automatic t_restore_line_failed();
-  int cur, e, j, p, n, bad, kept, neither;
+  int cur, e, j, p, n, bad, newer, earlier;
   logic [31:0] st, iq;
-  logic [511:0] got, old_line, bad_line;
-  bit later;
+  logic [511:0] got, old_line;
   string name;
   name = "line failed";
   rs_chain(2, 96);
@@ -492,31 +491,30 @@ task automatic t_restore_line_failed();
   reg_expect(R_STATUS, 0, 32'h0000_0088, {name, ": STATUS.RESTORE and ROLLBACK"});
   check(sbw_n == rs_sbw0, $sformatf("%s: %0d superblock writes after a failed restore", name, sbw_n - rs_sbw0));
 
-  // Lines written before the failure hold the point, the failed line is not written
+  // Entries are applied oldest first, so a line of the newest entry holds the
+  // point or the copy written before it, and the failed line the copy before it
   bad = 0;
-  kept = 0;
-  neither = 0;
+  newer = 0;
+  earlier = 0;
   for (int i = 0; i < mr_p; i++) begin
     got = u_dram.peek_line({prot_line(i), 6'd0});
-    later = 0;
-    for (int k = 1; k <= e; k++) if (tr_ptr[cur][k][i] != 0) later = 1;
-    if (got === rs_before[u_ref.line_index({prot_line(i), 6'd0})]) kept++;
-    else if (got !== rs_want[i]) neither++;
-    if (!later && tr_ptr[cur][0][i] != 0 && got !== rs_want[i]) bad++;
+    old_line = rs_before[u_ref.line_index({prot_line(i), 6'd0})];
+    for (int k = 0; k < e; k++) if (tr_ptr[cur][k][i] != 0) old_line = pool_line(tr_ptr[cur][k][i]);
+    if (i == j) begin
+      check(got === old_line, $sformatf("%s: the failed line %h holds %0s", name, {prot_line(j), 6'd0},
+            got === pool_line(p) ? "the corrupt pool line" : got === rs_want[j] ? "the point" :
+            "neither the point nor the copy before it"));
+    end else if (tr_ptr[cur][e][i] != 0) begin
+      if (got === rs_want[i]) newer++;
+      else if (got === old_line) earlier++;
+      else bad++;
+    end else if (got !== rs_want[i]) begin
+      bad++;
+    end
   end
-  $display("%s: %0d protected lines restored, %0d kept", name, mr_p - kept - neither, kept);
-  check(neither == 0, $sformatf("%s: %0d lines hold neither their old contents nor the point", name, neither));
-  check(bad == 0, $sformatf("%s: %0d lines of entry 0 alone not restored before the failure", name, bad));
-  got = u_dram.peek_line({prot_line(j), 6'd0});
-  check(got === rs_before[u_ref.line_index({prot_line(j), 6'd0})], $sformatf(
-        "%s: the failed line %h was written (%0s)", name, {prot_line(j), 6'd0}, got === pool_line(p) ?
-        "with the corrupt pool line" : got === rs_want[j] ? "with the point" : "with other data"));
-  old_line = rs_before[u_ref.line_index({prot_line(j), 6'd0})];
-  bad_line = pool_line(p);
-  for (int b = 0; b < 4; b++)
-    $display("%s: failed line beat %0d %h (old %0b, point %0b, corrupt pool line %0b)", name, b, got[128*b+:128],
-             got[128*b+:128] === old_line[128*b+:128], got[128*b+:128] === rs_want[j][128*b+:128],
-             got[128*b+:128] === bad_line[128*b+:128]);
+  $display("%s: of the newest entry's other lines %0d restored and %0d still at the copy before it", name,
+           newer, earlier);
+  check(bad == 0, $sformatf("%s: %0d lines hold neither the point nor the copy written before it", name, bad));
   bad = 0;
   for (int i = 0; i < DATA_LINES; i++)
     if (!u_ref.is_protected(DATA_BASE + 36'(i * 64)) && u_dram.peek_line(DATA_BASE + 36'(i * 64)) !== rs_before[i])

@@ -134,7 +134,7 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 
 | Issue | Reason |
 |---|---|
-| Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except those below, which are known-fail with their first failure. `redo_corrupt_sample` (sample 7) and, in an earlier run, `restore_loss_rounds` seed 3 (round 4) see no further commit after several restores, so a committer that does not resume after a restore is suspected. `redo_first_write_copier` misses its rate (below). `restore_line_failed` (known-fail) corrupts a pool line after the validate pass of a restore: `RESTORE_FAILED` (2) with the line address is logged, but the failed line is written to DRAM with data that is neither its old contents nor the recovery point, where 10.12 ends the restore after the lines written so far. |
+| Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except the two below, which are known-fail with their first failure. `redo_corrupt_sample` (sample 7) and, in an earlier run, `restore_loss_rounds` seed 3 (round 4) see no further commit after several restores, so a committer that does not resume after a restore is suspected. `redo_first_write_copier` misses its rate (below). |
 | First writes on a new page while the copier runs | 13.08 cycles per line, 13.48 from the first AW, against 12 (`redo_first_write_copier`) after a second attempt. The first writes of the new-page phase wait several hundred cycles for their forward decisions while the copier claims T(n) nearby. The copier still reads T(n)'s leaves itself instead of taking them from the walker's leaf frame, so each leaf is read twice (the copier part of the plan's fix for the copy path is not built). |
 | Walker figures | The forwarding-window rate of the unit test is 9.23 cycles per first write on Verilator and 8.04 on Icarus against the unit budget of 8 (unit test `trie`, known-fail), up from 8.34 before the undo writer's decision latch and the fold bursts, while the top-level window rates now pass. First writes during a flood of folds take 4.96 cycles per op (4.38 before the fold bursts). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals. |
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |

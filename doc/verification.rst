@@ -589,10 +589,11 @@ source 3 with ID bit 5 set to a protected line.
      - At most 2 added cycles and one line every 4 cycles, copier running at
        the end, empty sectors written during the measurement, no records
    * - redo_corrupt_sample
-     - Chain of three commits, then nine restores, each after one fault: a
-       single bit, then bursts of 2 to 32 bits (fixed seed), in turn in the
-       current superblock, a leaf of the newest entry and the tag of one of
-       its lines. A commit follows each restore
+     - Pool of 6P + 1 lines. Chain of three commits, then nine restores,
+       each after one fault: a single bit, then bursts of 2 to 32 bits
+       (fixed seed), in turn in the current superblock, a leaf of the
+       newest entry and the tag of one of its lines. A commit follows each
+       restore
      - The testbench decoder sees each fault, ``RESTORE_STATUS`` shows the
        fall-back (other slot, or a valid prefix one shorter), the checks of
        the restore tests pass, and detected over injected is printed per
@@ -937,11 +938,20 @@ function. The trie, copier and commit scripts unroll loops four deep
 (``--unroll-count 4``), which cuts their C++ to between a half and a quarter,
 and raise any level the runner gives to ``-Og``. Their lines then take
 between a half and nine tenths of their earlier processor time (section
-5.1). This applies in ``make mutants`` too. The apply, consolidator, free-list and
-restore scripts already unrolled four deep and stay at ``-O0``, the restore
-testbench because its main function is 45 MB of C++ that ``-Og`` does not
-compile in a reasonable time. The logs of the trie, copier and commit units
-are the same under both settings, apart from the simulators' timing lines.
+5.1). This applies in ``make mutants`` too. The apply, consolidator and
+free-list scripts already unrolled four deep and stay at ``-O0``. The logs of
+the trie, copier and commit units are the same under both settings, apart
+from the simulators' timing lines.
+
+The restore testbench also unrolls four deep, but its main function is 45 MB
+of C++ that ``-Og`` does not compile in a reasonable time, while the
+evaluation of its model takes nearly all of its Verilator run time. Its
+script therefore sets ``FJ_MODEL_COMPILE_OPT`` to ``-O1`` when the runner
+gives a level, and compiles each generated file on its own
+(``--output-groups 0``). The wrapper then compiles a file whose lines are
+mostly coroutine bodies at the runner's level, with the plain header in
+place of the precompiled one, which GCC refuses at another level, and every
+other generated file at ``-O1``.
 
 5.1 Run time
 ------------
@@ -1091,6 +1101,37 @@ with those lines). The change saves about 200 s in the full build and about
 370 s in the no-consolidator build, so the estimate of the whole run falls
 to about 7,780 s of processor time, or about 66 minutes on 2 cores.
 
+The restore unit line was then run with its model at ``-O1`` and its initial
+block at ``-O0`` (``dv/run_tests.py --filter`` under one build slot, before
+beside the recov and regs lines and after alone). The figures are given in the table below. The Verilator
+and Icarus logs were the same apart from the simulators' timing lines. The
+Icarus run is not changed, and its two figures show how much the load of the
+shared machine moves a processor time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Processor time, unit ``restore``
+     - Before
+     - After
+   * - Verilator build
+     - 138 s
+     - 141 s
+   * - Verilator runs (three seeds and the sweep, wall time)
+     - 155 s
+     - 25 s
+   * - Icarus run
+     - 185 s
+     - 127 s
+   * - Whole line
+     - 475 s
+     - 291 s
+
+The change saves about 130 s in the test phase and as much in each restore
+row of ``make mutants`` that runs all of its seeds, so the estimate of the
+whole run falls to about 7,650 s of processor time, or about 65 minutes on
+2 cores.
+
 The jobs that decide the rest are Icarus runs and the test sequences of the
 top-level builds, which no build option reaches. The Icarus work alone is
 about 3,000 s of processor time: the two trie runs, the known-fail
@@ -1100,9 +1141,14 @@ its time goes. The random intervals take under 1 % of it. Most of its cycles
 format metadata slots of 16,384 beats, three at each start and one at each
 new generation and each recovery from a lost trie, so fewer intervals do not
 shorten the Icarus run, and a shorter Icarus configuration needs a smaller
-slot or fewer generation changes in the testbench. The test sequences are
-about 150 MB of C++ in the full build, because Verilator inlines every
-library task at each call.
+slot or fewer generation changes in the testbench. A profile of the first
+75 s of the Icarus run with redo (``perf record`` on ``vvp``) puts 33 % of
+its time in part writes of four-state vectors and another 19 % in copying
+and allocating vectors wider than 64 bits, so the wide registers that the
+trie units write in parts are the first place to look for a faster Icarus
+run.
+The test sequences are about 150 MB of C++ in the full build, because
+Verilator inlines every library task at each call.
 
 6 Results
 =========
@@ -1125,10 +1171,6 @@ groups are summarised below.
      - First writes on a new page while the copier runs take 13.08 cycles
        per line (13.48 from the first AW) against 12. The sequential phase
        passes
-   * - redo_corrupt_sample
-     - At sample 7 the commit after the restore does not come within
-       400,000 cycles. restore_loss_rounds (seed 3) showed the same stop
-       after four restores once and passed in this run
    * - redo_start_twice (Icarus)
      - The run over 4 pages reaches its last commit at the same cycle as
        Verilator and does not end within the runner's limit of 600 s
@@ -1172,6 +1214,23 @@ reach stamp 127 before it ends, which is an overrun by the rules of 3.5 and
 boundary, and the copy start of the redo tests now follows
 ``STATUS.STAMP``, because the reference model's stamp wraps at
 ``REDO_RATIO`` and ignores postponed boundaries.
+
+redo_corrupt_sample stopped at sample 7 in that run because its test was
+wrong, not the committer. Six of its nine restores keep the newest
+superblock and drop its newest entry, whose lines then stay out of the free
+list until the next start (10.12). With the default pool of 3P + 1 lines
+only 9 places were left after the eighth restore, so the next checkpoint
+met exhaustion and was aborted (10.8, detail 2), and the test made no
+further advance that could end the interval. The reference model also kept
+the boundary memory of only 16 generations, fewer than the restored chain
+spans by then. The test now uses a pool of 6P + 1 lines and the model keeps
+32 generations. On Verilator at ``FJ_MODEL_OPT=-O0`` (``dv/run_tests.py
+--sim verilator`` with redo_corrupt_sample, redo_corrupt_ring_sample and
+every restore line, ``-j 2``) redo_corrupt_sample detects 9 of 9 faults (3
+of 3 each in the superblock, an MRAM node and a line tag), and every
+restore line passes. restore_loss_rounds passes with seeds 1 to 6, no pool
+line left the pool in those runs, and the stop after four restores that
+seed 3 showed once in an earlier run was not seen again.
 
 7 Cases for recovery from MRAM
 ==============================
@@ -1465,11 +1524,18 @@ with ``+no_window_budget``, passed with no failing check. The rows of the
 DRAM port (M03 to M05, M39, M40, M47, M48) and M43 name the files that
 their lines moved to when ``fj_mem_port`` and ``fj_regs`` were split.
 
+In that run, 27 kills showed only that a unit script's run had failed,
+because the simulator log that names the check is removed with the copy.
+The runner now reads the log that the script names, or every log of the
+build when it names none, and counts a row whose log holds no failing check
+as undecided. Those 27 rows (M09 to M14, M21, M23 to M25, M32 to M38,
+M41, M42, M45, M46 and M49 to M54) were run again with it by
+``python3 dv/mutants/run.py --ids`` and ``-j 2`` on the same RTL and unit
+tests, and every one was killed by a named check (554 s of wall time, 1,140 s of
+processor time).
+
 The results are given in the table below with the first failing check that
-the runner printed, in which values are replaced by ``#``. Several unit
-scripts print only that their run failed, and the simulator log that names
-the check is removed with the copy, so for those rows the check is not
-shown.
+the runner printed, in which values are replaced by ``#``.
 
 .. list-table::
    :header-rows: 1
@@ -1514,27 +1580,27 @@ shown.
    * - M09
      - undo_wr
      - ``fj_undo_seg.sv`` 81
-     - Killed, run failed, check not shown
+     - Killed, ``entry # released before the B of seq #``
    * - M10
      - undo_wr
      - ``fj_undo_wr.sv`` 237
-     - Killed, run failed, check not shown
+     - Killed, ``record seq # written twice``
    * - M11
      - undo_wr
      - ``fj_undo_wr.sv`` 232
-     - Killed, run failed, check not shown
+     - Killed, assertion ``a_take_known``
    * - M12
      - undo_wr
      - ``fj_undo_wr.sv`` 742
-     - Killed, run failed, check not shown
+     - Killed, ``o_idle high in reset``
    * - M13
      - sched
      - ``fj_sched.sv`` 244
-     - Killed, run failed, check not shown
+     - Killed, ``timeout did not pulse exactly once``
    * - M14
      - sched
      - ``fj_sched.sv`` 102
-     - Killed, run failed, check not shown
+     - Killed, assertion ``a_advance_acked``
    * - M15
      - recov
      - ``fj_recov_server.sv`` 189
@@ -1554,7 +1620,7 @@ shown.
    * - M21
      - icpt
      - ``fj_icpt_wbuf.sv`` 352
-     - Killed, run failed, check not shown
+     - Killed, ``txn # beat #: strobe mismatch``
    * - M22
      - icpt
      - ``fj_icpt_wbuf.sv`` 282
@@ -1562,15 +1628,15 @@ shown.
    * - M23
      - icpt
      - ``fj_icpt_rd.sv`` 336
-     - Killed, run failed, check not shown
+     - Killed, ``traffic did not drain``
    * - M24
      - icpt
      - ``fj_icpt_rd.sv`` 95
-     - Killed, run failed, check not shown
+     - Killed, ``ready or valid high during reset``
    * - M25
      - icpt
      - ``fj_icpt_wr.sv`` 194
-     - Killed, run failed, check not shown
+     - Killed, ``B for id # with none owed``
    * - M26
      - trie
      - ``fj_trie_wb.sv`` 258
@@ -1594,31 +1660,31 @@ shown.
    * - M32
      - copier
      - ``fj_copier.sv`` 448
-     - Killed, run failed, check not shown
+     - Killed, ``line # claimed # times, want once``
    * - M33
      - copier
      - ``fj_copier_walk.sv`` 431
-     - Killed, run failed, check not shown
+     - Killed, cycle watchdog
    * - M34
      - copier
      - ``fj_copier.sv`` 298
-     - Killed, run failed, check not shown
+     - Killed, ``output valid in reset``
    * - M35
      - freelist
      - ``fj_freelist.sv`` 324
-     - Killed, run failed, check not shown
+     - Killed, ``ring line # in MRAM differs from the returns``
    * - M36
      - freelist
      - ``fj_freelist.sv`` 203
-     - Killed, run failed, check not shown
+     - Killed, ``o_ret_idle low after reset with nothing returned``
    * - M37
      - apply
      - ``fj_apply_walk.sv`` 339
-     - Killed, run failed, check not shown
+     - Killed, ``clean: base line # (line #) differs, bad expected #``
    * - M38
      - apply
      - ``fj_apply_walk.sv`` 286
-     - Killed, run failed, check not shown
+     - Killed, ``clean: base line # (line #) differs, bad expected #``
    * - M39
      - mem_port
      - ``fj_mem_port_rd.sv`` 483
@@ -1630,11 +1696,11 @@ shown.
    * - M41
      - undo_wr
      - ``fj_undo_wr.sv`` 400
-     - Killed, run failed, check not shown
+     - Killed, cycle watchdog
    * - M42
      - undo_wr
      - ``fj_undo_early.sv`` 117
-     - Killed, run failed, check not shown
+     - Killed, cycle watchdog
    * - M43
      - regs
      - ``fj_regs_cmd.sv`` 387
@@ -1646,11 +1712,11 @@ shown.
    * - M45
      - copier
      - ``fj_copier.sv`` 280
-     - Killed, run failed, check not shown
+     - Killed, cycle watchdog
    * - M46
      - copier
      - ``fj_copier_mwr.sv`` 139
-     - Killed, run failed, check not shown
+     - Killed, ``MRAM W last in the wrong place``
    * - M47
      - mem_port
      - ``fj_mem_port_rd.sv`` 476
@@ -1662,27 +1728,27 @@ shown.
    * - M49
      - commit
      - ``fj_commit.sv`` 451
-     - Killed, run failed, check not shown
+     - Killed, ``committing bit while a copy runs in the open window``
    * - M50
      - commit
      - ``fj_commit.sv`` 456
-     - Killed, run failed, check not shown
+     - Killed, ``folding bit in a run with no fold``
    * - M51
      - restore
      - ``fj_restore_line.sv`` 316
-     - Killed, run failed, check not shown
+     - Killed, assertion ``a_b_expected``
    * - M52
      - restore
      - ``fj_restore_leaf.sv`` 153
-     - Killed, run failed, check not shown
+     - Killed, ``position # without base: ok #, expected #``
    * - M53
      - consol
      - ``fj_consol_chk.sv`` 218
-     - Killed, run failed, check not shown
+     - Killed, ``marks: line # kind # ptr #, expected kind # ptr # (A #/#, B #/#)``
    * - M54
      - consol
      - ``fj_consol_chk.sv`` 281
-     - Killed, run failed, check not shown
+     - Killed, assertion ``a_ret_nonzero``
    * - M55
      - walk
      - ``fj_trie_walk_ctx.sv`` 480
@@ -1700,8 +1766,8 @@ and ``-j`` sets the number of rows run at once. Each result line gives the
 verdict with the row's wall and processor time, and the baseline of a
 known-failing test is printed with its failing checks. The last line counts
 the rows killed, survived, waived, with their line gone and undecided. A
-build error, a time-out and a row that fails only its baseline's checks are
-undecided. The run fails when a row survives without a waiver or is
+build error, a time-out, a failing run whose log holds no failing check and a
+row that fails only its baseline's checks are undecided. The run fails when a row survives without a waiver or is
 undecided, or when more than two rows are waived.
 
 10 Coverage

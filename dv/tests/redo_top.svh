@@ -453,8 +453,13 @@ task automatic t_redo_first_write_copier();
   check(mp_aw[MSRC_COPY] > c0, "no copier write during the first writes");
   compare_dram("redo_first_write_copier");
   fw_latency(10);
+
+  // The next boundary is taken only after the capture's commit. Back-to-back
+  // checkpoints would reach stamp 127 first, which aborts the capture as an
+  // overrun and folds it into the next trie (10.8, detail 4).
+  wait_commits(1, 400000, "commit of the full capture");
   next_boundary("after the copy", g);
-  wait_commits(2, 400000, "commit of the full capture");
+  wait_commits(2, 400000, "commit after the copy");
   redo_end("redo_first_write_copier");
 endtask
 

@@ -453,8 +453,13 @@ task automatic t_redo_first_write_copier();
   check(mp_aw[MSRC_COPY] > c0, "no copier write during the first writes");
   compare_dram("redo_first_write_copier");
   fw_latency(10);
+
+  // The next boundary is taken only after the capture's commit. Back-to-back
+  // checkpoints would reach stamp 127 first, which aborts the capture as an
+  // overrun and folds it into the next trie (10.8, detail 4).
+  wait_commits(1, 400000, "commit of the full capture");
   next_boundary("after the copy", g);
-  wait_commits(2, 400000, "commit of the full capture");
+  wait_commits(2, 400000, "commit after the copy");
   redo_end("redo_first_write_copier");
 endtask
 
@@ -583,7 +588,14 @@ task automatic t_redo_corrupt_sample();
   logic [31:0] st;
   logic [35:0] addr;
   string name, what;
+
+  // A restore that keeps the newest superblock leaves the lines of the entry
+  // it drops out of the free list until the next start (10.12). Six of the
+  // nine samples do, about 85 lines each, so with the default pool of 3P + 1
+  // the checkpoint after the eighth restore meets exhaustion (10.8).
+  rs_pool = 6 * RS_PAGES * 64 + 1;
   rs_chain(3, 96);
+  rs_pool = 0;
   injected = 0;
   detected = 0;
   for (int k = 0; k < CS_SAMPLES; k++) begin

@@ -1215,9 +1215,6 @@ groups are summarised below.
      - First writes on a new page while the copier runs take 13.08 cycles
        per line (13.48 from the first AW) against 12. The sequential phase
        passes
-   * - redo_start_twice (Icarus)
-     - The run over 4 pages reaches its last commit at the same cycle as
-       Verilator and does not end within the runner's limit of 600 s
    * - rollback_basic (undo-only build)
      - Replay at 10.54 cycles per line against 10, because the undo-only
        build reads every record twice

@@ -1198,13 +1198,10 @@ Verilator inlines every library task at each call.
 =========
 
 The whole list was run by ``.ci/run`` (``make test``) on Verilator 5.052 and
-Icarus Verilog 13 from a clean clone of the release. Every line without a
-``known_fail:`` marker passed, except redo_rollback_claims, whose test then
-forced 127 software checkpoints before the commit it waited for, so that the
-overrun of 10.8 aborted the checkpoint. The test now waits for the commit
-before it forces the boundary, and passed alone at ``-O2``. A marked line
-carries the first failure it showed in that run as its reason, and the
-groups are summarised below.
+Icarus Verilog 13 from a clean clone of the release at 6913b39. Every line
+without a ``known_fail:`` marker passed (137 results), and the four marked
+lines failed as their markers say. A marked line carries the first failure
+it showed as its reason, and the groups are summarised below.
 
 .. list-table::
    :header-rows: 1
@@ -1219,8 +1216,9 @@ groups are summarised below.
      - Replay at 10.54 cycles per line against 10, because the undo-only
        build reads every record twice
    * - unit trie, unit trie_icarus_on
-     - The walker needs 9.23 cycles per first write inside the forwarding
-       window on Verilator and 8.04 on Icarus against its unit budget of 8
+     - The walker needs 9.21 cycles per first write inside the forwarding
+       window on Verilator and 9.53 on Icarus, to the last forward, against
+       its unit budget of 8
 
 Every other redo and restore line passes, among them redo_copier_rate
 (7.59 cycles per line), redo_first_write_seq (10.01 cycles per line, 10.36

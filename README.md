@@ -113,14 +113,14 @@ random backpressure off, except where a unit test is named.
 | Undo replay, undo-only build | one line every 10 cycles | 10.54 cycles per line (missed) | `rollback_basic` (undo-only) |
 | Redo copy at the top level, L2 idle, DRAM and MRAM latency 40 | one line every 8 cycles | 7.59 cycles per line | `redo_copier_rate` |
 | Redo copy, 8 claims, DRAM and MRAM latency 40 | one line every 8 cycles | 6.70 to 6.76 cycles per line; 8.90 to 8.97 with claim grants 0 to 40 cycles late | unit test `copier`, Verilator |
-| Walker inside the forwarding window | 8 cycles per first write (unit budget) | 9.23 on Verilator, 8.04 on Icarus (missed) | unit test `trie` |
+| Walker inside the forwarding window | 8 cycles per first write (unit budget) | 9.21 on Verilator, 9.53 on Icarus, to the last forward (missed) | unit test `trie` |
 | Trie claims, 8 in flight | a claim every 4 cycles | 2.17 cycles per claim on a resident leaf, 3.26 on leaves that are not resident | unit test `trie` |
 | Restore apply pass, MRAM and DRAM latency 40 | several MRAM reads outstanding | 6.46 to 6.54 cycles per line (base and trie), 6.64 to 6.69 (trie only) | unit test `restore`, Verilator, three seeds |
 | Consolidator merge, MRAM latency 40 | background | 6.72 to 6.75 cycles per line | unit test `consol` |
 | Base apply, MRAM latency 40 | background | 6.1 cycles per line (7.6 with the pointer returns) | unit test `apply` |
-| RTL line coverage, top-level Verilator runs | 90 % | 97.2 % (7,218 of 7,424 lines) | `make coverage` at 8c83b8b |
-| RTL branch coverage, top-level Verilator runs | 90 % | 95.4 % (3,072 of 3,221 arms) | `make coverage` at 8c83b8b |
-| Cover points of the test plan | every one | 32 of 37 (missed) | `make coverage` at 8c83b8b |
+| RTL line coverage, top-level Verilator runs | 90 % | 97.2 % (7,247 of 7,454 lines) | `make coverage` in `.ci/run` at 6913b39 |
+| RTL branch coverage, top-level Verilator runs | 90 % | 95.4 % (3,078 of 3,225 arms) | `make coverage` in `.ci/run` at 6913b39 |
+| Cover points of the test plan | every one | 37 of 37 | `make coverage` in `.ci/run` at 6913b39 |
 
 Corruption detection, sampled at the restore engine's own testbench (unit
 test `restore`, Verilator): single-bit errors in a leaf and its header 70 of
@@ -136,8 +136,8 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Issue | Reason |
 |---|---|
 | Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except `redo_first_write_copier`, which is known-fail with its first failure and misses its rate (below). |
-| First writes on a new page while the copier runs | 13.08 cycles per line, 13.48 from the first AW, against 12 (`redo_first_write_copier`) after a second attempt. The first writes of the new-page phase wait several hundred cycles for their forward decisions while the copier claims T(n) nearby. The copier still reads T(n)'s leaves itself instead of taking them from the walker's leaf frame, so each leaf is read twice (the copier part of the plan's fix for the copy path is not built). |
-| Walker figures | The forwarding-window rate of the unit test is 9.23 cycles per first write on Verilator and 8.04 on Icarus against the unit budget of 8 (unit test `trie`, known-fail), up from 8.34 before the undo writer's decision latch and the fold bursts, while the top-level window rates now pass. First writes during a flood of folds take 4.96 cycles per op (4.38 before the fold bursts). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals. |
+| First writes on a new page while the copier runs | 13.08 cycles per line, 13.48 from the first AW, against 12 (`redo_first_write_copier`) after a second attempt. The first writes of the new-page phase wait several hundred cycles for their forward decisions while the copier claims T(n) nearby. The copier still reads T(n)'s leaves itself instead of taking them from the walker's leaf frame, so each leaf is read twice. A design in which the copier reads only T(n)'s interior nodes and the walker scans each leaf for its candidates was built and measured and is not in this release: `redo_copier_rate` fell to 7.11 cycles per line, but this figure rose to 13.53 (14.21 from the first AW), a copy of a trie with 5 % of its lines valid took 23.70 cycles per line against 17.08 (unit test `copier`), and `restore_loss_rounds` seed 4 saw no commit after its round-4 restore (the committer never started the next copy; not diagnosed). |
+| Walker figures | The forwarding-window rate of the unit test is 8.77 cycles per first write (9.21 to the last forward) on Verilator and 9.10 (9.53) on Icarus against the unit budget of 8 (unit test `trie`, known-fail, in `.ci/run` at 6913b39), and it moves between runs from 8.04 to 9.23, up from 8.34 before the undo writer's decision latch and the fold bursts, while the top-level window rates now pass. First writes during a flood of folds take 4.96 cycles per op (4.38 before the fold bursts). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals. |
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |
 | Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
 | Pool lines after a restore | A restore that keeps a prefix of the chain leaves the lines referenced only by the dropped entries out of the free list until the next start, as section 10.12 of the specification says. Repeated restores therefore shrink the pool until `CMD.START`, and `redo_corrupt_sample` runs its nine restores with a pool of 6P + 1 lines for that reason (with 3P + 1 the eighth restore leaves 9 free places and the next checkpoint is aborted on exhaustion). When both superblock slots end at the same generation the newer one is chosen, whose free list has already spent the dropped entry's lines, while the older one would lose none. The specification is unchanged. |
@@ -146,8 +146,8 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
 | Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -0.155 ns with registered RAM reads (configuration sums into the area bases), and -3.034 ns with the budgets of `syn/unit_budgets.tcl` (leaf RAM read register to `o_ret_valid`), `fj_commit` -1.293 ns (list RAM macro through SECDED into the child register), `fj_icpt` -7.455 ns (address input to `o_s_axi_awready`, and the write-buffer macro through SECDED to `o_dram_w` at -7.140 ns), and -8.510 ns with the budgets of `syn/unit_budgets.tcl` (write-buffer macro to `o_dram_w`) and `fj_restore` -10.591 ns (into the walk index, with the leaf RAM macro into `u_leaf` at -10.334 ns and the superblock beat to `o_mram_w` at -10.153 ns). The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, copier, interceptor, commit unit, restore unit and register file decode the read word in the same cycle. `fj_trie` has no figure, as its synthesis was stopped after two and a half hours. The other new `fj_apply`, `fj_commit`, `fj_icpt` and `fj_restore` figures were taken with the port budgets before `syn/unit_budgets.tcl`, so their port paths must be measured again. Of 420 signals between units, 169 are registered at neither end (`make ports`). All 169 have split budgets in the SDC, and on 72 of them the logic of the top or a cluster module between the two units is covered only by `make synth`. With these budgets `make pnr-fj_sched` ends at -0.909 ns on one path from an input through the unit to an output, as the split does not budget such paths. |
 | Files over the size rule | `fj_commit_ctl.sv` has 640 lines of logic, `fj_commit.sv` 630, `fj_commit_node.sv` 617 and `fj_restore.sv` 603, against the house limit of about 600. A line of logic is a line that still holds code once comments and blank lines are removed. The top level and the redo cluster are split into cluster modules of 351 to 599 lines of logic. |
-| Cover points missed | The 5 cover points that no test reached (`REDO_ABORT` with detail 3 and 4, a rollback request during a checkpoint quiesce, `POINT_LOST` with detail 3 and `RESTORE_FAILED` with detail 2) are each hit by a directed test run alone with `--coverage` (`redo_abort_commit_check`, `redo_abort_overrun`, `rollback_in_checkpoint`, `redo_consol_merged_lost`, `restore_line_failed`), so `dv/coverage/known_misses` lists none. `make coverage` has not been rerun over the whole list since. The line and branch figures meet the target, and `fj_recov_server.sv` is the only file below 90 % of its lines (83.8 %). |
+| Coverage below 90 % in single files | The totals meet the target, but `fj_recov_server.sv` is at 83.8 % of its lines and 76.1 % of its branch arms, and five more files are below 90 % of their branch arms (`make coverage`, section 10.2 of the test plan). The `default` items of fully decoded `case` statements are counted among the arms never reached. |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
 | Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof (it failed after `fj_ram_1r1w` changed, because a qualifier register was matched by name, and passes again at 9c749e7 with that register left to the sequential proof), and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the commit, trie, DRAM port and restore units. |
-| CI time | Clean-clone runs of `.ci/run` at main ee4c446 on the development machine, two at once: on 6 cores (`JOBS=6 taskset -c 2-7`) it took 1,902 s (lint 10, elab 22, formal 50, test 1,563, mutants 256) and 8,914 s of processor time, with 118 passed, 1 failed (`redo_rollback_claims`, whose test forced 127 software checkpoints before the commit it waited for, so the overrun aborted the checkpoint by the specification; the test now waits for the commit first and passes on its own at `-O2`) and 9 known-fail, 3 of which passed and lost their markers. The top-level builds now compile only the tests they run: 830 s (full, `-O2`), 569 s (no consolidator, `-O2`) and 82 s (undo-only, `-O0`) of processor time. With the model at `-O1` the full build took 579 s and the no-consolidator build 198 s, and the runs of the full build's 89 Verilator lines took 584 s against 581 s at `-O2` (section 5.1 of the test plan). On 2 cores (`JOBS=2 taskset -c 0,1`, at the same time) the run was over the 30-minute target: it had finished its builds and 52 of its 128 test results after 53 minutes when the machine was shut down, so it was not completed. The Icarus runs of the trie unit test (1,230 s and 625 s of processor time), the copier unit test (462 s) and the mutant phase are the largest remaining jobs. The coverage instrumentation of the top-level Verilator builds, on by default in `make test`, was measured on its own at a74eea8 (`run_tests.py --sim verilator --no-unit --coverage -j 2` under a build slot, load average about 9): 1,247 s and 2,583 s of processor time, of which the builds took 1,136 s (full), 453 s (no consolidator) and 93 s (undo-only) and the 106 runs 901 s. The same runs without instrumentation, in the same build slot right after, took 742 s and 2,032 s, so the instrumentation adds 551 s of processor time (27 %) to this part of `make test`. `make coverage` itself took 14 s. |
+| CI time | A clean clone of main at 6913b39 under `bash .ci/run` with an empty HOME, on 8 cores with nothing else running, took 1,669 s and 8,968 s of processor time (lint 12, elab 26, formal 63, test 1,346, coverage 17, mutants 206) and exited 0: 137 passed, 0 failed, 4 known-fail, coverage as above, mutants 51 killed and 2 waived. On 2 cores (`JOBS=2 taskset -c 0,1`, with the other six cores busy with other work) a clean clone of 8c83b8b took 4,528 s and 8,824 s of processor time (lint 16, elab 31, formal 58, test 3,668, coverage 16, mutants 734), which misses the 30-minute target; it exited 1 only because `make coverage` then failed on five cover points that later tests reach. The largest jobs are the Icarus runs of the trie unit test (1,326 s of processor time for the run with redo), whose wide registers are written in parts, and the top-level Verilator builds. The coverage instrumentation, on by default in `make test`, adds about 27 % of processor time to the top-level part (section 10 of the test plan). |
 | Icarus and assertions | Icarus does not run the concurrent assertions. The hint-bound test and most top-level redo and restore tests run on Verilator only, the commit unit test has no Icarus run, and the copier unit test runs two short seeds on Icarus. |

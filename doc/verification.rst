@@ -327,6 +327,14 @@ The tests are listed below.
      - Class 1 event with UNDO depth 3 during a depth-1 rollback, class 0
        event with IRQ during a depth-2 rollback
      - ``ROLLBACK_ABANDON``, final depth, snapshot compare
+   * - rollback_in_checkpoint
+     - Four intervals, then ``CMD.CHECKPOINT`` with the acknowledge held
+       by the L2 and ``CMD.ROLLBACK`` of depth 1 while its request is high,
+       again with depth 3 after more writes
+     - No refusal, the mode changes to ``ROLLBACK`` with the request high
+       and the acknowledge low, one request fall and one advance (``GIN`` up
+       by one), ``ROLLBACK_DONE`` with the depth and its interrupt,
+       snapshot compare, ``RETAINED``
    * - reset_mid_traffic
      - Reset with traffic in flight, APB read and AXI write from the first
        cycle after
@@ -634,6 +642,23 @@ source 3 with ID bit 5 set to a protected line.
        The committed entry holds exactly the first lines in ring order.
        The MRAM checks (free or referenced, pool account) run after each
        abort and commit
+   * - redo_abort_overrun
+     - ``REDO_RATIO`` 2, 4 pages, every line written in g, MRAM latency
+       6,000 from the boundary into g+1, then back-to-back
+       ``CMD.CHECKPOINT`` until the abort
+     - ``GEN`` held while T(g) is open, the abort with the stamp at 127,
+       ``REDO_ABORT`` (4) and interrupt 13, counter 14 up by one and 13
+       unchanged, ``SB_SEQ`` unchanged, ``STATUS.ABORTED`` low, T(g) not in
+       the chain, DRAM contents, the boundary into g+2 with stamp 0, and
+       the next commit holding every line
+   * - redo_abort_commit_check
+     - ``REDO_RATIO`` 2, 64 lines written in g, MRAM latency 6,000. Once
+       the copier has issued its 64 pool writes and the trie port is
+       quiet, one bit flipped in every build-slot sector of T(g) that was
+       written with entries
+     - ``REDO_ABORT`` (3) and interrupt 13, no ``TRIE_LOST``, the checks
+       of redo_abort_overrun after an abort, the boundary at the next
+       advance, and the next checkpoint full and committed
    * - reset_mid_restore
      - Chain of two commits, ``CMD.RESTORE`` of position 1 while enabled,
        reset (6 cycles) after a seeded number of lines of the apply pass, before
@@ -773,6 +798,25 @@ DRAM unchanged. The tests are listed below.
      - Undo-only build: ``CMD.RESTORE`` while enabled and disabled, policy
        REDO
      - ``NOT_BUILT``, ``ROLLBACK_REFUSED`` (4), no quiesce
+   * - restore_line_failed
+     - Chain of two commits, every protected line written again, then
+       ``CMD.RESTORE`` of position 0. After the first line of the apply
+       pass, one bit flipped in the pool line of the highest line of the
+       newest entry
+     - ``RESTORE_FAILED`` (2) with the line address, ``RESTORE_STATUS``
+       failed with detail 2, interrupt 15 without 14, quiesce released, no
+       superblock written. Entries are applied oldest first, so the failed
+       line holds the copy of the older entry, every other line of the
+       newest entry the point or that older copy, and every other line the
+       point. Unprotected lines unchanged, superblocks still decoding with a
+       point, DRAM contents after later writes
+   * - redo_consol_merged_lost
+     - Two commits at the reset ``CONSOL_RATIO``, one bit flipped in the
+       last interior node of the newest second, then a third commit, whose
+       first step merges that second into the current minute
+     - ``POINT_LOST`` (3) at address 0, interrupt 17, the merged entry in
+       the newest superblock with its root header CRC inverted, the next
+       checkpoint full with every line equal to the memory at its boundary
 
 Of the binding decisions of the same model, ``DEC_LINE_CRC`` is covered by
 redo_cr_src_check, ``DEC_FOLD_ALL`` by redo_lost_trie and ``DEC_LATE_FREE``
@@ -1154,13 +1198,10 @@ Verilator inlines every library task at each call.
 =========
 
 The whole list was run by ``.ci/run`` (``make test``) on Verilator 5.052 and
-Icarus Verilog 13 from a clean clone of the release. Every line without a
-``known_fail:`` marker passed, except redo_rollback_claims, whose test then
-forced 127 software checkpoints before the commit it waited for, so that the
-overrun of 10.8 aborted the checkpoint. The test now waits for the commit
-before it forces the boundary, and passed alone at ``-O2``. A marked line
-carries the first failure it showed in that run as its reason, and the
-groups are summarised below.
+Icarus Verilog 13 from a clean clone of the release at 6913b39. Every line
+without a ``known_fail:`` marker passed (137 results), and the four marked
+lines failed as their markers say. A marked line carries the first failure
+it showed as its reason, and the groups are summarised below.
 
 .. list-table::
    :header-rows: 1
@@ -1171,15 +1212,13 @@ groups are summarised below.
      - First writes on a new page while the copier runs take 13.53 cycles
        per line (14.21 from the first AW) against 12. The sequential phase
        passes
-   * - redo_start_twice (Icarus)
-     - The run over 4 pages reaches its last commit at the same cycle as
-       Verilator and does not end within the runner's limit of 600 s
    * - rollback_basic (undo-only build)
      - Replay at 10.54 cycles per line against 10, because the undo-only
        build reads every record twice
    * - unit trie, unit trie_icarus_on
-     - The walker needs 9.23 cycles per first write inside the forwarding
-       window on Verilator and 8.04 on Icarus against its unit budget of 8
+     - The walker needs 9.21 cycles per first write inside the forwarding
+       window on Verilator and 9.53 on Icarus, to the last forward, against
+       its unit budget of 8
 
 Every other redo and restore line passes, among them redo_copier_rate
 (7.59 cycles per line), redo_first_write_seq (10.01 cycles per line, 10.36
@@ -1524,11 +1563,26 @@ with ``+no_window_budget``, passed with no failing check. The rows of the
 DRAM port (M03 to M05, M39, M40, M47, M48) and M43 name the files that
 their lines moved to when ``fj_mem_port`` and ``fj_regs`` were split.
 
+In that run, 27 kills showed only that a unit script's run had failed,
+because the simulator log that names the check is removed with the copy.
+The runner now reads the log that the script names, or every log of the
+build when it names none, and counts a row whose log holds no failing check
+as undecided. Those 27 rows (M09 to M14, M21, M23 to M25, M32 to M38,
+M41, M42, M45, M46 and M49 to M54) were run again with it by
+``python3 dv/mutants/run.py --ids`` and ``-j 2`` on the same RTL and unit
+tests, and every one was killed by a named check (554 s of wall time, 1,140 s of
+processor time).
+
+After that run, ``fj_ram_1r1w``, the commit unit test and the restore unit
+script changed on main. Rows M01, M02 and M49 to M52 were run again at
+``9c749e7`` with the same verdicts. The eqy proof of M02 failed there,
+because ``scrub_load_r`` was matched by name and became a free input of the
+partition that holds the stale flag. It is now left to the sequential proof
+with the flag and ``scrub_check_r``, and ``dv/mutants/eqy/M02.eqy`` passes at
+``9c749e7``.
+
 The results are given in the table below with the first failing check that
-the runner printed, in which values are replaced by ``#``. Several unit
-scripts print only that their run failed, and the simulator log that names
-the check is removed with the copy, so for those rows the check is not
-shown.
+the runner printed, in which values are replaced by ``#``.
 
 .. list-table::
    :header-rows: 1
@@ -1573,27 +1627,27 @@ shown.
    * - M09
      - undo_wr
      - ``fj_undo_seg.sv`` 81
-     - Killed, run failed, check not shown
+     - Killed, ``entry # released before the B of seq #``
    * - M10
      - undo_wr
      - ``fj_undo_wr.sv`` 237
-     - Killed, run failed, check not shown
+     - Killed, ``record seq # written twice``
    * - M11
      - undo_wr
      - ``fj_undo_wr.sv`` 232
-     - Killed, run failed, check not shown
+     - Killed, assertion ``a_take_known``
    * - M12
      - undo_wr
      - ``fj_undo_wr.sv`` 742
-     - Killed, run failed, check not shown
+     - Killed, ``o_idle high in reset``
    * - M13
      - sched
      - ``fj_sched.sv`` 244
-     - Killed, run failed, check not shown
+     - Killed, ``timeout did not pulse exactly once``
    * - M14
      - sched
      - ``fj_sched.sv`` 102
-     - Killed, run failed, check not shown
+     - Killed, assertion ``a_advance_acked``
    * - M15
      - recov
      - ``fj_recov_server.sv`` 189
@@ -1613,7 +1667,7 @@ shown.
    * - M21
      - icpt
      - ``fj_icpt_wbuf.sv`` 352
-     - Killed, run failed, check not shown
+     - Killed, ``txn # beat #: strobe mismatch``
    * - M22
      - icpt
      - ``fj_icpt_wbuf.sv`` 282
@@ -1621,15 +1675,15 @@ shown.
    * - M23
      - icpt
      - ``fj_icpt_rd.sv`` 336
-     - Killed, run failed, check not shown
+     - Killed, ``traffic did not drain``
    * - M24
      - icpt
      - ``fj_icpt_rd.sv`` 95
-     - Killed, run failed, check not shown
+     - Killed, ``ready or valid high during reset``
    * - M25
      - icpt
      - ``fj_icpt_wr.sv`` 194
-     - Killed, run failed, check not shown
+     - Killed, ``B for id # with none owed``
    * - M26
      - trie
      - ``fj_trie_wb.sv`` 258
@@ -1653,31 +1707,31 @@ shown.
    * - M32
      - copier
      - ``fj_copier.sv`` 448
-     - Killed, run failed, check not shown
+     - Killed, ``line # claimed # times, want once``
    * - M33
      - copier
      - ``fj_copier_walk.sv`` 431
-     - Killed, run failed, check not shown
+     - Killed, cycle watchdog
    * - M34
      - copier
      - ``fj_copier.sv`` 298
-     - Killed, run failed, check not shown
+     - Killed, ``output valid in reset``
    * - M35
      - freelist
      - ``fj_freelist.sv`` 324
-     - Killed, run failed, check not shown
+     - Killed, ``ring line # in MRAM differs from the returns``
    * - M36
      - freelist
      - ``fj_freelist.sv`` 203
-     - Killed, run failed, check not shown
+     - Killed, ``o_ret_idle low after reset with nothing returned``
    * - M37
      - apply
      - ``fj_apply_walk.sv`` 339
-     - Killed, run failed, check not shown
+     - Killed, ``clean: base line # (line #) differs, bad expected #``
    * - M38
      - apply
      - ``fj_apply_walk.sv`` 286
-     - Killed, run failed, check not shown
+     - Killed, ``clean: base line # (line #) differs, bad expected #``
    * - M39
      - mem_port
      - ``fj_mem_port_rd.sv`` 483
@@ -1689,11 +1743,11 @@ shown.
    * - M41
      - undo_wr
      - ``fj_undo_wr.sv`` 400
-     - Killed, run failed, check not shown
+     - Killed, cycle watchdog
    * - M42
      - undo_wr
      - ``fj_undo_early.sv`` 117
-     - Killed, run failed, check not shown
+     - Killed, cycle watchdog
    * - M43
      - regs
      - ``fj_regs_cmd.sv`` 387
@@ -1705,11 +1759,11 @@ shown.
    * - M45
      - copier
      - ``fj_copier.sv`` 280
-     - Killed, run failed, check not shown
+     - Killed, cycle watchdog
    * - M46
      - copier
      - ``fj_copier_mwr.sv`` 139
-     - Killed, run failed, check not shown
+     - Killed, ``MRAM W last in the wrong place``
    * - M47
      - mem_port
      - ``fj_mem_port_rd.sv`` 476
@@ -1721,27 +1775,27 @@ shown.
    * - M49
      - commit
      - ``fj_commit.sv`` 451
-     - Killed, run failed, check not shown
+     - Killed, ``committing bit while a copy runs in the open window``
    * - M50
      - commit
      - ``fj_commit.sv`` 456
-     - Killed, run failed, check not shown
+     - Killed, ``folding bit in a run with no fold``
    * - M51
      - restore
      - ``fj_restore_line.sv`` 316
-     - Killed, run failed, check not shown
+     - Killed, assertion ``a_b_expected``
    * - M52
      - restore
      - ``fj_restore_leaf.sv`` 153
-     - Killed, run failed, check not shown
+     - Killed, ``position # without base: ok #, expected #``
    * - M53
      - consol
      - ``fj_consol_chk.sv`` 218
-     - Killed, run failed, check not shown
+     - Killed, ``marks: line # kind # ptr #, expected kind # ptr # (A #/#, B #/#)``
    * - M54
      - consol
      - ``fj_consol_chk.sv`` 281
-     - Killed, run failed, check not shown
+     - Killed, assertion ``a_ret_nonzero``
    * - M55
      - walk
      - ``fj_trie_walk_ctx.sv`` 480
@@ -1759,8 +1813,8 @@ and ``-j`` sets the number of rows run at once. Each result line gives the
 verdict with the row's wall and processor time, and the baseline of a
 known-failing test is printed with its failing checks. The last line counts
 the rows killed, survived, waived, with their line gone and undecided. A
-build error, a time-out and a row that fails only its baseline's checks are
-undecided. The run fails when a row survives without a waiver or is
+build error, a time-out, a failing run whose log holds no failing check and a
+row that fails only its baseline's checks are undecided. The run fails when a row survives without a waiver or is
 undecided, or when more than two rows are waived.
 
 10 Coverage
@@ -1940,7 +1994,12 @@ known-fail. They are listed in the table below.
 The cover points never hit are cp_redo_abort_commit_check,
 cp_redo_abort_overrun, cp_rollback_in_checkpoint, cp_consol_merged_lost and
 cp_restore_line_failed. No test of the list provokes their scenario, so they
-are listed as known misses. ``fj_recov_server.sv`` is the only file below 90 %
+are listed as known misses. Each of the five is now reached by its own test
+(rollback_in_checkpoint, redo_abort_overrun, redo_abort_commit_check,
+redo_consol_merged_lost and restore_line_failed, each run alone with
+``--coverage``), and ``dv/coverage/known_misses`` no longer lists them. The
+whole list has not been run with ``make coverage`` since.
+``fj_recov_server.sv`` is the only file below 90 %
 of its lines (83.8 %, branch arms 76.1 %). Five more files are below 90 %
 of their branch arms: ``fj_commit.sv`` (4 of 6), ``fj_apply.sv`` (46 of 54,
 where an apply that ends with an MRAM error is never reached),

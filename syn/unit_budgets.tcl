@@ -76,9 +76,10 @@ set unit_budgets {
     i_mram_b                 in  2.60
     i_mram_b_valid           in  5.79
     i_mram_w_ready           in  3.95
-    i_pclaim_ready           in  7.14
-    i_ret_ready              in  3.21
+    i_pclaim_ready           in  7.17
+    i_ret_ready              in  3.47
     i_rst_n                  in  4.95
+    i_scan_ready             in  7.81
   }
   fj_filter {
     o_cnt_hit                out 4.58
@@ -219,8 +220,9 @@ set unit_budgets {
     o_idle                   out 2.60
     o_log_valid              out 7.81
     o_op_ready               out 2.60
-    o_pclaim_ready           out 3.28
+    o_pclaim_ready           out 3.25
     o_prev_flushed           out 7.81
+    o_scan_ready             out 2.60
     o_slot_ready             out 7.81
     o_start_done             out 7.81
     i_abort                  in  2.60

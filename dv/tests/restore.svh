@@ -398,7 +398,7 @@ task automatic rs_program(input int pages, input int ratio);
   prog_layout(pages, 32);
   prog_ratio(ratio);
   if (mck_consol != 0) reg_write(R_CONSOL_RATIO, 32'(mck_consol));
-  prog_mram_sized(0, 0, 0);
+  prog_mram_sized(rs_pool, 0, 0);
 endtask
 
 // No MRAM write open and no superblock written for a while, so that the
@@ -1132,7 +1132,13 @@ localparam int RS_LOSS_ROUNDS = 5;
 task automatic t_restore_loss_rounds();
   int c, n, g;
   string name;
-  redo_start_or_stop(RS_PAGES, RS_RATIO, 0, 0);
+
+  // Restores from the disabled state keep the chosen superblock's free list
+  // and run no ring format (10.12). With the default pool of 3P + 1, seed 4
+  // met the limit in the first copy after its last restore and aborted that
+  // checkpoint on exhaustion (10.6, 10.8).
+  rs_pool = 6 * RS_PAGES * 64 + 1;
+  redo_start_or_stop(RS_PAGES, RS_RATIO, rs_pool, 0);
   set_dram_random(1);
   set_l2_random(1);
   u_mram.set_timing(4, 40, 20, 1);
@@ -1158,6 +1164,7 @@ task automatic t_restore_loss_rounds();
   set_dram_random(0);
   set_l2_random(0);
   u_mram.set_timing(10, 10, 0, 0);
+  rs_pool = 0;
   redo_end("restore_loss_rounds");
 endtask
 

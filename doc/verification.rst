@@ -1220,8 +1220,8 @@ it showed as its reason, and the groups are summarised below.
        window on Verilator and 9.53 on Icarus, to the last forward, against
        its unit budget of 8
 
-Every other redo and restore line passes, among them redo_copier_rate
-(7.59 cycles per line), redo_first_write_seq (10.01 cycles per line, 10.36
+Every other redo and restore line passes, among them redo_copier_rate,
+redo_first_write_seq (10.01 cycles per line, 10.36
 from the first AW), redo_first_write_page (10.98 and 11.33),
 redo_first_write_capture and redo_fast_path_bg (2 cycles added, 4.00 cycles
 per line, during formatting as well).
@@ -1270,6 +1270,24 @@ of 3 each in the superblock, an MRAM node and a line tag), and every
 restore line passes. restore_loss_rounds passes with seeds 1 to 6, no pool
 line left the pool in those runs, and the stop after four restores that
 seed 3 showed once in an earlier run was not seen again.
+
+The copier that takes its lines from walker scans was run on Verilator at
+``FJ_MODEL_OPT=-O0`` (``dv/run_tests.py --sim verilator -j 2`` with every
+redo and restore line, the lines of the undo-only and no-consolidator
+builds, smoke, fast_path, the first-write lines and the unit tests copier,
+trie and commit). Every line without a marker passed, and
+redo_first_write_copier and the unit test trie failed as their markers say.
+redo_copier_rate copies 7.11 cycles per line.
+
+In an earlier run of that design restore_loss_rounds stopped with seed 4
+because its test was wrong. The first copy after the fifth restore met the
+free-list limit and the checkpoint was aborted on exhaustion (10.8, detail
+2), so the commit that the test waited for never came. A restore from the
+disabled state keeps the free list of the chosen superblock and formats no
+ring (10.12), so the five restores of the test run on the pool of the first
+start, and meeting the limit while a line is needed is exhaustion (10.6).
+The MRAM checker found no pool line leaked. The test now uses a pool of
+6P + 1 lines, and passes with seeds 1 to 6.
 
 7 Cases for recovery from MRAM
 ==============================

@@ -817,6 +817,24 @@ DRAM unchanged. The tests are listed below.
      - ``POINT_LOST`` (3) at address 0, interrupt 17, the merged entry in
        the newest superblock with its root header CRC inverted, the next
        checkpoint full with every line equal to the memory at its boundary
+   * - mixed_random
+     - 24 events drawn at random, each after a phase of random reads,
+       writes, hints and same-line runs with random DRAM, MRAM and L2
+       timing, ``REDO_RATIO`` 1 to 4 and a random ``UNDO_PERIOD``: an error
+       line with a random policy (LOG, IRQ or UNDO of a random depth, or the
+       line masked), an error response on an old-line read or a record
+       write, on a pool-line write or on a superblock write, a power loss
+       and a restore, and a reset in traffic followed by a start or a
+       restore. Seeds 1 to 4, and seed 1 on the undo-only build with the
+       undo events alone
+     - After each event the DRAM window against the model, ``GIN``,
+       ``STATUS``, counters 5, 6 and 10, every error log entry and interrupt
+       bit against the events drawn, the MRAM checker, and every pool line
+       free or referenced exactly once in the current superblock (lines of
+       entries that a restore dropped excepted). A forced checkpoint after an
+       undo error, a new commit after a redo abort, the restore checks, and
+       after a reset the lines without a write in flight unchanged and an
+       APB read and L2 write from the first cycle
 
 Of the binding decisions of the same model, ``DEC_LINE_CRC`` is covered by
 redo_cr_src_check, ``DEC_FOLD_ALL`` by redo_lost_trie and ``DEC_LATE_FREE``

@@ -252,11 +252,13 @@ module fj_ref_model
     for (int i = 0; i < MAXRET; i++) snap_used[i] = 0;
   endtask
 
+  // The engine keeps the segments of the eight newest intervals, so an older
+  // one leaves without a wrap drop and no longer counts against the ring
   task automatic push_interval();
     int slot;
-    if (ret_n == MAXRET) begin
+    if (ret_n == RETAINED_MAX) begin
       snap_used[ret_slot[0]] = 0;
-      for (int i = 1; i < MAXRET; i++) begin
+      for (int i = 1; i < RETAINED_MAX; i++) begin
         ret_gin[i-1] = ret_gin[i];
         ret_slot[i-1] = ret_slot[i];
         ret_records[i-1] = ret_records[i];

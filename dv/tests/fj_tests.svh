@@ -559,3 +559,7 @@ end
 `include "resets.svh"
 `include "ring_sample.svh"
 `include "corner.svh"
+// The mixed random test runs on Verilator only
+`ifdef VERILATOR
+`include "mixed.svh"
+`endif

@@ -1407,20 +1407,26 @@ end
 // -----------------------------------------------------------------------------
 // Test helpers
 // -----------------------------------------------------------------------------
-// Start checks of 10.4 against the highest valid sequence before the start
+// Slot of the highest valid superblock before a start, -1 when neither is valid
+int mck_start_slot = -1;
+
+// Start checks of 10.4 against the highest valid sequence before the start.
+// Superblock S + 1 goes to the slot that does not hold S. A restore or a
+// superblock retry can leave S in either slot.
 task automatic check_start_mram(input longint s_before, input int sbw_before);
   logic [31:0] after_last;
   logic [511:0] d;
-  int ptr;
+  int ptr, first;
+  first = mck_start_slot < 0 ? 1 : 1 - mck_start_slot;
   sb_decode_both();
   for (int s = 0; s < 2; s++) begin
     check(sb_ok[s], $sformatf("start: slot %0d not valid (%s)", s, sb_why[s]));
     check(sb_len[s] == 0 && !sb_bvalid[s], $sformatf("start: slot %0d chain %0d base %0b", s,
           sb_len[s], sb_bvalid[s]));
   end
-  check(sb_seq[(s_before+1)%2] == s_before + 1 && sb_seq[(s_before+2)%2] == s_before + 2,
+  check(sb_seq[first] == s_before + 1 && sb_seq[1-first] == s_before + 2,
         $sformatf("start: sequences %0d and %0d after %0d", sb_seq[0], sb_seq[1], s_before));
-  check(sbw_n - sbw_before == 2 && sbw_slot[sbw_before%MCK_SBLOG] == int'((s_before + 1) % 2),
+  check(sbw_n - sbw_before == 2 && sbw_slot[sbw_before%MCK_SBLOG] == first,
         $sformatf("start: %0d superblock writes, first to slot %0d", sbw_n - sbw_before,
                   sbw_slot[sbw_before%MCK_SBLOG]));
   after_last = {1'b0, 27'((mr_pool_lines - 1) / 15), 4'((mr_pool_lines - 1) % 15)};
@@ -1451,6 +1457,13 @@ function automatic longint sb_max_valid();
   return m;
 endfunction
 
+function automatic int sb_max_slot();
+  int k;
+  k = -1;
+  for (int s = 0; s < 2; s++) if (sb_ok[s] && (k < 0 || sb_seq[s] > sb_seq[k])) k = s;
+  return k;
+endfunction
+
 // Start with the MRAM checks of a redo test
 task automatic redo_start(input int pages, input int ratio, input int pool, input int ring_places);
   longint s_before;
@@ -1467,6 +1480,7 @@ task automatic redo_start(input int pages, input int ratio, input int pool, inpu
   for (int i = 0; i < 64; i++) bnd_gen[i] = -1;
   sb_decode_both();
   s_before = sb_max_valid();
+  mck_start_slot = sb_max_slot();
   w_before = sbw_n;
   sbw_start = sbw_n;
   mck_check_older = 0;

@@ -135,12 +135,16 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 
 | Issue | Reason |
 |---|---|
-| Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except `redo_first_write_copier`, which is known-fail with its first failure and misses its rate (below). |
+| Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except `redo_first_write_copier`, which is known-fail with its first failure and misses its rate (below), and the `mixed_random` lines, each known-fail for the issues below. |
 | First writes on a new page while the copier runs | 13.08 cycles per line, 13.48 from the first AW, against 12 (`redo_first_write_copier`) after a second attempt. The first writes of the new-page phase wait several hundred cycles for their forward decisions while the copier claims T(n) nearby. The copier still reads T(n)'s leaves itself instead of taking them from the walker's leaf frame, so each leaf is read twice. A design in which the copier reads only T(n)'s interior nodes and the walker scans each leaf for its candidates was built and measured and is not in this release: `redo_copier_rate` fell to 7.11 cycles per line, but this figure rose to 13.53 (14.21 from the first AW), a copy of a trie with 5 % of its lines valid took 23.70 cycles per line against 17.08 (unit test `copier`), and `restore_loss_rounds` seed 4 saw no commit after its round-4 restore (the committer never started the next copy; not diagnosed). |
 | Walker figures | The forwarding-window rate of the unit test is 8.77 cycles per first write (9.21 to the last forward) on Verilator and 9.10 (9.53) on Icarus against the unit budget of 8 (unit test `trie`, known-fail, in `.ci/run` at 6913b39), and it moves between runs from 8.04 to 9.23, up from 8.34 before the undo writer's decision latch and the fold bursts, while the top-level window rates now pass. First writes during a flood of folds take 4.96 cycles per op (4.38 before the fold bursts). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals. |
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |
 | Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
 | Pool lines after a restore | A restore that keeps a prefix of the chain leaves the lines referenced only by the dropped entries out of the free list until the next start, as section 10.12 of the specification says. Repeated restores therefore shrink the pool until `CMD.START`, and `redo_corrupt_sample` runs its nine restores with a pool of 6P + 1 lines for that reason (with 3P + 1 the eighth restore leaves 9 free places and the next checkpoint is aborted on exhaustion). When both superblock slots end at the same generation the newer one is chosen, whose free list has already spent the dropped entry's lines, while the older one would lose none. The specification is unchanged. |
+| Record write error address | An error response on an undo record write logs `UNDO_AXI_ERR` (detail 1) with the ring address of the record, where section 6.5 of the specification gives the line address. `mixed_random` checks every log entry and is known-fail on the seeds that draw this event. |
+| Redo abort after an old-line read error | An error response on an old-line read in the forwarding window also logs `REDO_ABORT` with detail 1 (error response on an MRAM write), although no MRAM write got one. Section 10.8 lists no such cause (`mixed_random` seeds 1, 3 and 4, after their first failure). |
+| Undo writer assertion in a rollback | `a_gin_matches` of `fj_undo_wr` (record interval differs from the current segment) fires in an error-line rollback of depth 2 with L2 traffic in flight (`mixed_random` seed 2, known-fail, not yet reduced). |
+| Wrap drops in the undo-only build | After an aborted interval, `CKPT_DROPPED` entries come at other points than the reference model's wrap drops (`mixed_random` undo-only seed 1, after its first failure). It is not yet decided whether the model or the design departs from section 8. |
 | Known-fail matching | The runner counts every failure of a line that carries a `known_fail` marker as known, without comparing it with the marker's text, so a second failure in a known-fail test is not reported as new. |
 | Open combinational path through the top | `make ports` shows `o_dram_ar_valid` of the committer reaching its own `i_dram_ar_ready` through the DRAM port's client arbiter, 46 RTL cells deep. AXI4 lets a ready depend on its valid, so this is not a loop, but the path has not been timed as a whole. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |

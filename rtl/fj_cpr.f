@@ -60,8 +60,11 @@ rtl/core/fj_freelist.sv
 rtl/core/fj_commit_mux.sv
 rtl/core/fj_commit_ev.sv
 rtl/core/fj_commit_sb.sv
+rtl/core/fj_commit_node_wr.sv
 rtl/core/fj_commit_node.sv
 rtl/core/fj_commit_chain.sv
+rtl/core/fj_commit_step.sv
+rtl/core/fj_commit_meta.sv
 rtl/core/fj_commit_ctl.sv
 rtl/core/fj_commit_cons.sv
 rtl/core/fj_commit.sv
@@ -81,6 +84,7 @@ rtl/core/fj_restore_walk.sv
 rtl/core/fj_restore_leaf.sv
 rtl/core/fj_restore_line.sv
 rtl/core/fj_restore_ar.sv
+rtl/core/fj_restore_run.sv
 rtl/core/fj_restore_choice.sv
 rtl/core/fj_restore.sv
 rtl/top/fj_cpr_redo.sv

@@ -135,9 +135,6 @@ module fj_commit
 );
 
 
-  localparam logic [1:0] DRAM_IID_COMMIT = 2'b11;
-  localparam int unsigned SUBS = 4;
-
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
@@ -159,14 +156,12 @@ module fj_commit
   node_t                     ck_ints;
   node_t                     ck_leaves;
   logic                      halted;
-  logic                      sub_rst_n;
   logic                      sb_slot;
   logic                      resume;
 
   // Sub-unit handshakes
   logic                      sb_scan;
   logic                      sb_scan_done;
-  logic         [      63:0] sb_scan_seq;
   logic                      sb_write;
   logic                      sb_both;
   logic                      sb_retry;
@@ -178,6 +173,10 @@ module fj_commit
   logic                      sb_out_slot;
   logic         [      63:0] sb_out_seq;
   logic                      sb_ready;
+  logic                      sb_unstop;
+  logic                      sb_stop;
+  logic                      ring_fail;
+  logic                      step_none;
   logic                      node_start;
   logic                      node_done;
   logic                      node_check_fail;
@@ -227,9 +226,6 @@ module fj_commit
   chain_ent_t                merge_result;
   logic                      lost;
   line_t                     lost_line;
-  logic                      fl_ret_valid;
-  logic                      fl_ret_ready;
-  mptr_t                     fl_ret_ptr;
 
   assign resume = i_resume && i_enable && !i_stop && !i_clear;
 
@@ -294,22 +290,19 @@ module fj_commit
       .i_arena_free     (arena_free),
       .o_sb_use         (sb_use),
       .o_entry          (new_entry),
-      .o_img_load       (img_load),
-      .o_sb_taken       (sb_taken),
-      .o_mark_ok        (mark_ok),
       .o_ck_slot        (ck_slot),
       .o_ck_gen         (ck_gen),
       .o_ck_int_count   (ck_ints),
       .o_ck_leaf_count  (ck_leaves),
       .o_sb_scan        (sb_scan),
       .i_sb_scan_done   (sb_scan_done),
-      .o_sb_write       (sb_write),
-      .o_sb_both        (sb_both),
-      .o_sb_retry       (sb_retry),
-      .i_sb_write_done  (sb_write_done),
+      .o_sb_unstop      (sb_unstop),
+      .o_ring_fail      (ring_fail),
+      .i_step_none      (step_none),
+      .i_sb_taken       (sb_taken),
       .i_sb_write_ok    (sb_write_ok),
-      .i_sb_good        (sb_good),
-      .i_sb_ready       (sb_ready),
+      .i_mark_ok        (mark_ok),
+      .i_sb_stop        (sb_stop),
       .o_node_start     (node_start),
       .i_node_done      (node_done),
       .i_node_check_fail(node_check_fail),
@@ -320,7 +313,6 @@ module fj_commit
       .o_fl_head_reset  (fl_head_reset),
       .o_fl_head_value  (fl_head_value),
       .o_fl_flush       (fl_flush),
-      .i_fl_ret_idle    (fl_ret_idle),
       .i_fl_mram_err    (fl_mram_err),
       .o_view           (ctl_view),
       .o_halted         (halted),
@@ -419,8 +411,7 @@ module fj_commit
   // Holds and status word
   // ---------------------------------------------------------------------------
   assign job_running = (ctl_view.state == C_JOB_ISSUE) || (ctl_view.state == C_JOB);
-  assign sb_step = (ctl_view.state == C_FLUSH) || (ctl_view.state == C_FLUSH_WAIT) ||
-      (ctl_view.state == C_SB) || (ctl_view.state == C_SB_WAIT);
+  assign sb_step = (ctl_view.state == C_FLUSH) || (ctl_view.state == C_SB_WAIT);
 
   assign o_hold_commit = ctl_view.ck_active;
 
@@ -498,226 +489,137 @@ module fj_commit
   );
 
   // ---------------------------------------------------------------------------
-  // Sub-units
+  // Ring flush and superblock write step
   // ---------------------------------------------------------------------------
-  logic   [SUBS-1:0] m_aw_valid;
-  logic   [SUBS-1:0] m_aw_ready;
-  mem_a_t [SUBS-1:0] m_aw;
-  logic   [SUBS-1:0] m_w_valid;
-  logic   [SUBS-1:0] m_w_ready;
-  mem_w_t [SUBS-1:0] m_w;
-  logic   [SUBS-1:0] m_b_valid;
-  logic   [SUBS-1:0] m_ar_valid;
-  logic   [SUBS-1:0] m_ar_ready;
-  mem_a_t [SUBS-1:0] m_ar;
-  logic   [SUBS-1:0] m_r_valid;
-  mem_a_t            node_dram_ar;
-
-  // Sub-units are cleared with the controller at the end of a stop
-  assign sub_rst_n = i_rst_n && !i_clear;
-
-  fj_commit_node u_node (
+  fj_commit_step u_step (
       .i_clk          (i_clk),
-      .i_rst_n        (sub_rst_n),
-      .i_cfg          (i_cfg),
-      .i_start        (node_start),
-      .i_slot         (ck_slot),
-      .i_arena        (arena_free),
-      .i_gen          (ck_gen),
-      .i_int_count    (ck_ints),
-      .i_leaf_count   (ck_leaves),
-      .o_done         (node_done),
-      .o_check_fail   (node_check_fail),
-      .o_mram_err     (node_mram_err),
-      .o_ready        (node_ready),
-      .o_dram_ar_valid(o_dram_ar_valid),
-      .i_dram_ar_ready(i_dram_ar_ready),
-      .o_dram_ar      (node_dram_ar),
-      .i_dram_r_valid (i_dram_r_valid),
-      .i_dram_r       (i_dram_r),
-      .o_mram_aw_valid(m_aw_valid[0]),
-      .i_mram_aw_ready(m_aw_ready[0]),
-      .o_mram_aw      (m_aw[0]),
-      .o_mram_w_valid (m_w_valid[0]),
-      .i_mram_w_ready (m_w_ready[0]),
-      .o_mram_w       (m_w[0]),
-      .i_mram_b_valid (m_b_valid[0]),
-      .i_mram_b       (i_mram_b)
-  );
-
-  always_comb begin
-    o_dram_ar    = node_dram_ar;
-    o_dram_ar.id = {DRAM_IID_COMMIT, node_dram_ar.id[3:0]};
-  end
-
-  assign m_ar_valid[0] = 1'b0;
-  assign m_ar[0]       = '0;
-
-  fj_commit_sb u_sb (
-      .i_clk          (i_clk),
-      .i_rst_n        (sub_rst_n),
-      .i_scan         (sb_scan),
-      .o_scan_done    (sb_scan_done),
-      .o_scan_seq     (sb_scan_seq),
+      .i_rst_n        (i_rst_n),
+      .i_enable       (i_enable),
+      .i_stop         (i_stop),
+      .i_clear        (i_clear),
+      .i_go           (fl_flush),
+      .i_use          (sb_use),
+      .i_halted       (halted),
+      .i_ring_fail    (ring_fail),
+      .i_unstop       (sb_unstop),
       .i_resume       (resume),
-      .i_resume_seq   (i_resume_sb.head.seq),
-      .i_resume_slot  (i_resume_slot),
-      .i_write        (sb_write),
-      .i_sb           (sb_image),
-      .i_both         (sb_both),
-      .i_retry        (sb_retry),
-      .o_write_done   (sb_write_done),
-      .o_write_ok     (sb_write_ok),
-      .o_good         (sb_good),
-      .o_bad          (sb_bad),
-      .o_out_slot     (sb_out_slot),
-      .o_out_seq      (sb_out_seq),
-      .o_ready        (sb_ready),
-      .o_mram_aw_valid(m_aw_valid[1]),
-      .i_mram_aw_ready(m_aw_ready[1]),
-      .o_mram_aw      (m_aw[1]),
-      .o_mram_w_valid (m_w_valid[1]),
-      .i_mram_w_ready (m_w_ready[1]),
-      .o_mram_w       (m_w[1]),
-      .i_mram_b_valid (m_b_valid[1]),
-      .i_mram_b       (i_mram_b),
-      .o_mram_ar_valid(m_ar_valid[1]),
-      .i_mram_ar_ready(m_ar_ready[1]),
-      .o_mram_ar      (m_ar[1]),
-      .i_mram_r_valid (m_r_valid[1]),
-      .i_mram_r       (i_mram_r)
-  );
-
-  fj_freelist u_free (
-      .i_clk            (i_clk),
-      .i_rst_n          (sub_rst_n),
-      .i_cfg            (i_cfg),
-      .i_format         (fl_format),
-      .o_format_done    (fl_format_done),
-      .o_alloc_valid    (o_alloc_valid),
-      .o_alloc_ptr      (o_alloc_ptr),
-      .o_alloc_exhausted(o_alloc_exhausted),
-      .i_alloc_take     (i_alloc_take),
-      .o_head           (fl_head),
-      .i_head_reset     (fl_head_reset || resume),
-      .i_head_value     (resume ? i_resume_sb.free.head : fl_head_value),
-      .i_tail_load      (resume),
-      .i_tail_value     (i_resume_sb.free.tail),
-      .i_tail_words     (i_resume_ring),
-      .i_limit          (limit),
-      .o_free_places    (fl_free_places),
-      .i_ret_valid      (fl_ret_valid),
-      .o_ret_ready      (fl_ret_ready),
-      .i_ret_ptr        (fl_ret_ptr),
-      .i_ret_flush      (fl_flush),
-      .o_tail           (fl_tail),
-      .o_ret_idle       (fl_ret_idle),
-      .o_ring_bad       (fl_ring_bad),
-      .o_ring_bad_addr  (fl_ring_bad_addr),
-      .o_mram_err       (fl_mram_err),
-      .o_mram_aw_valid  (m_aw_valid[2]),
-      .i_mram_aw_ready  (m_aw_ready[2]),
-      .o_mram_aw        (m_aw[2]),
-      .o_mram_w_valid   (m_w_valid[2]),
-      .i_mram_w_ready   (m_w_ready[2]),
-      .o_mram_w         (m_w[2]),
-      .i_mram_b_valid   (m_b_valid[2]),
-      .i_mram_b         (i_mram_b),
-      .o_mram_ar_valid  (m_ar_valid[2]),
-      .i_mram_ar_ready  (m_ar_ready[2]),
-      .o_mram_ar        (m_ar[2]),
-      .i_mram_r_valid   (m_r_valid[2]),
-      .i_mram_r         (i_mram_r)
+      .o_none         (step_none),
+      .o_taken        (sb_taken),
+      .o_mark_ok      (mark_ok),
+      .o_img_load     (img_load),
+      .o_sb_stop      (sb_stop),
+      .i_fl_ret_idle  (fl_ret_idle),
+      .o_sb_write     (sb_write),
+      .o_sb_both      (sb_both),
+      .o_sb_retry     (sb_retry),
+      .i_sb_write_done(sb_write_done),
+      .i_sb_good      (sb_good),
+      .i_sb_ready     (sb_ready)
   );
 
   // ---------------------------------------------------------------------------
-  // Consolidator
+  // Node mover, superblocks, free list and consolidator
   // ---------------------------------------------------------------------------
-  fj_commit_cons #(
+  fj_commit_meta #(
       .CONSOLIDATOR_EN(CONSOLIDATOR_EN)
-  ) u_cons (
-      .i_clk            (i_clk),
-      .i_rst_n          (sub_rst_n),
-      .i_cfg            (i_cfg),
-      .i_step           (step),
-      .i_arena_found    (arena_found),
-      .o_step_end       (step_end),
-      .o_step_use       (step_use),
-      .o_step_next      (step_next),
-      .i_start          (merge_start),
-      .i_entry_a        (step_a),
-      .i_entry_b        (step_b),
-      .i_arena          (arena_free),
-      .i_level          (step_level),
-      .o_done           (merge_done),
-      .o_result         (merge_result),
-      .o_mram_err       (merge_mram_err),
-      .o_node_bad       (merge_node_bad),
-      .o_fold_valid     (o_fold_valid),
-      .i_fold_ready     (i_fold_ready),
-      .o_fold           (o_fold),
-      .i_apply_lost     (i_apply_lost),
-      .i_apply_lost_line(i_apply_lost_line),
-      .o_lost           (lost),
-      .o_lost_line      (lost_line),
-      .i_ret_valid      (i_ret_valid),
-      .o_ret_ready      (o_ret_ready),
-      .i_ret_ptr        (i_ret_ptr),
-      .o_fl_ret_valid   (fl_ret_valid),
-      .i_fl_ret_ready   (fl_ret_ready),
-      .o_fl_ret_ptr     (fl_ret_ptr),
-      .o_mram_aw_valid  (m_aw_valid[3]),
-      .i_mram_aw_ready  (m_aw_ready[3]),
-      .o_mram_aw        (m_aw[3]),
-      .o_mram_w_valid   (m_w_valid[3]),
-      .i_mram_w_ready   (m_w_ready[3]),
-      .o_mram_w         (m_w[3]),
-      .i_mram_b_valid   (m_b_valid[3]),
-      .i_mram_b         (i_mram_b),
-      .o_mram_ar_valid  (m_ar_valid[3]),
-      .i_mram_ar_ready  (m_ar_ready[3]),
-      .o_mram_ar        (m_ar[3]),
-      .i_mram_r_valid   (m_r_valid[3]),
-      .i_mram_r         (i_mram_r)
+  ) u_meta (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_clear           (i_clear),
+      .i_cfg             (i_cfg),
+      .i_arena           (arena_free),
+      .i_node_start      (node_start),
+      .i_node_slot       (ck_slot),
+      .i_node_gen        (ck_gen),
+      .i_node_int_count  (ck_ints),
+      .i_node_leaf_count (ck_leaves),
+      .o_node_done       (node_done),
+      .o_node_check_fail (node_check_fail),
+      .o_node_mram_err   (node_mram_err),
+      .o_node_ready      (node_ready),
+      .i_resume          (resume),
+      .i_resume_seq      (i_resume_sb.head.seq),
+      .i_resume_slot     (i_resume_slot),
+      .i_resume_head     (i_resume_sb.free.head),
+      .i_resume_tail     (i_resume_sb.free.tail),
+      .i_resume_ring     (i_resume_ring),
+      .i_sb_scan         (sb_scan),
+      .o_sb_scan_done    (sb_scan_done),
+      .i_sb_write        (sb_write),
+      .i_sb_image        (sb_image),
+      .i_sb_both         (sb_both),
+      .i_sb_retry        (sb_retry),
+      .o_sb_write_done   (sb_write_done),
+      .o_sb_write_ok     (sb_write_ok),
+      .o_sb_good         (sb_good),
+      .o_sb_bad          (sb_bad),
+      .o_sb_out_slot     (sb_out_slot),
+      .o_sb_out_seq      (sb_out_seq),
+      .o_sb_ready        (sb_ready),
+      .i_fl_format       (fl_format),
+      .o_fl_format_done  (fl_format_done),
+      .o_alloc_valid     (o_alloc_valid),
+      .o_alloc_ptr       (o_alloc_ptr),
+      .o_alloc_exhausted (o_alloc_exhausted),
+      .i_alloc_take      (i_alloc_take),
+      .o_fl_head         (fl_head),
+      .i_fl_head_reset   (fl_head_reset),
+      .i_fl_head_value   (fl_head_value),
+      .i_limit           (limit),
+      .o_free_places     (fl_free_places),
+      .i_fl_flush        (fl_flush),
+      .o_fl_tail         (fl_tail),
+      .o_fl_ret_idle     (fl_ret_idle),
+      .o_fl_ring_bad     (fl_ring_bad),
+      .o_fl_ring_bad_addr(fl_ring_bad_addr),
+      .o_fl_mram_err     (fl_mram_err),
+      .i_step            (step),
+      .i_arena_found     (arena_found),
+      .o_step_end        (step_end),
+      .o_step_use        (step_use),
+      .o_step_next       (step_next),
+      .i_merge_start     (merge_start),
+      .i_step_a          (step_a),
+      .i_step_b          (step_b),
+      .i_step_level      (step_level),
+      .o_merge_done      (merge_done),
+      .o_merge_result    (merge_result),
+      .o_merge_mram_err  (merge_mram_err),
+      .o_merge_node_bad  (merge_node_bad),
+      .o_fold_valid      (o_fold_valid),
+      .i_fold_ready      (i_fold_ready),
+      .o_fold            (o_fold),
+      .i_apply_lost      (i_apply_lost),
+      .i_apply_lost_line (i_apply_lost_line),
+      .o_lost            (lost),
+      .o_lost_line       (lost_line),
+      .i_ret_valid       (i_ret_valid),
+      .o_ret_ready       (o_ret_ready),
+      .i_ret_ptr         (i_ret_ptr),
+      .o_mram_aw_valid   (o_mram_aw_valid),
+      .i_mram_aw_ready   (i_mram_aw_ready),
+      .o_mram_aw         (o_mram_aw),
+      .o_mram_w_valid    (o_mram_w_valid),
+      .i_mram_w_ready    (i_mram_w_ready),
+      .o_mram_w          (o_mram_w),
+      .i_mram_b_valid    (i_mram_b_valid),
+      .i_mram_b          (i_mram_b),
+      .o_mram_ar_valid   (o_mram_ar_valid),
+      .i_mram_ar_ready   (i_mram_ar_ready),
+      .o_mram_ar         (o_mram_ar),
+      .i_mram_r_valid    (i_mram_r_valid),
+      .i_mram_r          (i_mram_r),
+      .o_dram_ar_valid   (o_dram_ar_valid),
+      .i_dram_ar_ready   (i_dram_ar_ready),
+      .o_dram_ar         (o_dram_ar),
+      .i_dram_r_valid    (i_dram_r_valid),
+      .i_dram_r          (i_dram_r)
   );
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  fj_commit_mux #(
-      .N(SUBS)
-  ) u_mux (
-      .i_clk     (i_clk),
-      .i_rst_n   (sub_rst_n),
-      .i_aw_valid(m_aw_valid),
-      .o_aw_ready(m_aw_ready),
-      .i_aw      (m_aw),
-      .i_w_valid (m_w_valid),
-      .o_w_ready (m_w_ready),
-      .i_w       (m_w),
-      .o_b_valid (m_b_valid),
-      .i_ar_valid(m_ar_valid),
-      .o_ar_ready(m_ar_ready),
-      .i_ar      (m_ar),
-      .o_r_valid (m_r_valid),
-      .o_aw_valid(o_mram_aw_valid),
-      .i_aw_ready(i_mram_aw_ready),
-      .o_aw      (o_mram_aw),
-      .o_w_valid (o_mram_w_valid),
-      .i_w_ready (i_mram_w_ready),
-      .o_w       (o_mram_w),
-      .i_b_valid (i_mram_b_valid),
-      .i_b       (i_mram_b),
-      .o_ar_valid(o_mram_ar_valid),
-      .i_ar_ready(i_mram_ar_ready),
-      .o_ar      (o_mram_ar),
-      .i_r_valid (i_mram_r_valid),
-      .i_r       (i_mram_r)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Inputs and fields that this unit does not need
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_apply_node_bad, sb_scan_seq, m_r_valid[0], m_ar_ready[0], arenas_used};
+  assign unused_inputs = ^{i_apply_node_bad, arenas_used};
 
 
   // ---------------------------------------------------------------------------

@@ -83,9 +83,6 @@ module fj_commit_ctl
     input  arena_t             i_arena_free,
     output sb_use_e            o_sb_use,
     output chain_ent_t         o_entry,
-    output logic               o_img_load,
-    output logic               o_sb_taken,
-    output logic               o_mark_ok,
 
     // Checkpoint for the node committer
     output slot_t o_ck_slot,
@@ -93,16 +90,16 @@ module fj_commit_ctl
     output node_t o_ck_int_count,
     output node_t o_ck_leaf_count,
 
-    // Superblock writer
+    // Superblock scan and write step
     output logic o_sb_scan,
     input  logic i_sb_scan_done,
-    output logic o_sb_write,
-    output logic o_sb_both,
-    output logic o_sb_retry,
-    input  logic i_sb_write_done,
+    output logic o_sb_unstop,
+    output logic o_ring_fail,
+    input  logic i_step_none,
+    input  logic i_sb_taken,
     input  logic i_sb_write_ok,
-    input  logic i_sb_good,
-    input  logic i_sb_ready,
+    input  logic i_mark_ok,
+    input  logic i_sb_stop,
 
     // Node committer
     output logic o_node_start,
@@ -117,7 +114,6 @@ module fj_commit_ctl
     output logic  o_fl_head_reset,
     output fpos_t o_fl_head_value,
     output logic  o_fl_flush,
-    input  logic  i_fl_ret_idle,
     input  logic  i_fl_mram_err,
 
     // Status and events
@@ -140,8 +136,6 @@ module fj_commit_ctl
   sb_use_e          sb_use_r;
   logic             started_r;
   logic             halted_r;
-  logic             sb_stop_r;
-  logic             sb_skip_r;
   logic       [3:0] settle_r;
 
   // Checkpoint of the previous trie
@@ -203,7 +197,6 @@ module fj_commit_ctl
   logic fold_ready;
   logic rb_now;
   logic ring_fail;
-  logic mark_ok;
   logic job_take;
 
   logic resume_apply;
@@ -215,7 +208,6 @@ module fj_commit_ctl
   assign job_take = o_cjob_valid && i_cjob_ready;
   assign rb_now = i_rb_cross && started_r;
   assign ring_fail = i_fl_mram_err && started_r;
-  assign mark_ok = i_sb_write_done && i_sb_good && !sb_skip_r;
 
   always_ff @(posedge i_clk) begin
     // Pulses
@@ -238,8 +230,6 @@ module fj_commit_ctl
       sb_use_r         <= SB_START;
       started_r        <= 1'b0;
       halted_r         <= 1'b0;
-      sb_stop_r        <= 1'b0;
-      sb_skip_r        <= 1'b0;
       settle_r         <= '0;
       ck_active_r      <= 1'b0;
       ck_mid_r         <= 1'b0;
@@ -292,9 +282,6 @@ module fj_commit_ctl
         ck_full_r    <= cur_full_r;
         cur_full_r   <= 1'b0;
         fold_ran_r   <= 1'b0;
-        // A full chain cannot take the next commit, so the marked superblock
-        // that was stopped by write errors is tried again here
-        if (apply_pend_r) sb_stop_r <= 1'b0;
 
         // Work left in a restored chain runs ahead of the first copy
         if (resume_apply_r) apply_pend_r <= 1'b1;
@@ -381,7 +368,7 @@ module fj_commit_ctl
               fold_free_r    <= 1'b0;
               fold_latched_r <= 1'b1;
             end
-          end else if (!sb_stop_r &&
+          end else if (!i_sb_stop &&
                        (apply_pend_r || (i_exh_more && !fold_pend_r && !cap_pend_r))) begin
             apply_pend_r <= 1'b0;
             exh_apply_r  <= !apply_pend_r;
@@ -486,39 +473,15 @@ module fj_commit_ctl
           end
         end
 
-        // A partly filled tail ring line is written before every superblock
+        // The step module flushes the ring and writes the superblock
         C_FLUSH: begin
-          settle_r <= 4'd2;
-          ctl_r    <= C_FLUSH_WAIT;
-        end
-
-        C_FLUSH_WAIT: begin
-          if (settle_r != '0) begin
-            settle_r <= settle_r - 1'b1;
-          end else if (i_fl_ret_idle && ((sb_use_r == SB_NONE) || halted_r || ring_fail)) begin
-            ctl_r <= C_IDLE;
-          end else if (i_fl_ret_idle && i_sb_ready) begin
-            if (sb_use_r == SB_COMMIT) sb_stop_r <= 1'b0;
-
-            // Stopped after three errors: the drop takes effect unwritten
-            if (sb_stop_r && (sb_use_r != SB_COMMIT)) begin
-              sb_skip_r <= 1'b1;
-              ctl_r     <= C_SB_WAIT;
-            end else begin
-              ctl_r <= C_SB;
-            end
-          end
-        end
-
-        C_SB: begin
           ctl_r <= C_SB_WAIT;
         end
 
         C_SB_WAIT: begin
-          if (i_sb_write_done || sb_skip_r) begin
-            if (!sb_skip_r && o_sb_retry && !i_sb_good) sb_stop_r <= 1'b1;
-            sb_skip_r <= 1'b0;
-            ctl_r     <= C_IDLE;
+          if (i_step_none) ctl_r <= C_IDLE;
+          if (i_sb_taken) begin
+            ctl_r <= C_IDLE;
             case (sb_use_r)
               SB_START: begin
                 if (i_sb_write_ok) begin
@@ -539,7 +502,7 @@ module fj_commit_ctl
                 cons_pend_r      <= CONSOLIDATOR_EN;
               end
               SB_MARK: begin
-                if (mark_ok) begin
+                if (i_mark_ok) begin
                   o_apply_start     <= 1'b1;
                   o_ev_forced_apply <= exh_apply_r;
                   ctl_r             <= C_APPLY;
@@ -641,8 +604,6 @@ module fj_commit_ctl
         ctl_r            <= C_IDLE;
         started_r        <= 1'b1;
         halted_r         <= 1'b0;
-        sb_stop_r        <= 1'b0;
-        sb_skip_r        <= 1'b0;
         ck_active_r      <= 1'b0;
         ck_mid_r         <= 1'b0;
         ck_copied_r      <= 1'b0;
@@ -679,9 +640,10 @@ module fj_commit_ctl
       ((ctl_r == C_ABORT) && i_fwd_idle && (i_prev_synced || (abort_cause_r == RABORT_LOST))));
   assign o_fl_head_value = (ctl_r == C_SCAN) ? '0 : i_committed_head;
   assign o_fl_flush = (ctl_r == C_FLUSH) && !i_stop;
-  assign o_sb_write = (ctl_r == C_SB) && !i_stop;
-  assign o_sb_both = (sb_use_r == SB_START) || (sb_use_r == SB_DROP);
-  assign o_sb_retry = (sb_use_r != SB_START);
+  // A full chain cannot take the next commit, so the marked superblock that
+  // was stopped by write errors is tried again at the boundary
+  assign o_sb_unstop = i_redo_boundary && started_r && apply_pend_r;
+  assign o_ring_fail = ring_fail;
   assign o_node_start  = (ctl_r == C_SYNC) && !i_stop && !abort_pend_r && !i_abort_trig && i_fwd_idle &&
       i_prev_synced && i_node_ready;
 
@@ -691,12 +653,7 @@ module fj_commit_ctl
   assign o_cjob.int_count = ck_ints_r;
   assign o_cjob.leaf_count = ck_leaves_r;
 
-  // Chain and image
   assign o_sb_use = sb_use_r;
-  assign o_img_load = (ctl_r == C_FLUSH_WAIT) && !i_stop && (settle_r == '0) && i_fl_ret_idle && i_sb_ready &&
-      !((sb_use_r == SB_NONE) || halted_r || ring_fail);
-  assign o_sb_taken = (ctl_r == C_SB_WAIT) && !i_stop && (i_sb_write_done || sb_skip_r);
-  assign o_mark_ok = mark_ok;
 
   assign o_ck_slot = ck_slot_r;
   assign o_ck_gen = ck_gen_r;
@@ -712,7 +669,7 @@ module fj_commit_ctl
     o_view.sb_use     = sb_use_r;
     o_view.job_mode   = job_mode_r;
     o_view.halted     = halted_r;
-    o_view.sb_stop    = sb_stop_r;
+    o_view.sb_stop    = i_sb_stop;
     o_view.ck_active  = ck_active_r;
     o_view.ck_sb      = ck_sb_r;
     o_view.fwd_done   = o_fwd_done;
@@ -755,14 +712,6 @@ module fj_commit_ctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply_done |-> (ctl_r == C_APPLY))
   else $error("fj_commit: apply done with no apply running");
 
-  a_sb_stopped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ctl_r == C_SB) |-> !sb_stop_r)
-  else $error("fj_commit: superblock issued after three errors");
-
-  a_sb_halted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ctl_r == C_SB) |-> !halted_r)
-  else $error("fj_commit: superblock issued while halted");
-
   a_resume_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_resume |-> ((ctl_r == C_OFF) || (ctl_r == C_IDLE) || (ctl_r == C_HALT)))
@@ -770,7 +719,7 @@ module fj_commit_ctl
 
   a_drop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((ctl_r == C_SB) && (sb_use_r == SB_DROP)) |-> (i_eng.len != '0))
+      ((ctl_r == C_FLUSH) && (sb_use_r == SB_DROP)) |-> (i_eng.len != '0))
   else $error("fj_commit: drop with an empty chain");
 `endif
 

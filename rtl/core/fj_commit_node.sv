@@ -44,12 +44,10 @@ module fj_commit_node
     input  mem_b_t i_mram_b
 );
 
-  localparam int unsigned DATA_PTR_W = $clog2(DATA_DEPTH);
   localparam int unsigned CREDIT_W = $clog2(DATA_DEPTH + 1);
   localparam int unsigned HDR_CNT_W = $clog2(HEADERS + 1);
   localparam int unsigned LIST_DEPTH = 3 * INT_SECTORS;
   localparam int unsigned LIST_ADDR_W = $clog2(LIST_DEPTH);
-  localparam int unsigned OUT_W = 8;
   localparam logic [CREDIT_W-1:0] INT_BEATS = CREDIT_W'(INT_SECTORS);
   localparam logic [CREDIT_W-1:0] LEAF_BEATS = CREDIT_W'(LEAF_SECTORS);
 
@@ -60,12 +58,6 @@ module fj_commit_node
     node_t      node;
     page_t      prefix;
   } task_t;
-
-  typedef struct packed {
-    ma_t        node_addr;
-    logic [7:0] len;
-    ma_t        hdr_addr;
-  } wr_task_t;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -495,86 +487,17 @@ module fj_commit_node
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
-  // Beat store
-  // ---------------------------------------------------------------------------
-  localparam int unsigned OUTQ_DEPTH = 3;
-
-  logic [DATA_PTR_W-1:0] store_wr_r;
-  logic [DATA_PTR_W-1:0] store_rd_r;
-  logic [  CREDIT_W-1:0] store_count_r;
-  logic                  store_rd_en;
-  logic                  out_pend_r;
-  logic [         128:0] store_rdata;
-  logic                  store_double;
-  logic                  store_init;
-  logic                  beat_valid;
-  logic [         128:0] beat_r;
-  logic                  beat_pop;
-  logic [           1:0] outq_count;
-
-  // A read is started only when the output queue has room for it on arrival
-  assign store_rd_en = (store_count_r != '0) && ({1'b0, outq_count} + 3'(out_pend_r) < 3'(OUTQ_DEPTH));
-
-  // Scrubbing is not used, a beat lives a few cycles
-  /* verilator lint_off PINCONNECTEMPTY */
-  fj_ram_1r1w #(
-      .DATA_W(129),
-      .DEPTH (DATA_DEPTH)
-  ) u_store (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_wr_en       (store_wr_en),
-      .i_wr_addr     (store_wr_r),
-      .i_wdata       ({r_last, i_dram_r.data}),
-      .i_rd_en       (store_rd_en),
-      .i_rd_addr     (store_rd_r),
-      .o_rdata       (store_rdata),
-      .o_rdata_raw   (),
-      .o_rd_single   (),
-      .o_rd_double   (store_double),
-      .o_init_done   (store_init),
-      .i_scrub_tick  (1'b0),
-      .o_scrub_corr  (),
-      .o_scrub_uncorr()
-  );
-
-  fj_fifo #(
-      .WIDTH(129),
-      .DEPTH(OUTQ_DEPTH)
-  ) u_outq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(out_pend_r),
-      .o_ready(),
-      .i_data (store_rdata),
-      .o_valid(beat_valid),
-      .i_ready(beat_pop),
-      .o_data (beat_r),
-      .o_count(outq_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      store_wr_r    <= '0;
-      store_rd_r    <= '0;
-      store_count_r <= '0;
-      out_pend_r    <= 1'b0;
-    end else begin
-      if (store_wr_en) store_wr_r <= store_wr_r + 1'b1;
-      if (store_rd_en) store_rd_r <= store_rd_r + 1'b1;
-      store_count_r <= store_count_r + CREDIT_W'(store_wr_en) - CREDIT_W'(store_rd_en);
-      out_pend_r    <= store_rd_en;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Headers
   // ---------------------------------------------------------------------------
   node_hdr_t hdr_beat;
-  logic      hdr_valid;
-  beat_t     hdr_out;
+  logic      beat_pop;
+  logic      beat_double;
+  logic      store_init;
   logic      hdr_pop;
+  logic      wr_int;
+  logic      wr_idle;
+  ma_t       wr_node_addr;
+  ma_t       wr_hdr_addr;
 
   always_comb begin
     hdr_beat        = '0;
@@ -585,22 +508,40 @@ module fj_commit_node
     hdr_beat.crc    = crc32c_beat(node_crc_r, beat_t'(hdr_beat)) ^ CRC_XOROUT;
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  fj_fifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(HEADERS)
-  ) u_headers (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(hdr_pend_r),
-      .o_ready(),
-      .i_data (beat_t'(hdr_beat)),
-      .o_valid(hdr_valid),
-      .i_ready(hdr_pop),
-      .o_data (hdr_out),
-      .o_count()
+  assign wr_int = (hdr_task_r.pool == POOL_INT);
+  assign wr_node_addr = wr_int ? (arena_addr_r + ma_t'({hdr_task_r.node, 10'd0})) :
+      (leaf_node_base_r + ma_t'({hdr_task_r.node, 9'd0}));
+  assign wr_hdr_addr = (wr_int ? hdr_base_r : leaf_hdr_base_r) + ma_t'({hdr_task_r.node, 4'd0});
+
+  // ---------------------------------------------------------------------------
+  // Beat store and MRAM writes
+  // ---------------------------------------------------------------------------
+  fj_commit_node_wr #(
+      .DATA_DEPTH(DATA_DEPTH),
+      .HEADERS   (HEADERS)
+  ) u_wr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_beat_valid   (store_wr_en),
+      .i_beat         ({r_last, i_dram_r.data}),
+      .o_beat_pop     (beat_pop),
+      .o_beat_double  (beat_double),
+      .o_init_done    (store_init),
+      .i_node_valid   (hdr_pend_r),
+      .i_hdr          (beat_t'(hdr_beat)),
+      .i_node_addr    (wr_node_addr),
+      .i_hdr_addr     (wr_hdr_addr),
+      .i_int          (wr_int),
+      .o_hdr_pop      (hdr_pop),
+      .o_idle         (wr_idle),
+      .o_mram_aw_valid(o_mram_aw_valid),
+      .i_mram_aw_ready(i_mram_aw_ready),
+      .o_mram_aw      (o_mram_aw),
+      .o_mram_w_valid (o_mram_w_valid),
+      .i_mram_w_ready (i_mram_w_ready),
+      .o_mram_w       (o_mram_w),
+      .i_mram_b_valid (i_mram_b_valid)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // Credits
@@ -618,74 +559,11 @@ module fj_commit_node
   end
 
   // ---------------------------------------------------------------------------
-  // MRAM writes
-  // ---------------------------------------------------------------------------
-  wr_task_t             wr_task;
-  wr_task_t             aw_task;
-  logic                 aw_task_valid;
-  logic                 aw_hdr_r;
-  logic                 aw_take;
-  logic                 w_hdr_r;
-  logic     [OUT_W-1:0] out_r;
-  logic                 wr_int;
-
-  assign wr_int = (hdr_task_r.pool == POOL_INT);
-  assign wr_task.node_addr = wr_int ? (arena_addr_r + ma_t'({hdr_task_r.node, 10'd0})) :
-      (leaf_node_base_r + ma_t'({hdr_task_r.node, 9'd0}));
-  assign wr_task.hdr_addr = (wr_int ? hdr_base_r : leaf_hdr_base_r) + ma_t'({hdr_task_r.node, 4'd0});
-  assign wr_task.len = (hdr_task_r.pool == POOL_INT) ? 8'(INT_SECTORS - 1) : 8'(LEAF_SECTORS - 1);
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  fj_fifo #(
-      .WIDTH($bits(wr_task_t)),
-      .DEPTH(HEADERS)
-  ) u_writes (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(hdr_pend_r),
-      .o_ready(),
-      .i_data (wr_task),
-      .o_valid(aw_task_valid),
-      .i_ready(aw_take && aw_hdr_r),
-      .o_data (aw_task),
-      .o_count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Every node burst is followed by its header burst
-  assign o_mram_aw_valid = aw_task_valid && (out_r != '1);
-  assign o_mram_aw.addr = PA_W'(aw_hdr_r ? aw_task.hdr_addr : aw_task.node_addr);
-  assign o_mram_aw.len = aw_hdr_r ? 8'd0 : aw_task.len;
-  assign o_mram_aw.id = '0;
-  assign aw_take = o_mram_aw_valid && i_mram_aw_ready;
-
-  assign o_mram_w_valid = w_hdr_r ? hdr_valid : beat_valid;
-  assign o_mram_w.data = w_hdr_r ? hdr_out : beat_r[127:0];
-  assign o_mram_w.strb = '1;
-  assign o_mram_w.last = w_hdr_r ? 1'b1 : beat_r[128];
-  assign beat_pop = !w_hdr_r && beat_valid && i_mram_w_ready;
-  assign hdr_pop = w_hdr_r && hdr_valid && i_mram_w_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_hdr_r <= 1'b0;
-      w_hdr_r  <= 1'b0;
-      out_r    <= '0;
-    end else begin
-      if (aw_take) aw_hdr_r <= !aw_hdr_r;
-      if (beat_pop && beat_r[128]) w_hdr_r <= 1'b1;
-      else if (hdr_pop) w_hdr_r <= 1'b0;
-      out_r <= out_r + OUT_W'(aw_take) - OUT_W'(i_mram_b_valid);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
   logic err_r;
 
-  assign drained = !task_valid && (store_count_r == '0) && !out_pend_r && !beat_valid &&
-      !hdr_pend_r && !hdr_valid && !aw_task_valid && (out_r == '0) && !w_hdr_r;
+  assign drained = !task_valid && !hdr_pend_r && wr_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -700,8 +578,7 @@ module fj_commit_node
         fail_r <= 1'b0;
         err_r  <= 1'b0;
       end else begin
-        if (check_bad || (out_pend_r && store_double) || ((seq_r == S_PICK) && list_double))
-          fail_r <= 1'b1;
+        if (check_bad || beat_double || ((seq_r == S_PICK) && list_double)) fail_r <= 1'b1;
         if (i_mram_b_valid && (i_mram_b.resp != AXI_OKAY) && (i_mram_b.resp != AXI_EXOKAY)) begin
           err_r <= 1'b1;
         end
@@ -754,28 +631,6 @@ module fj_commit_node
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (issue && (issue_task.pool == POOL_LEAF)) |-> !pend_r)
   else $error("fj_commit_node: leaf read ahead of a held parent copy");
-
-  a_store_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_count_r <= CREDIT_W'(DATA_DEPTH))
-  else $error("fj_commit_node: beat store overflow");
-
-  a_b_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mram_b_valid |-> (out_r != '0))
-  else $error("fj_commit_node: B with no write open");
-
-  a_aw_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_mram_aw_valid && !i_mram_aw_ready) |=> (o_mram_aw_valid && $stable(
-      o_mram_aw
-  )))
-  else $error("fj_commit_node: MRAM AW changed while stalled");
-
-  a_w_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_mram_w_valid && !i_mram_w_ready) |=> (o_mram_w_valid && $stable(
-      o_mram_w
-  )))
-  else $error("fj_commit_node: MRAM W changed while stalled");
 
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -55,8 +55,6 @@ package fj_commit_pkg;
     C_SYNC,
     C_NODES,
     C_FLUSH,
-    C_FLUSH_WAIT,
-    C_SB,
     C_SB_WAIT,
     C_APPLY,
     C_ABORT_SETTLE,

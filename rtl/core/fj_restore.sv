@@ -92,9 +92,6 @@ module fj_restore
   logic       run_trie_r;
   logic       run_write_r;
   logic       run_ok_r;
-  chain_ent_t run_entry_r;
-  arena_map_t map_r;
-  logic       base_area_r;
   logic       launch;
   logic       stop;
 
@@ -162,122 +159,71 @@ module fj_restore
       .o_busy      (sb_busy)
   );
 
-  // Interior walk
-  logic      walk_leaf_valid;
-  logic      walk_leaf_ready;
-  leaf_req_t walk_leaf;
-  logic      walk_ar_valid;
-  logic      walk_ar_ready;
-  mem_a_t    walk_ar;
-  logic      walk_bad;
-  logic      walk_busy;
-  logic      walk_init_done;
+  // Walk, leaf and line units
+  logic       walk_ar_valid;
+  logic       walk_ar_ready;
+  mem_a_t     walk_ar;
+  logic       leaf_ar_valid;
+  logic       leaf_ar_ready;
+  mem_a_t     leaf_ar;
+  logic       line_ar_valid;
+  logic       line_ar_ready;
+  mem_a_t     line_ar;
+  logic       line_bad;
+  line_t      line_bad_line;
+  logic       line_dram_err;
+  line_t      line_dram_err_line;
+  logic       line_done;
+  logic       run_bad;
+  logic       units_idle;
+  logic       units_init;
+  logic       go_base;
+  logic       go_entry;
+  logic       go_area;
+  chain_ent_t go_ent;
 
-  fj_restore_walk u_walk (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (launch && run_trie_r),
-      .i_stop      (stop),
-      .i_entry     (run_entry_r),
-      .i_map       (map_r),
-      .o_leaf_valid(walk_leaf_valid),
-      .i_leaf_ready(walk_leaf_ready),
-      .o_leaf      (walk_leaf),
-      .o_ar_valid  (walk_ar_valid),
-      .i_ar_ready  (walk_ar_ready),
-      .o_ar        (walk_ar),
-      .i_r_valid   (r_int),
-      .i_r         (i_mram_r),
-      .o_bad       (walk_bad),
-      .o_busy      (walk_busy),
-      .o_init_done (walk_init_done)
-  );
-
-  // Leaves and base lines
-  logic      job_valid;
-  logic      job_ready;
-  line_job_t job;
-  logic      leaf_ar_valid;
-  logic      leaf_ar_ready;
-  mem_a_t    leaf_ar;
-  logic      leaf_bad;
-  logic      leaf_busy;
-  logic      leaf_init_done;
-
-  fj_restore_leaf u_leaf (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (i_cfg),
-      .i_start_trie(launch && run_trie_r),
-      .i_start_base(launch && !run_trie_r),
-      .i_stop      (stop),
-      .i_entry     (run_entry_r),
-      .i_map       (map_r),
-      .i_base_area (base_area_r),
-      .i_leaf_valid(walk_leaf_valid),
-      .o_leaf_ready(walk_leaf_ready),
-      .i_leaf      (walk_leaf),
-      .o_ar_valid  (leaf_ar_valid),
-      .i_ar_ready  (leaf_ar_ready),
-      .o_ar        (leaf_ar),
-      .i_r_valid   (r_leaf),
-      .i_r         (i_mram_r),
-      .o_job_valid (job_valid),
-      .i_job_ready (job_ready),
-      .o_job       (job),
-      .o_bad       (leaf_bad),
-      .o_busy      (leaf_busy),
-      .o_init_done (leaf_init_done)
-  );
-
-  // Line reads, checks and DRAM writes
-  logic   line_ar_valid;
-  logic   line_ar_ready;
-  mem_a_t line_ar;
-  logic   line_bad;
-  line_t  line_bad_line;
-  logic   line_dram_err;
-  line_t  line_dram_err_line;
-  logic   line_done;
-  logic   line_busy;
-  logic   line_init_done;
-
-  fj_restore_line u_line (
+  fj_restore_run u_run (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_clear        (launch),
+      .i_cfg          (i_cfg),
+      .i_load_base    (go_base),
+      .i_load_entry   (go_entry),
+      .i_area         (go_area),
+      .i_entry        (go_ent),
+      .i_launch       (launch),
+      .i_trie         (run_trie_r),
       .i_write        (run_write_r),
       .i_stop         (stop),
-      .i_job_valid    (job_valid),
-      .o_job_ready    (job_ready),
-      .i_job          (job),
-      .o_ar_valid     (line_ar_valid),
-      .i_ar_ready     (line_ar_ready),
-      .o_ar           (line_ar),
-      .i_r_valid      (r_line),
-      .i_r            (i_mram_r),
-      .o_aw_valid     (o_dram_aw_valid),
-      .i_aw_ready     (i_dram_aw_ready),
-      .o_aw           (o_dram_aw),
-      .o_w_valid      (o_dram_w_valid),
-      .i_w_ready      (i_dram_w_ready),
-      .o_w            (o_dram_w),
-      .i_b_valid      (i_dram_b_valid),
-      .i_b            (i_dram_b),
-      .o_bad          (line_bad),
-      .o_bad_line     (line_bad_line),
+      .o_bad          (run_bad),
+      .o_idle         (units_idle),
+      .o_init_done    (units_init),
+      .o_line_bad     (line_bad),
+      .o_line_bad_line(line_bad_line),
       .o_dram_err     (line_dram_err),
       .o_dram_err_line(line_dram_err_line),
       .o_line_done    (line_done),
-      .o_busy         (line_busy),
-      .o_init_done    (line_init_done)
+      .o_walk_ar_valid(walk_ar_valid),
+      .i_walk_ar_ready(walk_ar_ready),
+      .o_walk_ar      (walk_ar),
+      .o_leaf_ar_valid(leaf_ar_valid),
+      .i_leaf_ar_ready(leaf_ar_ready),
+      .o_leaf_ar      (leaf_ar),
+      .o_line_ar_valid(line_ar_valid),
+      .i_line_ar_ready(line_ar_ready),
+      .o_line_ar      (line_ar),
+      .i_r_int        (r_int),
+      .i_r_leaf       (r_leaf),
+      .i_r_line       (r_line),
+      .i_r            (i_mram_r),
+      .o_dram_aw_valid(o_dram_aw_valid),
+      .i_dram_aw_ready(i_dram_aw_ready),
+      .o_dram_aw      (o_dram_aw),
+      .o_dram_w_valid (o_dram_w_valid),
+      .i_dram_w_ready (i_dram_w_ready),
+      .o_dram_w       (o_dram_w),
+      .i_dram_b_valid (i_dram_b_valid),
+      .i_dram_b       (i_dram_b)
   );
-
-  logic run_bad;
-  logic units_idle;
-
-  assign run_bad    = (run_trie_r && walk_bad) || leaf_bad || line_bad || line_dram_err;
-  assign units_idle = !walk_busy && !leaf_busy && !line_busy;
 
   // ---------------------------------------------------------------------------
   // MRAM reads
@@ -398,18 +344,12 @@ module fj_restore
   // Sequencer
   // ---------------------------------------------------------------------------
   chain_ent_t [CHAIN_MAX-1:0] cur_chain;
-  logic                       units_init;
 
-  assign cur_chain  = chain_of[ch_slot_r];
-  assign units_init = walk_init_done && leaf_init_done && line_init_done;
+  assign cur_chain = chain_of[ch_slot_r];
 
   // Run requests: a base area or a chain entry, with or without writes
-  logic       go_base;
-  logic       go_entry;
   logic       go_write;
   top_state_e go_ret;
-  logic       go_area;
-  chain_ent_t go_ent;
 
   always_comb begin
     go_base  = 1'b0;
@@ -441,20 +381,6 @@ module fj_restore
       end
       default: ;
     endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (go_base) base_area_r <= go_area;
-    if (go_entry) begin
-      run_entry_r <= go_ent;
-      map_r <= arena_map(
-          i_cfg.mram_arena_base,
-          i_cfg.mram_arena_pages,
-          i_cfg.meta_int_nodes,
-          i_cfg.meta_slot_pages,
-          go_ent.arena
-      );
-    end
   end
 
   always_ff @(posedge i_clk) begin

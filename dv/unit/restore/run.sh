@@ -19,6 +19,7 @@ src=(
   "$root/rtl/core/fj_restore_leaf.sv"
   "$root/rtl/core/fj_restore_line.sv"
   "$root/rtl/core/fj_restore_ar.sv"
+  "$root/rtl/core/fj_restore_run.sv"
   "$root/rtl/core/fj_restore_choice.sv"
   "$root/rtl/core/fj_restore.sv"
   "$root/dv/unit/freelist/tb_mram.sv"

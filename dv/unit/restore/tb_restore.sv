@@ -234,16 +234,16 @@ module tb_restore;
     if (dbg && u_dut.state_r != prev_state)
       $display("@%0d dbg state %0d vs %0d vk %0d ok %0d", cyc, u_dut.state_r, u_dut.vs_r, u_dut.vk_r,
                u_dut.run_ok_r);
-    if (dbg && u_dut.u_walk.state_r == 5 && u_dut.u_walk.ex_bad)
-      $display("@%0d dbg walk ex_bad lv %0d entry %0d limit %0d dbl %0d", cyc, u_dut.u_walk.lv_r,
-               u_dut.u_walk.entry, u_dut.u_walk.child_limit, u_dut.u_walk.ram_double);
-    if (dbg && u_dut.u_walk.ld_complete && !u_dut.u_walk.ld_ok)
+    if (dbg && u_dut.u_run.u_walk.state_r == 5 && u_dut.u_run.u_walk.ex_bad)
+      $display("@%0d dbg walk ex_bad lv %0d entry %0d limit %0d dbl %0d", cyc, u_dut.u_run.u_walk.lv_r,
+               u_dut.u_run.u_walk.entry, u_dut.u_run.u_walk.child_limit, u_dut.u_run.u_walk.ram_double);
+    if (dbg && u_dut.u_run.u_walk.ld_complete && !u_dut.u_run.u_walk.ld_ok)
       $display("@%0d dbg walk ld bad err %0d crc %0d lvl %0d pfx %0d node %0d gen %0d", cyc,
-               u_dut.u_walk.ld_err_r, u_dut.u_walk.ld_crc_final == u_dut.u_walk.ld_hdr_r.crc,
-               u_dut.u_walk.ld_hdr_r.level == u_dut.u_walk.ld_level_code,
-               u_dut.u_walk.ld_hdr_r.prefix == u_dut.u_walk.ld_pfx_r,
-               u_dut.u_walk.ld_hdr_r.node == u_dut.u_walk.ld_node_r, u_dut.u_walk.ld_hdr_r.gen);
-    if (dbg && u_dut.leaf_bad) $display("@%0d dbg leaf bad", cyc);
+               u_dut.u_run.u_walk.ld_err_r, u_dut.u_run.u_walk.ld_crc_final == u_dut.u_run.u_walk.ld_hdr_r.crc,
+               u_dut.u_run.u_walk.ld_hdr_r.level == u_dut.u_run.u_walk.ld_level_code,
+               u_dut.u_run.u_walk.ld_hdr_r.prefix == u_dut.u_run.u_walk.ld_pfx_r,
+               u_dut.u_run.u_walk.ld_hdr_r.node == u_dut.u_run.u_walk.ld_node_r, u_dut.u_run.u_walk.ld_hdr_r.gen);
+    if (dbg && u_dut.u_run.leaf_bad) $display("@%0d dbg leaf bad", cyc);
     if (dbg && u_dut.line_bad) $display("@%0d dbg line bad 0x%0h", cyc, u_dut.line_bad_line);
   end
 

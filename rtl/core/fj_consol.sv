@@ -276,47 +276,36 @@ module fj_consol
   // ---------------------------------------------------------------------------
   // AR merge: a presented request stays with its reader until taken
   // ---------------------------------------------------------------------------
-  logic [1:0] ar_sel;
-  logic [1:0] ar_lock_idx_r;
-  logic       ar_lock_r;
-  logic [1:0] ar_next_r;
-  logic       ar_any;
+  logic [READERS-1:0] ar_req;
+  logic [READERS-1:0] ar_grant;
+  logic [        1:0] ar_sel;
+  logic [        1:0] ar_lock_idx_r;
+  logic               ar_lock_r;
 
-  always_comb begin
-    ar_any = 1'b0;
-    ar_sel = '0;
-    if (ar_lock_r) begin
-      ar_any = 1'b1;
-      ar_sel = ar_lock_idx_r;
-    end else begin
-      for (int k = READERS - 1; k >= 0; k--) begin
-        if (ar_valid[(32'(ar_next_r)+32'(k))%READERS]) begin
-          ar_any = 1'b1;
-          ar_sel = 2'((32'(ar_next_r) + 32'(k)) % READERS);
-        end
-      end
-    end
-  end
+  assign ar_req = ar_lock_r ? (READERS'(1) << ar_lock_idx_r) : ar_valid;
 
-  assign o_mram_ar_valid = ar_any;
-  assign o_mram_ar = ar[ar_sel];
+  fj_rr_arb #(
+      .N(READERS)
+  ) u_ar_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ar_req),
+      .i_take     (o_mram_ar_valid && i_mram_ar_ready),
+      .o_grant    (ar_grant),
+      .o_grant_idx(ar_sel)
+  );
 
-  always_comb begin
-    ar_ready         = '0;
-    ar_ready[ar_sel] = ar_any && i_mram_ar_ready;
-  end
+  assign o_mram_ar_valid = ar_req != '0;
+  assign o_mram_ar       = ar[ar_sel];
+  assign ar_ready        = i_mram_ar_ready ? ar_grant : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_lock_r     <= 1'b0;
       ar_lock_idx_r <= '0;
-      ar_next_r     <= '0;
     end else begin
       ar_lock_r <= o_mram_ar_valid && !i_mram_ar_ready;
       if (o_mram_ar_valid) ar_lock_idx_r <= ar_sel;
-      if (o_mram_ar_valid && i_mram_ar_ready) begin
-        ar_next_r <= (ar_sel == 2'(READERS - 1)) ? '0 : ar_sel + 2'd1;
-      end
     end
   end
 

@@ -18,6 +18,7 @@ src=(
   "rtl/common/fj_secded_dec.sv"
   "rtl/common/fj_ram_1r1w.sv"
   "rtl/common/fj_fifo.sv"
+  "rtl/common/fj_rr_arb.sv"
   "rtl/core/fj_consol_rd.sv"
   "rtl/core/fj_consol_chk.sv"
   "rtl/core/fj_consol_wr.sv"

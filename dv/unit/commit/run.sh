@@ -15,6 +15,7 @@ src=(
   "$root/rtl/common/fj_secded_dec.sv"
   "$root/rtl/common/fj_ram_1r1w.sv"
   "$root/rtl/common/fj_fifo.sv"
+  "$root/rtl/common/fj_rr_arb.sv"
   "$root/rtl/core/fj_freelist.sv"
   "$root/rtl/core/fj_commit_mux.sv"
   "$root/rtl/core/fj_commit_ev.sv"

@@ -38,11 +38,17 @@ The cluster is split into the modules below.
    * - Module
      - Function
    * - ``fj_commit``
-     - Sub-unit wiring, DRAM read ID, slot and sequence status. Abort cause
-       priority, status word, hold and idle outputs, decoded from the
-       controller registers
+     - Sub-unit wiring, slot and sequence status. Abort cause priority,
+       status word, hold and idle outputs, decoded from the controller
+       registers
    * - ``fj_commit_ctl``
      - Controller state machine and sub-unit requests
+   * - ``fj_commit_step``
+     - Tail ring line flush and superblock write of each controller step,
+       stop after write errors
+   * - ``fj_commit_meta``
+     - Node mover, superblock writer, free list and consolidator behind the
+       one MRAM client, DRAM read ID
    * - ``fj_commit_chain``
      - Chain state, slot records, limit and arena choice, consolidation step,
        superblock image, sequence and exhaustion status
@@ -53,6 +59,8 @@ The cluster is split into the modules below.
      - Superblock purpose and chain state types
    * - ``fj_commit_node``
      - Node mover: build slot to arena with checks and node headers
+   * - ``fj_commit_node_wr``
+     - Beat store, header queue and MRAM bursts of the node mover
    * - ``fj_commit_sb``
      - Superblock scan at start and superblock writes with the error rule
    * - ``fj_commit_mux``

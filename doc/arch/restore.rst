@@ -33,6 +33,8 @@ The engine is split into the modules below.
    * - ``fj_restore_sb``
      - Reads and checks both slots and the tail ring line, writes one
        superblock with its CRC
+   * - ``fj_restore_run``
+     - Entry and arena addresses of one run, walk, leaf and line units
    * - ``fj_restore_walk``
      - Interior node walk of one arena trie, node checks
    * - ``fj_restore_leaf``

@@ -210,10 +210,10 @@ the earlier result, because MRAM does not change during a restore.
 The walker loads the root, then descends depth first. Each of the three
 interior levels keeps its node in a 256-word node RAM and a 256-bit mask of
 nonzero entries, filled while the body arrives, so the next child comes from
-a priority encoder. A child is taken in two cycles (sector read, then
-decision). A leaf number goes to the leaf unit, which reads the leaf into
-one of eight leaf buffers and issues the next leaf at once, so up to eight
-leaves are in flight. The checks are listed below.
+a priority encoder. A child is taken in three cycles (sector read, read
+register, decision). A leaf number goes to the leaf unit, which reads the
+leaf into one of eight leaf buffers and issues the next leaf at once, so up
+to eight leaves are in flight. The checks are listed below.
 
 .. list-table:: Node checks
    :header-rows: 1

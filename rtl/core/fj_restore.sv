@@ -66,6 +66,7 @@ module fj_restore
     T_VSLOT,
     T_VBASE_DONE,
     T_VENT,
+    T_VENT_GO,
     T_VENT_DONE,
     T_CHOOSE,
     T_ABASE_DONE,
@@ -97,6 +98,21 @@ module fj_restore
 
   assign launch = (state_r == T_LAUNCH);
   assign stop   = (state_r == T_STOP) || (state_r == T_ABANDON);
+
+  // MRAM read data is registered at the port, because the input budget
+  // leaves too little of the cycle for the steering by IID and the wide
+  // writes behind it. Read data cannot be refused, so no ready is needed.
+  logic   mram_r_valid_r;
+  mem_r_t mram_r_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mram_r_valid_r <= 1'b0;
+    else mram_r_valid_r <= i_mram_r_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_mram_r_valid) mram_r_r <= i_mram_r;
+  end
 
   // Read data by stream
   logic         r_sb;
@@ -147,7 +163,7 @@ module fj_restore
       .i_ar_ready  (sb_ar_ready),
       .o_ar        (sb_ar),
       .i_r_valid   (r_sb),
-      .i_r         (i_mram_r),
+      .i_r         (mram_r_r),
       .o_aw_valid  (o_mram_aw_valid),
       .i_aw_ready  (i_mram_aw_ready),
       .o_aw        (o_mram_aw),
@@ -182,12 +198,15 @@ module fj_restore
   logic       go_area;
   chain_ent_t go_ent;
 
+  // The run entry is loaded in every cycle of the two entry states, not only
+  // when a run starts, so that the entry select alone feeds it. No unit reads
+  // it outside a run.
   fj_restore_run u_run (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (i_cfg),
       .i_load_base    (go_base),
-      .i_load_entry   (go_entry),
+      .i_load_entry   ((state_r == T_VENT_GO) || (state_r == T_AENT)),
       .i_area         (go_area),
       .i_entry        (go_ent),
       .i_launch       (launch),
@@ -214,7 +233,7 @@ module fj_restore
       .i_r_int        (r_int),
       .i_r_leaf       (r_leaf),
       .i_r_line       (r_line),
-      .i_r            (i_mram_r),
+      .i_r            (mram_r_r),
       .o_dram_aw_valid(o_dram_aw_valid),
       .i_dram_aw_ready(i_dram_aw_ready),
       .o_dram_aw      (o_dram_aw),
@@ -237,8 +256,8 @@ module fj_restore
       .o_ar_valid(o_mram_ar_valid),
       .i_ar_ready(i_mram_ar_ready),
       .o_ar      (o_mram_ar),
-      .i_r_valid (i_mram_r_valid),
-      .i_r       (i_mram_r),
+      .i_r_valid (mram_r_valid_r),
+      .i_r       (mram_r_r),
       .o_r_sb    (r_sb),
       .o_r_int   (r_int),
       .o_r_leaf  (r_leaf),
@@ -251,10 +270,13 @@ module fj_restore
   logic       [          3:0] pos_r;
   logic                       vs_r;
   logic                       vs_end_r;
+  logic                       vent_end_r;
+  logic                       vent_hit_r;
+  logic                       vent_hit_ok_r;
   logic       [          2:0] vk_r;
   logic       [          1:0] taken_r;
   logic       [          1:0] base_ok_r;
-  logic       [          2:0] vlen_r     [2];
+  logic       [          2:0] vlen_r        [2];
   sb_t                        vsb;
   sb_t                        psb;
   chain_ent_t [CHAIN_MAX-1:0] vchain;
@@ -264,8 +286,8 @@ module fj_restore
   logic                       base_hit;
 
   // Slot images as an unpacked pair, so that both can be indexed by a signal
-  sb_t                        sb_of      [2];
-  chain_ent_t [CHAIN_MAX-1:0] chain_of   [2];
+  sb_t                        sb_of         [2];
+  chain_ent_t [CHAIN_MAX-1:0] chain_of      [2];
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
     assign sb_of[s]    = sb_img[s];
@@ -363,8 +385,8 @@ module fj_restore
         go_base = !vs_end_r && taken_r[vs_r] && vsb.state.base_valid && !base_hit;
         go_ret  = T_VBASE_DONE;
       end
-      T_VENT: begin
-        go_entry = (vk_r != vsb.state.chain_len) && !ent_hit;
+      T_VENT_GO: begin
+        go_entry = !vent_end_r && !vent_hit_r;
         go_ret   = T_VENT_DONE;
       end
       T_CHOOSE: begin
@@ -464,14 +486,23 @@ module fj_restore
             end
           end
 
+          // The end and the hit on an entry already checked are registered
+          // before the decision, as the hit compares whole entries
           T_VENT: begin
-            if (vk_r == vsb.state.chain_len) begin
+            vent_end_r    <= (vk_r == vsb.state.chain_len);
+            vent_hit_r    <= ent_hit;
+            vent_hit_ok_r <= ent_hit_ok;
+            state_r       <= T_VENT_GO;
+          end
+
+          T_VENT_GO: begin
+            if (vent_end_r) begin
               vlen_r[vs_r] <= vk_r;
               vs_end_r     <= vs_r;
               vs_r         <= 1'b1;
               state_r      <= T_VSLOT;
-            end else if (ent_hit) begin
-              run_ok_r <= ent_hit_ok;
+            end else if (vent_hit_r) begin
+              run_ok_r <= vent_hit_ok_r;
               state_r  <= T_VENT_DONE;
             end
           end

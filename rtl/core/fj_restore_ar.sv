@@ -29,39 +29,43 @@ module fj_restore_ar
 );
 
   // A stalled request keeps its source
-  logic [3:0] pick;
-  logic [3:0] sel;
-  logic [3:0] lock_sel_r;
-  logic       lock_r;
+  logic   [3:0] pick;
+  logic         take;
+  mem_a_t       pick_ar;
+  logic         ar_valid_r;
+  mem_a_t       ar_r;
 
+  // The request leaves from a register, because the MRAM port budget leaves
+  // no room for the arbitration after a unit's own request logic
   assign pick = i_req & ~(i_req - 4'd1);
-  assign sel  = lock_r ? lock_sel_r : pick;
+  assign take = !ar_valid_r || i_ar_ready;
 
   always_comb begin
-    o_ar = i_ar[3];
+    pick_ar = i_ar[3];
     for (int k = 2; k >= 0; k--) begin
-      if (sel[k]) o_ar = i_ar[k];
+      if (pick[k]) pick_ar = i_ar[k];
     end
   end
 
-  assign o_ar_valid = |(i_req & sel);
-  assign o_grant    = sel & {4{i_ar_ready}};
+  assign o_grant = pick & {4{take}};
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lock_r     <= 1'b0;
-      lock_sel_r <= '0;
-    end else begin
-      lock_r     <= o_ar_valid && !i_ar_ready;
-      lock_sel_r <= sel;
-    end
+    if (!i_rst_n) ar_valid_r <= 1'b0;
+    else if (take) ar_valid_r <= (i_req != '0);
   end
 
+  always_ff @(posedge i_clk) begin
+    if (take && (i_req != '0)) ar_r <= pick_ar;
+  end
+
+  assign o_ar_valid = ar_valid_r;
+  assign o_ar       = ar_r;
+
   // Each stream has its own IID, line slots have bit 5 clear
-  assign o_r_sb   = i_r_valid && (i_r.id == IID_SB);
-  assign o_r_int  = i_r_valid && (i_r.id == IID_INT);
-  assign o_r_leaf = i_r_valid && (i_r.id == IID_LEAF);
-  assign o_r_line = i_r_valid && !i_r.id[IID_STREAM];
+  assign o_r_sb     = i_r_valid && (i_r.id == IID_SB);
+  assign o_r_int    = i_r_valid && (i_r.id == IID_INT);
+  assign o_r_leaf   = i_r_valid && (i_r.id == IID_LEAF);
+  assign o_r_line   = i_r_valid && !i_r.id[IID_STREAM];
 
   logic unused_r;
 

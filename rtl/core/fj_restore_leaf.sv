@@ -42,13 +42,22 @@ module fj_restore_leaf
   localparam logic [7:0] LEAF_LEN = 8'(LEAF_SECTORS - 1);
   localparam logic [LBUF_W:0] BUFS_FULL = (LBUF_W + 1)'(LEAF_BUFS);
   localparam logic [4:0] LAST_SECTOR = 5'(LEAF_SECTORS - 1);
+  localparam int unsigned LEAF_PAIR_W = $bits(leaf_pair_t);
 
   typedef enum logic [1:0] {
     E_IDLE,
-    E_READ,
     E_EXAM,
     E_BASE
   } emit_state_e;
+
+  // Sector words of the buffer being emitted, read ahead of the examination
+  localparam int unsigned SECQ_DEPTH = 4;
+  localparam int unsigned SECQ_CNT_W = $clog2(SECQ_DEPTH + 1);
+
+  typedef struct packed {
+    logic       ecc_double;
+    leaf_pair_t pair;
+  } sec_word_t;
 
   function automatic logic resp_bad(logic [1:0] resp);
     return (resp == AXI_SLVERR) || (resp == AXI_DECERR);
@@ -244,6 +253,9 @@ module fj_restore_leaf
   // ---------------------------------------------------------------------------
   // Leaf entry RAM
   // ---------------------------------------------------------------------------
+  // The read word is registered after the macro and decoded from there. The
+  // sectors of a buffer are read as a stream two cycles ahead into a small
+  // queue, which the examination takes one sector a cycle.
   logic                    ram_rd_en;
   logic       [LBUF_W+4:0] ram_rd_addr;
   leaf_pair_t              ram_rdata;
@@ -251,8 +263,9 @@ module fj_restore_leaf
 
   /* verilator lint_off PINCONNECTEMPTY */
   fj_ram_1r1w #(
-      .DATA_W($bits(leaf_pair_t)),
-      .DEPTH (LEAF_BUFS * LEAF_SECTORS)
+      .DATA_W (LEAF_PAIR_W),
+      .DEPTH  (LEAF_BUFS * LEAF_SECTORS),
+      .OUT_REG(1'b1)
   ) u_leaf_ram (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -305,55 +318,107 @@ module fj_restore_leaf
   // ---------------------------------------------------------------------------
   // Job emission
   // ---------------------------------------------------------------------------
-  emit_state_e            em_state_r;
-  logic        [     4:0] em_sec_r;
-  logic                   em_even_done_r;
-  logic                   bad_r;
-  logic                   job_valid_r;
-  line_job_t              job_r;
-  logic                   job_free;
-  logic                   cons_ready;
-  logic                   even_pend;
-  logic                   odd_pend;
-  logic                   pick_odd;
-  mptr_t                  pick_ptr;
-  logic                   pick_bad;
-  logic                   emit;
-  logic                   sec_done;
+  emit_state_e                  em_state_r;
+  logic        [           4:0] em_sec_r;
+  logic                         em_even_done_r;
+  logic                         bad_r;
+  logic                         job_valid_r;
+  line_job_t                    job_r;
+  logic                         job_free;
+  logic                         cons_ready;
+  logic                         even_pend;
+  logic                         odd_pend;
+  logic                         pick_odd;
+  mptr_t                        pick_ptr;
+  logic                         pick_bad;
+  logic                         emit;
+  logic                         sec_done;
 
   // Base sweep
-  logic        [     2:0] bs_region_r;
-  page_t                  bs_page_r;
-  logic        [PAGE_W:0] bs_end_r;
-  logic        [     5:0] bs_idx_r;
-  logic                   bs_open_r;
-  ma_t                    bs_data_r;
-  ma_t                    bs_tag_r;
-  region_t                bs_region;
-  logic                   bs_emit;
+  logic        [           2:0] bs_region_r;
+  page_t                        bs_page_r;
+  logic        [      PAGE_W:0] bs_end_r;
+  logic        [           5:0] bs_idx_r;
+  logic                         bs_open_r;
+  ma_t                          bs_data_r;
+  ma_t                          bs_tag_r;
+  region_t                      bs_region;
+  logic                         bs_emit;
+
+  // Sector read stream and queue
+  logic                         rd_on_r;
+  logic        [           4:0] rd_sec_r;
+  logic        [           1:0] rd_pipe_r;
+  logic                         secq_clear;
+  logic                         secq_valid;
+  sec_word_t                    secq_head;
+  logic        [SECQ_CNT_W-1:0] secq_count;
+  logic                         stream_start;
 
   assign job_free = !job_valid_r || i_job_ready;
   assign cons_ready = run_r && (used_r != '0) && bf_ready_r[cons_ptr_r];
-  assign even_pend = ram_rdata.even_valid && !em_even_done_r;
-  assign odd_pend = ram_rdata.odd_valid;
+  assign stream_start = (em_state_r == E_IDLE) && cons_ready && bf_ok_r[cons_ptr_r] &&
+      !i_start_trie && !i_start_base && !i_stop;
+
+  assign ram_rd_en = rd_on_r && !i_stop &&
+      ((SECQ_CNT_W + 1)'(secq_count) + (SECQ_CNT_W + 1)'(rd_pipe_r[0]) +
+       (SECQ_CNT_W + 1)'(rd_pipe_r[1]) < (SECQ_CNT_W + 1)'(SECQ_DEPTH));
+  assign ram_rd_addr = {cons_ptr_r, rd_sec_r};
+
+  assign even_pend = secq_valid && secq_head.pair.even_valid && !em_even_done_r;
+  assign odd_pend = secq_valid && secq_head.pair.odd_valid;
   assign pick_odd = !even_pend;
-  assign pick_ptr = pick_odd ? ram_rdata.odd_ptr : ram_rdata.even_ptr;
-  assign pick_bad   = ram_double ||
-      ((even_pend || odd_pend) && ((pick_ptr == '0) || (pick_ptr >= i_cfg.mram_pool_lines)));
+  assign pick_ptr = pick_odd ? secq_head.pair.odd_ptr : secq_head.pair.even_ptr;
+  assign pick_bad   = secq_valid && (secq_head.ecc_double ||
+      ((even_pend || odd_pend) && ((pick_ptr == '0) || (pick_ptr >= i_cfg.mram_pool_lines))));
 
   // One job a cycle; a sector with both lines valid takes two
   assign emit = (em_state_r == E_EXAM) && !pick_bad && (even_pend || odd_pend) && job_free &&
       !i_stop;
-  assign sec_done = (em_state_r == E_EXAM) && !pick_bad && !i_stop &&
+  assign sec_done = (em_state_r == E_EXAM) && secq_valid && !pick_bad && !i_stop &&
       (!(even_pend || odd_pend) || (emit && (pick_odd || !odd_pend)));
   assign buf_release = ((em_state_r == E_IDLE) && cons_ready && !i_stop && !bf_ok_r[cons_ptr_r]) ||
       (sec_done && (em_sec_r == LAST_SECTOR));
 
-  assign ram_rd_en = ((em_state_r == E_READ) && !i_stop) || (sec_done && (em_sec_r != LAST_SECTOR));
-  assign ram_rd_addr = {cons_ptr_r, (em_state_r == E_READ) ? em_sec_r : em_sec_r + 1'b1};
+  // A stop, a start or a bad sector drops the words still on the way
+  assign secq_clear = i_stop || i_start_trie || i_start_base || ((em_state_r == E_EXAM) && pick_bad);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || secq_clear) begin
+      rd_on_r   <= 1'b0;
+      rd_sec_r  <= '0;
+      rd_pipe_r <= '0;
+    end else begin
+      rd_pipe_r <= {rd_pipe_r[0], ram_rd_en};
+      if (stream_start) begin
+        rd_on_r  <= 1'b1;
+        rd_sec_r <= '0;
+      end else if (ram_rd_en) begin
+        rd_sec_r <= rd_sec_r + 1'b1;
+        if (rd_sec_r == LAST_SECTOR) rd_on_r <= 1'b0;
+      end
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  fj_fifo #(
+      .WIDTH($bits(sec_word_t)),
+      .DEPTH(SECQ_DEPTH)
+  ) u_secq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !secq_clear),
+      .i_valid(rd_pipe_r[1]),
+      .o_ready(),
+      .i_data ({ram_double, ram_rdata}),
+      .o_valid(secq_valid),
+      .i_ready(sec_done),
+      .o_data (secq_head),
+      .o_count(secq_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign bs_region = regions[bs_region_r[1:0]];
-  assign bs_emit = (em_state_r == E_BASE) && bs_open_r && job_free && !i_stop;
+  assign bs_emit   = (em_state_r == E_BASE) && bs_open_r && job_free && !i_stop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -384,14 +449,10 @@ module fj_restore_leaf
           E_IDLE: begin
             if (cons_ready && !bf_ok_r[cons_ptr_r]) bad_r <= 1'b1;
             else if (cons_ready) begin
-              em_sec_r   <= '0;
-              em_state_r <= E_READ;
+              em_sec_r       <= '0;
+              em_even_done_r <= 1'b0;
+              em_state_r     <= E_EXAM;
             end
-          end
-
-          E_READ: begin
-            em_even_done_r <= 1'b0;
-            em_state_r     <= E_EXAM;
           end
 
           E_EXAM: begin
@@ -479,7 +540,7 @@ module fj_restore_leaf
   assign o_job = job_r;
   assign o_bad = bad_r;
   // Held buffers are dropped under a stop, and the next start frees them
-  assign o_busy = (out_r != '0) || ar_valid_r || chk_valid_r ||
+  assign o_busy = (out_r != '0) || ar_valid_r || chk_valid_r || rd_on_r || (rd_pipe_r != '0) ||
       (run_r && !i_stop && ((used_r != '0) || job_valid_r || (em_state_r != E_IDLE)));
 
   // Fields that this unit does not need
@@ -523,6 +584,10 @@ module fj_restore_leaf
   a_release_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_release |-> (used_r != '0))
   else $error("fj_restore_leaf: leaf buffer released with none held");
+
+  a_secq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_pipe_r[1] |-> (secq_count != SECQ_CNT_W'(SECQ_DEPTH)))
+  else $error("fj_restore_leaf: sector word with no queue room");
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -262,6 +262,8 @@ module fj_restore_line
   logic                 buf_double;
   logic                 rd_pend_r;
   logic                 rd_pend_last_r;
+  logic                 rd_word_r;
+  logic                 rd_word_last_r;
   logic                 wq_valid;
   mem_w_t               wq_in;
   mem_w_t               wq_out;
@@ -273,7 +275,7 @@ module fj_restore_line
   logic                 ecc_r;
 
   assign aw_fire = aw_valid_r && i_aw_ready;
-  assign w_credit = (32'(wq_count) + 32'(rd_pend_r)) < W_FIFO_DEPTH;
+  assign w_credit = (32'(wq_count) + 32'(rd_pend_r) + 32'(rd_word_r)) < W_FIFO_DEPTH;
   assign buf_rd_en = wj_valid_r && (wj_beat_r != 3'd4) && w_credit;
   assign buf_rd_addr = {wj_slot_r, wj_beat_r[1:0]};
   assign wj_finish   = wj_valid_r && (wj_aw_r || aw_fire) &&
@@ -287,12 +289,16 @@ module fj_restore_line
       aw_valid_r     <= 1'b0;
       rd_pend_r      <= 1'b0;
       rd_pend_last_r <= 1'b0;
+      rd_word_r      <= 1'b0;
+      rd_word_last_r <= 1'b0;
       dt_busy_r      <= '0;
       dt_ptr_r       <= '0;
       aw_open_r      <= '0;
     end else begin
       rd_pend_r      <= buf_rd_en;
       rd_pend_last_r <= buf_rd_en && (wj_beat_r == 3'd3);
+      rd_word_r      <= rd_pend_r;
+      rd_word_last_r <= rd_pend_last_r;
 
       if (slot_check && chk_write) begin
         wj_valid_r <= 1'b1;
@@ -332,10 +338,13 @@ module fj_restore_line
   assign o_aw_valid = aw_valid_r;
   assign o_aw = aw_r;
 
+  // The read word is registered after the macro and decoded from there, so
+  // a beat enters the W queue two cycles after its read (rd_word_r)
   /* verilator lint_off PINCONNECTEMPTY */
   fj_ram_1r1w #(
-      .DATA_W(DATA_W),
-      .DEPTH (LINE_SLOTS * LINE_BEATS)
+      .DATA_W (DATA_W),
+      .DEPTH  (LINE_SLOTS * LINE_BEATS),
+      .OUT_REG(1'b1)
   ) u_line_ram (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -360,7 +369,7 @@ module fj_restore_line
   always_comb begin
     wq_in.data = buf_rdata;
     wq_in.strb = buf_double ? '0 : '1;
-    wq_in.last = rd_pend_last_r;
+    wq_in.last = rd_word_last_r;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -370,7 +379,7 @@ module fj_restore_line
   ) u_w_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(rd_pend_r),
+      .i_valid(rd_word_r),
       .o_ready(),
       .i_data (wq_in),
       .o_valid(wq_valid),
@@ -407,7 +416,7 @@ module fj_restore_line
         ecc_r      <= 1'b0;
       end else begin
         if (b_err) dram_err_r <= 1'b1;
-        if (rd_pend_r && buf_double) ecc_r <= 1'b1;
+        if (rd_word_r && buf_double) ecc_r <= 1'b1;
       end
     end
   end
@@ -421,7 +430,7 @@ module fj_restore_line
   assign o_dram_err = dram_err_r;
   assign o_dram_err_line = dram_err_line_r;
   assign o_busy = (n_alloc_r != '0) || ar_valid_r || tag_pend_r || wj_valid_r || wq_valid ||
-      rd_pend_r || (dt_busy_r != '0);
+      rd_pend_r || rd_word_r || (dt_busy_r != '0);
 
   // Fields that this unit does not need
   logic unused_inputs;
@@ -470,7 +479,7 @@ module fj_restore_line
 
   a_w_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_pend_r |-> (wq_count < 3'(W_FIFO_DEPTH)))
+      rd_word_r |-> (wq_count < 3'(W_FIFO_DEPTH)))
   else $error("fj_restore_line: W queue overflow");
 
   a_dtag_free :

@@ -66,18 +66,18 @@ module fj_restore_run
   arena_map_t map_r;
   logic       base_area_r;
 
+  // The arena map follows the entry by one cycle, in the launch cycle, which
+  // is before the first address is taken from it
   always_ff @(posedge i_clk) begin
     if (i_load_base) base_area_r <= i_area;
-    if (i_load_entry) begin
-      entry_r <= i_entry;
-      map_r <= arena_map(
-          i_cfg.mram_arena_base,
-          i_cfg.mram_arena_pages,
-          i_cfg.meta_int_nodes,
-          i_cfg.meta_slot_pages,
-          i_entry.arena
-      );
-    end
+    if (i_load_entry) entry_r <= i_entry;
+    map_r <= arena_map(
+        i_cfg.mram_arena_base,
+        i_cfg.mram_arena_pages,
+        i_cfg.meta_int_nodes,
+        i_cfg.meta_slot_pages,
+        entry_r.arena
+    );
   end
 
   // ---------------------------------------------------------------------------

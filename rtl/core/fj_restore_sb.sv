@@ -64,6 +64,7 @@ module fj_restore_sb
     S_RING_RECV,
     S_RING_CHECK,
     S_CRC,
+    S_CRC_END,
     S_AW,
     S_W
   } sb_state_e;
@@ -75,12 +76,18 @@ module fj_restore_sb
   // ---------------------------------------------------------------------------
   // Field ranges
   // ---------------------------------------------------------------------------
-  logic [23:0] leaf_cap;
-  logic [30:0] ring_lines;
+  logic [23:0] leaf_cap_r;
+  logic [30:0] ring_lines_r;
+  logic [23:0] int_nodes_r;
 
-  // A slot holds META_INT_NODES interior nodes of 1 KB, then 512-byte leaves
-  assign leaf_cap   = 24'({i_cfg.meta_slot_pages, 3'd0} - {i_cfg.meta_int_nodes, 1'b0});
-  assign ring_lines = 31'({i_cfg.mram_ring_pages, 6'd0});
+  // A slot holds META_INT_NODES interior nodes of 1 KB, then 512-byte leaves.
+  // The limits are registered, as the configuration is static during a
+  // restore and the checks behind them fill the cycle.
+  always_ff @(posedge i_clk) begin
+    leaf_cap_r   <= 24'({i_cfg.meta_slot_pages, 3'd0} - {i_cfg.meta_int_nodes, 1'b0});
+    ring_lines_r <= 31'({i_cfg.mram_ring_pages, 6'd0});
+    int_nodes_r  <= i_cfg.meta_int_nodes;
+  end
 
   function automatic logic fpos_ok(logic [30:0] pos, logic [30:0] lines);
     return (pos[3:0] <= LAST_PLACE) && (31'(pos[30:4]) < lines);
@@ -107,6 +114,10 @@ module fj_restore_sb
   crc_t            w_crc_seed;
   logic      [3:0] wbeat_r;
   beat_t           wcur;
+  beat_t           wnext;
+  logic      [3:0] wbeat_next;
+  beat_t           crc_beat_r;
+  beat_t           w_data_r;
 
   logic            ring_mode;
   logic            r_last_beat;
@@ -119,7 +130,7 @@ module fj_restore_sb
   // Package names stay out of the port expressions, because Icarus takes a
   // wildcard-imported name there for an implicit net
   assign r_crc_seed  = (beat_r[3:0] == '0) ? CRC_INIT : rcrc_r;
-  assign w_crc_seed  = (wbeat_r == '0) ? CRC_INIT : wcrc_r;
+  assign w_crc_seed  = ((state_r == S_CRC) && (wbeat_r == 4'd1)) ? CRC_INIT : wcrc_r;
 
   fj_restore_crc u_read_crc (
       .i_crc (r_crc_seed),
@@ -127,12 +138,17 @@ module fj_restore_sb
       .o_crc (r_crc_next)
   );
 
+  // The write CRC runs one beat behind the image select, on a registered
+  // beat, and the W beats leave from a register, because the image select
+  // alone fills most of the cycle
   fj_restore_crc u_write_crc (
       .i_crc (w_crc_seed),
-      .i_data(wcur),
+      .i_data(crc_beat_r),
       .o_crc (w_crc_next)
   );
   assign wcur = wsb_r[wbeat_r*DATA_W+:DATA_W];
+  assign wbeat_next = wbeat_r + 1'b1;
+  assign wnext = wsb_r[wbeat_next*DATA_W+:DATA_W];
 
   // Reserved bits zero, chain entries below the length and only those,
   // node counts inside a build slot, free-list positions inside the ring,
@@ -182,14 +198,14 @@ module fj_restore_sb
           levels_ok && (img.rsvd == '0) && (img.state.chain_len <= 3'(CHAIN_MAX)) &&
           (img.state.apply_mark ? (img.state.apply_idx < img.state.chain_len) :
                                   (img.state.apply_idx == '0)) &&
-          fpos_ok(img.free.head[30:0], ring_lines) && fpos_ok(img.free.tail[30:0], ring_lines) &&
-          fpos_ok(img.free.limit[30:0], ring_lines);
+          fpos_ok(img.free.head[30:0], ring_lines_r) &&
+          fpos_ok(img.free.tail[30:0], ring_lines_r) && fpos_ok(img.free.limit[30:0], ring_lines_r);
       for (int unsigned k = 0; k < CHAIN_MAX; k++) begin
         if (3'(k) < img.state.chain_len) begin
           fields_ok[s] = fields_ok[s] && chain[k].valid && (chain[k].level <= CKLVL_HOUR) &&
               (chain[k].rsvd0 == '0) && (chain[k].rsvd1 == '0) &&
               (chain[k].first_gen <= chain[k].last_gen) && (chain[k].ints != '0) &&
-              (chain[k].ints <= i_cfg.meta_int_nodes) && (chain[k].leaves <= leaf_cap);
+              (chain[k].ints <= int_nodes_r) && (chain[k].leaves <= leaf_cap_r);
         end else begin
           fields_ok[s] = fields_ok[s] && (chain[k] == '0);
         end
@@ -247,8 +263,10 @@ module fj_restore_sb
         // The CRC runs over the image before the burst is issued
         S_CRC: begin
           wbeat_r <= wbeat_r + 1'b1;
-          if (wbeat_r == LAST_BEAT) state_r <= S_AW;
+          if (wbeat_r == LAST_BEAT) state_r <= S_CRC_END;
         end
+
+        S_CRC_END: state_r <= S_AW;
 
         S_AW: if (i_aw_ready) state_r <= S_W;
 
@@ -352,13 +370,16 @@ module fj_restore_sb
       wsb_r     <= i_write_sb;
       wsb_r.crc <= '0;
       wslot_r   <= i_write_slot;
-    end else if (state_r == S_CRC && wbeat_r == LAST_BEAT) begin
+    end else if (state_r == S_CRC_END) begin
       wsb_r.crc <= w_crc_next ^ CRC_XOROUT;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == S_CRC) wcrc_r <= w_crc_next;
+    if (state_r == S_CRC) crc_beat_r <= wcur;
+    if ((state_r == S_CRC) && (wbeat_r != '0)) wcrc_r <= w_crc_next;
+    if (state_r == S_AW) w_data_r <= wcur;
+    else if ((state_r == S_W) && i_w_ready) w_data_r <= wnext;
   end
 
   assign o_written = wsb_r;
@@ -397,7 +418,7 @@ module fj_restore_sb
   assign o_aw.id    = IID_SB;
 
   assign o_w_valid  = (state_r == S_W);
-  assign o_w.data   = wcur;
+  assign o_w.data   = w_data_r;
   assign o_w.strb   = '1;
   assign o_w.last   = (wbeat_r == LAST_BEAT);
 

@@ -33,20 +33,40 @@ module fj_restore_walk
 
   localparam logic [7:0] INT_LEN = 8'(INT_SECTORS - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     W_IDLE,
     W_AR_HDR,
     W_AR_BODY,
     W_WAIT,
     W_RD,
+    W_RD_WAIT,
     W_EX,
     W_LEAF,
     W_DRAIN
   } walk_state_e;
 
+  // The top bit of four is never read, as it is the answer whenever the
+  // lower three are clear
+  function automatic logic [1:0] lowest4(input logic [2:0] bits);
+    return bits[0] ? 2'd0 : (bits[1] ? 2'd1 : (bits[2] ? 2'd2 : 2'd3));
+  endfunction
+
+  // Index of the lowest set bit, built as a tree of four
+  function automatic logic [3:0] lowest16(input logic [15:0] bits);
+    logic [2:0]      quad_any;
+    logic [3:0][1:0] quad_low;
+    logic [1:0]      quad;
+    for (int q = 0; q < 4; q++) quad_low[q] = lowest4(bits[q*4+:3]);
+    for (int q = 0; q < 3; q++) quad_any[q] = |bits[q*4+:4];
+    quad = lowest4(quad_any);
+    return {quad, quad_low[quad]};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Node image RAM, one node per level
   // ---------------------------------------------------------------------------
+  // The read word is registered after the macro and decoded from there, so
+  // an entry is examined two cycles after its read (W_RD_WAIT)
   logic        ram_wr_en;
   logic [ 7:0] ram_wr_addr;
   logic        ram_rd_en;
@@ -56,8 +76,9 @@ module fj_restore_walk
 
   /* verilator lint_off PINCONNECTEMPTY */
   fj_ram_1r1w #(
-      .DATA_W(96),
-      .DEPTH (256)
+      .DATA_W (96),
+      .DEPTH  (256),
+      .OUT_REG(1'b1)
   ) u_node_ram (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -107,12 +128,19 @@ module fj_restore_walk
   assign mask_any = (mask != '0);
   assign entry    = ram_rdata[24*idx_r[1:0]+:24];
 
+  // The lowest child is found in two levels of 16, because a chain of 256
+  // priority steps does not fit in one cycle
+  logic [15:0] group_any;
+  logic [ 3:0] first_group;
+  logic [15:0] group_bits;
+
   always_comb begin
-    mask_first = '0;
-    for (int k = 255; k >= 0; k--) begin
-      if (mask[k]) mask_first = 8'(k);
-    end
+    for (int g = 0; g < 16; g++) group_any[g] = |mask[g*16+:16];
   end
+
+  assign first_group = lowest16(group_any);
+  assign group_bits  = mask[{first_group, 4'd0}+:16];
+  assign mask_first  = mask_any ? {first_group, lowest16(group_bits)} : '0;
 
   always_comb begin
     child_pfx   = {idx_r, 16'd0};
@@ -241,10 +269,12 @@ module fj_restore_walk
           // A level with no child left returns to its parent
           W_RD: begin
             idx_r <= mask_first;
-            if (mask_any) state_r <= W_EX;
+            if (mask_any) state_r <= W_RD_WAIT;
             else if (lv_r == '0) state_r <= W_DRAIN;
             else lv_r <= lv_r - 1'b1;
           end
+
+          W_RD_WAIT: state_r <= W_EX;
 
           W_EX: begin
             if (ex_bad) begin

@@ -234,7 +234,7 @@ module tb_restore;
     if (dbg && u_dut.state_r != prev_state)
       $display("@%0d dbg state %0d vs %0d vk %0d ok %0d", cyc, u_dut.state_r, u_dut.vs_r, u_dut.vk_r,
                u_dut.run_ok_r);
-    if (dbg && u_dut.u_run.u_walk.state_r == 5 && u_dut.u_run.u_walk.ex_bad)
+    if (dbg && u_dut.u_run.u_walk.state_r == 6 && u_dut.u_run.u_walk.ex_bad)
       $display("@%0d dbg walk ex_bad lv %0d entry %0d limit %0d dbl %0d", cyc, u_dut.u_run.u_walk.lv_r,
                u_dut.u_run.u_walk.entry, u_dut.u_run.u_walk.child_limit, u_dut.u_run.u_walk.ram_double);
     if (dbg && u_dut.u_run.u_walk.ld_complete && !u_dut.u_run.u_walk.ld_ok)

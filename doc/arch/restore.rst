@@ -422,8 +422,8 @@ no backpressure.
    * - Verilator 5.052, seeds 1 to 3, directed and six random cases each
      - Pass
    * - Verilator 5.052, throughput (``+rate``, seed 1)
-     - 6.55 cycles per line (0.153 lines per cycle) with base and half the
-       lines, 6.63 (0.151) with a full trie and no base
+     - 6.49 cycles per line (0.154 lines per cycle) with base and half the
+       lines, 6.60 (0.151) with a full trie and no base
    * - Verilator 5.052, sampled sweep
      - Every injected error detected: 31 of 31 superblock bursts, 70 of 70
        leaf bits and 31 of 31 leaf bursts, 137 of 137 root bits and 31 of

@@ -45,9 +45,10 @@ export SYNTH_ARGS         = -noabc -nofsm
 export ABC_AREA           = 1
 
 # FJ_SYNTH_HIER=1 keeps the module hierarchy through ABC, so that each module
-# is mapped on its own. ABC on the flat fj_trie ran for over two and a half
-# hours.
-FJ_SYNTH_HIER            ?= 0
+# is mapped on its own. It is the default for fj_trie, whose flat netlist
+# spent 26 minutes in dch alone, against 4 minutes of ABC for all of its
+# modules one by one.
+FJ_SYNTH_HIER            ?= $(if $(filter fj_trie,$(FJ_UNIT)),1,0)
 export SYNTH_HIERARCHICAL = $(FJ_SYNTH_HIER)
 
 # -----------------------------------------------------------------------------

@@ -129,6 +129,14 @@ transaction by the top two ID bits and checks the invariants below.
      - BREADY and RREADY high outside reset. The first cycle after reset is
        checked in the tests run with ``+STRICT_READY``.
 
+Every channel that the design drives on its three AXI4 ports (L2 B and R,
+DRAM and MRAM AW, W and AR) has a hold check (``dv/tb/fj_hold_check.sv``) in
+every top-level test. Once a valid is presented without its ready, the valid
+must stay high and the payload (ID, address, length, size and burst, or data,
+strobes and last, or ID, data, response and last) must not change until the
+transfer is taken. A valid must also be known outside reset. A wait that
+spans a reset is not checked.
+
 In the tests run with ``+STRICT_RESET`` the top level checks that every
 valid, ready, quiesce and interrupt output is low from the second reset cycle
 on. In the undo-only build every test checks that the MRAM port stays idle.

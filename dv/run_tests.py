@@ -26,6 +26,7 @@ TB_FILES = [
     "dv/bfm/fj_err_driver.sv",
     "dv/tb/fj_ref_model.sv",
     "dv/tb/fj_dram_monitor.sv",
+    "dv/tb/fj_hold_check.sv",
     "dv/tb/fj_tb_direct.sv",
     "dv/tb/tb_top.sv",
 ]

@@ -295,6 +295,104 @@ module tb_top #(
   );
 
   // ---------------------------------------------------------------------------
+  // Hold checks on every channel the design drives
+  // ---------------------------------------------------------------------------
+`ifndef FJ_TB_NO_DUT
+  fj_hold_check #(
+      .NAME("L2 B"),
+      .W   (8)
+  ) u_hold_s_b (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (s_bvalid),
+      .ready  (s_bready),
+      .payload({s_bid, s_bresp})
+  );
+
+  fj_hold_check #(
+      .NAME("L2 R"),
+      .W   (137)
+  ) u_hold_s_r (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (s_rvalid),
+      .ready  (s_rready),
+      .payload({s_rid, s_rdata, s_rresp, s_rlast})
+  );
+
+  fj_hold_check #(
+      .NAME("DRAM AW"),
+      .W   (57)
+  ) u_hold_d_aw (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (d_awvalid),
+      .ready  (d_awready),
+      .payload({d_awid, d_awaddr, d_awlen, d_awsize, d_awburst})
+  );
+
+  fj_hold_check #(
+      .NAME("DRAM W"),
+      .W   (145)
+  ) u_hold_d_w (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (d_wvalid),
+      .ready  (d_wready),
+      .payload({d_wdata, d_wstrb, d_wlast})
+  );
+
+  fj_hold_check #(
+      .NAME("DRAM AR"),
+      .W   (57)
+  ) u_hold_d_ar (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (d_arvalid),
+      .ready  (d_arready),
+      .payload({d_arid, d_araddr, d_arlen, d_arsize, d_arburst})
+  );
+
+  fj_hold_check #(
+      .NAME("MRAM AW"),
+      .W   (51)
+  ) u_hold_m_aw (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (m_awvalid),
+      .ready  (m_awready_dut),
+      .payload({m_awid, m_awaddr, m_awlen, m_awsize, m_awburst})
+  );
+
+  fj_hold_check #(
+      .NAME("MRAM W"),
+      .W   (145)
+  ) u_hold_m_w (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (m_wvalid),
+      .ready  (m_wready),
+      .payload({m_wdata, m_wstrb, m_wlast})
+  );
+
+  fj_hold_check #(
+      .NAME("MRAM AR"),
+      .W   (51)
+  ) u_hold_m_ar (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (m_arvalid),
+      .ready  (m_arready),
+      .payload({m_arid, m_araddr, m_arlen, m_arsize, m_arburst})
+  );
+
+  function automatic int hold_errors();
+    return u_hold_s_b.errors + u_hold_s_r.errors + u_hold_d_aw.errors + u_hold_d_w.errors +
+        u_hold_d_ar.errors + u_hold_m_aw.errors + u_hold_m_w.errors + u_hold_m_ar.errors;
+  endfunction
+`endif
+
+  // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
 `ifdef FJ_TB_NO_DUT
@@ -502,6 +600,9 @@ module tb_top #(
     if (mck_errors != 0) fail($sformatf("MRAM checker: %0d errors, first: %s", mck_errors, mck_first));
     if (u_apb.errors != 0) fail("APB access without PREADY");
     if (u_direct.u_l2.errors != 0) fail("direct harness L2 master errors");
+`ifndef FJ_TB_NO_DUT
+    if (hold_errors() != 0) fail($sformatf("%0d channel hold errors", hold_errors()));
+`endif
     reason = "";
     if (errors != 0) reason = first_error;
     else if (checks == 0) reason = "no check ran";

@@ -899,6 +899,15 @@ same totals. The trie unit test has three lines, one for its two Verilator
 runs and one for each Icarus run, so that each simulator is reported and the
 long Icarus runs can be scheduled apart.
 
+A line with a ``known_fail:`` reason must also carry ``expect=REGEX``, a
+pattern without spaces. When such a line fails, the runner collects every
+failing check of its run (the lines with ``ERROR``, ``Assertion failed``,
+``%Error``, a watchdog or a timeout, from the output and from the part logs
+that a unit script names), leaving out the lines that only repeat one, such
+as the final verdict. The run counts as known-fail only if every one of those
+lines matches the pattern. Any other failing check, a run with no failing
+check found and a run stopped at its time limit count as failed.
+
 Jobs start in order of the processor time expected from their start to the
 end of the last job that waits for them, longest first. A build counts with
 its longest run, so that it starts ahead of shorter jobs and the short

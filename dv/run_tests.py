@@ -89,14 +89,21 @@ def parse_list(path):
             if not line:
                 continue
             known = None
+            expect = None
             if "known_fail:" in line:
                 line, known = line.split("known_fail:", 1)
                 known = known.strip() or "known failure"
+                match = re.search(r"\sexpect=(\S+)", line)
+                if not match:
+                    sys.exit(f"{path}:{number}: a known_fail line needs expect=REGEX for its failing checks")
+                expect = re.compile(match.group(1))
+                line = line[:match.start()] + line[match.end():]
             fields = line.split()
             if fields[0] == "unit":
                 if len(fields) < 3:
                     sys.exit(f"{path}:{number}: expected unit, name and command")
-                tests.append({"kind": "unit", "name": fields[1], "command": " ".join(fields[2:]), "known": known})
+                tests.append({"kind": "unit", "name": fields[1], "command": " ".join(fields[2:]), "known": known,
+                              "expect": expect})
                 continue
             if len(fields) < 3:
                 sys.exit(f"{path}:{number}: expected name, simulators and seed")
@@ -117,6 +124,7 @@ def parse_list(path):
                 "variant": variant,
                 "plusargs": plusargs,
                 "known": known,
+                "expect": expect,
             })
     return tests
 
@@ -322,6 +330,32 @@ def coverage_file(build_dir, tag):
     return os.path.join(build_dir, "coverage", tag + ".dat")
 
 
+# Lines of a log that report a failing check, and the summary lines that
+# only repeat one (the final verdict, a part's summary, the exit of the test)
+FAIL_LINE = re.compile(r"ERROR|Assertion failed|%Error|watchdog|timeout|too many errors")
+SUMMARY_LINE = re.compile(r"^TEST \S+ FAIL|^FAIL: .*\(see \S+\)$|^FAIL tb_\w+: \d+ errors$|"
+                          r"Assertion failed in (TOP\.)?tb_top\.finish_test|%Error: \S+: Verilog \$stop$")
+
+
+def unknown_failure(test, output):
+    """First failing check of a known-fail run that its expect= pattern does
+    not name, read from the output and from the part logs it points to."""
+    lines = output.splitlines()
+    for log in re.findall(r"\(see (\S+\.log)\)", output):
+        try:
+            with open(log, errors="replace") as handle:
+                lines += handle.read().splitlines()
+        except OSError:
+            return f"part log {log} not readable"
+    checks = [line.strip() for line in lines if FAIL_LINE.search(line) and not SUMMARY_LINE.search(line.strip())]
+    if not checks:
+        return "no failing check found in the output"
+    for line in checks:
+        if not test["expect"].search(line):
+            return line[:160]
+    return None
+
+
 def run_top(test, sim, binary, build_dir, timeout, coverage=False):
     args = binary + [f"+TEST={test['name']}", f"+SEED={test['seed']}"] + test["plusargs"]
     if sim == "verilator":
@@ -351,6 +385,10 @@ def run_top(test, sim, binary, build_dir, timeout, coverage=False):
         verdict, reason = "FAIL", f"timeout at the limit of {timeout} s"
     elif verdict == "PASS" and crashed != 0:
         verdict, reason = "FAIL", f"exit code {crashed}"
+    if verdict == "FAIL" and test["known"]:
+        unknown = "stopped at the time limit" if crashed == "timeout" else unknown_failure(test, output)
+        if unknown:
+            verdict, reason = "NEW", f"not the known failure: {unknown}"
     figures = [line for line in output.splitlines() if line.startswith("FIGURE")]
     return tag, verdict, reason, time.time() - start, figures, cpu
 
@@ -374,6 +412,10 @@ def run_unit(test, build_dir, timeout):
         tail = [line for line in output.splitlines() if line.strip()][-1:]
         if tail:
             reason += f" ({tail[0][:100]})"
+        if test["known"]:
+            unknown = "stopped at the time limit" if status is None else unknown_failure(test, output)
+            if unknown:
+                verdict, reason = "NEW", f"not the known failure: {unknown}"
     return tag, verdict, reason, time.time() - start, [], cpu
 
 
@@ -479,7 +521,9 @@ def main():
         with lock:
             results.append((test, outcome))
             tag, verdict, reason, seconds, _, _ = outcome
-            if test["known"]:
+            if test["known"] and verdict == "NEW":
+                state, note = "FAIL", reason
+            elif test["known"]:
                 state = "known-fail PASSED" if verdict == "PASS" else "known-fail"
                 note = f"(remove the marker: {test['known']})" if verdict == "PASS" else reason
             else:
@@ -533,7 +577,7 @@ def main():
         kind = spent["unit scripts" if test["kind"] == "unit" else "top-level runs"]
         kind[0] += seconds
         kind[1] += cpu
-        if test["known"]:
+        if test["known"] and verdict != "NEW":
             known += 1
             known_passed += verdict == "PASS"
         elif verdict == "PASS":

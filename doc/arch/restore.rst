@@ -33,6 +33,8 @@ The engine is split into the modules below.
    * - ``fj_restore_sb``
      - Reads and checks both slots and the tail ring line, writes one
        superblock with its CRC
+   * - ``fj_restore_run``
+     - Entry and arena addresses of one run, walk, leaf and line units
    * - ``fj_restore_walk``
      - Interior node walk of one arena trie, node checks
    * - ``fj_restore_leaf``
@@ -208,10 +210,10 @@ the earlier result, because MRAM does not change during a restore.
 The walker loads the root, then descends depth first. Each of the three
 interior levels keeps its node in a 256-word node RAM and a 256-bit mask of
 nonzero entries, filled while the body arrives, so the next child comes from
-a priority encoder. A child is taken in two cycles (sector read, then
-decision). A leaf number goes to the leaf unit, which reads the leaf into
-one of eight leaf buffers and issues the next leaf at once, so up to eight
-leaves are in flight. The checks are listed below.
+a priority encoder. A child is taken in three cycles (sector read, read
+register, decision). A leaf number goes to the leaf unit, which reads the
+leaf into one of eight leaf buffers and issues the next leaf at once, so up
+to eight leaves are in flight. The checks are listed below.
 
 .. list-table:: Node checks
    :header-rows: 1
@@ -420,8 +422,8 @@ no backpressure.
    * - Verilator 5.052, seeds 1 to 3, directed and six random cases each
      - Pass
    * - Verilator 5.052, throughput (``+rate``, seed 1)
-     - 6.55 cycles per line (0.153 lines per cycle) with base and half the
-       lines, 6.63 (0.151) with a full trie and no base
+     - 6.49 cycles per line (0.154 lines per cycle) with base and half the
+       lines, 6.60 (0.151) with a full trie and no base
    * - Verilator 5.052, sampled sweep
      - Every injected error detected: 31 of 31 superblock bursts, 70 of 70
        leaf bits and 31 of 31 leaf bursts, 137 of 137 root bits and 31 of

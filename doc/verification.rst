@@ -129,6 +129,14 @@ transaction by the top two ID bits and checks the invariants below.
      - BREADY and RREADY high outside reset. The first cycle after reset is
        checked in the tests run with ``+STRICT_READY``.
 
+Every channel that the design drives on its three AXI4 ports (L2 B and R,
+DRAM and MRAM AW, W and AR) has a hold check (``dv/tb/fj_hold_check.sv``) in
+every top-level test. Once a valid is presented without its ready, the valid
+must stay high and the payload (ID, address, length, size and burst, or data,
+strobes and last, or ID, data, response and last) must not change until the
+transfer is taken. A valid must also be known outside reset. A wait that
+spans a reset is not checked.
+
 In the tests run with ``+STRICT_RESET`` the top level checks that every
 valid, ready, quiesce and interrupt output is low from the second reset cycle
 on. In the undo-only build every test checks that the MRAM port stays idle.
@@ -908,6 +916,15 @@ a folder of its own. It passes when the command exits with 0 and counts in the
 same totals. The trie unit test has three lines, one for its two Verilator
 runs and one for each Icarus run, so that each simulator is reported and the
 long Icarus runs can be scheduled apart.
+
+A line with a ``known_fail:`` reason must also carry ``expect=REGEX``, a
+pattern without spaces. When such a line fails, the runner collects every
+failing check of its run (the lines with ``ERROR``, ``Assertion failed``,
+``%Error``, a watchdog or a timeout, from the output and from the part logs
+that a unit script names), leaving out the lines that only repeat one, such
+as the final verdict. The run counts as known-fail only if every one of those
+lines matches the pattern. Any other failing check, a run with no failing
+check found and a run stopped at its time limit count as failed.
 
 Jobs start in order of the processor time expected from their start to the
 end of the last job that waits for them, longest first. A build counts with

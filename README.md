@@ -142,9 +142,9 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
 | Pool lines after a restore | A restore that keeps a prefix of the chain leaves the lines referenced only by the dropped entries out of the free list until the next start, as section 10.12 of the specification says. Repeated restores therefore shrink the pool until `CMD.START`, and `redo_corrupt_sample` runs its nine restores with a pool of 6P + 1 lines for that reason (with 3P + 1 the eighth restore leaves 9 free places and the next checkpoint is aborted on exhaustion). When both superblock slots end at the same generation the newer one is chosen, whose free list has already spent the dropped entry's lines, while the older one would lose none. The specification is unchanged. |
 | Record write error address | An error response on an undo record write logs `UNDO_AXI_ERR` (detail 1) with the ring address of the record, where section 6.5 of the specification gives the line address. `mixed_random` checks every log entry and is known-fail on the seeds that draw this event. |
-| Redo abort after an old-line read error | An error response on an old-line read in the forwarding window also logs `REDO_ABORT` with detail 1 (error response on an MRAM write), although no MRAM write got one. Section 10.8 lists no such cause (`mixed_random` seeds 1, 3 and 4, after their first failure). |
-| Undo writer assertion in a rollback | `a_gin_matches` of `fj_undo_wr` (record interval differs from the current segment) fires in an error-line rollback of depth 2 with L2 traffic in flight (`mixed_random` seed 2, known-fail, not yet reduced). |
-| Wrap drops in the undo-only build | After an aborted interval, `CKPT_DROPPED` entries come at other points than the reference model's wrap drops (`mixed_random` undo-only seed 1, after its first failure). It is not yet decided whether the model or the design departs from section 8. |
+| Redo abort without an MRAM error | `REDO_ABORT` with detail 1 (error response on an MRAM write of the checkpoint) is logged although no MRAM response was an error, after old-line read errors (`mixed_random` seeds 1 and 4) and in an error-line rollback (seed 3). Section 10.8 lists no such cause. |
+| Undo writer assertion in a rollback | `a_gin_matches` of `fj_undo_wr` (record interval differs from the current segment) fires in an error-line rollback of depth 2 with L2 traffic in flight (`mixed_random` seed 2, not yet reduced). |
+| Wrap drops in the undo-only build | After an aborted interval, `CKPT_DROPPED` entries come at other points than the reference model's wrap drops (`mixed_random` undo-only seed 1). It is not yet decided whether the model or the design departs from section 8. |
 | Open combinational path through the top | `make ports` shows `o_dram_ar_valid` of the committer reaching its own `i_dram_ar_ready` through the DRAM port's client arbiter, 46 RTL cells deep. AXI4 lets a ready depend on its valid, so this is not a loop, but the path has not been timed as a whole. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
 | Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -0.155 ns with registered RAM reads (configuration sums into the area bases), and -3.034 ns with the budgets of `syn/unit_budgets.tcl` (leaf RAM read register to `o_ret_valid`), `fj_commit` -1.293 ns (list RAM macro through SECDED into the child register), `fj_icpt` -7.455 ns (address input to `o_s_axi_awready`, and the write-buffer macro through SECDED to `o_dram_w` at -7.140 ns), and -8.510 ns with the budgets of `syn/unit_budgets.tcl` (write-buffer macro to `o_dram_w`) and `fj_restore` -0.749 ns with registered RAM reads and MRAM ports and the budgets of `syn/unit_budgets.tcl` (into the walk index, and the superblock W last flag to `o_mram_w` at -0.730 ns), from -10.591 ns before. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, copier, interceptor, commit unit and register file decode the read word in the same cycle. `fj_trie` -42.819 ns at its full size before timing repair (`make pnr-fj_trie FJ_SYNTH_HIER=1`, 33,839 failing endpoints, the worst being the walker's lookup through the tag compare and fill decision of the node cache in one cycle, 16.7 ns of logic). The other new `fj_apply`, `fj_commit` and `fj_icpt` figures were taken with the port budgets before `syn/unit_budgets.tcl`, so their port paths must be measured again. Of 420 signals between units, 169 are registered at neither end (`make ports`). All 169 have split budgets in the SDC, and on 72 of them the logic of the top or a cluster module between the two units is covered only by `make synth`. With these budgets `make pnr-fj_sched` ends at -0.909 ns on one path from an input through the unit to an output, as the split does not budget such paths. |

@@ -129,6 +129,14 @@ transaction by the top two ID bits and checks the invariants below.
      - BREADY and RREADY high outside reset. The first cycle after reset is
        checked in the tests run with ``+STRICT_READY``.
 
+Every channel that the design drives on its three AXI4 ports (L2 B and R,
+DRAM and MRAM AW, W and AR) has a hold check (``dv/tb/fj_hold_check.sv``) in
+every top-level test. Once a valid is presented without its ready, the valid
+must stay high and the payload (ID, address, length, size and burst, or data,
+strobes and last, or ID, data, response and last) must not change until the
+transfer is taken. A valid must also be known outside reset. A wait that
+spans a reset is not checked.
+
 In the tests run with ``+STRICT_RESET`` the top level checks that every
 valid, ready, quiesce and interrupt output is low from the second reset cycle
 on. In the undo-only build every test checks that the MRAM port stays idle.
@@ -817,6 +825,24 @@ DRAM unchanged. The tests are listed below.
      - ``POINT_LOST`` (3) at address 0, interrupt 17, the merged entry in
        the newest superblock with its root header CRC inverted, the next
        checkpoint full with every line equal to the memory at its boundary
+   * - mixed_random
+     - 24 events drawn at random, each after a phase of random reads,
+       writes, hints and same-line runs with random DRAM, MRAM and L2
+       timing, ``REDO_RATIO`` 1 to 4 and a random ``UNDO_PERIOD``: an error
+       line with a random policy (LOG, IRQ or UNDO of a random depth, or the
+       line masked), an error response on an old-line read or a record
+       write, on a pool-line write or on a superblock write, a power loss
+       and a restore, and a reset in traffic followed by a start or a
+       restore. Seeds 1 to 4, and seed 1 on the undo-only build with the
+       undo events alone
+     - After each event the DRAM window against the model, ``GIN``,
+       ``STATUS``, counters 5, 6 and 10, every error log entry and interrupt
+       bit against the events drawn, the MRAM checker, and every pool line
+       free or referenced exactly once in the current superblock (lines of
+       entries that a restore dropped excepted). A forced checkpoint after an
+       undo error, a new commit after a redo abort, the restore checks, and
+       after a reset the lines without a write in flight unchanged and an
+       APB read and L2 write from the first cycle
 
 Of the binding decisions of the same model, ``DEC_LINE_CRC`` is covered by
 redo_cr_src_check, ``DEC_FOLD_ALL`` by redo_lost_trie and ``DEC_LATE_FREE``
@@ -890,6 +916,15 @@ a folder of its own. It passes when the command exits with 0 and counts in the
 same totals. The trie unit test has three lines, one for its two Verilator
 runs and one for each Icarus run, so that each simulator is reported and the
 long Icarus runs can be scheduled apart.
+
+A line with a ``known_fail:`` reason must also carry ``expect=REGEX``, a
+pattern without spaces. When such a line fails, the runner collects every
+failing check of its run (the lines with ``ERROR``, ``Assertion failed``,
+``%Error``, a watchdog or a timeout, from the output and from the part logs
+that a unit script names), leaving out the lines that only repeat one, such
+as the final verdict. The run counts as known-fail only if every one of those
+lines matches the pattern. Any other failing check, a run with no failing
+check found and a run stopped at its time limit count as failed.
 
 Jobs start in order of the processor time expected from their start to the
 end of the last job that waits for them, longest first. A build counts with

@@ -921,8 +921,8 @@ The options are listed below.
        stop a stalled run.
    * - ``--unit-timeout``
      - Seconds per unit line (default 3600), because a unit script builds
-       and runs both simulators, and an Icarus run of the trie unit test
-       takes about 15 minutes of processor time
+       and runs both simulators, and the Icarus run of the trie unit test
+       with redo takes about 21 minutes of processor time
    * - ``--no-unit``
      - Skip the unit lines
    * - ``--no-dut``
@@ -970,7 +970,7 @@ quicker debugging build, and ``make mutants`` sets it to ``-O0``.
 Every model file goes through the compiler wrapper ``dv/model_compile.py``,
 which adds ``-fno-exceptions``. Neither Verilator's output nor its headers
 throw or catch, and at ``-O0`` the exception tables cost about a seventh of
-the compile time of a large test sequence (section 5.1). The objects of the
+the compile time of a large test sequence (section 5.2). The objects of the
 Verilator runtime library keep their usual flags and are compiled once per
 run.
 
@@ -982,7 +982,7 @@ function. The trie, copier and commit scripts unroll loops four deep
 (``--unroll-count 4``), which cuts their C++ to between a half and a quarter,
 and raise any level the runner gives to ``-Og``. Their lines then take
 between a half and nine tenths of their earlier processor time (section
-5.1). This applies in ``make mutants`` too. The apply, consolidator and
+5.2). This applies in ``make mutants`` too. The apply, consolidator and
 free-list scripts already unrolled four deep and stay at ``-O0``. The logs of
 the trie, copier and commit units are the same under both settings, apart
 from the simulators' timing lines.
@@ -997,6 +997,13 @@ mostly coroutine bodies at the runner's level, with the plain header in
 place of the precompiled one, which GCC refuses at another level, and every
 other generated file at ``-O1``.
 
+Verilator writes the source names into the generated C++. Most unit scripts
+with rows in the mutant table run from the top of the tree and name their
+sources from there, so that a mutant build in a copy of the tree generates
+the same files as the unmutated build wherever the mutant leaves them alone,
+and ccache serves those files. The restore and commit scripts still name
+their sources by absolute path.
+
 5.1 Run time
 ------------
 
@@ -1007,44 +1014,172 @@ time is about half the processor time of those two phases plus the wall time
 of lint, elaboration and formal. The target therefore needs the whole run to
 stay near 3,300 s of processor time.
 
-The clean-clone run of ``.ci/run`` at main ee4c446 on 6 cores (``JOBS=6``,
-``taskset -c 2-7``) is the reference. Its phases are given in the table
-below. Only the processor time of the whole run was recorded from it, so
-the processor time of lint, elaboration and formal was measured again with
-``.ci/run`` (``JOBS=4``) at main 6f6ef17 while the load average was 37. None
-of the changes below touch those three phases.
+A clean clone of main at 0294a8e was run with ``env -i PATH=$PATH
+HOME=<empty folder> JOBS=2 bash .ci/run`` under one build slot of the shared
+machine, while the load average of its 8 cores stayed between 7 and 10. It
+exited with 0: 137 passed and 4 known-fail, 97.2 % of RTL lines, 95.4 % of
+branch arms and 37 of 37 cover points, 51 mutants killed and 2 waived. Its
+phases are given in the table below. Only the processor times compare
+between runs, because the wall times depend on the load.
 
 .. list-table::
    :header-rows: 1
 
    * - Phase
-     - Wall time, 6 cores
-     - Processor time, before
-     - Processor time, after (estimate)
+     - Wall time
+     - Processor time
    * - lint
-     - 10 s
-     - 30 s
-     - 30 s
+     - 16 s
+     - 27 s
    * - elab
-     - 22 s
-     - 75 s
-     - 75 s
+     - 30 s
+     - 53 s
    * - formal
-     - 50 s
-     - 103 s
-     - 103 s
+     - 63 s
+     - 73 s
    * - test
-     - 1,563 s
-     - Not printed
-     - About 300 s less
+     - 2,858 s
+     - 6,447 s
+   * - coverage
+     - 17 s
+     - 17 s
    * - mutants
-     - 256 s
-     - Not printed
-     - About 250 s less
+     - 590 s
+     - 1,296 s
    * - Total
-     - 1,902 s
-     - 8,914 s
-     - About 8,350 s
+     - 3,573 s
+     - 7,914 s
+
+The whole run takes 2.4 times the processor time that the target allows.
+The test phase is made up as given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of ``make test``
+     - Processor time
+   * - Icarus runs of the trie unit test (two lines)
+     - 1,888 s
+   * - Icarus parts of the other unit lines (from the times of their logs)
+     - about 1,200 s
+   * - Verilator parts of the unit lines, builds included
+     - about 960 s
+   * - 12 top-level Icarus runs
+     - 539 s
+   * - 111 top-level Verilator runs, instrumented
+     - 830 s
+   * - Top-level builds (three Verilator, two Icarus)
+     - 1,029 s
+   * - Whole test phase
+     - 6,447 s
+
+The Icarus runs take about 3,600 s, or 56 % of the test phase. Every unit
+line that has a ``+quick`` option already runs its Icarus part with it, and
+the trie unit test runs 6 of its 24 intervals on Icarus. The 20 costliest
+jobs of the test phase, as printed by ``dv/run_tests.py`` at the end of the
+run, are given in the table below. A unit line includes its own builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Wall time
+     - Processor time
+   * - Unit ``trie_icarus_on`` (Icarus, known-fail)
+     - 1,282 s
+     - 1,281 s
+   * - Build ``verilator`` (full, instrumented)
+     - 402 s
+     - 721 s
+   * - Unit ``trie_icarus_off`` (Icarus)
+     - 607 s
+     - 607 s
+   * - Unit ``copier``
+     - 212 s
+     - 378 s
+   * - Unit ``consol``
+     - 284 s
+     - 303 s
+   * - Unit ``restore``
+     - 266 s
+     - 284 s
+   * - Build ``verilator-noconsol`` (instrumented)
+     - 129 s
+     - 211 s
+   * - Unit ``apply``
+     - 201 s
+     - 205 s
+   * - Unit ``recov``
+     - 172 s
+     - 187 s
+   * - Unit ``undo_wr``
+     - 166 s
+     - 175 s
+   * - Unit ``commit``
+     - 152 s
+     - 175 s
+   * - Unit ``regs``
+     - 100 s
+     - 152 s
+   * - ``redo_start_twice`` on Icarus
+     - 146 s
+     - 146 s
+   * - ``rollback_basic`` on Icarus
+     - 119 s
+     - 112 s
+   * - Build ``verilator-undo`` (instrumented)
+     - 82 s
+     - 94 s
+   * - Unit ``trie`` (Verilator, known-fail)
+     - 89 s
+     - 89 s
+   * - Unit ``common``
+     - 39 s
+     - 57 s
+   * - ``reset_mid_traffic`` on Icarus
+     - 62 s
+     - 55 s
+   * - Unit ``freelist``
+     - 45 s
+     - 54 s
+   * - ``smoke`` on Icarus
+     - 47 s
+     - 47 s
+
+The costliest rows of ``make mutants`` were the two restore rows (121 s
+each), the top-level stream_latency row (81 s), two undo_wr rows (79 s and
+78 s) and the two commit rows (59 s and 57 s). The phase spends its time in
+the rebuild of a unit for each row, since most rows stop at their first
+failing check. ccache served 444 of the 1,021 compiles that it could cache
+over the test and mutant phases (43 %), and every compile of a second,
+unmutated build of the icpt unit in another folder was a hit. The restore
+and commit scripts name their sources by absolute path, so every file of
+their mutant builds differs from the test build. Named from the
+top of the tree, the M51 mutant of the restore unit changes only one
+generated file of 1.2 MB, and the 45 MB test-sequence file stays the same
+(Verilator run on two copies of the tree, without a compile).
+
+Two compiler changes were measured on the 5.5 MB test-sequence file
+``Vtb_top___024root__2.cpp`` of the full build and left out, each compile
+without the precompiled header. GCC compiles it in 25 s to 31 s at ``-O0``,
+while clang 14 was stopped after 14 minutes on it.
+``-fno-asynchronous-unwind-tables`` gave 28.3 s and 28.1 s against 30.6 s
+and 25.4 s without it, which is within the spread of the shared machine.
+
+The rest of the distance to the target lies outside the runner and the
+build settings. The Icarus work needs shorter Icarus configurations in the
+unit testbenches, above all a trie configuration with fewer or smaller slot
+formats, or faster Icarus code for the wide registers that the trie units
+write in parts (section 5.2). The top-level builds are mostly test sequences
+compiled at ``-O0``, which only a smaller test body reduces.
+
+5.2 Build settings
+------------------
+
+The settings of section 5 were chosen from the measurements below, which
+were made before the clean-clone run of section 5.1. The reference run is a
+clean-clone run of ``.ci/run`` at main ee4c446 on 6 cores (``JOBS=6``,
+``taskset -c 2-7``), whose run took 8,914 s of processor time.
 
 The largest jobs are compared in the table below. Each pair of unit lines
 was run side by side with the runner (``dv/run_tests.py --filter`` with the

@@ -41,16 +41,17 @@ VARIANTS = {
 # the last job that waits for them, the longest first: a build counts with
 # its longest run, so that it starts ahead of shorter jobs and its runs are
 # not left to the end. The figures are processor seconds in make test with an
-# empty compiler cache and only decide the order.
+# empty compiler cache (builds instrumented for coverage) and only decide the
+# order.
 BUILD_COST = {
-    ("verilator", "full"): 580, ("verilator", "noconsol"): 200, ("verilator", "undo"): 80,
-    ("icarus", "full"): 5, ("icarus", "noconsol"): 5, ("icarus", "undo"): 2,
+    ("verilator", "full"): 720, ("verilator", "noconsol"): 210, ("verilator", "undo"): 95,
+    ("icarus", "full"): 2, ("icarus", "noconsol"): 2, ("icarus", "undo"): 1,
 }
 UNIT_COST = {
-    "trie_icarus_on":  1230, "trie_icarus_off": 625, "copier":   410, "restore": 300,
-    "consol":           320, "commit":          280, "regs":     185, "apply":   180,
-    "undo_wr":          180, "recov":           170, "trie":     130, "freelist": 65,
-    "filter":            50, "icpt":             45, "common":    40, "mem_port": 25,
+    "trie_icarus_on":  1280, "trie_icarus_off": 605, "copier":   380, "consol":  305,
+    "restore":          285, "apply":           205, "recov":    185, "undo_wr": 175,
+    "commit":           175, "regs":            150, "trie":      90, "common":   55,
+    "freelist":          55, "icpt":             35, "filter":    30, "mem_port": 20,
     "regmap":            15, "sched":             5,
 }
 ICARUS_CYCLES_PER_SECOND = 3000
@@ -547,7 +548,7 @@ def main():
     jobs = [(cpu, seconds, name) for name, seconds, cpu in timings]
     jobs += [(outcome[5], outcome[3], outcome[0]) for _, outcome in results]
     print("costliest jobs by processor time:")
-    for cpu, seconds, name in sorted(jobs, reverse=True)[:15]:
+    for cpu, seconds, name in sorted(jobs, reverse=True)[:20]:
         print(f"  {name:44s} {seconds:6.0f} s, processor {cpu:6.0f} s")
     for name, (seconds, cpu) in spent.items():
         print(f"{name:30s} {seconds:6.0f} s, processor {cpu:6.0f} s")

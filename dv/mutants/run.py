@@ -22,24 +22,26 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-# Processor seconds of one row's test on the unmodified tree, measured on the
-# 2-core CI machine, used only to start the longest rows first
+# Processor seconds of the costliest row of each unit in a clean-clone run of
+# make mutants at -j 2 (most rows stop at their first failing check), used
+# only to start the longest rows first
 UNIT_COST = {
-    "top": 120,
-    "apply": 180,
-    "recov": 156,
-    "restore": 153,
-    "commit": 132,
-    "regs": 106,
-    "trie": 83,
-    "copier": 78,
-    "undo_wr": 70,
-    "freelist": 65,
-    "filter": 42,
-    "icpt": 38,
+    "restore": 120,
+    "top": 80,
+    "undo_wr": 80,
+    "commit": 60,
+    "walk": 45,
+    "trie": 45,
+    "icpt": 40,
+    "copier": 30,
     "common": 30,
-    "mem_port": 22,
-    "sched": 4,
+    "apply": 25,
+    "regs": 25,
+    "filter": 20,
+    "recov": 20,
+    "mem_port": 10,
+    "freelist": 5,
+    "sched": 5,
 }
 
 

@@ -149,5 +149,5 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Coverage below 90 % in single files | The totals meet the target, but `fj_recov_server.sv` is at 83.8 % of its lines and 76.1 % of its branch arms, and five more files are below 90 % of their branch arms (`make coverage`, section 10.2 of the test plan). The `default` items of fully decoded `case` statements are counted among the arms never reached. |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
 | Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof (it failed after `fj_ram_1r1w` changed, because a qualifier register was matched by name, and passes again at 9c749e7 with that register left to the sequential proof), and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the commit, trie, DRAM port and restore units. |
-| CI time | A clean clone of main at 6913b39 under `bash .ci/run` with an empty HOME, on 8 cores with nothing else running, took 1,669 s and 8,968 s of processor time (lint 12, elab 26, formal 63, test 1,346, coverage 17, mutants 206) and exited 0: 137 passed, 0 failed, 4 known-fail, coverage as above, mutants 51 killed and 2 waived. On 2 cores (`JOBS=2 taskset -c 0,1`, with the other six cores busy with other work) a clean clone of 8c83b8b took 4,528 s and 8,824 s of processor time (lint 16, elab 31, formal 58, test 3,668, coverage 16, mutants 734), which misses the 30-minute target; it exited 1 only because `make coverage` then failed on five cover points that later tests reach. The largest jobs are the Icarus runs of the trie unit test (1,326 s of processor time for the run with redo), whose wide registers are written in parts, and the top-level Verilator builds. The coverage instrumentation, on by default in `make test`, adds about 27 % of processor time to the top-level part (section 10 of the test plan). |
+| CI time | A clean clone of main at 0294a8e under `env -i PATH=$PATH HOME=<empty folder> JOBS=2 bash .ci/run`, on the shared machine at a load average of 7 to 10, took 3,573 s and 7,914 s of processor time (lint 27, elab 53, formal 73, test 6,447, coverage 17, mutants 1,296) and exited 0: 137 passed, 4 known-fail, coverage 97.2 % of lines, 95.4 % of branch arms, 37 of 37 cover points, mutants 51 killed and 2 waived. The 30-minute target needs about 3,300 s of processor time. Icarus runs take about 3,600 s of the test phase, 1,888 s of it in the two Icarus lines of the trie unit test, and the three instrumented top-level Verilator builds take 1,026 s (section 5.1 of the test plan). |
 | Icarus and assertions | Icarus does not run the concurrent assertions. The hint-bound test and most top-level redo and restore tests run on Verilator only, the commit unit test has no Icarus run, and the copier unit test runs two short seeds on Icarus. |

@@ -256,6 +256,25 @@ def run_command(command, cwd, timeout, stop_at_fail=True, new_failure=None):
     return (None if expired.is_set() else proc.returncode), output, cpu
 
 
+def run_proof(row, root, timeout):
+    """eqy proof of a surviving row, run on the unmodified tree.
+
+    Returns None when the row has no proof, else the verdict and output.
+    """
+    proof = os.path.join("dv", "mutants", "eqy", f"{row['id']}.eqy")
+    if not os.path.exists(os.path.join(root, proof)):
+        return None
+    work = tempfile.mkdtemp(prefix=f"fj_eqy_{row['id']}_")
+    try:
+        status, output, cpu = run_command(
+            f"eqy -f -j 1 -d {os.path.join(work, 'eqy')} {proof}", root, timeout)
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+    if status == 0 and re.search(r"DONE \(PASS", output):
+        return "equivalent", output, cpu
+    return ("timeout" if status is None else "survived"), output, cpu
+
+
 def run_one(row, root, timeout, baseline=None):
     start = time.time()
     work = tempfile.mkdtemp(prefix=f"fj_{row['id']}_")
@@ -365,8 +384,8 @@ def main():
     ids = set(filter(None, args.ids.split(",")))
     rows = [row for row in load(args.table)
             if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
-    counts = {"killed": 0, "survived": 0, "waived": 0, "line-gone": 0,
-              "undecided": 0}
+    counts = {"killed": 0, "survived": 0, "waived": 0, "equivalent": 0,
+              "line-gone": 0, "undecided": 0}
     bad = 0
     wall = time.time()
     order = sorted(rows, key=cost, reverse=True)
@@ -398,7 +417,6 @@ def main():
     cpu_total = cpu_base
     for row in rows:
         verdict, output, seconds, cpu = results[row["id"]]
-        cpu_total += cpu
         note = ""
         # A row that fails only the checks its baseline fails may hide its
         # fault behind them, so it is neither killed nor a survivor
@@ -411,11 +429,27 @@ def main():
         if verdict == "survived" and row["id"] in waived:
             verdict = "waived"
             note = f" ({waived[row['id']]})"
-        if verdict in ("killed", "survived", "waived", "line-gone"):
+        elif verdict == "survived":
+            # A survivor that is not waived counts only when its proof passes
+            proof_start = time.time()
+            proof = run_proof(row, os.getcwd(), args.timeout)
+            if proof is not None:
+                verdict, proof_output, proof_cpu = proof
+                seconds += time.time() - proof_start
+                cpu += proof_cpu
+                output += proof_output
+                if verdict == "equivalent":
+                    note = f" (proved by dv/mutants/eqy/{row['id']}.eqy)"
+                elif verdict == "timeout":
+                    note = " (proof time-out)"
+                else:
+                    note = " (proof failed)"
+        cpu_total += cpu
+        if verdict in ("killed", "survived", "waived", "equivalent", "line-gone"):
             counts[verdict] += 1
         else:
             counts["undecided"] += 1
-        if verdict not in ("killed", "waived", "line-gone"):
+        if verdict not in ("killed", "waived", "equivalent", "line-gone"):
             bad += 1
         shown = verdict if verdict in counts else "undecided"
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "

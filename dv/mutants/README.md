@@ -7,8 +7,11 @@ temporary copy of the tree by `run.py`, never to the product, and is counted
 as killed only when its unit test builds, runs and reports a failure. Lines
 that declare generate loops or test the reset are not drawn, because such a
 fault either does not build or stops every test at once. Later draws only add
-rows. A survivor needs a new test or an equivalence proof. At most two
-survivors are waived, and `waivers.tsv` gives the reason of each.
+rows. A survivor needs a new test or an equivalence proof. The proof of a
+row is `eqy/<id>.eqy`, which `run.py` runs on the unmodified tree for every
+survivor without a waiver, and the row counts as equivalent only when eqy
+reports a pass. At most two survivors are waived, and `waivers.tsv` gives
+the reason of each.
 
 A test that fails on the unmutated tree (a `known_fail:` line of
 `dv/tests.list` that names the same unit script or top-level test) is first

@@ -1,9 +1,10 @@
-# Equivalence proofs for waived mutants
+# Equivalence proofs for surviving mutants
 
 Each `<id>.eqy` file proves that the row of `mutants.tsv` with that id leaves
-its module unchanged at the ports. The gold design is read from `rtl`, and the
-gate design is the same file with the row applied by `sed` into `/tmp`. Run it
-from the repository root:
+its module unchanged at the ports. `run.py` runs the proof of every survivor
+without a waiver (M02 has a proof and is also waived). The gold design is
+read from `rtl`, and the gate design is the same file with the row applied
+by `sed` into `/tmp`. Run it from the repository root:
 
 ```
 eqy -f -d /tmp/eqy_M02 dv/mutants/eqy/M02.eqy
@@ -24,3 +25,17 @@ the proof fails on a trace in which the qualifier rises without a scrub read.
 
 A negative control, in which the scrub read loads the flag with 1, fails the
 same proof in partitions `wb_pending_r`, `o_scrub_corr` and `o_scrub_uncorr`.
+
+## M58
+
+The mutant changes the reset value of `mram_overlap_r` in `fj_regs_check`.
+The flag is read only in `CK_FINAL`, and the sequencer reaches that state
+only from `CK_IDLE` through a start, which clears the flag. The reset value
+therefore never reaches a port. The flag, the state and the two counters of
+the sequencer are excluded from name matching and proved by induction with
+the `abc pdr` engine. The combinational nets are excluded too, so that each
+partition ends at a register or a port. This gives 18 partitions instead of
+1,366 and half the processor time (439 s against 875 s).
+
+A negative control, in which the start no longer clears the flag, fails the
+same proof in partition `code_r`.

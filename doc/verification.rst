@@ -1512,11 +1512,16 @@ The draws are listed in the table below.
        copier, freelist, apply
      - M01 to M46, of which M17, M19 and M28 left the table when their
        lines were gone
-   * - Latest draw
+   * - Third draw
      - commit, restore, consol, walk (the five walker files of the trie),
        and two more rows of mem_port, whose file now holds the traffic
        classes
      - M47 to M56
+   * - Latest draw
+     - regs, two more rows from its six files, which now include
+       ``fj_regs_dec`` and ``fj_regs_irq``, and one more row each of commit
+       and restore after their split into more files
+     - M57 to M60
 
 9.2 Deciding a kill
 -------------------
@@ -1548,8 +1553,12 @@ caught by these rows.
 
 A survivor gets a new test, which must pass on the unmutated tree and take
 its expected values from the unit's model, or an equivalence proof with
-eqy. At most two survivors may be waived, each with its reason in
-``dv/mutants/waivers.tsv``. The waived rows are listed below.
+eqy. The proof of a row is ``dv/mutants/eqy/<row>.eqy``. The runner runs it
+on the unmodified tree for every survivor that is not waived, and counts the
+row as equivalent only when eqy reports a pass. A failed or timed-out proof
+leaves the row a survivor or undecided. At most two survivors may be waived,
+each with its reason in ``dv/mutants/waivers.tsv``. The waived rows are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1597,6 +1606,29 @@ because ``scrub_load_r`` was matched by name and became a free input of the
 partition that holds the stale flag. It is now left to the sequential proof
 with the flag and ``scrub_check_r``, and ``dv/mutants/eqy/M02.eqy`` passes at
 ``9c749e7``.
+
+At ``379e1a6`` the regs, recovery and common files that their unit scripts
+build were added to ``dv/mutants/units.txt``. M36 was moved to line 206,
+the clear of ``pk_dirty_r`` in the format branch that it was drawn on. A
+branch added above it had left two equal lines at the same distance from its
+old line 203, and the runner had taken the one in the reset branch. No row
+had moved to another file. M36, M57 and M58 were run by
+``python3 dv/mutants/run.py --ids`` with ``-j 2``. M36 and M57 were killed.
+M58 survived the regs unit test. It sets the reset value of
+``mram_overlap_r`` in ``fj_regs_check``, which is read only in the final
+state of a check, and that state is reached only through a start, which
+clears the flag. ``dv/mutants/eqy/M58.eqy`` proves the module unchanged at
+its ports, and a control in which the start no longer clears the flag fails
+the same proof.
+
+After the commit and restore split, M59 and M60 were drawn and run with M58
+at ``e6a325c`` (718 s of wall time, 911 s of processor time, of which the
+proof of M58 took 418 s). No earlier row had moved to another file. M59 was
+killed. M60 survived the restore unit test and is open. It lets a
+superblock pass the field check with the apply mark set and an apply index
+equal to the chain length, which section 3.1 of the restore engine
+datasheet rejects. The unit test writes no superblock with a valid CRC and
+such an index, so a case that does is needed to kill it.
 
 The results are given in the table below with the first failing check that
 the runner printed, in which values are replaced by ``#``.
@@ -1739,8 +1771,8 @@ the runner printed, in which values are replaced by ``#``.
      - Killed, ``ring line # in MRAM differs from the returns``
    * - M36
      - freelist
-     - ``fj_freelist.sv`` 203
-     - Killed, ``o_ret_idle low after reset with nothing returned``
+     - ``fj_freelist.sv`` 206
+     - Killed, ``o_ret_idle low after the format of an empty pool``
    * - M37
      - apply
      - ``fj_apply_walk.sv`` 339
@@ -1821,6 +1853,22 @@ the runner printed, in which values are replaced by ``#``.
      - walk
      - ``fj_trie_walk_ctx.sv`` 444
      - Survived, waived
+   * - M57
+     - regs
+     - ``fj_regs_cmd.sv`` 118
+     - Killed, ``checkpoint, rollback and unfreeze pulses``
+   * - M58
+     - regs
+     - ``fj_regs_check.sv`` 217
+     - Survived, proved equivalent by ``dv/mutants/eqy/M58.eqy``
+   * - M59
+     - commit
+     - ``fj_commit_node_wr.sv`` 198
+     - Killed, ``MRAM W burst length differs from AW``
+   * - M60
+     - restore
+     - ``fj_restore_sb.sv`` 199
+     - Survived, open
 
 9.4 Running
 -----------
@@ -1829,10 +1877,11 @@ the runner printed, in which values are replaced by ``#``.
 and ``-j`` sets the number of rows run at once. Each result line gives the
 verdict with the row's wall and processor time, and the baseline of a
 known-failing test is printed with its failing checks. The last line counts
-the rows killed, survived, waived, with their line gone and undecided. A
+the rows killed, survived, waived, proved equivalent, with their line gone
+and undecided. A
 build error, a time-out, a failing run whose log holds no failing check and a
-row that fails only its baseline's checks are undecided. The run fails when a row survives without a waiver or is
-undecided, or when more than two rows are waived.
+row that fails only its baseline's checks are undecided. The run fails when
+a row survives without a waiver or a passing proof or is undecided, or when more than two rows are waived.
 
 10 Coverage
 ===========

@@ -146,6 +146,6 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -0.155 ns with registered RAM reads (configuration sums into the area bases), and -3.034 ns with the budgets of `syn/unit_budgets.tcl` (leaf RAM read register to `o_ret_valid`), `fj_commit` -1.293 ns (list RAM macro through SECDED into the child register), `fj_icpt` -7.455 ns (address input to `o_s_axi_awready`, and the write-buffer macro through SECDED to `o_dram_w` at -7.140 ns), and -8.510 ns with the budgets of `syn/unit_budgets.tcl` (write-buffer macro to `o_dram_w`) and `fj_restore` -0.749 ns with registered RAM reads and MRAM ports and the budgets of `syn/unit_budgets.tcl` (into the walk index, and the superblock W last flag to `o_mram_w` at -0.730 ns), from -10.591 ns before. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, copier, interceptor, commit unit and register file decode the read word in the same cycle. `fj_trie` -42.819 ns at its full size before timing repair (`make pnr-fj_trie FJ_SYNTH_HIER=1`, 33,839 failing endpoints, the worst being the walker's lookup through the tag compare and fill decision of the node cache in one cycle, 16.7 ns of logic). The other new `fj_apply`, `fj_commit` and `fj_icpt` figures were taken with the port budgets before `syn/unit_budgets.tcl`, so their port paths must be measured again. Of 420 signals between units, 169 are registered at neither end (`make ports`). All 169 have split budgets in the SDC, and on 72 of them the logic of the top or a cluster module between the two units is covered only by `make synth`. With these budgets `make pnr-fj_sched` ends at -0.909 ns on one path from an input through the unit to an output, as the split does not budget such paths. |
 | Coverage below 90 % in single files | The totals meet the target, but `fj_recov_server.sv` is at 83.8 % of its lines and 76.1 % of its branch arms, and five more files are below 90 % of their branch arms (`make coverage`, section 10.2 of the test plan). The `default` items of fully decoded `case` statements are counted among the arms never reached. |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
-| Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof (it failed after `fj_ram_1r1w` changed, because a qualifier register was matched by name, and passes again at 9c749e7 with that register left to the sequential proof), and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the commit, trie, DRAM port and restore units. |
+| Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof (it failed after `fj_ram_1r1w` changed, because a qualifier register was matched by name, and passes again at 9c749e7 with that register left to the sequential proof), and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the trie and DRAM port units. Later, M57 and M58 (regs), M59 (commit, after its split) and M60 (restore) were drawn and M36 was moved to the line it was drawn on, and these rows were run by `python3 dv/mutants/run.py --ids` with `-j 2` (section 9.3 of the test plan): M36, M57 and M59 killed, M58 proved equivalent by `dv/mutants/eqy/M58.eqy`, which the runner now runs for a survivor without a waiver, and M60 survived. M60 is open, so `make mutants` fails. It accepts a superblock whose apply index equals its chain length while the apply mark is set, and the restore unit test has no superblock with a valid CRC and such an index. No copier or walker rows were drawn, because the copier's leaf-frame scan is not on main. |
 | CI time | A clean clone of main at 6913b39 under `bash .ci/run` with an empty HOME, on 8 cores with nothing else running, took 1,669 s and 8,968 s of processor time (lint 12, elab 26, formal 63, test 1,346, coverage 17, mutants 206) and exited 0: 137 passed, 0 failed, 4 known-fail, coverage as above, mutants 51 killed and 2 waived. On 2 cores (`JOBS=2 taskset -c 0,1`, with the other six cores busy with other work) a clean clone of 8c83b8b took 4,528 s and 8,824 s of processor time (lint 16, elab 31, formal 58, test 3,668, coverage 16, mutants 734), which misses the 30-minute target; it exited 1 only because `make coverage` then failed on five cover points that later tests reach. The largest jobs are the Icarus runs of the trie unit test (1,326 s of processor time for the run with redo), whose wide registers are written in parts, and the top-level Verilator builds. The coverage instrumentation, on by default in `make test`, adds about 27 % of processor time to the top-level part (section 10 of the test plan). |
 | Icarus and assertions | Icarus does not run the concurrent assertions. The hint-bound test and most top-level redo and restore tests run on Verilator only, the commit unit test has no Icarus run, and the copier unit test runs two short seeds on Icarus. |

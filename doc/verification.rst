@@ -1878,10 +1878,10 @@ and ``-j`` sets the number of rows run at once. Each result line gives the
 verdict with the row's wall and processor time, and the baseline of a
 known-failing test is printed with its failing checks. The last line counts
 the rows killed, survived, waived, proved equivalent, with their line gone
-and undecided. A
-build error, a time-out, a failing run whose log holds no failing check and a
-row that fails only its baseline's checks are undecided. The run fails when
-a row survives without a waiver or a passing proof or is undecided, or when more than two rows are waived.
+and undecided. A build error, a time-out, a failing run whose log holds no
+failing check and a row that fails only its baseline's checks are undecided.
+The run fails when a row survives without a waiver or a passing proof or is
+undecided, or when more than two rows are waived.
 
 10 Coverage
 ===========

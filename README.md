@@ -143,7 +143,8 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Pool lines after a restore | A restore that keeps a prefix of the chain leaves the lines referenced only by the dropped entries out of the free list until the next start, as section 10.12 of the specification says. Repeated restores therefore shrink the pool until `CMD.START`, and `redo_corrupt_sample` runs its nine restores with a pool of 6P + 1 lines for that reason (with 3P + 1 the eighth restore leaves 9 free places and the next checkpoint is aborted on exhaustion). When both superblock slots end at the same generation the newer one is chosen, whose free list has already spent the dropped entry's lines, while the older one would lose none. The specification is unchanged. |
 | Record write error address | An error response on an undo record write logs `UNDO_AXI_ERR` (detail 1) with the ring address of the record, where section 6.5 of the specification gives the line address. `mixed_random` checks every log entry and is known-fail on the seeds that draw this event. |
 | Redo abort without an MRAM error | `REDO_ABORT` with detail 1 (error response on an MRAM write of the checkpoint) is logged although no MRAM response was an error, after old-line read errors (`mixed_random` seeds 1 and 4) and in an error-line rollback (seed 3). Section 10.8 lists no such cause. |
-| Undo writer assertion in a rollback | `a_gin_matches` of `fj_undo_wr` (record interval differs from the current segment) fires in an error-line rollback of depth 2 with L2 traffic in flight (`mixed_random` seed 2, not yet reduced). |
+| Undo writer assertion in a rollback | `a_gin_matches` of `fj_undo_wr` (record interval differs from the current segment) fires in error-line rollbacks with L2 traffic in flight (`mixed_random` seed 2, and 8 of seeds 5 to 20, not yet reduced). |
+| Pool lines of a dropped trie | A rollback across the redo boundary that drops the committed trie writes superblocks in which that trie's pool lines are neither free nor referenced, where section 10.8 has them returned. They are free again from the next commit (`mixed_random` seed 15, not in the list). |
 | Wrap drops in the undo-only build | After an aborted interval, `CKPT_DROPPED` entries come at other points than the reference model's wrap drops (`mixed_random` undo-only seed 1). It is not yet decided whether the model or the design departs from section 8. |
 | Open combinational path through the top | `make ports` shows `o_dram_ar_valid` of the committer reaching its own `i_dram_ar_ready` through the DRAM port's client arbiter, 46 RTL cells deep. AXI4 lets a ready depend on its valid, so this is not a loop, but the path has not been timed as a whole. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |

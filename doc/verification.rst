@@ -956,8 +956,8 @@ The options are listed below.
        stop a stalled run.
    * - ``--unit-timeout``
      - Seconds per unit line (default 3600), because a unit script builds
-       and runs both simulators, and an Icarus run of the trie unit test
-       takes about 15 minutes of processor time
+       and runs both simulators, and the Icarus run of the trie unit test
+       with redo takes about 21 minutes of processor time
    * - ``--no-unit``
      - Skip the unit lines
    * - ``--no-dut``
@@ -1005,7 +1005,7 @@ quicker debugging build, and ``make mutants`` sets it to ``-O0``.
 Every model file goes through the compiler wrapper ``dv/model_compile.py``,
 which adds ``-fno-exceptions``. Neither Verilator's output nor its headers
 throw or catch, and at ``-O0`` the exception tables cost about a seventh of
-the compile time of a large test sequence (section 5.1). The objects of the
+the compile time of a large test sequence (section 5.2). The objects of the
 Verilator runtime library keep their usual flags and are compiled once per
 run.
 
@@ -1017,7 +1017,7 @@ function. The trie, copier and commit scripts unroll loops four deep
 (``--unroll-count 4``), which cuts their C++ to between a half and a quarter,
 and raise any level the runner gives to ``-Og``. Their lines then take
 between a half and nine tenths of their earlier processor time (section
-5.1). This applies in ``make mutants`` too. The apply, consolidator and
+5.2). This applies in ``make mutants`` too. The apply, consolidator and
 free-list scripts already unrolled four deep and stay at ``-O0``. The logs of
 the trie, copier and commit units are the same under both settings, apart
 from the simulators' timing lines.
@@ -1032,6 +1032,13 @@ mostly coroutine bodies at the runner's level, with the plain header in
 place of the precompiled one, which GCC refuses at another level, and every
 other generated file at ``-O1``.
 
+Verilator writes the source names into the generated C++. Most unit scripts
+with rows in the mutant table run from the top of the tree and name their
+sources from there, so that a mutant build in a copy of the tree generates
+the same files as the unmutated build wherever the mutant leaves them alone,
+and ccache serves those files. The restore and commit scripts still name
+their sources by absolute path.
+
 5.1 Run time
 ------------
 
@@ -1042,44 +1049,172 @@ time is about half the processor time of those two phases plus the wall time
 of lint, elaboration and formal. The target therefore needs the whole run to
 stay near 3,300 s of processor time.
 
-The clean-clone run of ``.ci/run`` at main ee4c446 on 6 cores (``JOBS=6``,
-``taskset -c 2-7``) is the reference. Its phases are given in the table
-below. Only the processor time of the whole run was recorded from it, so
-the processor time of lint, elaboration and formal was measured again with
-``.ci/run`` (``JOBS=4``) at main 6f6ef17 while the load average was 37. None
-of the changes below touch those three phases.
+A clean clone of main at 0294a8e was run with ``env -i PATH=$PATH
+HOME=<empty folder> JOBS=2 bash .ci/run`` under one build slot of the shared
+machine, while the load average of its 8 cores stayed between 7 and 10. It
+exited with 0: 137 passed and 4 known-fail, 97.2 % of RTL lines, 95.4 % of
+branch arms and 37 of 37 cover points, 51 mutants killed and 2 waived. Its
+phases are given in the table below. Only the processor times compare
+between runs, because the wall times depend on the load.
 
 .. list-table::
    :header-rows: 1
 
    * - Phase
-     - Wall time, 6 cores
-     - Processor time, before
-     - Processor time, after (estimate)
+     - Wall time
+     - Processor time
    * - lint
-     - 10 s
-     - 30 s
-     - 30 s
+     - 16 s
+     - 27 s
    * - elab
-     - 22 s
-     - 75 s
-     - 75 s
+     - 30 s
+     - 53 s
    * - formal
-     - 50 s
-     - 103 s
-     - 103 s
+     - 63 s
+     - 73 s
    * - test
-     - 1,563 s
-     - Not printed
-     - About 300 s less
+     - 2,858 s
+     - 6,447 s
+   * - coverage
+     - 17 s
+     - 17 s
    * - mutants
-     - 256 s
-     - Not printed
-     - About 250 s less
+     - 590 s
+     - 1,296 s
    * - Total
-     - 1,902 s
-     - 8,914 s
-     - About 8,350 s
+     - 3,573 s
+     - 7,914 s
+
+The whole run takes 2.4 times the processor time that the target allows.
+The test phase is made up as given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of ``make test``
+     - Processor time
+   * - Icarus runs of the trie unit test (two lines)
+     - 1,888 s
+   * - Icarus parts of the other unit lines (from the times of their logs)
+     - about 1,200 s
+   * - Verilator parts of the unit lines, builds included
+     - about 960 s
+   * - 12 top-level Icarus runs
+     - 539 s
+   * - 111 top-level Verilator runs, instrumented
+     - 830 s
+   * - Top-level builds (three Verilator, two Icarus)
+     - 1,029 s
+   * - Whole test phase
+     - 6,447 s
+
+The Icarus runs take about 3,600 s, or 56 % of the test phase. Every unit
+line that has a ``+quick`` option already runs its Icarus part with it, and
+the trie unit test runs 6 of its 24 intervals on Icarus. The 20 costliest
+jobs of the test phase, as printed by ``dv/run_tests.py`` at the end of the
+run, are given in the table below. A unit line includes its own builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Wall time
+     - Processor time
+   * - Unit ``trie_icarus_on`` (Icarus, known-fail)
+     - 1,282 s
+     - 1,281 s
+   * - Build ``verilator`` (full, instrumented)
+     - 402 s
+     - 721 s
+   * - Unit ``trie_icarus_off`` (Icarus)
+     - 607 s
+     - 607 s
+   * - Unit ``copier``
+     - 212 s
+     - 378 s
+   * - Unit ``consol``
+     - 284 s
+     - 303 s
+   * - Unit ``restore``
+     - 266 s
+     - 284 s
+   * - Build ``verilator-noconsol`` (instrumented)
+     - 129 s
+     - 211 s
+   * - Unit ``apply``
+     - 201 s
+     - 205 s
+   * - Unit ``recov``
+     - 172 s
+     - 187 s
+   * - Unit ``undo_wr``
+     - 166 s
+     - 175 s
+   * - Unit ``commit``
+     - 152 s
+     - 175 s
+   * - Unit ``regs``
+     - 100 s
+     - 152 s
+   * - ``redo_start_twice`` on Icarus
+     - 146 s
+     - 146 s
+   * - ``rollback_basic`` on Icarus
+     - 119 s
+     - 112 s
+   * - Build ``verilator-undo`` (instrumented)
+     - 82 s
+     - 94 s
+   * - Unit ``trie`` (Verilator, known-fail)
+     - 89 s
+     - 89 s
+   * - Unit ``common``
+     - 39 s
+     - 57 s
+   * - ``reset_mid_traffic`` on Icarus
+     - 62 s
+     - 55 s
+   * - Unit ``freelist``
+     - 45 s
+     - 54 s
+   * - ``smoke`` on Icarus
+     - 47 s
+     - 47 s
+
+The costliest rows of ``make mutants`` were the two restore rows (121 s
+each), the top-level stream_latency row (81 s), two undo_wr rows (79 s and
+78 s) and the two commit rows (59 s and 57 s). The phase spends its time in
+the rebuild of a unit for each row, since most rows stop at their first
+failing check. ccache served 444 of the 1,021 compiles that it could cache
+over the test and mutant phases (43 %), and every compile of a second,
+unmutated build of the icpt unit in another folder was a hit. The restore
+and commit scripts name their sources by absolute path, so every file of
+their mutant builds differs from the test build. Named from the
+top of the tree, the M51 mutant of the restore unit changes only one
+generated file of 1.2 MB, and the 45 MB test-sequence file stays the same
+(Verilator run on two copies of the tree, without a compile).
+
+Two compiler changes were measured on the 5.5 MB test-sequence file
+``Vtb_top___024root__2.cpp`` of the full build and left out, each compile
+without the precompiled header. GCC compiles it in 25 s to 31 s at ``-O0``,
+while clang 14 was stopped after 14 minutes on it.
+``-fno-asynchronous-unwind-tables`` gave 28.3 s and 28.1 s against 30.6 s
+and 25.4 s without it, which is within the spread of the shared machine.
+
+The rest of the distance to the target lies outside the runner and the
+build settings. The Icarus work needs shorter Icarus configurations in the
+unit testbenches, above all a trie configuration with fewer or smaller slot
+formats, or faster Icarus code for the wide registers that the trie units
+write in parts (section 5.2). The top-level builds are mostly test sequences
+compiled at ``-O0``, which only a smaller test body reduces.
+
+5.2 Build settings
+------------------
+
+The settings of section 5 were chosen from the measurements below, which
+were made before the clean-clone run of section 5.1. The reference run is a
+clean-clone run of ``.ci/run`` at main ee4c446 on 6 cores (``JOBS=6``,
+``taskset -c 2-7``), whose run took 8,914 s of processor time.
 
 The largest jobs are compared in the table below. Each pair of unit lines
 was run side by side with the runner (``dv/run_tests.py --filter`` with the
@@ -1548,11 +1683,16 @@ The draws are listed in the table below.
        copier, freelist, apply
      - M01 to M46, of which M17, M19 and M28 left the table when their
        lines were gone
-   * - Latest draw
+   * - Third draw
      - commit, restore, consol, walk (the five walker files of the trie),
        and two more rows of mem_port, whose file now holds the traffic
        classes
      - M47 to M56
+   * - Latest draw
+     - regs, two more rows from its six files, which now include
+       ``fj_regs_dec`` and ``fj_regs_irq``, and one more row each of commit
+       and restore after their split into more files
+     - M57 to M60
 
 9.2 Deciding a kill
 -------------------
@@ -1584,8 +1724,12 @@ caught by these rows.
 
 A survivor gets a new test, which must pass on the unmutated tree and take
 its expected values from the unit's model, or an equivalence proof with
-eqy. At most two survivors may be waived, each with its reason in
-``dv/mutants/waivers.tsv``. The waived rows are listed below.
+eqy. The proof of a row is ``dv/mutants/eqy/<row>.eqy``. The runner runs it
+on the unmodified tree for every survivor that is not waived, and counts the
+row as equivalent only when eqy reports a pass. A failed or timed-out proof
+leaves the row a survivor or undecided. At most two survivors may be waived,
+each with its reason in ``dv/mutants/waivers.tsv``. The waived rows are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1633,6 +1777,29 @@ because ``scrub_load_r`` was matched by name and became a free input of the
 partition that holds the stale flag. It is now left to the sequential proof
 with the flag and ``scrub_check_r``, and ``dv/mutants/eqy/M02.eqy`` passes at
 ``9c749e7``.
+
+At ``379e1a6`` the regs, recovery and common files that their unit scripts
+build were added to ``dv/mutants/units.txt``. M36 was moved to line 206,
+the clear of ``pk_dirty_r`` in the format branch that it was drawn on. A
+branch added above it had left two equal lines at the same distance from its
+old line 203, and the runner had taken the one in the reset branch. No row
+had moved to another file. M36, M57 and M58 were run by
+``python3 dv/mutants/run.py --ids`` with ``-j 2``. M36 and M57 were killed.
+M58 survived the regs unit test. It sets the reset value of
+``mram_overlap_r`` in ``fj_regs_check``, which is read only in the final
+state of a check, and that state is reached only through a start, which
+clears the flag. ``dv/mutants/eqy/M58.eqy`` proves the module unchanged at
+its ports, and a control in which the start no longer clears the flag fails
+the same proof.
+
+After the commit and restore split, M59 and M60 were drawn and run with M58
+at ``e6a325c`` (718 s of wall time, 911 s of processor time, of which the
+proof of M58 took 418 s). No earlier row had moved to another file. M59 was
+killed. M60 survived the restore unit test and is open. It lets a
+superblock pass the field check with the apply mark set and an apply index
+equal to the chain length, which section 3.1 of the restore engine
+datasheet rejects. The unit test writes no superblock with a valid CRC and
+such an index, so a case that does is needed to kill it.
 
 The results are given in the table below with the first failing check that
 the runner printed, in which values are replaced by ``#``.
@@ -1775,8 +1942,8 @@ the runner printed, in which values are replaced by ``#``.
      - Killed, ``ring line # in MRAM differs from the returns``
    * - M36
      - freelist
-     - ``fj_freelist.sv`` 203
-     - Killed, ``o_ret_idle low after reset with nothing returned``
+     - ``fj_freelist.sv`` 206
+     - Killed, ``o_ret_idle low after the format of an empty pool``
    * - M37
      - apply
      - ``fj_apply_walk.sv`` 339
@@ -1857,6 +2024,22 @@ the runner printed, in which values are replaced by ``#``.
      - walk
      - ``fj_trie_walk_ctx.sv`` 444
      - Survived, waived
+   * - M57
+     - regs
+     - ``fj_regs_cmd.sv`` 118
+     - Killed, ``checkpoint, rollback and unfreeze pulses``
+   * - M58
+     - regs
+     - ``fj_regs_check.sv`` 217
+     - Survived, proved equivalent by ``dv/mutants/eqy/M58.eqy``
+   * - M59
+     - commit
+     - ``fj_commit_node_wr.sv`` 198
+     - Killed, ``MRAM W burst length differs from AW``
+   * - M60
+     - restore
+     - ``fj_restore_sb.sv`` 199
+     - Survived, open
 
 9.4 Running
 -----------
@@ -1865,9 +2048,10 @@ the runner printed, in which values are replaced by ``#``.
 and ``-j`` sets the number of rows run at once. Each result line gives the
 verdict with the row's wall and processor time, and the baseline of a
 known-failing test is printed with its failing checks. The last line counts
-the rows killed, survived, waived, with their line gone and undecided. A
-build error, a time-out, a failing run whose log holds no failing check and a
-row that fails only its baseline's checks are undecided. The run fails when a row survives without a waiver or is
+the rows killed, survived, waived, proved equivalent, with their line gone
+and undecided. A build error, a time-out, a failing run whose log holds no
+failing check and a row that fails only its baseline's checks are undecided.
+The run fails when a row survives without a waiver or a passing proof or is
 undecided, or when more than two rows are waived.
 
 10 Coverage

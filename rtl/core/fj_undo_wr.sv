@@ -563,7 +563,7 @@ module fj_undo_wr
       .i_alloc_record(wr_start),
       .i_alloc_skip  (wr_skip),
       .i_head_ent    (buf_ent[write_idx]),
-      .i_head_addr   (buf_addr[write_idx]),
+      .i_head_addr   ({buf_line[write_idx], 6'd0}),
       .i_head_buf    (write_idx),
       .i_buf_wait    (buf_wait_r),
       .i_imm_valid   (act_imm),

@@ -747,6 +747,7 @@ module tb_restore;
       x_sel[s] = 0;
       x_egen[s] = 0;
       if (sb_on[s] && sb_good[s] && levels_ok(s) && sb_regions[s] &&
+          (sb_mark[s] ? (sb_mark_idx[s] < sb_len[s]) : (sb_mark_idx[s] == 0)) &&
           (!sb_base[s] || base_good[sb_area[s]])) begin
         v = 0;
         while (v < sb_len[s] && t_good[sb_tr[s][v]]) v = v + 1;
@@ -1491,6 +1492,15 @@ module tb_restore;
       write_sb(1);
       run_restore(1);
       check_result("apply mark dropped", 1);
+
+      // An apply mark on the entry past the end of the chain
+      build_world(0, 1'b1, 0, 4, 4, 3, 30);
+      sb_mark[0] = 1'b1;
+      sb_mark_idx[0] = sb_len[0];
+      build_sb(0);
+      write_sb(0);
+      run_restore(0);
+      check_result("apply mark at the chain length", 0);
 
       // Consolidated chains
       case_levels("hours, minutes and a second", 0);

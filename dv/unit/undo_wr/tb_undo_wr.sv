@@ -749,7 +749,7 @@ module tb_undo_wr;
     x_bdone[m_seq%SEQ_SLOTS]   = 1'b0;
     x_rfail[m_seq%SEQ_SLOTS]   = err_read_on && (r.line == err_read_line);
     if (x_rfail[m_seq%SEQ_SLOTS]) model_abort(UABORT_READ, {r.line, 6'd0});
-    if (err_write_on && m_seq == err_write_seq) model_abort(UABORT_WRITE, slot_addr(m_seq));
+    if (err_write_on && m_seq == err_write_seq) model_abort(UABORT_WRITE, {r.line, 6'd0});
     placed = 1'b1;
     m_seq  = m_seq + 1;
   endtask

@@ -1799,7 +1799,9 @@ killed. M60 survived the restore unit test and is open. It lets a
 superblock pass the field check with the apply mark set and an apply index
 equal to the chain length, which section 3.1 of the restore engine
 datasheet rejects. The unit test writes no superblock with a valid CRC and
-such an index, so a case that does is needed to kill it.
+such an index. The case "apply mark at the chain length" was then added
+to the restore unit test (the reference choice applies the same rule), and
+``python3 dv/mutants/run.py --ids M60`` printed the row killed by that case.
 
 The results are given in the table below with the first failing check that
 the runner printed, in which values are replaced by ``#``.
@@ -2039,7 +2041,8 @@ the runner printed, in which values are replaced by ``#``.
    * - M60
      - restore
      - ``fj_restore_sb.sv`` 199
-     - Survived, open
+     - Killed, ``apply mark at the chain length: chain # valid #, expected
+       # and #``
 
 9.4 Running
 -----------

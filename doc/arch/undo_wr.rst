@@ -287,7 +287,7 @@ impossible.
    * - 1
      - ``UABORT_WRITE``
      - Error response on a record write
-     - Ring address of the record
+     - Line byte address of the record
    * - 2
      - ``UABORT_OVERFLOW``
      - The record would make the next position equal the current segment's

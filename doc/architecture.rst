@@ -286,8 +286,8 @@ and dropped, the client receives B with SLVERR, and ``o_guard_hit`` pulses with
      - in, out, out
      - Scrub step; ECC event pulses
 
-The AW of a protected write is accepted only if ``i_dec_ready`` is high, and
-``o_dec_valid`` is raised in that same cycle. A write outside the protected
+While ``i_enable`` is high every AW is accepted only if ``i_dec_ready`` is
+high, and ``o_dec_valid`` is raised in that same cycle for a protected write. A write outside the protected
 regions, or any write while ``i_enable`` is low, gets no decision and is
 released at once. ``i_dec_ready`` is driven from a register of the filter.
 

@@ -43,11 +43,13 @@ its set is empty.
 ----------
 
 An AW is accepted when a write entry is free, both buffers have finished
-their initialization, ``i_block`` is low and no mark is pending. A protected
-write while ``i_enable`` is high also needs ``i_dec_ready``, and its
-decision ``{DEC_WRITE, entry, line, i_epoch}`` is presented in the AW
-handshake cycle. Entry numbers 0 to 15 are write table indices. Other legal
-writes count as released at once.
+their initialization, ``i_block`` is low and no mark is pending. While
+``i_enable`` is high every AW also needs ``i_dec_ready``, so that
+``o_s_axi_awready`` does not depend on the address. The decision
+``{DEC_WRITE, entry, line, i_epoch}`` of a protected write is presented in
+the AW handshake cycle. Entry numbers 0 to 15 are write table indices. Other
+legal writes count as released at once. The region compare uses the end page
+of each region (base plus pages), which is registered from ``i_cfg``.
 
 A write is sent to DRAM once it is released and clear and its bit of
 ``i_read_open`` is low. The undo-log writer raises that bit while an
@@ -63,9 +65,15 @@ L2 accepts its B.
 
 The three release ports are registered before use. A release seen in cycle
 t+1 therefore lets the DRAM AW leave in cycle t+2, where t is the AW handshake.
-The first W beat of a write is read from the buffer in cycle t+1 on the guess
-that the word written in cycle t belongs to the next write to be sent. This
-keeps the W stream two cycles behind the L2 without a bypass path.
+The DRAM W beat leaves from a presentation register that is loaded with the
+decoded buffer word, so no SECDED logic lies between the macro and the port.
+A word read in cycle n is loaded in cycle n+1 and presented from n+2, and the
+buffer is read one beat ahead of the beat being loaded. The word written in
+the cycle before is loaded from its own register instead of the RAM. With no
+write known to be next, the word written in cycle t is loaded in cycle t+1 on
+the guess that it belongs to the next write to be sent, which keeps the W
+stream two cycles behind the L2. A write whose data is all in the buffer when
+it is sent presents its first beat two cycles after the DRAM AW.
 
 2.2 Hazard rules
 ----------------
@@ -125,8 +133,8 @@ L2 port.
 Neither buffer reads a word in the cycle it is written, as the SRAM macros
 require. A slot is read only after its last DRAM R beat has been written,
 so the slot RAM cannot collide. The write buffer reads the next W beat
-ahead, and a read of the word being written in that cycle is dropped and
-made again in a later cycle.
+ahead, and a read of the word being written in that cycle is dropped, as that
+word is loaded from the write register in the next cycle.
 
 2.5 Responses
 -------------

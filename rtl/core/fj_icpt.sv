@@ -148,6 +148,34 @@ module fj_icpt
   assign accept_ok = init_done && !i_block && !mark_pending_r;
 
   // ---------------------------------------------------------------------------
+  // Protected regions
+  // ---------------------------------------------------------------------------
+  // The end page of each region is registered, so a page is checked by two
+  // compares side by side. The configuration is written only while logging
+  // is disabled, at least one cycle before it is enabled.
+  typedef logic [PAGE_W:0] page_end_t;
+  typedef page_end_t [NUM_REGIONS-1:0] region_ends_t;
+
+  region_ends_t region_end_r;
+
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region_end
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) region_end_r[r] <= '0;
+      else region_end_r[r] <= {1'b0, i_cfg.region[r].base} + page_end_t'(i_cfg.region[r].pages);
+    end
+  end
+
+  function automatic logic page_protected(page_t page, region_t [NUM_REGIONS-1:0] regions,
+                                          region_ends_t ends);
+    logic hit;
+    hit = 1'b0;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (page >= regions[r].base && {1'b0, page} < ends[r]) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // AW acceptance and decision
   // ---------------------------------------------------------------------------
   line_t                aw_line;
@@ -163,9 +191,13 @@ module fj_icpt
   assign aw_legal = burst_legal(
       i_s_axi_awaddr[5:0], i_s_axi_awlen, i_s_axi_awsize, i_s_axi_awburst
   );
-  assign aw_decide = i_enable && aw_legal && line_protected(aw_line, i_cfg.region);
+  assign aw_decide = i_enable && aw_legal && page_protected(
+      line_page(aw_line), i_cfg.region, region_end_r
+  );
 
-  assign o_s_axi_awready = accept_ok && wr_free_any && (!aw_decide || i_dec_ready);
+  // While logging is enabled every AW waits for the decision stream, so that
+  // the ready does not depend on the address through the region compare.
+  assign o_s_axi_awready = accept_ok && wr_free_any && (!i_enable || i_dec_ready);
   assign aw_fire = i_s_axi_awvalid && o_s_axi_awready;
 
   always_comb begin
@@ -187,8 +219,8 @@ module fj_icpt
   hint_vec_t                  hint_released_r;
   hint_vec_t                  hint_release;
 
-  assign hint_line   = pa_line(i_hint_addr);
-  assign hint_decide = i_enable && line_protected(hint_line, i_cfg.region);
+  assign hint_line = pa_line(i_hint_addr);
+  assign hint_decide = i_enable && page_protected(line_page(hint_line), i_cfg.region, region_end_r);
 
   always_comb begin
     hint_free_any = 1'b0;

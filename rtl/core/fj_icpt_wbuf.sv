@@ -221,6 +221,8 @@ module fj_icpt_wbuf
   logic                    out_pop;
   wr_idx_t                 out_second;
 
+  wr_idx_t                 out_third;
+
   assign out_from_queue = (out_count_r != '0);
   assign out_valid = out_from_queue || i_pick_valid;
   assign out_idx = out_from_queue ? out_queue_r[out_head_r] : i_pick_idx;
@@ -230,104 +232,240 @@ module fj_icpt_wbuf
   ) + out_beat;
   assign out_last = (out_beat == len_r[out_idx][BEAT_W-1:0]);
   assign out_second = out_queue_r[out_head_r+1'b1];
+  assign out_third = out_queue_r[out_head_r+WR_IDX_W'(2)];
 
   // ---------------------------------------------------------------------------
-  // Read tag and W presentation
+  // W presentation register
   // ---------------------------------------------------------------------------
-  // The RAM output register holds the last word read. The tag says which
-  // buffer word it is, and is dropped when that word is written again.
-  logic      tag_valid_r;
-  buf_addr_t tag_addr_r;
-  logic      last_we_r;
-  buf_addr_t last_waddr_r;
-  logic      out_avail;
-  logic      out_match;
-  logic      w_present;
-  logic      dram_w_fire;
+  // The W beat leaves from a register loaded with the decoded RAM word, so no
+  // SECDED logic follows the macro access on the way to the port. A word
+  // written in the previous cycle is loaded from its own register instead of
+  // the RAM, which keeps the first beat of a released write on time. Each
+  // register carries the buffer address of its word, and the tag is dropped
+  // when that word is written again.
+  logic                   pres_valid_r;
+  buf_addr_t              pres_addr_r;
+  beat_t                  pres_data_r;
+  strb_t                  pres_strb_r;
+  logic                   pres_last_r;
+  logic                   pres_single_r;
+  logic                   pres_double_r;
+  logic                   fetch_valid_r;
+  buf_addr_t              fetch_addr_r;
+  logic                   last_we_r;
+  buf_addr_t              last_waddr_r;
+  logic      [WORD_W-1:0] last_wword_r;
+  logic                   out_avail;
+  logic                   out_match;
+  logic                   w_present;
+  logic                   dram_w_fire;
 
   assign out_avail      = (rcvd_r[out_idx] > RCVD_W'(out_beat));
-  assign out_match      = tag_valid_r && (tag_addr_r == {out_idx, out_pos});
+  assign out_match      = pres_valid_r && (pres_addr_r == {out_idx, out_pos});
   assign w_present      = out_valid && out_match && out_avail;
   assign dram_w_fire    = w_present && i_dram_w_ready;
 
   assign o_dram_w_valid = w_present;
-  assign o_dram_w.data  = buf_rdata[DATA_W-1:0];
-  assign o_dram_w.strb  = buf_double ? '0 : buf_rdata[WORD_W-1:DATA_W];
-  assign o_dram_w.last  = out_last;
+  assign o_dram_w.data  = pres_data_r;
+  assign o_dram_w.strb  = pres_strb_r;
+  assign o_dram_w.last  = pres_last_r;
 
-  assign o_uncorr_valid = dram_w_fire && buf_double;
+  assign o_uncorr_valid = dram_w_fire && pres_double_r;
   assign o_uncorr_idx   = out_idx;
+
+  // ---------------------------------------------------------------------------
+  // Beat wanted in the next cycle
+  // ---------------------------------------------------------------------------
+  // The beat after an accepted one, or the presented beat again. With nothing
+  // known the word written last cycle is loaded in case its write is the next
+  // one issued.
+  logic      want_valid;
+  wr_idx_t   want_idx;
+  beat_idx_t want_beat;
+  logic      want_crossed;
+  beat_idx_t want_pos;
+  buf_addr_t want_addr;
+  logic      want_avail;
+
+  always_comb begin
+    want_valid   = out_valid;
+    want_idx     = out_idx;
+    want_beat    = out_beat;
+    want_crossed = 1'b0;
+    if (dram_w_fire && !out_last) begin
+      want_beat = out_beat + 1'b1;
+    end else if (dram_w_fire) begin
+      want_valid   = 1'b0;
+      want_beat    = '0;
+      want_crossed = 1'b1;
+      if (out_from_queue && out_count_r > COUNT_W'(1)) begin
+        want_valid = 1'b1;
+        want_idx   = out_second;
+      end else if (out_from_queue && i_pick_valid) begin
+        want_valid = 1'b1;
+        want_idx   = i_pick_idx;
+      end
+    end
+  end
+
+  assign want_pos = burst_base(
+      start_r[want_idx], len_r[want_idx][BEAT_W-1:0], wrap_r[want_idx]
+  ) + want_beat;
+  assign want_addr = {want_idx, want_pos};
+  assign want_avail = (rcvd_r[want_idx] > RCVD_W'(want_beat));
+
+  // ---------------------------------------------------------------------------
+  // Presentation register load
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] LOAD_KEEP = 2'd0;
+  localparam logic [1:0] LOAD_WRITE = 2'd1;
+  localparam logic [1:0] LOAD_FETCH = 2'd2;
+
+  logic      [1:0] load_sel;
+  logic            pres_hit;
+  logic            write_hit;
+  logic            fetch_hit;
+  buf_addr_t       load_addr;
+  wr_idx_t         load_idx;
+  beat_idx_t       load_pos;
+  logic            load_last;
+
+  assign pres_hit  = pres_valid_r && (pres_addr_r == want_addr);
+  assign write_hit = last_we_r && (last_waddr_r == want_addr);
+  assign fetch_hit = fetch_valid_r && (fetch_addr_r == want_addr);
+
+  always_comb begin
+    load_sel = LOAD_KEEP;
+    if (want_valid) begin
+      if (pres_hit) load_sel = LOAD_KEEP;
+      else if (write_hit) load_sel = LOAD_WRITE;
+      else if (fetch_hit) load_sel = LOAD_FETCH;
+    end else if (last_we_r) begin
+      load_sel = LOAD_WRITE;
+    end
+  end
+
+  assign load_addr = (load_sel == LOAD_WRITE) ? last_waddr_r : fetch_addr_r;
+  assign load_idx = load_addr[ADDR_W-1:BEAT_W];
+  assign load_pos = load_addr[BEAT_W-1:0];
+  assign load_last = (load_pos == burst_base(
+      start_r[load_idx], len_r[load_idx][BEAT_W-1:0], wrap_r[load_idx]
+  ) + len_r[load_idx][BEAT_W-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (load_sel == LOAD_WRITE) begin
+      pres_data_r <= last_wword_r[DATA_W-1:0];
+      pres_strb_r <= last_wword_r[WORD_W-1:DATA_W];
+      pres_last_r <= load_last;
+    end else if (load_sel == LOAD_FETCH) begin
+      pres_data_r <= buf_rdata[DATA_W-1:0];
+      pres_strb_r <= buf_double ? '0 : buf_rdata[WORD_W-1:DATA_W];
+      pres_last_r <= load_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (buf_we) last_wword_r <= {i_wstrb, i_wdata};
+  end
 
   // ---------------------------------------------------------------------------
   // Next read
   // ---------------------------------------------------------------------------
-  // The beat needed next cycle is read when it is in the RAM. With nothing
-  // known, the word written last cycle is read in case its write is the next
-  // one issued, which keeps the first beat of a released write on time.
-  logic      next_valid;
-  wr_idx_t   next_idx;
-  beat_idx_t next_beat;
-  beat_idx_t next_pos;
-  logic      next_avail;
+  // A read returns its word to the presentation register one cycle later, so
+  // the RAM is read for the beat after the wanted one while the wanted beat is
+  // loaded. A wanted beat that no register holds is read at once instead.
+  logic      want_held;
+  logic      after_valid;
+  wr_idx_t   after_idx;
+  logic      ahead_valid;
+  wr_idx_t   ahead_idx;
+  beat_idx_t ahead_beat;
+  beat_idx_t ahead_pos;
+  logic      ahead_avail;
+  logic      buf_rd_want;
 
+  assign want_held = pres_hit || write_hit || fetch_hit;
+
+  // Entry after the wanted one in W order
   always_comb begin
-    next_valid = 1'b0;
-    next_idx   = out_idx;
-    next_beat  = out_beat;
-    if (dram_w_fire && !out_last) begin
-      next_valid = 1'b1;
-      next_beat  = out_beat + 1'b1;
-    end else if (dram_w_fire) begin
-      next_beat = '0;
+    after_valid = 1'b0;
+    after_idx   = i_pick_idx;
+    if (!want_crossed) begin
       if (out_from_queue && out_count_r > COUNT_W'(1)) begin
-        next_valid = 1'b1;
-        next_idx   = out_second;
-      end else if (out_from_queue && i_pick_valid) begin
-        next_valid = 1'b1;
-        next_idx   = i_pick_idx;
+        after_valid = 1'b1;
+        after_idx   = out_second;
+      end else if (out_from_queue) begin
+        after_valid = i_pick_valid;
       end
-    end else if (out_valid && !out_match) begin
-      next_valid = 1'b1;
+    end else if (out_count_r > COUNT_W'(2)) begin
+      after_valid = 1'b1;
+      after_idx   = out_third;
+    end else if (out_count_r == COUNT_W'(2)) begin
+      after_valid = i_pick_valid;
     end
   end
 
-  assign next_pos = burst_base(
-      start_r[next_idx], len_r[next_idx][BEAT_W-1:0], wrap_r[next_idx]
-  ) + next_beat;
-  assign next_avail = (rcvd_r[next_idx] > RCVD_W'(next_beat));
+  always_comb begin
+    ahead_valid = want_valid;
+    ahead_idx   = want_idx;
+    ahead_beat  = want_beat + 1'b1;
+    if (want_beat == len_r[want_idx][BEAT_W-1:0]) begin
+      ahead_valid = want_valid && after_valid;
+      ahead_idx   = after_idx;
+      ahead_beat  = '0;
+    end
+  end
 
-  logic buf_rd_want;
+  assign ahead_pos = burst_base(
+      start_r[ahead_idx], len_r[ahead_idx][BEAT_W-1:0], wrap_r[ahead_idx]
+  ) + ahead_beat;
+  assign ahead_avail = (rcvd_r[ahead_idx] > RCVD_W'(ahead_beat));
 
   always_comb begin
     buf_rd_want = 1'b0;
-    buf_raddr   = {next_idx, next_pos};
-    if (next_valid && next_avail) begin
-      buf_rd_want = 1'b1;
-    end else if (last_we_r && (dram_w_fire || !w_present)) begin
-      buf_rd_want = 1'b1;
-      buf_raddr   = last_waddr_r;
+    buf_raddr   = {ahead_idx, ahead_pos};
+    if (want_valid && !want_held) begin
+      buf_rd_want = want_avail;
+      buf_raddr   = want_addr;
+    end else if (ahead_valid && ahead_avail) begin
+      buf_rd_want = !(fetch_valid_r && fetch_addr_r == buf_raddr);
     end
   end
 
   // A read of the word being written is dropped, since the macro returns
-  // undefined data then. The tag does not move to that word, so it is read
-  // again in a later cycle.
+  // undefined data then. The word is loaded from the write register instead.
   assign buf_re = buf_rd_want && !(buf_we && buf_waddr == buf_raddr);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_valid_r  <= 1'b0;
-      tag_addr_r   <= '0;
-      last_we_r    <= 1'b0;
-      last_waddr_r <= '0;
+      pres_valid_r  <= 1'b0;
+      pres_addr_r   <= '0;
+      pres_single_r <= 1'b0;
+      pres_double_r <= 1'b0;
+      fetch_valid_r <= 1'b0;
+      fetch_addr_r  <= '0;
+      last_we_r     <= 1'b0;
+      last_waddr_r  <= '0;
     end else begin
       last_we_r    <= buf_we;
       last_waddr_r <= buf_waddr;
+
+      // Presentation tag
+      if (load_sel != LOAD_KEEP) begin
+        pres_valid_r  <= !(buf_we && buf_waddr == load_addr);
+        pres_addr_r   <= load_addr;
+        pres_single_r <= (load_sel == LOAD_FETCH) && buf_single;
+        pres_double_r <= (load_sel == LOAD_FETCH) && buf_double;
+      end else if (buf_we && buf_waddr == pres_addr_r) begin
+        pres_valid_r <= 1'b0;
+      end
+
+      // Read tag
       if (buf_re) begin
-        tag_valid_r <= 1'b1;
-        tag_addr_r  <= buf_raddr;
-      end else if (buf_we && buf_waddr == tag_addr_r) begin
-        tag_valid_r <= 1'b0;
+        fetch_valid_r <= 1'b1;
+        fetch_addr_r  <= buf_raddr;
+      end else if (buf_we && buf_waddr == fetch_addr_r) begin
+        fetch_valid_r <= 1'b0;
       end
     end
   end
@@ -360,8 +498,8 @@ module fj_icpt_wbuf
   // ---------------------------------------------------------------------------
   // ECC events
   // ---------------------------------------------------------------------------
-  assign o_ecc_corr   = (dram_w_fire && buf_single) || scrub_corr;
-  assign o_ecc_uncorr = (dram_w_fire && buf_double) || scrub_uncorr;
+  assign o_ecc_corr   = (dram_w_fire && pres_single_r) || scrub_corr;
+  assign o_ecc_uncorr = (dram_w_fire && pres_double_r) || scrub_uncorr;
 
   // ---------------------------------------------------------------------------
   // Assertions

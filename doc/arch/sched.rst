@@ -12,7 +12,7 @@ fj_sched Interval Scheduler
 The interval scheduler owns the epoch (global interval number ``gin``, stamp
 within the redo generation, and generation ``gen``) and the quiesce handshake
 with the L2. It is a small state machine with a 32-bit period counter and a
-32-bit acknowledge timer. Every output except ``o_quiescing`` is registered.
+32-bit acknowledge timer. Every output is registered.
 
 After reset the epoch is zero. ``i_start`` advances ``gin`` and ``gen`` by
 one, clears the stamp and the period counter, and stops the period counter
@@ -143,7 +143,8 @@ The scheduler has the ports below, besides ``i_clk`` and ``i_rst_n``.
      - One pulse per request not acknowledged in time
    * - ``o_quiescing``
      - out
-     - ``o_quiesce_req`` or ``i_quiesce_ack`` is high
+     - ``o_quiesce_req`` is high, or ``i_quiesce_ack`` was high in the cycle
+       before
 
 No quiesce request is raised from idle while ``i_mark_pend`` is high. The
 filter can hold the mark for a long time when its miss queue is full, and a

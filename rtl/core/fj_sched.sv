@@ -234,6 +234,10 @@ module fj_sched
   assign waiting  = (state_r == S_CK_WAIT || state_r == S_RB_WAIT || state_r == S_FZ_WAIT) &&
       !i_quiesce_ack;
 
+  // The status flag is registered, so the acknowledge of the top reaches it
+  // one cycle late and no path runs through the unit.
+  logic quiescing_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= S_IDLE;
@@ -255,8 +259,10 @@ module fj_sched
       wait_count_r    <= '0;
       timeout_fired_r <= 1'b0;
       timeout_r       <= 1'b0;
+      quiescing_r     <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      quiescing_r <= (state_nxt != S_IDLE && state_nxt != S_DROP) || i_quiesce_ack;
       mode_r <= mode_nxt;
       epoch_r <= epoch_nxt;
       advance_r <= do_ckpt_adv || do_rb_adv;
@@ -328,7 +334,7 @@ module fj_sched
   assign o_quiesce_mode  = mode_r;
   assign o_rb_quiesced   = rb_quiesced_r;
   assign o_timeout       = timeout_r;
-  assign o_quiescing     = o_quiesce_req || i_quiesce_ack;
+  assign o_quiescing     = quiescing_r;
 
   // Configuration fields used by other units
   logic unused_cfg;

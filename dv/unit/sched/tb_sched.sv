@@ -182,6 +182,7 @@ module tb_sched;
   int     overruns;
   logic   prev_start;
   logic   prev_qreq;
+  logic   prev_qack;
   int     last_adv;
   int     advances;
   int     boundaries;
@@ -211,6 +212,7 @@ module tb_sched;
       mid_due         = 1'b0;
       prev_start      = 1'b0;
       prev_qreq       = 1'b0;
+      prev_qack       = 1'b0;
       adv_in_quiesce  = 0;
     end else begin
       if (prev_start) begin
@@ -296,7 +298,8 @@ module tb_sched;
         timeouts = timeouts + 1;
         timeout_cycle = cyc;
       end
-      if (quiescing != (qreq || qack)) fail("o_quiescing wrong");
+      if (quiescing != (qreq || prev_qack)) fail("o_quiescing wrong");
+      prev_qack = qack;
       prev_slot_ready = slot_ready;
       prev_redo_hold  = redo_hold;
       prev_hold_commit = hold_commit;

@@ -42,8 +42,10 @@ presented one cycle after it asks. The latencies are given below.
      - 0
    * - Any other client, guarded or not, master idle
      - 1
-   * - AR of the client whose AR was taken in the cycle before
+   * - AR of client 0 whose AR was taken in the cycle before
      - 0
+   * - AR of another client whose AR was taken in the cycle before
+     - 1
    * - Client 0 raised in a cycle in which another client's request is taken,
        or for AR in the cycle after
      - 1
@@ -98,12 +100,15 @@ section 3.2 (``aw_bg_ok_r``). The select is updated as follows:
   selected in the same order, the current client last,
 * with nothing eligible, the select returns to client 0.
 
-``ar_sel_r`` is chosen in the same way without a guard. The request being
-taken on the master is no candidate, so after a take with nothing else
-eligible the select stays one cycle longer before it returns to client 0,
-and one client can issue write-path reads back to back. A background AR is
-presented only if it was selected with its own request (``ar_bg_ok_r``), so a
-background request raised at a select that rests or stays waits one cycle.
+``ar_sel_r`` is chosen in the same way without a guard, and after a take
+with nothing else eligible it returns to client 0. The request being taken on
+the master is no candidate. The AR select is open, and the selected client
+ready, only for a client selected with its own request (``ar_picked_r``) or
+for a write-path request of client 0 at rest. The ready of clients 1 to 3 is
+then ``ar_picked_r`` and ``i_m_arready`` of the selected client and depends
+on no client input, so a client's AR valid and class never reach its own
+ready. A background request raised at a select that rests waits one cycle, as
+does the next AR of a client other than client 0.
 
 A client is told its request was taken by ``o_c_aw_ready`` or
 ``o_c_ar_ready`` in the handshake cycle. Every client must hold its AW and AR

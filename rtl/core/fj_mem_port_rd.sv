@@ -51,13 +51,15 @@ module fj_mem_port_rd
   // ---------------------------------------------------------------------------
   // AR select
   // ---------------------------------------------------------------------------
-  // Chosen one cycle ahead and resting on client 0, as for AW. After a take
-  // with nothing else waiting the select stays for one cycle, so that a client
-  // can issue write-path reads back to back. A background AR is presented only
-  // when it was chosen with its own request and passed the beat limit.
+  // Chosen one cycle ahead and resting on client 0, as for AW. The select is
+  // open for a client chosen with its own request, whose class and beat limit
+  // were checked then, and for a write-path request of client 0 at rest. The
+  // ready of any other client is therefore driven from flops and i_m_arready
+  // alone, and no client valid or class reaches it.
   logic                   ar_sel_valid;
   logic                   ar_sel_bg;
-  logic                   ar_bg_ok_r;
+  logic                   ar_sel_open;
+  logic                   ar_picked_r;
   logic   [    SRC_W-1:0] ar_sel_r;
   logic   [N_CLIENTS-1:0] ar_wp_req;
   logic   [N_CLIENTS-1:0] ar_bg_req;
@@ -74,13 +76,15 @@ module fj_mem_port_rd
   assign ar_sel_bg    = i_c_ar_bg[ar_sel_r];
   assign ar_sel_a     = i_c_ar[ar_sel_r];
   assign ar_sel_beats = {1'b0, ar_sel_a.len} + 9'd1;
-  assign o_m_arvalid  = run_r && ar_sel_valid && (!ar_sel_bg || ar_bg_ok_r);
+  assign ar_sel_open  = ar_picked_r || (ar_sel_r == PARK_CLIENT && !i_c_ar_bg[PARK_CLIENT]);
+  assign o_m_arvalid  = run_r && ar_sel_valid && ar_sel_open;
   assign ar_take      = o_m_arvalid && i_m_arready;
   assign ar_lock      = o_m_arvalid && !i_m_arready;
 
   always_comb begin
-    o_c_ar_ready           = '0;
-    o_c_ar_ready[ar_sel_r] = ar_take;
+    o_c_ar_ready = '0;
+    o_c_ar_ready[ar_sel_r] = run_r && ar_picked_r && i_m_arready;
+    o_c_ar_ready[PARK_CLIENT] = (ar_sel_r == PARK_CLIENT) && ar_take;
   end
 
   assign o_m_arid    = {ar_sel_r, ar_sel_a.id};
@@ -233,18 +237,11 @@ module fj_mem_port_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_sel_r   <= PARK_CLIENT;
-      ar_bg_ok_r <= 1'b0;
+      ar_sel_r    <= PARK_CLIENT;
+      ar_picked_r <= 1'b0;
     end else if (!ar_lock) begin
-      if (ar_pick_any) begin
-        ar_sel_r   <= ar_pick;
-        ar_bg_ok_r <= i_c_ar_bg[ar_pick];
-      end else if (!ar_take) begin
-        ar_sel_r   <= PARK_CLIENT;
-        ar_bg_ok_r <= 1'b0;
-      end else begin
-        ar_bg_ok_r <= 1'b0;
-      end
+      ar_picked_r <= ar_pick_any;
+      ar_sel_r    <= ar_pick_any ? ar_pick : PARK_CLIENT;
     end
   end
 

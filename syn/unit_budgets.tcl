@@ -31,8 +31,8 @@ set unit_budgets {
     o_fold_valid             out 7.81
     o_hold_job               out 7.75
     o_idle                   out 7.36
-    o_mram_ar                out 6.33
-    o_mram_ar_valid          out 7.06
+    o_mram_ar                out 5.89
+    o_mram_ar_valid          out 6.75
     o_mram_aw                out 6.47
     o_mram_aw_valid          out 7.81
     o_mram_w                 out 7.81
@@ -95,11 +95,10 @@ set unit_budgets {
     o_claim_ready            out 7.81
     o_dec                    out 4.57
     o_dec_valid              out 4.57
-    o_dram_ar                out 4.08
+    o_dram_ar                out 3.62
     o_dram_ar_valid          out 7.81
     o_dram_aw                out 3.27
     o_dram_aw_valid          out 7.64
-    o_dram_w                 out 7.26
     o_dram_w_valid           out 4.13
     o_line_free              out 7.81
     i_block                  in  2.60
@@ -109,7 +108,7 @@ set unit_budgets {
     i_dram_b                 in  2.60
     i_dram_b_valid           in  3.47
     i_dram_r_valid           in  2.60
-    i_dram_w_ready           in  2.66
+    i_dram_w_ready           in  2.60
     i_enable                 in  2.60
   }
   fj_mem_port {
@@ -120,9 +119,9 @@ set unit_budgets {
     o_c_r_valid              out 7.81
     o_c_w_ready              out 7.81
     i_bg_aw_hold             in  6.72
-    i_c_ar                   in  6.33
-    i_c_ar_bg                in  5.52
-    i_c_ar_valid             in  5.12
+    i_c_ar                   in  6.79
+    i_c_ar_bg                in  5.98
+    i_c_ar_valid             in  5.59
     i_c_aw                   in  7.15
     i_c_aw_bg                in  3.26
     i_c_aw_valid             in  4.05
@@ -167,7 +166,6 @@ set unit_budgets {
     i_ev_valid               in  2.60
     i_irq_set                in  5.95
     i_quiesce_req            in  2.60
-    i_quiescing              in  2.60
     i_redo_busy              in  2.60
     i_redo_gen               in  3.84
     i_redo_status            in  3.84
@@ -179,7 +177,7 @@ set unit_budgets {
     o_busy                   out 7.81
     o_dram_w_valid           out 3.47
     o_ev_valid               out 7.81
-    o_mram_ar                out 7.81
+    o_mram_ar                out 7.52
     o_mram_ar_valid          out 7.81
     o_mram_aw                out 7.81
     o_mram_aw_valid          out 7.81
@@ -199,7 +197,6 @@ set unit_budgets {
   }
   fj_sched {
     o_quiesce_req            out 7.81
-    o_quiescing              out 7.81
     i_enable                 in  2.60
     i_rb_req                 in  2.60
     i_redo_hold              in  2.67

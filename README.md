@@ -142,9 +142,9 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
 | Pool lines after a restore | A restore that keeps a prefix of the chain leaves the lines referenced only by the dropped entries out of the free list until the next start, as section 10.12 of the specification says. Repeated restores therefore shrink the pool until `CMD.START`, and `redo_corrupt_sample` runs its nine restores with a pool of 6P + 1 lines for that reason (with 3P + 1 the eighth restore leaves 9 free places and the next checkpoint is aborted on exhaustion). When both superblock slots end at the same generation the newer one is chosen, whose free list has already spent the dropped entry's lines, while the older one would lose none. The specification is unchanged. |
 | Known-fail matching | The runner counts every failure of a line that carries a `known_fail` marker as known, without comparing it with the marker's text, so a second failure in a known-fail test is not reported as new. |
-| Open combinational path through the top | `make ports` shows `o_dram_ar_valid` of the committer reaching its own `i_dram_ar_ready` through the DRAM port's client arbiter, 46 RTL cells deep. AXI4 lets a ready depend on its valid, so this is not a loop, but the path has not been timed as a whole. |
+| Open combinational path through the top | `make ports` shows `o_dram_ar_valid` of the committer reaching its own `i_dram_ar_ready` through the read grants of the redo and write clusters, 46 RTL cells deep with the cones in the committer. The DRAM port no longer passes a client AR valid or class to its ready, but each grant still selects the ready from the valids. AXI4 lets a ready depend on its valid, so this is not a loop, but the path has not been timed as a whole. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
-| Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -0.155 ns with registered RAM reads (configuration sums into the area bases), and -3.034 ns with the budgets of `syn/unit_budgets.tcl` (leaf RAM read register to `o_ret_valid`), `fj_commit` -1.293 ns (list RAM macro through SECDED into the child register), `fj_icpt` -7.455 ns (address input to `o_s_axi_awready`, and the write-buffer macro through SECDED to `o_dram_w` at -7.140 ns), and -8.510 ns with the budgets of `syn/unit_budgets.tcl` (write-buffer macro to `o_dram_w`) and `fj_restore` -10.591 ns (into the walk index, with the leaf RAM macro into `u_leaf` at -10.334 ns and the superblock beat to `o_mram_w` at -10.153 ns). The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, copier, interceptor, commit unit, restore unit and register file decode the read word in the same cycle. `fj_trie` has no figure, as its synthesis was stopped after two and a half hours. The other new `fj_apply`, `fj_commit`, `fj_icpt` and `fj_restore` figures were taken with the port budgets before `syn/unit_budgets.tcl`, so their port paths must be measured again. Of 420 signals between units, 169 are registered at neither end (`make ports`). All 169 have split budgets in the SDC, and on 72 of them the logic of the top or a cluster module between the two units is covered only by `make synth`. With these budgets `make pnr-fj_sched` ends at -0.909 ns on one path from an input through the unit to an output, as the split does not budget such paths. |
+| Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -0.155 ns with registered RAM reads (configuration sums into the area bases), and -3.034 ns with the budgets of `syn/unit_budgets.tcl` (leaf RAM read register to `o_ret_valid`), `fj_commit` -1.293 ns (list RAM macro through SECDED into the child register), `fj_icpt` -6.670 ns with the W beat registered after the decoder and the AW ready taken off the address (hazard flag to `o_dram_ar`, with the write-buffer macro into the new presentation register at -6.529 ns and the read-buffer macro to `o_s_axi_rdata` at -6.503 ns), against -7.455 ns and -8.510 ns before and `fj_restore` -10.591 ns (into the walk index, with the leaf RAM macro into `u_leaf` at -10.334 ns and the superblock beat to `o_mram_w` at -10.153 ns). The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, copier, interceptor, commit unit, restore unit and register file decode the read word in the same cycle. `fj_trie` has no figure, as its synthesis was stopped after two and a half hours. The other new `fj_apply`, `fj_commit`, `fj_icpt` and `fj_restore` figures were taken with the port budgets before `syn/unit_budgets.tcl`, so their port paths must be measured again. Of 420 signals between units, 169 are registered at neither end (`make ports`). All 169 have split budgets in the SDC, and on 72 of them the logic of the top or a cluster module between the two units is covered only by `make synth`. With these budgets `make pnr-fj_sched` ends at -0.909 ns on one path from an input through the unit to an output, as the split does not budget such paths. `fj_sched` now registers that output (`o_quiescing`) and has not been placed again, nor has `fj_mem_port` with its AR readies driven from flops. |
 | Files over the size rule | `fj_commit_ctl.sv` has 640 lines of logic, `fj_commit.sv` 630, `fj_commit_node.sv` 617 and `fj_restore.sv` 603, against the house limit of about 600. A line of logic is a line that still holds code once comments and blank lines are removed. The top level and the redo cluster are split into cluster modules of 351 to 599 lines of logic. |
 | Coverage below 90 % in single files | The totals meet the target, but `fj_recov_server.sv` is at 83.8 % of its lines and 76.1 % of its branch arms, and five more files are below 90 % of their branch arms (`make coverage`, section 10.2 of the test plan). The `default` items of fully decoded `case` statements are counted among the arms never reached. |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |

@@ -1036,8 +1036,8 @@ Verilator writes the source names into the generated C++. Most unit scripts
 with rows in the mutant table run from the top of the tree and name their
 sources from there, so that a mutant build in a copy of the tree generates
 the same files as the unmutated build wherever the mutant leaves them alone,
-and ccache serves those files. The restore and commit scripts still name
-their sources by absolute path.
+and ccache serves those files. The commit script still names its sources
+by absolute path.
 
 5.1 Run time
 ------------
@@ -1188,11 +1188,13 @@ the rebuild of a unit for each row, since most rows stop at their first
 failing check. ccache served 444 of the 1,021 compiles that it could cache
 over the test and mutant phases (43 %), and every compile of a second,
 unmutated build of the icpt unit in another folder was a hit. The restore
-and commit scripts name their sources by absolute path, so every file of
-their mutant builds differs from the test build. Named from the
-top of the tree, the M51 mutant of the restore unit changes only one
-generated file of 1.2 MB, and the 45 MB test-sequence file stays the same
-(Verilator run on two copies of the tree, without a compile).
+and commit scripts named their sources by absolute path, so every file of
+their mutant builds differed from the test build. Named from the top of the
+tree, the M51 mutant of the restore unit changes only one generated file of
+1.2 MB, and the 45 MB test-sequence file stays the same (Verilator run on
+two copies of the tree, without a compile). The restore script now names
+them so, and its unit line passed in 292 s of processor time in a
+clean-clone run of ``.ci/run``. The commit script is unchanged.
 
 Two compiler changes were measured on the 5.5 MB test-sequence file
 ``Vtb_top___024root__2.cpp`` of the full build and left out, each compile

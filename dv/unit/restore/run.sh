@@ -5,26 +5,30 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${1:-$root/build/unit/restore}
 mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+
+# Sources are named from the top of the tree, so that the generated C++ is the
+# same in every copy of the tree and the compiler cache can serve mutant builds
+cd "$root"
 
 src=(
-  "$root/rtl/common/fj_cpr_pkg.sv"
-  "$root/rtl/core/fj_restore_pkg.sv"
-  "$root/rtl/common/fj_secded_enc.sv"
-  "$root/rtl/common/fj_secded_dec.sv"
-  "$root/rtl/common/fj_ram_1r1w.sv"
-  "$root/rtl/common/fj_fifo.sv"
-  "$root/rtl/core/fj_restore_crc.sv"
-  "$root/rtl/core/fj_restore_sb.sv"
-  "$root/rtl/core/fj_restore_walk.sv"
-  "$root/rtl/core/fj_restore_leaf.sv"
-  "$root/rtl/core/fj_restore_line.sv"
-  "$root/rtl/core/fj_restore_ar.sv"
-  "$root/rtl/core/fj_restore_run.sv"
-  "$root/rtl/core/fj_restore_choice.sv"
-  "$root/rtl/core/fj_restore.sv"
-  "$root/dv/unit/freelist/tb_mram.sv"
-  "$here/tb_restore_dram.sv"
-  "$here/tb_restore.sv"
+  "rtl/common/fj_cpr_pkg.sv"
+  "rtl/core/fj_restore_pkg.sv"
+  "rtl/common/fj_secded_enc.sv"
+  "rtl/common/fj_secded_dec.sv"
+  "rtl/common/fj_ram_1r1w.sv"
+  "rtl/common/fj_fifo.sv"
+  "rtl/core/fj_restore_crc.sv"
+  "rtl/core/fj_restore_sb.sv"
+  "rtl/core/fj_restore_walk.sv"
+  "rtl/core/fj_restore_leaf.sv"
+  "rtl/core/fj_restore_line.sv"
+  "rtl/core/fj_restore_ar.sv"
+  "rtl/core/fj_restore_choice.sv"
+  "rtl/core/fj_restore.sv"
+  "dv/unit/freelist/tb_mram.sv"
+  "dv/unit/restore/tb_restore_dram.sv"
+  "dv/unit/restore/tb_restore.sv"
 )
 seeds=(1 2 3)
 

@@ -56,6 +56,9 @@ module fj_cpr_mram
     output claim_tag_t o_pclaim_tag,
     input  logic       i_pclaim_rsp_valid,
     input  claim_rsp_t i_pclaim_rsp,
+    output logic       o_scan_valid,
+    input  logic       i_scan_ready,
+    output scan_req_t  o_scan,
     output logic       o_fwd_done,
     output logic       o_fold_valid,
     input  logic       i_fold_ready,
@@ -263,6 +266,9 @@ module fj_cpr_mram
         .o_pclaim_tag      (o_pclaim_tag),
         .i_pclaim_rsp_valid(i_pclaim_rsp_valid),
         .i_pclaim_rsp      (i_pclaim_rsp),
+        .o_scan_valid      (o_scan_valid),
+        .i_scan_ready      (i_scan_ready),
+        .o_scan            (o_scan),
         .o_fold_valid      (o_fold_valid),
         .i_fold_ready      (i_fold_ready),
         .o_fold            (o_fold),
@@ -489,6 +495,8 @@ module fj_cpr_mram
     assign o_pclaim_valid = 1'b0;
     assign o_pclaim_line = '0;
     assign o_pclaim_tag = '0;
+    assign o_scan_valid = 1'b0;
+    assign o_scan = '0;
     assign o_fold_valid = 1'b0;
     assign o_fold = '0;
     assign o_claim_valid = 1'b0;
@@ -549,12 +557,12 @@ module fj_cpr_mram
                            i_m_mram_axi_rvalid, i_m_mram_axi_rid, i_m_mram_axi_rdata,
                            i_m_mram_axi_rresp, i_m_mram_axi_rlast, i_fwd_aw_valid, i_fwd_aw,
                            i_fwd_w_valid, i_fwd_w, i_fwd_ar_valid, i_fwd_ar, i_redo_ar_ready,
-                           i_pclaim_ready, i_pclaim_rsp_valid, i_pclaim_rsp, i_fold_ready,
-                           i_alloc_take, i_prev_valid, i_prev_slot, i_prev_gen, i_prev_int_count,
-                           i_prev_leaf_count, i_prev_synced, i_prev_flushed, i_fwd_exhausted,
-                           i_claim_take, i_claim_granted, i_undo_fwd_idle, i_undo_fwd_error,
-                           i_rb_folded, i_sched_mid, i_sched_overrun, i_redo_on, i_redo_start,
-                           i_restore_active};
+                           i_pclaim_ready, i_pclaim_rsp_valid, i_pclaim_rsp, i_scan_ready,
+                           i_fold_ready, i_alloc_take, i_prev_valid, i_prev_slot, i_prev_gen,
+                           i_prev_int_count, i_prev_leaf_count, i_prev_synced, i_prev_flushed,
+                           i_fwd_exhausted, i_claim_take, i_claim_granted, i_undo_fwd_idle,
+                           i_undo_fwd_error, i_rb_folded, i_sched_mid, i_sched_overrun, i_redo_on,
+                           i_redo_start, i_restore_active};
   end
 
 endmodule

@@ -24,6 +24,7 @@ src=(
   "rtl/core/fj_restore_leaf.sv"
   "rtl/core/fj_restore_line.sv"
   "rtl/core/fj_restore_ar.sv"
+  "rtl/core/fj_restore_run.sv"
   "rtl/core/fj_restore_choice.sv"
   "rtl/core/fj_restore.sv"
   "dv/unit/freelist/tb_mram.sv"

@@ -26,6 +26,7 @@ TB_FILES = [
     "dv/bfm/fj_err_driver.sv",
     "dv/tb/fj_ref_model.sv",
     "dv/tb/fj_dram_monitor.sv",
+    "dv/tb/fj_hold_check.sv",
     "dv/tb/fj_tb_direct.sv",
     "dv/tb/tb_top.sv",
 ]
@@ -41,16 +42,17 @@ VARIANTS = {
 # the last job that waits for them, the longest first: a build counts with
 # its longest run, so that it starts ahead of shorter jobs and its runs are
 # not left to the end. The figures are processor seconds in make test with an
-# empty compiler cache and only decide the order.
+# empty compiler cache (builds instrumented for coverage) and only decide the
+# order.
 BUILD_COST = {
-    ("verilator", "full"): 580, ("verilator", "noconsol"): 200, ("verilator", "undo"): 80,
-    ("icarus", "full"): 5, ("icarus", "noconsol"): 5, ("icarus", "undo"): 2,
+    ("verilator", "full"): 720, ("verilator", "noconsol"): 210, ("verilator", "undo"): 95,
+    ("icarus", "full"): 2, ("icarus", "noconsol"): 2, ("icarus", "undo"): 1,
 }
 UNIT_COST = {
-    "trie_icarus_on":  1230, "trie_icarus_off": 625, "copier":   410, "restore": 300,
-    "consol":           320, "commit":          280, "regs":     185, "apply":   180,
-    "undo_wr":          180, "recov":           170, "trie":     130, "freelist": 65,
-    "filter":            50, "icpt":             45, "common":    40, "mem_port": 25,
+    "trie_icarus_on":  1280, "trie_icarus_off": 605, "copier":   380, "consol":  305,
+    "restore":          285, "apply":           205, "recov":    185, "undo_wr": 175,
+    "commit":           175, "regs":            150, "trie":      90, "common":   55,
+    "freelist":          55, "icpt":             35, "filter":    30, "mem_port": 20,
     "regmap":            15, "sched":             5,
 }
 ICARUS_CYCLES_PER_SECOND = 3000
@@ -88,14 +90,21 @@ def parse_list(path):
             if not line:
                 continue
             known = None
+            expect = None
             if "known_fail:" in line:
                 line, known = line.split("known_fail:", 1)
                 known = known.strip() or "known failure"
+                match = re.search(r"\sexpect=(\S+)", line)
+                if not match:
+                    sys.exit(f"{path}:{number}: a known_fail line needs expect=REGEX for its failing checks")
+                expect = re.compile(match.group(1))
+                line = line[:match.start()] + line[match.end():]
             fields = line.split()
             if fields[0] == "unit":
                 if len(fields) < 3:
                     sys.exit(f"{path}:{number}: expected unit, name and command")
-                tests.append({"kind": "unit", "name": fields[1], "command": " ".join(fields[2:]), "known": known})
+                tests.append({"kind": "unit", "name": fields[1], "command": " ".join(fields[2:]), "known": known,
+                              "expect": expect})
                 continue
             if len(fields) < 3:
                 sys.exit(f"{path}:{number}: expected name, simulators and seed")
@@ -116,6 +125,7 @@ def parse_list(path):
                 "variant": variant,
                 "plusargs": plusargs,
                 "known": known,
+                "expect": expect,
             })
     return tests
 
@@ -321,6 +331,32 @@ def coverage_file(build_dir, tag):
     return os.path.join(build_dir, "coverage", tag + ".dat")
 
 
+# Lines of a log that report a failing check, and the summary lines that
+# only repeat one (the final verdict, a part's summary, the exit of the test)
+FAIL_LINE = re.compile(r"ERROR|Assertion failed|%Error|watchdog|timeout|too many errors")
+SUMMARY_LINE = re.compile(r"^TEST \S+ FAIL|^FAIL: .*\(see \S+\)$|^FAIL tb_\w+: \d+ errors$|"
+                          r"Assertion failed in (TOP\.)?tb_top\.finish_test|%Error: \S+: Verilog \$stop$")
+
+
+def unknown_failure(test, output):
+    """First failing check of a known-fail run that its expect= pattern does
+    not name, read from the output and from the part logs it points to."""
+    lines = output.splitlines()
+    for log in re.findall(r"\(see (\S+\.log)\)", output):
+        try:
+            with open(log, errors="replace") as handle:
+                lines += handle.read().splitlines()
+        except OSError:
+            return f"part log {log} not readable"
+    checks = [line.strip() for line in lines if FAIL_LINE.search(line) and not SUMMARY_LINE.search(line.strip())]
+    if not checks:
+        return "no failing check found in the output"
+    for line in checks:
+        if not test["expect"].search(line):
+            return line[:160]
+    return None
+
+
 def run_top(test, sim, binary, build_dir, timeout, coverage=False):
     args = binary + [f"+TEST={test['name']}", f"+SEED={test['seed']}"] + test["plusargs"]
     if sim == "verilator":
@@ -350,6 +386,10 @@ def run_top(test, sim, binary, build_dir, timeout, coverage=False):
         verdict, reason = "FAIL", f"timeout at the limit of {timeout} s"
     elif verdict == "PASS" and crashed != 0:
         verdict, reason = "FAIL", f"exit code {crashed}"
+    if verdict == "FAIL" and test["known"]:
+        unknown = "stopped at the time limit" if crashed == "timeout" else unknown_failure(test, output)
+        if unknown:
+            verdict, reason = "NEW", f"not the known failure: {unknown}"
     figures = [line for line in output.splitlines() if line.startswith("FIGURE")]
     return tag, verdict, reason, time.time() - start, figures, cpu
 
@@ -373,6 +413,10 @@ def run_unit(test, build_dir, timeout):
         tail = [line for line in output.splitlines() if line.strip()][-1:]
         if tail:
             reason += f" ({tail[0][:100]})"
+        if test["known"]:
+            unknown = "stopped at the time limit" if status is None else unknown_failure(test, output)
+            if unknown:
+                verdict, reason = "NEW", f"not the known failure: {unknown}"
     return tag, verdict, reason, time.time() - start, [], cpu
 
 
@@ -478,7 +522,9 @@ def main():
         with lock:
             results.append((test, outcome))
             tag, verdict, reason, seconds, _, _ = outcome
-            if test["known"]:
+            if test["known"] and verdict == "NEW":
+                state, note = "FAIL", reason
+            elif test["known"]:
                 state = "known-fail PASSED" if verdict == "PASS" else "known-fail"
                 note = f"(remove the marker: {test['known']})" if verdict == "PASS" else reason
             else:
@@ -532,7 +578,7 @@ def main():
         kind = spent["unit scripts" if test["kind"] == "unit" else "top-level runs"]
         kind[0] += seconds
         kind[1] += cpu
-        if test["known"]:
+        if test["known"] and verdict != "NEW":
             known += 1
             known_passed += verdict == "PASS"
         elif verdict == "PASS":
@@ -547,7 +593,7 @@ def main():
     jobs = [(cpu, seconds, name) for name, seconds, cpu in timings]
     jobs += [(outcome[5], outcome[3], outcome[0]) for _, outcome in results]
     print("costliest jobs by processor time:")
-    for cpu, seconds, name in sorted(jobs, reverse=True)[:15]:
+    for cpu, seconds, name in sorted(jobs, reverse=True)[:20]:
         print(f"  {name:44s} {seconds:6.0f} s, processor {cpu:6.0f} s")
     for name, (seconds, cpu) in spent.items():
         print(f"{name:30s} {seconds:6.0f} s, processor {cpu:6.0f} s")

@@ -31,8 +31,8 @@ set unit_budgets {
     o_fold_valid             out 7.81
     o_hold_job               out 7.75
     o_idle                   out 7.36
-    o_mram_ar                out 5.89
-    o_mram_ar_valid          out 6.75
+    o_mram_ar                out 7.13
+    o_mram_ar_valid          out 7.81
     o_mram_aw                out 6.47
     o_mram_aw_valid          out 7.81
     o_mram_w                 out 7.81
@@ -76,9 +76,10 @@ set unit_budgets {
     i_mram_b                 in  2.60
     i_mram_b_valid           in  5.79
     i_mram_w_ready           in  3.95
-    i_pclaim_ready           in  7.14
-    i_ret_ready              in  3.21
+    i_pclaim_ready           in  7.17
+    i_ret_ready              in  3.47
     i_rst_n                  in  4.95
+    i_scan_ready             in  7.81
   }
   fj_filter {
     o_cnt_hit                out 4.58
@@ -121,7 +122,7 @@ set unit_budgets {
     i_bg_aw_hold             in  6.72
     i_c_ar                   in  6.79
     i_c_ar_bg                in  5.98
-    i_c_ar_valid             in  5.59
+    i_c_ar_valid             in  5.21
     i_c_aw                   in  7.15
     i_c_aw_bg                in  3.26
     i_c_aw_valid             in  4.05
@@ -177,8 +178,6 @@ set unit_budgets {
     o_busy                   out 7.81
     o_dram_w_valid           out 3.47
     o_ev_valid               out 7.81
-    o_mram_ar                out 7.52
-    o_mram_ar_valid          out 7.81
     o_mram_aw                out 7.81
     o_mram_aw_valid          out 7.81
     o_mram_w                 out 7.81
@@ -192,7 +191,7 @@ set unit_budgets {
     i_mram_aw_ready          in  6.70
     i_mram_b                 in  2.60
     i_mram_b_valid           in  6.08
-    i_mram_r_valid           in  2.60
+    i_mram_r_valid           in  7.81
     i_mram_w_ready           in  6.45
   }
   fj_sched {
@@ -216,8 +215,9 @@ set unit_budgets {
     o_idle                   out 2.60
     o_log_valid              out 7.81
     o_op_ready               out 2.60
-    o_pclaim_ready           out 3.28
+    o_pclaim_ready           out 3.25
     o_prev_flushed           out 7.81
+    o_scan_ready             out 2.60
     o_slot_ready             out 7.81
     o_start_done             out 7.81
     i_abort                  in  2.60

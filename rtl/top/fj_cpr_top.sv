@@ -151,6 +151,9 @@ module fj_cpr_top
   claim_tag_t pclaim_tag;
   logic pclaim_rsp_valid;
   claim_rsp_t pclaim_rsp;
+  logic scan_valid;
+  logic scan_ready;
+  scan_req_t scan;
   logic fwd_done;
   logic fold_valid;
   logic fold_ready;
@@ -358,6 +361,9 @@ module fj_cpr_top
       .i_pclaim_tag         (pclaim_tag),
       .o_pclaim_rsp_valid   (pclaim_rsp_valid),
       .o_pclaim_rsp         (pclaim_rsp),
+      .i_scan_valid         (scan_valid),
+      .o_scan_ready         (scan_ready),
+      .i_scan               (scan),
       .i_fwd_done           (fwd_done),
       .i_fold_valid         (fold_valid),
       .o_fold_ready         (fold_ready),
@@ -503,6 +509,9 @@ module fj_cpr_top
       .o_pclaim_tag         (pclaim_tag),
       .i_pclaim_rsp_valid   (pclaim_rsp_valid),
       .i_pclaim_rsp         (pclaim_rsp),
+      .o_scan_valid         (scan_valid),
+      .i_scan_ready         (scan_ready),
+      .o_scan               (scan),
       .o_fwd_done           (fwd_done),
       .o_fold_valid         (fold_valid),
       .i_fold_ready         (fold_ready),

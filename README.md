@@ -106,7 +106,7 @@ random backpressure off, except where a unit test is named.
 | First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 10.47 in steady state, 10.81 from the first AW | `first_write_page` |
 | First writes inside the forwarding window, sequential | one line every 12 cycles | 10.01 in steady state, 10.36 from the first AW | `redo_first_write_seq` |
 | First writes inside the forwarding window, a new page per write | one line every 12 cycles | 10.98 in steady state, 11.33 from the first AW | `redo_first_write_page` |
-| First writes while the copier runs | one line every 12 cycles | sequential 10.07 and 10.41, new page 13.53 and 14.21 (missed) | `redo_first_write_copier` |
+| First writes while the copier runs | one line every 12 cycles | sequential 10.16 and 10.51, new page 13.86 and 14.18 (missed) | `redo_first_write_copier` |
 | First writes during the start's full capture | one line every 12 cycles | sequential 10.01 and 10.29, new page 11.05 and 11.33 | `redo_first_write_capture` |
 | First ownership hint after a start, and under load, DRAM latency 40 | at most 440 cycles to its record | 60 cycles alone, 75 under load | `hint_bound` |
 | Undo replay, full build | one line every 10 cycles | 5.33 cycles per line | `rollback_basic` |
@@ -136,7 +136,7 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Issue | Reason |
 |---|---|
 | Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except `redo_first_write_copier`, which is known-fail with its first failure and misses its rate (below), and the `mixed_random` lines, each known-fail for the issues below. |
-| First writes on a new page while the copier runs | 13.53 cycles per line, 14.21 from the first AW, against 12 (`redo_first_write_copier`), and 13.08 and 13.48 while the copier still read T(n)'s leaves itself. The copier now takes its lines from walker scans of each leaf, so each leaf is read from DRAM once, and it copies faster (`redo_copier_rate`), but the first writes of the new-page phase still wait for their forward decisions while it runs. A copy of a sparse trie is slower, because every leaf costs a scan of 32 sectors (23.70 cycles per line at 5 % of lines valid against 17.08, unit test `copier`). |
+| First writes on a new page while the copier runs | 13.86 cycles per line, 14.18 from the first AW, against 12 (`redo_first_write_copier`), after the interceptor's W beat was registered (13.53 and 14.21 before), and 13.08 and 13.48 while the copier still read T(n)'s leaves itself. The copier now takes its lines from walker scans of each leaf, so each leaf is read from DRAM once, and it copies faster (`redo_copier_rate`), but the first writes of the new-page phase still wait for their forward decisions while it runs. A copy of a sparse trie is slower, because every leaf costs a scan of 32 sectors (23.70 cycles per line at 5 % of lines valid against 17.08, unit test `copier`). |
 | Walker figures | The forwarding-window rate of the unit test is 8.77 cycles per first write (9.21 to the last forward) on Verilator and 9.10 (9.53) on Icarus against the unit budget of 8 (unit test `trie`, known-fail, in `.ci/run` at 6913b39), and it moves between runs from 8.04 to 9.23, up from 8.34 before the undo writer's decision latch and the fold bursts, while the top-level window rates now pass. First writes during a flood of folds take 4.96 cycles per op (4.38 before the fold bursts). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals. |
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |
 | Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
@@ -145,9 +145,9 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Undo writer assertion in a rollback | `a_gin_matches` of `fj_undo_wr` (record interval differs from the current segment) fires in error-line rollbacks with L2 traffic in flight (`mixed_random` seed 2, and 8 of seeds 5 to 20, not yet reduced). |
 | Pool lines of a dropped trie | A rollback across the redo boundary that drops the committed trie writes superblocks in which that trie's pool lines are neither free nor referenced, where section 10.8 has them returned. They are free again from the next commit (`mixed_random` seed 15, not in the list). |
 | Wrap drops in the undo-only build | After an aborted interval, `CKPT_DROPPED` entries come at other points than the reference model's wrap drops (`mixed_random` undo-only seed 1). It is not yet decided whether the model or the design departs from section 8. |
-| Open combinational path through the top | `make ports` shows `o_dram_ar_valid` of the committer reaching its own `i_dram_ar_ready` through the DRAM port's client arbiter, 46 RTL cells deep. AXI4 lets a ready depend on its valid, so this is not a loop, but the path has not been timed as a whole. |
+| Open combinational path through the top | `make ports` shows `o_dram_ar_valid` of the committer reaching its own `i_dram_ar_ready` through the read grants of the redo and write clusters, 46 RTL cells deep with the cones in the committer. The DRAM port no longer passes a client AR valid or class to its ready, but each grant still selects the ready from the valids. AXI4 lets a ready depend on its valid, so this is not a loop, but the path has not been timed as a whole. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
-| Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -0.155 ns with registered RAM reads (configuration sums into the area bases), and -3.034 ns with the budgets of `syn/unit_budgets.tcl` (leaf RAM read register to `o_ret_valid`), `fj_commit` -1.293 ns (list RAM macro through SECDED into the child register), `fj_icpt` -7.455 ns (address input to `o_s_axi_awready`, and the write-buffer macro through SECDED to `o_dram_w` at -7.140 ns), and -8.510 ns with the budgets of `syn/unit_budgets.tcl` (write-buffer macro to `o_dram_w`) and `fj_restore` -0.749 ns with registered RAM reads and MRAM ports and the budgets of `syn/unit_budgets.tcl` (into the walk index, and the superblock W last flag to `o_mram_w` at -0.730 ns), from -10.591 ns before. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, copier, interceptor, commit unit and register file decode the read word in the same cycle. `fj_trie` -42.819 ns at its full size before timing repair (`make pnr-fj_trie FJ_SYNTH_HIER=1`, 33,839 failing endpoints, the worst being the walker's lookup through the tag compare and fill decision of the node cache in one cycle, 16.7 ns of logic). The other new `fj_apply`, `fj_commit` and `fj_icpt` figures were taken with the port budgets before `syn/unit_budgets.tcl`, so their port paths must be measured again. Of 423 signals between units, 170 are registered at neither end (`make ports`). All 170 have split budgets in the SDC, and on 72 of them the logic of the top or a cluster module between the two units is covered only by `make synth`. With these budgets `make pnr-fj_sched` ends at -0.909 ns on one path from an input through the unit to an output, as the split does not budget such paths. |
+| Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -0.155 ns with registered RAM reads (configuration sums into the area bases), and -3.034 ns with the budgets of `syn/unit_budgets.tcl` (leaf RAM read register to `o_ret_valid`), `fj_commit` -1.293 ns (list RAM macro through SECDED into the child register), `fj_icpt` -6.670 ns with the W beat registered after the decoder and the AW ready taken off the address (hazard flag to `o_dram_ar`, with the write-buffer macro into the new presentation register at -6.529 ns and the read-buffer macro to `o_s_axi_rdata` at -6.503 ns), against -7.455 ns and -8.510 ns before and `fj_restore` -0.749 ns with registered RAM reads and MRAM ports and the budgets of `syn/unit_budgets.tcl` (into the walk index, and the superblock W last flag to `o_mram_w` at -0.730 ns), from -10.591 ns before. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, copier, interceptor, commit unit and register file decode the read word in the same cycle. `fj_trie` -42.819 ns at its full size before timing repair (`make pnr-fj_trie FJ_SYNTH_HIER=1`, 33,839 failing endpoints, the worst being the walker's lookup through the tag compare and fill decision of the node cache in one cycle, 16.7 ns of logic). The other new `fj_apply`, `fj_commit` and `fj_icpt` figures were taken with the port budgets before `syn/unit_budgets.tcl`, so their port paths must be measured again. Of 423 signals between units, 168 are registered at neither end (`make ports`). All 168 have split budgets in the SDC, and on 72 of them the logic of the top or a cluster module between the two units is covered only by `make synth`. With these budgets `make pnr-fj_sched` ends at -0.909 ns on one path from an input through the unit to an output, as the split does not budget such paths. `fj_sched` now registers that output (`o_quiescing`) and has not been placed again, nor has `fj_mem_port` with its AR readies driven from flops. |
 | Files over the size rule | `fj_cpr_write.sv` has 605 lines of logic against the house limit of about 600, after the scan port of the walker was wired through it. A line of logic is a line that still holds code once comments and blank lines are removed. |
 | Coverage below 90 % in single files | The totals meet the target, but `fj_recov_server.sv` is at 83.8 % of its lines and 76.1 % of its branch arms, and five more files are below 90 % of their branch arms (`make coverage`, section 10.2 of the test plan). The `default` items of fully decoded `case` statements are counted among the arms never reached. |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |

@@ -739,6 +739,11 @@ module tb_restore;
   int          x_egen   [2];
   int          x_vlen   [2];
 
+  // The apply index lies inside the chain when the mark is set, else zero
+  function automatic bit mark_ok(int s);
+    return sb_mark[s] ? (sb_mark_idx[s] < sb_len[s]) : (sb_mark_idx[s] == 0);
+  endfunction
+
   task automatic ref_choose(input int p);
     int v;
     int min_len;
@@ -747,7 +752,7 @@ module tb_restore;
       x_sel[s] = 0;
       x_egen[s] = 0;
       if (sb_on[s] && sb_good[s] && levels_ok(s) && sb_regions[s] &&
-          (sb_mark[s] ? (sb_mark_idx[s] < sb_len[s]) : (sb_mark_idx[s] == 0)) &&
+          mark_ok(s) &&
           (!sb_base[s] || base_good[sb_area[s]])) begin
         v = 0;
         while (v < sb_len[s] && t_good[sb_tr[s][v]]) v = v + 1;
@@ -954,7 +959,7 @@ module tb_restore;
     if (x_ok) begin
       s_next = 0;
       for (int s = 0; s < 2; s++)
-        if (sb_on[s] && sb_good[s] && levels_ok(s) && sb_seq[s] > s_next) s_next = sb_seq[s];
+        if (sb_on[s] && sb_good[s] && levels_ok(s) && mark_ok(s) && sb_seq[s] > s_next) s_next = sb_seq[s];
       check_sb_slot(1 - x_slot, s_next + 1, x_slot, x_len);
       check_sb_slot(x_slot, s_next + 2, x_slot, x_len);
       if (u_mram.wr_bursts != 2) fail($sformatf("%s: %0d MRAM writes, expected 2", name, u_mram.wr_bursts));

@@ -102,13 +102,13 @@ random backpressure off, except where a unit test is named.
 | Logged-write throughput | one line every 4 cycles | 4.00 cycles per line | `fast_path` |
 | Fast path with the copier running | 2 cycles, one line every 4 cycles | 2 cycles, 4.00 cycles per line | `redo_fast_path_bg` |
 | Fast path while a build slot is formatted | 2 cycles, one line every 4 cycles | 2 cycles (2.00 on average, 2 at worst), 4.00 cycles per line | `redo_fast_path_bg` |
-| First writes, sequential lines, DRAM latency 40, 512 lines | one line every 12 cycles | 10.01 in steady state, 10.29 from the first AW | `first_write_seq` |
-| First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 10.47 in steady state, 10.81 from the first AW | `first_write_page` |
-| First writes inside the forwarding window, sequential | one line every 12 cycles | 10.01 in steady state, 10.36 from the first AW | `redo_first_write_seq` |
-| First writes inside the forwarding window, a new page per write | one line every 12 cycles | 10.98 in steady state, 11.33 from the first AW | `redo_first_write_page` |
+| First writes, sequential lines, DRAM latency 40, 512 lines | one line every 12 cycles | 10.02 in steady state, 10.30 from the first AW | `first_write_seq` |
+| First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 11.09 in steady state, 11.58 from the first AW | `first_write_page` |
+| First writes inside the forwarding window, sequential | one line every 12 cycles | 10.02 in steady state, 10.36 from the first AW | `redo_first_write_seq` |
+| First writes inside the forwarding window, a new page per write | one line every 12 cycles | 10.99 in steady state, 11.33 from the first AW | `redo_first_write_page` |
 | First writes while the copier runs | one line every 12 cycles | sequential 10.16 and 10.51, new page 13.86 and 14.18 (missed) | `redo_first_write_copier` |
-| First writes during the start's full capture | one line every 12 cycles | sequential 10.01 and 10.29, new page 11.05 and 11.33 | `redo_first_write_capture` |
-| First ownership hint after a start, and under load, DRAM latency 40 | at most 440 cycles to its record | 60 cycles alone, 75 under load | `hint_bound` |
+| First writes during the start's full capture | one line every 12 cycles | sequential 10.02 and 10.30, new page 11.07 and 11.35 | `redo_first_write_capture` |
+| First ownership hint after a start, and under load, DRAM latency 40 | at most 440 cycles to its record | 60 cycles alone, 74 under load | `hint_bound` |
 | Undo replay, full build | one line every 10 cycles | 5.33 cycles per line | `rollback_basic` |
 | Undo replay, undo-only build | one line every 10 cycles | 10.54 cycles per line (missed) | `rollback_basic` (undo-only) |
 | Redo copy at the top level, L2 idle, DRAM and MRAM latency 40 | one line every 8 cycles | 7.11 cycles per line | `redo_copier_rate` |
@@ -118,9 +118,9 @@ random backpressure off, except where a unit test is named.
 | Restore apply pass, MRAM and DRAM latency 40 | several MRAM reads outstanding | 6.40 to 6.49 cycles per line (base and trie), 6.60 to 6.73 (trie only) | unit test `restore`, Verilator, three seeds |
 | Consolidator merge, MRAM latency 40 | background | 6.72 to 6.75 cycles per line | unit test `consol` |
 | Base apply, MRAM latency 40 | background | 6.1 cycles per line (7.6 with the pointer returns) | unit test `apply` |
-| RTL line coverage, top-level Verilator runs | 90 % | 97.2 % (7,247 of 7,454 lines) | `make coverage` in `.ci/run` at 6913b39 |
-| RTL branch coverage, top-level Verilator runs | 90 % | 95.4 % (3,078 of 3,225 arms) | `make coverage` in `.ci/run` at 6913b39 |
-| Cover points of the test plan | every one | 37 of 37 | `make coverage` in `.ci/run` at 6913b39 |
+| RTL line coverage, top-level Verilator runs | 90 % | 97.4 % (7,413 of 7,613 lines) | `make coverage` in `.ci/run` at 32ed788 |
+| RTL branch coverage, top-level Verilator runs | 90 % | 95.7 % (3,169 of 3,313 arms) | `make coverage` in `.ci/run` at 32ed788 |
+| Cover points of the test plan | every one | 37 of 37 | `make coverage` in `.ci/run` at 32ed788 |
 
 Corruption detection, sampled at the restore engine's own testbench (unit
 test `restore`, Verilator): single-bit errors in a leaf and its header 70 of
@@ -151,6 +151,6 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Files over the size rule | `fj_cpr_write.sv` has 605 lines of logic against the house limit of about 600, after the scan port of the walker was wired through it. A line of logic is a line that still holds code once comments and blank lines are removed. |
 | Coverage below 90 % in single files | The totals meet the target, but `fj_recov_server.sv` is at 83.8 % of its lines and 76.1 % of its branch arms, and five more files are below 90 % of their branch arms (`make coverage`, section 10.2 of the test plan). The `default` items of fully decoded `case` statements are counted among the arms never reached. |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
-| Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof (it failed after `fj_ram_1r1w` changed, because a qualifier register was matched by name, and passes again at 9c749e7 with that register left to the sequential proof), and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the trie and DRAM port units. Later, M57 and M58 (regs), M59 (commit, after its split) and M60 (restore) were drawn and M36 was moved to the line it was drawn on, and these rows were run by `python3 dv/mutants/run.py --ids` with `-j 2` (section 9.3 of the test plan): M36, M57 and M59 killed, M58 proved equivalent by `dv/mutants/eqy/M58.eqy`, which the runner now runs for a survivor without a waiver. M60 survived at first: it accepts a superblock whose apply index equals its chain length while the apply mark is set, and the restore unit test had no such superblock. The case "apply mark at the chain length" was added to that test, and `python3 dv/mutants/run.py --ids M60` then printed it killed by that case. No copier or walker rows have been drawn for the leaf-frame scan, which reached main after the draw. |
-| CI time | A clean clone of main at 0294a8e under `env -i PATH=$PATH HOME=<empty folder> JOBS=2 bash .ci/run`, on the shared machine at a load average of 7 to 10, took 3,573 s and 7,914 s of processor time (lint 27, elab 53, formal 73, test 6,447, coverage 17, mutants 1,296) and exited 0: 137 passed, 4 known-fail, coverage 97.2 % of lines, 95.4 % of branch arms, 37 of 37 cover points, mutants 51 killed and 2 waived. The 30-minute target needs about 3,300 s of processor time. Icarus runs take about 3,600 s of the test phase, 1,888 s of it in the two Icarus lines of the trie unit test, and the three instrumented top-level Verilator builds take 1,026 s (section 5.1 of the test plan). |
+| Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof (it failed after `fj_ram_1r1w` changed, because a qualifier register was matched by name, and passes again at 9c749e7 with that register left to the sequential proof), and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the trie and DRAM port units. Later, M57 and M58 (regs), M59 (commit, after its split) and M60 (restore) were drawn and M36 was moved to the line it was drawn on, and these rows were run by `python3 dv/mutants/run.py --ids` with `-j 2` (section 9.3 of the test plan): M36, M57 and M59 killed, M58 proved equivalent by `dv/mutants/eqy/M58.eqy`, which the runner now runs for a survivor without a waiver. M60 survived at first: it accepts a superblock whose apply index equals its chain length while the apply mark is set, and the restore unit test had no such superblock. The case "apply mark at the chain length" was added to that test, and `python3 dv/mutants/run.py --ids M60` then printed it killed by that case. No copier or walker rows have been drawn for the leaf-frame scan, which reached main after the draw. In `.ci/run` at 32ed788 `make mutants` printed 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. |
+| CI time | A clean clone of main at 0294a8e under `env -i PATH=$PATH HOME=<empty folder> JOBS=2 bash .ci/run`, on the shared machine at a load average of 7 to 10, took 3,573 s and 7,914 s of processor time (lint 27, elab 53, formal 73, test 6,447, coverage 17, mutants 1,296) and exited 0: 137 passed, 4 known-fail, coverage 97.2 % of lines, 95.4 % of branch arms, 37 of 37 cover points, mutants 51 killed and 2 waived. The 30-minute target needs about 3,300 s of processor time. Icarus runs take about 3,600 s of the test phase, 1,888 s of it in the two Icarus lines of the trie unit test, and the three instrumented top-level Verilator builds take 1,026 s (section 5.1 of the test plan). A clean clone of main at 32ed788 with an empty HOME on all 8 cores (`bash .ci/run`, nothing else running) took 1,347 s and 6,569 s of processor time (lint 17, elab 35, formal 43, test 4,941, coverage 12, mutants 1,520): 140 passed, 5 known-fail, and 1 failed, the Icarus run of the trie unit test with redo, whose reach check failed beside its known rate. That check is in its known-fail pattern since 1c52158, which changed only the test list and this file. Coverage 97.4 % of lines, 95.7 % of branch arms, 37 of 37 cover points; mutants 57 rows, 54 killed, 2 waived, 1 proved equivalent. |
 | Icarus and assertions | Icarus does not run the concurrent assertions. The hint-bound test and most top-level redo and restore tests run on Verilator only, the commit unit test has no Icarus run, and the copier unit test runs two short seeds on Icarus. |

@@ -563,3 +563,5 @@ end
 `ifdef VERILATOR
 `include "mixed.svh"
 `endif
+`include "cases_write.svh"
+`include "cases_redo.svh"

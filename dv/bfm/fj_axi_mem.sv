@@ -117,6 +117,20 @@ module fj_axi_mem
   logic   [      15:0] hold_strb    [   16];
   int                  hold_beats;
 
+  // Reordering across IDs: every response takes up to mix_spread extra cycles,
+  // and a write's data lands at its last W beat or, by a coin, at its B
+  bit                  mix_on;
+  int                  mix_spread;
+  int                  mix_late_open[NID];
+  int                  mix_late_writes;
+  logic   [ADDR_W-1:0] mix_stage_addr[16];
+  logic   [     127:0] mix_stage_data[16];
+  logic   [      15:0] mix_stage_strb[16];
+  logic   [ADDR_W-1:0] mix_addr     [PEND][16];
+  logic   [     127:0] mix_data     [PEND][16];
+  logic   [      15:0] mix_strb     [PEND][16];
+  int                  mix_beats    [PEND];
+
   // ---------------------------------------------------------------------------
   // Statistics
   // ---------------------------------------------------------------------------
@@ -137,6 +151,7 @@ module fj_axi_mem
   bit                  aq_err       [ PEND];
   bit                  aq_keep      [ PEND];
   bit                  aq_hold      [ PEND];
+  bit                  aq_late      [ PEND];
   int aq_head, aq_tail, aq_count, aq_beat;
 
   logic [127:0] wf_data[WFIFO];
@@ -148,6 +163,7 @@ module fj_axi_mem
   logic   [  ID_W-1:0] b_id    [PEND];
   bit                  b_err   [PEND];
   bit                  b_hold  [PEND];
+  bit                  b_late  [PEND];
   longint              b_time  [PEND];
   int                  b_seq   [PEND];
   int                  b_count;
@@ -368,6 +384,19 @@ module fj_axi_mem
     for (int k = 0; k < RULES; k++) slow_on[k] = 0;
   endtask
 
+  // Responses out of order across IDs and write data landing as late as its B.
+  // Writes of one ID keep their order: a write behind a late one of its ID is late too.
+  task automatic set_reorder(input bit on, input int spread);
+    mix_on = on;
+    mix_spread = spread;
+    ooo = on;
+  endtask
+
+  function automatic int mix_delay();
+    if (!mix_on || mix_spread <= 0) return 0;
+    return int'(rnd() % (mix_spread + 1));
+  endfunction
+
   task automatic clear_rules();
     for (int k = 0; k < RULES; k++) begin
       err_on[k] = 0;
@@ -456,6 +485,9 @@ module fj_axi_mem
     hold_range = 0;
     flips = 0;
     slow_reads = 0;
+    mix_on = 0;
+    mix_spread = 0;
+    mix_late_writes = 0;
     for (int i = 0; i < SP_DIR; i++) sp_dir[i] = -1;
     sp_used = 0;
     clear_rules();
@@ -492,6 +524,7 @@ module fj_axi_mem
         b_on[i] = 0;
         r_on[i] = 0;
       end
+      for (int i = 0; i < NID; i++) mix_late_open[i] = 0;
       for (int i = 0; i < NID; i++) begin
         b_issue[i] = 0;
         b_next[i]  = 0;
@@ -513,6 +546,12 @@ module fj_axi_mem
             (hold_range ? (36'(awaddr) >= hold_line && 36'(awaddr) < hold_hi) :
              hold_line[35:6] == 36'(awaddr) >> 6);
         if (aq_hold[aq_tail]) hold_on = 0;
+        aq_late[aq_tail] = mix_on && !aq_hold[aq_tail] &&
+            (mix_late_open[awid] > 0 || rnd() % 2 == 0);
+        if (aq_late[aq_tail]) begin
+          mix_late_open[awid]++;
+          mix_late_writes++;
+        end
         aq_tail = (aq_tail + 1) % PEND;
         aq_count++;
         n_aw[awid[ID_W-1:ID_W-2]]++;
@@ -534,7 +573,7 @@ module fj_axi_mem
         r_burst[pick] = arburst;
         r_err[pick] = take_err(0, arid, araddr);
         if (r_err[pick]) n_err_reads++;
-        r_time[pick] = cycle + read_latency(arid, araddr);
+        r_time[pick] = cycle + read_latency(arid, araddr) + mix_delay();
         r_seq[pick] = r_issue[arid];
         r_issue[arid]++;
         r_count++;
@@ -549,6 +588,12 @@ module fj_axi_mem
           hold_data[aq_beat] = wf_data[wf_head];
           hold_strb[aq_beat] = aq_err[aq_head] && !aq_keep[aq_head] ? 16'h0 : wf_strb[wf_head];
           hold_beats = aq_beat + 1;
+        end else if (aq_late[aq_head]) begin
+          if (aq_beat < 16) begin
+            mix_stage_addr[aq_beat] = ba;
+            mix_stage_data[aq_beat] = wf_data[wf_head];
+            mix_stage_strb[aq_beat] = aq_err[aq_head] && !aq_keep[aq_head] ? 16'h0 : wf_strb[wf_head];
+          end
         end else if (!aq_err[aq_head] || aq_keep[aq_head]) begin
           d = mem_get(word_index(ba));
           for (int j = 0; j < 16; j++)
@@ -569,7 +614,16 @@ module fj_axi_mem
           b_id[pick]   = aq_id[aq_head];
           b_err[pick]  = aq_err[aq_head];
           b_hold[pick] = aq_hold[aq_head];
-          b_time[pick] = cycle + latency() + (aq_hold[aq_head] ? hold_extra : 0);
+          b_late[pick] = aq_late[aq_head];
+          if (aq_late[aq_head]) begin
+            mix_beats[pick] = aq_beat < 16 ? aq_beat + 1 : 16;
+            for (int i = 0; i < mix_beats[pick]; i++) begin
+              mix_addr[pick][i] = mix_stage_addr[i];
+              mix_data[pick][i] = mix_stage_data[i];
+              mix_strb[pick][i] = mix_stage_strb[i];
+            end
+          end
+          b_time[pick] = cycle + latency() + (aq_hold[aq_head] ? hold_extra : 0) + mix_delay();
           b_seq[pick]  = b_issue[aq_id[aq_head]];
           b_issue[aq_id[aq_head]]++;
           b_count++;
@@ -591,6 +645,14 @@ module fj_axi_mem
             mem_put(word_index(hold_addr[i]), d);
           end
           holds_done++;
+        end
+        if (b_late[b_cur]) begin
+          for (int i = 0; i < mix_beats[b_cur]; i++) begin
+            d = mem_get(word_index(mix_addr[b_cur][i]));
+            for (int j = 0; j < 16; j++) if (mix_strb[b_cur][i][j]) d[8*j+:8] = mix_data[b_cur][i][8*j+:8];
+            mem_put(word_index(mix_addr[b_cur][i]), d);
+          end
+          mix_late_open[b_id[b_cur]]--;
         end
         b_on[b_cur] = 0;
         b_next[b_id[b_cur]]++;

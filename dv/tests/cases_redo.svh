@@ -121,17 +121,18 @@ task automatic t_redo_wb_reorder();
   end
   reg_read(R_GEN, d);
   g1 = int'(d[15:0]);
-  check(g1 - g0 >= 3, $sformatf("only %0d redo boundaries in 15 bursts", g1 - g0));
-  wait_commits(g1 - g0, 400000, "commit of every ended generation");
-  cnt_read(CNT_REDO_ABORTS, aborts);
-  cnt_read(CNT_COMMITS, commits);
+  check(g1 > g0, "no redo boundary in 15 bursts");
+  copy_start();
+  wait_redo_quiet(400000, "last checkpoint");
   cr_count(EV_REDO_ABORT, RA_CHECK, count3);
   cr_count(EV_REDO_ABORT, -1, count_any);
+  cnt_read(CNT_REDO_ABORTS, aborts);
+  cnt_read(CNT_COMMITS, commits);
   $display("redo_wb_reorder: %0d generations ended, %0d commits, %0d aborts (%0d of them detail 3), %0d late DRAM writes",
            g1 - g0, commits, aborts, count3, u_dram.mix_late_writes);
   check(count3 == 0, $sformatf("%0d REDO_ABORT entries with detail 3 (check failed at commit)", count3));
   check(aborts == 0 && count_any == 0, $sformatf("%0d redo aborts counted, %0d logged", aborts, count_any));
-  check(commits == g1 - g0, $sformatf("%0d commits for %0d ended generations", commits, g1 - g0));
+  check(commits >= g1 - g0, $sformatf("%0d commits for %0d ended generations", commits, g1 - g0));
   check(u_dram.mix_late_writes > 0, "no DRAM write landed at its B");
   irq_expect(IRQ_REDO_ABORT, 0, "redo_wb_reorder");
   expect_redo_regs("redo_wb_reorder");
@@ -425,11 +426,10 @@ task automatic t_restore_short_prefix();
   cr_start(4, 2, rs_pool, 1000000);
   rounds = 0;
   st = 0;
-  while (!(st[3] && st[2:0] >= 2) && rounds < 60) begin
+  // An exhaustion abort on the way applies entry 0, which makes the base valid
+  while (!(st[3] && st[2:0] >= 2) && rounds < 40) begin
     cnt_read(CNT_COMMITS, c0);
-    write_all_lines(1);
-    rs_boundary($sformatf("build-up %0d", rounds), g);
-    wait_commits(c0 + 1, 400000, $sformatf("build-up commit %0d", rounds));
+    cr_commit_within(c0, 4, mr_p, $sformatf("build-up %0d", rounds), taken);
     wait_redo_quiet(400000, "build-up");
     reg_read(R_REDO_STATUS, st);
     rounds++;

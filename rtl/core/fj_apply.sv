@@ -11,6 +11,7 @@ module fj_apply
 
     input  cfg_t       i_cfg,
     input  logic       i_start,
+    input  logic       i_return_only,
     input  chain_ent_t i_entry,
     input  logic       i_base_valid,
     input  logic       i_base_area,
@@ -121,19 +122,21 @@ module fj_apply
   logic         ret_end;
   logic         node_bad_r;
   logic         read_err_r;
+  logic         return_only_r;
 
   assign walk_start = ((state_r == A_SETUP) && walk_init_done && copy_init_done) ||
       ((state_r == A_COPY) && copy_done && !copy_err && !read_err_r);
-  assign copy_start = (state_r == A_SETUP) && walk_init_done && copy_init_done;
+  assign copy_start = (state_r == A_SETUP) && walk_init_done && copy_init_done && !return_only_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= A_IDLE;
-      node_bad_r <= 1'b0;
-      read_err_r <= 1'b0;
-      o_done     <= 1'b0;
-      o_mram_err <= 1'b0;
-      o_node_bad <= 1'b0;
+      state_r       <= A_IDLE;
+      node_bad_r    <= 1'b0;
+      read_err_r    <= 1'b0;
+      return_only_r <= 1'b0;
+      o_done        <= 1'b0;
+      o_mram_err    <= 1'b0;
+      o_node_bad    <= 1'b0;
     end else begin
       o_done <= 1'b0;
 
@@ -143,13 +146,15 @@ module fj_apply
       case (state_r)
         A_IDLE: begin
           if (i_start) begin
-            state_r    <= A_SETUP;
-            node_bad_r <= 1'b0;
-            read_err_r <= 1'b0;
+            state_r       <= A_SETUP;
+            node_bad_r    <= 1'b0;
+            read_err_r    <= 1'b0;
+            return_only_r <= i_return_only;
           end
         end
+        // A return-only run skips the copy pass
         A_SETUP: begin
-          if (copy_start) state_r <= A_COPY;
+          if (walk_start) state_r <= return_only_r ? A_RETURN : A_COPY;
         end
         A_COPY: begin
           if (copy_done && (copy_err || read_err_r)) state_r <= A_DONE;

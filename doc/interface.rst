@@ -1324,8 +1324,15 @@ because the data may have landed. The next superblock takes the next
 sequence number and is written to the same slot, and it is issued at once
 with the same contents. The chain state is kept as if the write had
 succeeded. Event ``REDO_ABORT`` (detail 7) is logged for each such error.
+
 After three consecutive errors no further superblock is issued until the
-next commit, which again uses that slot.
+next commit or the next redo boundary, whichever comes first. The commit, or
+the first superblock needed after that boundary, again uses that slot.
+Meanwhile a drop (10.8) and every consolidation step other than an hour
+apply (10.13) still run, and each takes effect in the chain without its
+superblock. The next superblock written records their result. A base apply
+(10.7), an hour apply included, waits until the stop has ended and does not
+hold the redo boundary meanwhile.
 
 10.6 Free list
 --------------
@@ -1342,7 +1349,8 @@ superblocks that completed without error, so a line returned before
 superblock k becomes allocatable only once superblocks k and k+1, or later
 ones, have completed in both slots. The allocator never passes the limit,
 and meeting it while a line is needed is exhaustion (10.8). An arena left
-by a superblock follows the same rule. The head that a superblock records is
+by a superblock follows the same rule. The limit does not move while
+superblocks are stopped after write errors (10.5). The head that a superblock records is
 the position after the last pointer taken for a committed checkpoint, and an
 aborted checkpoint returns the head to it, which returns every line taken
 for it.
@@ -1409,7 +1417,9 @@ none afterwards. A copier claim still open at that point fails.
      - Free-list exhaustion
      - After the fold, entry 0 is applied (10.7) and removed, one at a time,
        while the chain is not empty and fewer than P places lie between
-       head and limit. Each apply logs ``POINT_LOST`` (detail 2)
+       head and limit. Each apply logs ``POINT_LOST`` (detail 2). While
+       superblocks are stopped (10.5) the applies wait for the next redo
+       boundary
    * - 3
      - A sector CRC, pointer or node-count check failed during commit
      - The fold is a full capture
@@ -1438,7 +1448,9 @@ An undo rollback whose target lies before the current redo boundary first
 aborts a checkpoint of T(g) in progress, or, if T(g) is committed, writes a
 superblock that drops it from the chain and returns its lines, to both
 slots. Replay starts only after those B responses, and T(g) is folded into
-the current trie after the replay.
+the current trie after the replay. Its pool lines are returned at the tail
+with that fold, and a superblock with the same chain is then written to
+both slots, from which they are free.
 
 10.9 Power loss
 ---------------
@@ -1582,9 +1594,19 @@ begins the new generation, so after it ``STATUS.STAMP`` reads 0 and
 ``STATUS.RETAINED`` reads 1. The new ``GEN`` is one more than the larger of
 ``GEN`` before the release and the last generation of the chosen prefix (its
 base generation for prefix 0), so generations in MRAM keep rising across a
-power loss. Lines referenced only by entries beyond the
-chosen prefix stay out of the free list until the next start. Every line
-written counts in counter 6.
+power loss. Every line written counts in counter 6.
+
+Once the second write has completed, no superblock refers to the entries of
+the chosen superblock beyond the chosen prefix, including those that failed
+the validate pass. When the restore has ended, the committer walks each of
+these entries, oldest first, and returns at the tail the pool line of every
+valid leaf entry. Pointers that are 0 or lie outside the pool, and those
+under a node that fails the checks of 10.13.1, are not returned. The
+committer then writes a superblock with the restored chain and the new tail
+to both slots, with sequence numbers S + 3 and S + 4 (10.5), and logs no
+event for them. The returned lines are allocatable from then on, and the
+arenas of those entries are free. With no entry beyond the prefix nothing is
+returned and no superblock follows the restore.
 
 A restore that fails raises ``RESTORE_FAILED`` and releases the quiesce.
 The undo ring, the build slots and the filter are then left as they were,

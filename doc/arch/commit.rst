@@ -51,7 +51,7 @@ The cluster is split into the modules below.
        one MRAM client, DRAM read ID
    * - ``fj_commit_chain``
      - Chain state, slot records, limit and arena choice, consolidation step,
-       superblock image, sequence and exhaustion status
+       superblock image, sequence and exhaustion status, release list
    * - ``fj_commit_cons``
      - Step dispatch, consolidator (``fj_consol``, own datasheet) and the
        merges of its returns and lost lines
@@ -151,16 +151,24 @@ use. A write with an error response logs ``REDO_ABORT`` (detail 7), and the
 same image with the next sequence number is issued at once to the same slot.
 A retry that completes publishes the commit as the first write would have.
 After three consecutive errors no further write is issued until the next
-commit. A drop requested meanwhile takes effect in the engine chain without
-a write, and a pending apply is not started, because its mark superblock
-was not written. When the chain holds five entries the next commit cannot
-be taken, so the mark superblock is tried again at the next redo boundary,
-and the COPY job waits until the apply has removed entry 0. The chain state
-is taken as written in every case.
+commit or the next redo boundary. A drop, a consolidation step or a release
+requested meanwhile takes effect in the engine chain without a write. A
+pending apply, including an hour apply and each pass of the exhaustion
+loop, is not started, because its mark superblock was not written, and it
+does not hold the boundary. At the boundary the mark superblock is tried
+again, so a full chain or an exhausted pool gets its applies, and the limit
+moves, once MRAM writes succeed again. When the chain holds five entries the
+COPY job waits until the apply has removed entry 0. The chain state is taken
+as written in every case.
 
-The start and the drop of a committed trie write the image twice, once to
-each slot. A start write with an error response is not retried and fails the
-start.
+A superblock write that is in flight when ``i_stop`` rises completes, and
+its response is still taken: a commit logs ``REDO_COMMIT`` with its
+interrupt and count, and a final superblock logs ``BASE_APPLIED``. The rest
+of the controller stays frozen until ``i_clear``.
+
+The start, the drop of a committed trie and the release after a restore
+write the image twice, once to each slot. A start write with an error
+response is not retried and fails the start.
 
 1.3 Limit and arenas
 --------------------
@@ -275,7 +283,8 @@ loaded state is listed below.
        both counts (counts zero without the consolidator). Committed head,
        head and tail. Both slot records hold the tail and the chain's
        arenas, with sequence numbers S + 1 and S + 2, so the limit is the
-       restored tail
+       restored tail. The valid entries above the chain length form the
+       release list (section 1.7)
    * - ``fj_freelist``
      - Head reset to the restored head, which drops the prefetched
        pointers, and the tail loaded with an empty return packer
@@ -291,14 +300,33 @@ loaded state is listed below.
 The next superblock therefore takes sequence number S + 3 in the slot of
 S + 1, and the next commit appends to the restored chain. No capture
 follows, because the new redo generation starts with an empty current trie
-in DRAM that already holds the restored contents. Lines that only dropped
-entries or later checkpoints referenced are never returned, as interface
-section 10.12 states.
+in DRAM that already holds the restored contents. The restore also hands
+over the pointer words of the tail ring line before the restored tail, and
+the return packer starts from them, so the first write of that line keeps
+them.
 
-The places before the restored tail in its ring line are not known to the
-return packer, so the first write of that line marks them unused. Up to 14
-free pool lines can be lost this way at each resume, until the next start
-formats the ring.
+1.7 Release after a restore
+---------------------------
+
+A restore that keeps a prefix of its chosen chain places the dropped
+entries in ``i_resume_sb`` from the chain length up. ``fj_commit_chain``
+keeps them as the release list, and their arenas count as used until they
+are released. From the idle state, after an abort or a rollback answer but
+ahead of every other job, the controller runs the apply engine on each entry
+of the list, oldest first, with ``o_apply_return_only`` high (state
+``C_RELEASE``). The engine skips its copy pass and returns every pointer of
+the entry's leaves through the return port. Pointers under a node that
+fails its checks, or behind a read error, are not returned, and neither
+status halts the controller.
+
+After the last entry the tail is flushed and the release superblock, which
+holds the restored chain with the new tail and no apply mark, is written to
+both slots with sequence numbers S + 3 and S + 4. Both slot records then
+hold the new tail, so the returned lines are allocatable at once. A mark
+carried by the restored chain is written again by the apply at the next
+redo boundary. The release holds the next copy but not the redo boundary,
+and ``o_idle`` is low while it is pending. The same superblock, with the
+chain after the drop, follows the FOLD_FREE of a dropped trie (section 3).
 
 2 Ports
 =======
@@ -325,7 +353,8 @@ and the steps of section 1.5.
      - in
      - High freezes the controller in its state. No sub-unit request, job,
        event or superblock is started, so the status word keeps its busy
-       bits
+       bits. A superblock write already issued still reports its event
+       (section 1.2)
    * - ``i_clear``
      - in
      - One-cycle pulse at the end of a stop. Clears the controller, the
@@ -339,8 +368,8 @@ and the steps of section 1.5.
    * - ``i_resume``, ``i_resume_sb``, ``i_resume_slot``
      - in
      - One-cycle pulse while ``i_enable`` and ``o_idle`` are high, with the
-       second superblock
-       written by a restore and its slot (section 1.6)
+       second superblock written by a restore, the dropped entries above its
+       chain length, and its slot (sections 1.6 and 1.7)
    * - ``i_redo_boundary``, ``i_gen``, ``i_mid``
      - in
      - Redo boundary into ``i_gen`` and the copy start point
@@ -377,7 +406,8 @@ and the steps of section 1.5.
    * - ``o_apply_*``, ``i_apply_*``
      - both
      - Apply engine port. ``i_apply_lost_line`` gives the line of each
-       ``i_apply_lost`` pulse
+       ``i_apply_lost`` pulse. ``o_apply_return_only`` is high with the
+       start of a release
    * - ``i_ret_valid``, ``o_ret_ready``, ``i_ret_ptr``
      - in, out, in
      - Returns from the copier and the apply engine
@@ -457,7 +487,8 @@ Every ``i_rb_cross`` is held pending until it is answered by
 answered when the abort finishes, whatever cause the abort carries, and the
 fold or capture then waits for ``i_rb_done``. A rollback across a committed
 T(g) writes the drop superblock to both slots, pulses ``o_rb_cross_done``
-and runs FOLD_FREE of T(g) after ``i_rb_done``. A rollback that meets the
+and runs FOLD_FREE of T(g) after ``i_rb_done``. The release superblock
+(section 1.7) then publishes the returned lines in both slots. A rollback that meets the
 superblock write of T(g) waits for it and then drops. A rollback that meets
 a running FOLD of T(g) waits for the job to end. With nothing to abort or
 drop, ``o_rb_cross_done`` is given at once, and a pending fold of T(g), or

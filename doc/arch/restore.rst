@@ -110,8 +110,10 @@ The engine has the ports below, besides ``i_clk`` and ``i_rst_n``.
        are listed below
    * - ``o_new_sb``, ``o_new_slot``
      - out
-     - The second superblock as written, with its CRC, and its slot, which
-       is the chosen slot
+     - The second superblock as written and its slot, which is the chosen
+       slot. The chain places from the prefix length up hold the entries of
+       the chosen chain beyond the prefix, so the CRC field does not cover
+       this image
    * - ``o_point_gen``
      - out
      - Last generation of the chosen prefix, or the base generation for
@@ -280,7 +282,9 @@ prefix has its B response, and the committer resumes alternating from the
 chosen slot.
 
 The committer takes the written superblock, ``o_new_slot`` and
-``o_tail_words`` when it resumes. Later returns fill the tail ring line and
+``o_tail_words`` when it resumes. It returns the pool lines of the entries
+beyond the prefix, which ``o_new_sb`` carries above its chain length, and
+then writes its own superblocks (``doc/arch/commit.rst``). Later returns fill the tail ring line and
 write it whole, so the places before the tail must reach it with their
 pointers, or free places would be rewritten as unused. The line is read
 after the apply pass under the superblock IID and passes when its CRC over

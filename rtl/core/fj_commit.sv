@@ -65,6 +65,7 @@ module fj_commit
 
     // Apply engine
     output logic       o_apply_start,
+    output logic       o_apply_return_only,
     output chain_ent_t o_apply_entry,
     output logic       o_apply_base_valid,
     output logic       o_apply_base_area,
@@ -158,6 +159,9 @@ module fj_commit
   logic                      halted;
   logic                      sb_slot;
   logic                      resume;
+  logic                      release_pend;
+  logic                      release_next;
+  chain_ent_t                release_entry;
 
   // Sub-unit handshakes
   logic                      sb_scan;
@@ -270,6 +274,8 @@ module fj_commit
       .o_apply_start    (o_apply_start),
       .i_apply_done     (i_apply_done),
       .i_apply_mram_err (i_apply_mram_err),
+      .i_release_pend   (release_pend),
+      .o_release_next   (release_next),
       .i_step_end       (step_end),
       .i_step_use       (step_use),
       .i_step_next      (step_next),
@@ -366,13 +372,18 @@ module fj_commit
       .o_arena_free    (arena_free),
       .o_arenas_used   (arenas_used),
       .o_sb_image      (sb_image),
+      .i_release_next  (release_next),
+      .o_release_pend  (release_pend),
+      .o_release_entry (release_entry),
       .o_step          (step),
       .o_step_a        (step_a),
       .o_step_b        (step_b),
       .o_step_level    (step_level)
   );
 
-  assign o_apply_entry = eng.chain[0];
+  // A release runs the apply engine's return pass alone on a dropped entry
+  assign o_apply_return_only = (ctl_view.state == C_RELEASE);
+  assign o_apply_entry = o_apply_return_only ? release_entry : eng.chain[0];
   assign o_apply_base_valid = eng.base_valid;
   assign o_apply_base_area = eng.base_area;
 
@@ -417,14 +428,16 @@ module fj_commit
 
   // A halted controller serves nothing, so it must not hold the boundary
   // either. A capture waits for a lost trie to recover at that boundary, so it
-  // must not hold it. Merges and their superblocks only hold the next copy,
-  // which waits for the pending steps.
+  // must not hold it. Merges, releases and their superblocks only hold the
+  // next copy, which waits for them.
   assign o_hold_job = !ctl_view.halted && ((ctl_view.cap_pend && !i_trie_lost_level) ||
       ctl_view.fold_pend || ctl_view.rb_pend ||
       (!ctl_view.sb_stop && (ctl_view.apply_pend || exh_more)) ||
       (job_running && (ctl_view.job_mode != JOB_COPY)) || (ctl_view.state == C_APPLY) ||
       ((ctl_view.state != C_IDLE) && (ctl_view.state != C_OFF) && (ctl_view.state != C_MERGE) &&
-       !((ctl_view.sb_use == SB_STEP) && sb_step) && !ctl_view.ck_active));
+       (ctl_view.state != C_RELEASE) &&
+       !(((ctl_view.sb_use == SB_STEP) || (ctl_view.sb_use == SB_RELEASE)) && sb_step) &&
+       !ctl_view.ck_active));
 
   always_comb begin
     o_redo_status = '0;
@@ -453,8 +466,8 @@ module fj_commit
   end
 
   assign o_idle = ((ctl_view.state == C_IDLE) || (ctl_view.state == C_OFF) || (ctl_view.state == C_HALT)) &&
-      !o_hold_job && !(ctl_view.cons_pend && !ctl_view.halted) && !ctl_view.ck_active && fl_ret_idle &&
-      node_ready && sb_ready;
+      !o_hold_job && !release_pend && !(ctl_view.cons_pend && !ctl_view.halted) && !ctl_view.ck_active &&
+      fl_ret_idle && node_ready && sb_ready;
 
   // ---------------------------------------------------------------------------
   // Events

@@ -55,6 +55,11 @@ module fj_commit_chain
     output logic         [ARENAS-1:0] o_arenas_used,
     output sb_t                       o_sb_image,
 
+    // Entries of the restored chain beyond its length, to be released
+    input  logic       i_release_next,
+    output logic       o_release_pend,
+    output chain_ent_t o_release_entry,
+
     // Consolidation step and its inputs
     output step_e            o_step,
     output chain_ent_t       o_step_a,
@@ -65,21 +70,25 @@ module fj_commit_chain
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  chain_state_t                          eng_r;
-  chain_state_t                          img_r;
-  chain_state_t                          img_nxt;
-  fpos_t                                 committed_head_r;
-  fpos_t                                 img_head_r;
-  fpos_t                                 img_tail_r;
+  chain_state_t                             eng_r;
+  chain_state_t                             img_r;
+  chain_state_t                             img_nxt;
+  fpos_t                                    committed_head_r;
+  fpos_t                                    img_head_r;
+  fpos_t                                    img_tail_r;
 
   // Slot records for the limit rule
-  logic         [       1:0]             rec_valid_r;
-  logic         [       1:0][      63:0] rec_seq_r;
-  fpos_t        [       1:0]             rec_tail_r;
-  logic         [       1:0][ARENAS-1:0] rec_arenas_r;
-  fpos_t                                 limit;
-  logic         [ARENAS-1:0]             img_arenas;
-  logic         [ARENAS-1:0]             arenas_used;
+  logic         [          1:0]             rec_valid_r;
+  logic         [          1:0][      63:0] rec_seq_r;
+  fpos_t        [          1:0]             rec_tail_r;
+  logic         [          1:0][ARENAS-1:0] rec_arenas_r;
+  fpos_t                                    limit;
+  logic         [   ARENAS-1:0]             img_arenas;
+  logic         [   ARENAS-1:0]             arenas_used;
+
+  // Dropped entries of a restore, released oldest first
+  chain_ent_t   [CHAIN_MAX-1:0]             release_r;
+  logic         [   ARENAS-1:0]             release_arenas;
 
   // ---------------------------------------------------------------------------
   // Limit
@@ -137,9 +146,19 @@ module fj_commit_chain
     return mask;
   endfunction
 
-  // An arena that either slot may still reference, or the engine chain, is in use
-  assign img_arenas  = chain_arenas(img_r.chain, img_r.len);
-  assign arenas_used = rec_arenas_r[0] | rec_arenas_r[1] | chain_arenas(eng_r.chain, eng_r.len);
+  // An arena that either slot may still reference, the engine chain or a
+  // release still to read, is in use
+  always_comb begin
+    release_arenas = '0;
+    for (int i = 0; i < CHAIN_MAX; i++) begin
+      if (release_r[i].valid) release_arenas[release_r[i].arena] = 1'b1;
+    end
+  end
+
+  assign img_arenas = chain_arenas(img_r.chain, img_r.len);
+  assign arenas_used = rec_arenas_r[0] | rec_arenas_r[1] | release_arenas | chain_arenas(
+      eng_r.chain, eng_r.len
+  );
 
   always_comb begin
     o_arena_found = 1'b0;
@@ -365,12 +384,28 @@ module fj_commit_chain
   // ---------------------------------------------------------------------------
   // Restored chain
   // ---------------------------------------------------------------------------
-  chain_state_t              resume_state;
-  logic         [ARENAS-1:0] resume_arenas;
+  chain_state_t                 resume_state;
+  logic         [   ARENAS-1:0] resume_arenas;
+
+  chain_ent_t   [CHAIN_MAX-1:0] resume_sb_chain;
+  chain_ent_t   [CHAIN_MAX-1:0] resume_chain;
+  chain_ent_t   [CHAIN_MAX-1:0] resume_release;
+
+  assign resume_sb_chain = i_resume_sb.chain;
+
+  // Places from the chain length up carry the entries that the restore dropped
+  always_comb begin
+    resume_chain   = '0;
+    resume_release = '0;
+    for (int i = 0; i < CHAIN_MAX; i++) begin
+      if (3'(i) < i_resume_sb.state.chain_len) resume_chain[i] = resume_sb_chain[i];
+      else if (resume_sb_chain[i].valid) resume_release[i] = resume_sb_chain[i];
+    end
+  end
 
   always_comb begin
     resume_state            = '0;
-    resume_state.chain      = i_resume_sb.chain;
+    resume_state.chain      = resume_chain;
     resume_state.len        = i_resume_sb.state.chain_len;
     resume_state.base_valid = i_resume_sb.state.base_valid;
     resume_state.base_area  = i_resume_sb.state.base_area;
@@ -382,7 +417,35 @@ module fj_commit_chain
     end
   end
 
-  assign resume_arenas = chain_arenas(i_resume_sb.chain, i_resume_sb.state.chain_len);
+  assign resume_arenas = chain_arenas(resume_chain, i_resume_sb.state.chain_len);
+
+  // ---------------------------------------------------------------------------
+  // Release list
+  // ---------------------------------------------------------------------------
+  logic [2:0] release_idx;
+
+  always_comb begin
+    o_release_pend = 1'b0;
+    release_idx    = '0;
+    for (int i = CHAIN_MAX - 1; i >= 0; i--) begin
+      if (release_r[i].valid) begin
+        o_release_pend = 1'b1;
+        release_idx    = 3'(i);
+      end
+    end
+  end
+
+  assign o_release_entry = release_r[release_idx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable || i_clear) begin
+      release_r <= '0;
+    end else if (i_resume) begin
+      release_r <= resume_release;
+    end else if (i_release_next) begin
+      release_r[release_idx] <= '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Chain registers

@@ -56,6 +56,10 @@ module fj_commit_ctl
     input  logic i_apply_done,
     input  logic i_apply_mram_err,
 
+    // Entries dropped by a restore, whose lines go back to the free list
+    input  logic i_release_pend,
+    output logic o_release_next,
+
     // Consolidation steps
     input  logic    i_step_end,
     input  sb_use_e i_step_use,
@@ -171,6 +175,7 @@ module fj_commit_ctl
   logic             resume_apply_r;
   logic             resume_cons_r;
   logic             prev_drop_pend_r;
+  logic             release_sb_r;
   copy_mode_e       job_mode_r;
   logic             cabort_sent_r;
 
@@ -217,6 +222,7 @@ module fj_commit_ctl
     o_prev_drop <= 1'b0;
     o_cabort <= 1'b0;
     o_apply_start <= 1'b0;
+    o_release_next <= 1'b0;
     o_merge_start <= 1'b0;
     o_rb_cross_done <= 1'b0;
     o_ev_commit <= 1'b0;
@@ -261,10 +267,19 @@ module fj_commit_ctl
       resume_apply_r   <= 1'b0;
       resume_cons_r    <= 1'b0;
       prev_drop_pend_r <= 1'b0;
+      release_sb_r     <= 1'b0;
       job_mode_r       <= JOB_COPY;
       cabort_sent_r    <= 1'b0;
       o_fwd_done       <= 1'b0;
       o_ev_abort_cause <= RABORT_NONE;
+    end
+
+    // A superblock whose write was issued before a stop still reports its
+    // event. The rest of the controller stays frozen until the clear.
+    if (i_rst_n && i_enable && !i_clear && i_stop && (ctl_r == C_SB_WAIT) && i_sb_taken) begin
+      ctl_r        <= C_IDLE;
+      o_ev_commit  <= (sb_use_r == SB_COMMIT) && i_sb_write_ok;
+      o_ev_applied <= (sb_use_r == SB_FINAL);
     end
 
     // A stop freezes every state until the cluster clears it
@@ -368,6 +383,14 @@ module fj_commit_ctl
               fold_free_r    <= 1'b0;
               fold_latched_r <= 1'b1;
             end
+          end else if (i_release_pend) begin
+            release_sb_r  <= 1'b1;
+            o_apply_start <= 1'b1;
+            ctl_r         <= C_RELEASE;
+          end else if (release_sb_r) begin
+            release_sb_r <= 1'b0;
+            sb_use_r     <= SB_RELEASE;
+            ctl_r        <= C_FLUSH;
           end else if (!i_sb_stop &&
                        (apply_pend_r || (i_exh_more && !fold_pend_r && !cap_pend_r))) begin
             apply_pend_r <= 1'b0;
@@ -438,7 +461,9 @@ module fj_commit_ctl
               settle_r   <= SETTLE_CYCLES;
               ctl_r      <= C_SETTLE;
             end else if (job_mode_r == JOB_FOLD_FREE) begin
-              ctl_r <= C_FLUSH;
+              // Both slots publish the returned lines of the dropped trie
+              sb_use_r <= SB_RELEASE;
+              ctl_r    <= C_FLUSH;
             end else begin
               ctl_r <= C_IDLE;
             end
@@ -514,7 +539,7 @@ module fj_commit_ctl
               SB_FINAL: begin
                 o_ev_applied <= 1'b1;
               end
-              SB_STEP: ;
+              SB_STEP, SB_RELEASE: ;
               default: begin
                 committed_r     <= 1'b0;
                 rb_pend_r       <= 1'b0;
@@ -542,6 +567,14 @@ module fj_commit_ctl
               o_ev_node_lost <= 1'b1;
               cap_pend_r     <= 1'b1;
             end
+          end
+        end
+
+        // Lines under a node that fails, or behind a read error, stay lost
+        C_RELEASE: begin
+          if (i_apply_done) begin
+            o_release_next <= 1'b1;
+            ctl_r          <= C_IDLE;
           end
         end
 
@@ -627,6 +660,7 @@ module fj_commit_ctl
         cons_pend_r      <= 1'b0;
         resume_cons_r    <= CONSOLIDATOR_EN;
         prev_drop_pend_r <= 1'b0;
+        release_sb_r     <= 1'b0;
         o_fwd_done       <= 1'b1;
       end
     end
@@ -640,9 +674,9 @@ module fj_commit_ctl
       ((ctl_r == C_ABORT) && i_fwd_idle && (i_prev_synced || (abort_cause_r == RABORT_LOST))));
   assign o_fl_head_value = (ctl_r == C_SCAN) ? '0 : i_committed_head;
   assign o_fl_flush = (ctl_r == C_FLUSH) && !i_stop;
-  // A full chain cannot take the next commit, so the marked superblock that
-  // was stopped by write errors is tried again at the boundary
-  assign o_sb_unstop = i_redo_boundary && started_r && apply_pend_r;
+  // Superblocks stopped by write errors are tried again at the boundary, so
+  // that the applies of a full chain or of an exhausted pool can move the limit
+  assign o_sb_unstop = i_redo_boundary && started_r;
   assign o_ring_fail = ring_fail;
   assign o_node_start  = (ctl_r == C_SYNC) && !i_stop && !abort_pend_r && !i_abort_trig && i_fwd_idle &&
       i_prev_synced && i_node_ready;
@@ -709,7 +743,8 @@ module fj_commit_ctl
   else $error("fj_commit: merge done with no merge running");
 
   a_apply_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply_done |-> (ctl_r == C_APPLY))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apply_done |-> ((ctl_r == C_APPLY) || (ctl_r == C_RELEASE)))
   else $error("fj_commit: apply done with no apply running");
 
   a_resume_idle :

@@ -16,6 +16,7 @@ package fj_commit_pkg;
     SB_FINAL,
     SB_DROP,
     SB_STEP,
+    SB_RELEASE,
     SB_NONE
   } sb_use_e;
 
@@ -60,7 +61,8 @@ package fj_commit_pkg;
     C_ABORT_SETTLE,
     C_ABORT,
     C_HALT,
-    C_MERGE
+    C_MERGE,
+    C_RELEASE
   } ctl_e;
 
   // Controller registers seen by the status decode

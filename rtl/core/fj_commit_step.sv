@@ -86,7 +86,7 @@ module fj_commit_step
           end else if (i_fl_ret_idle && i_sb_ready) begin
             if (i_use == SB_COMMIT) stop_r <= 1'b0;
 
-            // Stopped after three errors: the drop takes effect unwritten
+            // Stopped after three errors: the chain change takes effect unwritten
             if (stop_r && (i_use != SB_COMMIT)) begin
               skip_r  <= 1'b1;
               phase_r <= P_SB_WAIT;
@@ -114,6 +114,10 @@ module fj_commit_step
         stop_r  <= 1'b0;
         skip_r  <= 1'b0;
       end
+    end else if ((phase_r == P_SB_WAIT) && i_sb_write_done) begin
+      // A write already issued completes during a stop and is still reported
+      if (o_sb_retry && !i_sb_good) stop_r <= 1'b1;
+      phase_r <= P_IDLE;
     end
   end
 
@@ -122,12 +126,12 @@ module fj_commit_step
   // ---------------------------------------------------------------------------
   assign o_none     = run && sb_go && no_sb;
   assign o_img_load = run && sb_go && i_sb_ready && !no_sb;
-  assign o_taken    = run && (phase_r == P_SB_WAIT) && (i_sb_write_done || skip_r);
+  assign o_taken    = (phase_r == P_SB_WAIT) && (i_sb_write_done || (run && skip_r));
   assign o_mark_ok  = i_sb_write_done && i_sb_good && !skip_r;
   assign o_sb_stop  = stop_r;
 
   assign o_sb_write = run && (phase_r == P_SB);
-  assign o_sb_both  = (i_use == SB_START) || (i_use == SB_DROP);
+  assign o_sb_both  = (i_use == SB_START) || (i_use == SB_DROP) || (i_use == SB_RELEASE);
   assign o_sb_retry = (i_use != SB_START);
 
   // ---------------------------------------------------------------------------

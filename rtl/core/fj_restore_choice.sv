@@ -268,8 +268,27 @@ module fj_restore_choice
     o_result.position = i_position;
   end
 
+  // The committer takes the entries beyond the prefix from the places above
+  // the chain length and returns their pool lines
+  chain_ent_t [CHAIN_MAX-1:0] handover_chain;
+  chain_ent_t [CHAIN_MAX-1:0] chosen_full;
+  sb_t                        handover;
+
+  assign chosen_full = chain_of[result_r.slot];
+
+  always_comb begin
+    handover_chain = i_written_sb.chain;
+    for (int unsigned k = 0; k < CHAIN_MAX; k++) begin
+      if ((3'(k) >= result_r.prefix) && (3'(k) < result_r.chain_len)) begin
+        handover_chain[k] = chosen_full[k];
+      end
+    end
+    handover       = i_written_sb;
+    handover.chain = handover_chain;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (i_written) o_new_written <= i_written_sb;
+    if (i_written) o_new_written <= handover;
   end
 
   // ---------------------------------------------------------------------------

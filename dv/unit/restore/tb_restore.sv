@@ -877,7 +877,9 @@ module tb_restore;
       end else if (b != e) begin
         fail($sformatf("superblock slot %0d beat %0d: 0x%032h, expected 0x%032h", s, k, b, e));
       end
-      if (new_slot == 1'(s) && new_sb[128*k+:128] != b)
+      // Entries beyond the prefix are handed over above the chain length
+      e = (k >= 5 + len && k < 5 + sb_len[from]) ? sb_img[from][k] : b;
+      if (new_slot == 1'(s) && new_sb[128*k+:128] != e)
         fail($sformatf("o_new_sb beat %0d differs from slot %0d", k, s));
     end
     if ((c ^ 32'hFFFF_FFFF) != b[127:96]) fail($sformatf("superblock slot %0d CRC", s));

@@ -140,10 +140,9 @@ Cell counts and placed slack per unit are in `doc/synthesis.rst`.
 | Walker figures | The forwarding-window rate of the unit test is 8.77 cycles per first write (9.21 to the last forward) on Verilator and 9.10 (9.53) on Icarus against the unit budget of 8 (unit test `trie`, known-fail, in `.ci/run` at 6913b39), and it moves between runs from 8.04 to 9.23, up from 8.34 before the undo writer's decision latch and the fold bursts, while the top-level window rates now pass. First writes during a flood of folds take 4.96 cycles per op (4.38 before the fold bursts). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals. The Icarus run with redo also fails the reach check of its random phase, which is shorter there (6 intervals) and offered no scan of a page without a leaf since the copier took its lines from leaf scans (`trie_icarus_on`, known-fail with both checks in its pattern). |
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |
 | Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
-| Pool lines after a restore | A restore that keeps a prefix of the chain leaves the lines referenced only by the dropped entries out of the free list until the next start, as section 10.12 of the specification says. Repeated restores therefore shrink the pool until `CMD.START`, and `redo_corrupt_sample` runs its nine restores with a pool of 6P + 1 lines for that reason (with 3P + 1 the eighth restore leaves 9 free places and the next checkpoint is aborted on exhaustion). `restore_loss_rounds` uses 6P + 1 lines as well, because its five restores from the disabled state format no ring, and with 3P + 1 seed 4 met exhaustion in the first copy after the last restore. When both superblock slots end at the same generation the newer one is chosen, whose free list has already spent the dropped entry's lines, while the older one would lose none. The specification is unchanged. |
+| Pool lines after a restore | After a restore the committer returns the lines of the entries beyond the chosen prefix (section 10.12 of the specification), but not those under a node that fails its checks. A stop (`CTRL.ENABLE` = 0) or another restore that comes before the committer has written the superblocks of that return leaves the lines not yet returned out of the free list until the next start. |
 | Redo abort without an MRAM error | `REDO_ABORT` with detail 1 (error response on an MRAM write of the checkpoint) is logged although no MRAM response was an error, after an old-line read error (`mixed_random` seed 4, and before the interceptor's W beat was registered also seeds 1 and 3, which now draw other timings and pass). Section 10.8 lists no such cause. |
 | Undo writer assertion in a rollback | `a_gin_matches` of `fj_undo_wr` (record interval differs from the current segment) fires in error-line rollbacks with L2 traffic in flight (`mixed_random` seed 4, seed 2 before the interceptor's W beat was registered, and 8 of seeds 5 to 20 in a run before that change, not yet reduced). |
-| Pool lines of a dropped trie | A rollback across the redo boundary that drops the committed trie writes superblocks in which that trie's pool lines are neither free nor referenced, where section 10.8 has them returned. They are free again from the next commit (`mixed_random` seed 15, not in the list). |
 | Wrap drops in the undo-only build | After an aborted interval, `CKPT_DROPPED` entries come at other points than the reference model's wrap drops (`mixed_random` undo-only seed 1). It is not yet decided whether the model or the design departs from section 8. |
 | Open combinational path through the top | `make ports` shows `o_dram_ar_valid` of the committer reaching its own `i_dram_ar_ready` through the read grants of the redo and write clusters, 46 RTL cells deep with the cones in the committer. The DRAM port no longer passes a client AR valid or class to its ready, but each grant still selects the ready from the valids. AXI4 lets a ready depend on its valid, so this is not a loop, but the path has not been timed as a whole. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |

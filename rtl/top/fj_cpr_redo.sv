@@ -188,6 +188,7 @@ module fj_cpr_redo
   copy_stat_e cjob_status;
   logic cabort;
   logic apply_start;
+  logic apply_return_only;
   chain_ent_t apply_entry;
   logic apply_base_valid;
   logic apply_base_area;
@@ -461,6 +462,7 @@ module fj_cpr_redo
       .i_cjob_status     (cjob_status),
       .o_cabort          (cabort),
       .o_apply_start     (apply_start),
+      .o_apply_return_only(apply_return_only),
       .o_apply_entry     (apply_entry),
       .o_apply_base_valid(apply_base_valid),
       .o_apply_base_area (apply_base_area),
@@ -531,6 +533,7 @@ module fj_cpr_redo
       .i_rst_n        (unit_rst_n),
       .i_cfg          (i_cfg),
       .i_start        (apply_start),
+      .i_return_only  (apply_return_only),
       .i_entry        (apply_entry),
       .i_base_valid   (apply_base_valid),
       .i_base_area    (apply_base_area),

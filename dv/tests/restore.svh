@@ -50,6 +50,8 @@ logic [511:0] rs_before    [DATA_LINES];
 
 // Pool lines kept and dropped
 bit           rs_keep      [MCK_POOL];
+bit           rs_back      [MCK_POOL];
+int           rs_back_n;
 bit           rs_drop      [MCK_POOL];
 
 // Last walk
@@ -272,7 +274,9 @@ task automatic rs_eval(input int p, input string what);
   for (int q = 0; q < MCK_POOL; q++) begin
     rs_keep[q] = 0;
     rs_drop[q] = 0;
+    rs_back[q] = 0;
   end
+  rs_back_n = 0;
   for (int s = 0; s < 2; s++) begin
     if (!rs_ok[s]) continue;
     for (int e = 0; e < rs_len[s]; e++) begin
@@ -280,6 +284,11 @@ task automatic rs_eval(input int p, input string what);
       for (int n = 0; n < rs_ptr_cnt; n++) begin
         if (rs_in_prefix(rs_ent[s][e])) rs_keep[rs_ptr_n[n]] = 1;
         else rs_drop[rs_ptr_n[n]] = 1;
+        // Intact entries of the chosen chain beyond the prefix come back
+        if (s == rs_chosen && e >= rs_pick[s] && ok && !rs_back[rs_ptr_n[n]]) begin
+          rs_back[rs_ptr_n[n]] = 1;
+          rs_back_n++;
+        end
       end
     end
   end
@@ -695,15 +704,37 @@ task automatic rs_finish(input string what, input int gin_step);
                     rs_seq[4], rs_len[4], rs_bvalid[4], sbw_slot[last_ok%MCK_SBLOG]));
   end
 
-  // Dropped pool lines not free
-  sb_decode_both();
-  bad = 0;
-  for (int s = 0; s < 2; s++) begin
-    if (!sb_ok[s]) continue;
-    free_collect(s);
-    for (int q = 1; q < mr_pool_lines; q++) if (free_mark[q] && rs_drop[q] && !rs_keep[q]) bad++;
+  // The first two superblocks written without error after the restore's hold
+  // the restored chain and, from head to tail, every line of the intact
+  // dropped entries and no kept line
+  if (rs_back_n > 0) begin
+    int seen;
+    seen = 0;
+    for (int w = rs_sbw0 + 2; w < sbw_n && seen < 2; w++) begin
+      logic [31:0] head_was, limit_was;
+      if (sbw_resp[w%MCK_SBLOG] != 0) continue;
+      seen++;
+      rs_call(RS_DO_SB, 4, -1 - w, what);
+      check(rs_ok[4] && rs_len[4] == rs_pick[rs_chosen] && rs_head[4] == rs_head[rs_chosen], $sformatf(
+            "%s: superblock %0d after the restore: valid %0b chain %0d head %h, expected chain %0d head %h", what,
+            seen, rs_ok[4], rs_len[4], rs_head[4], rs_pick[rs_chosen], rs_head[rs_chosen]));
+      head_was = sb_head[0];
+      limit_was = sb_limit[0];
+      sb_head[0] = rs_head[4];
+      sb_limit[0] = rs_tail[4];
+      free_collect(0);
+      sb_head[0] = head_was;
+      sb_limit[0] = limit_was;
+      bad = 0;
+      for (int q = 1; q < mr_pool_lines; q++) if (rs_back[q] && !rs_keep[q] && !free_mark[q]) bad++;
+      check(bad == 0, $sformatf("%s: %0d of %0d pool lines of dropped entries not free after the restore", what,
+                                bad, rs_back_n));
+      bad = 0;
+      for (int q = 1; q < mr_pool_lines; q++) if (rs_keep[q] && free_mark[q]) bad++;
+      check(bad == 0, $sformatf("%s: %0d kept pool lines free after the restore", what, bad));
+    end
+    check(seen == 2, $sformatf("%s: %0d superblocks after the restore's, expected two", what, seen));
   end
-  check(bad == 0, $sformatf("%s: %0d pool lines of dropped entries are free", what, bad));
 
   sbw_rs_first = -1;
 

@@ -611,7 +611,7 @@ endtask
 // =============================================================================
 // No MRAM burst starts later than SF_GRACE cycles after the access phase of
 // the stop, and REDO_STATUS[11:6] never reads 0 with a burst open
-localparam int SF_GRACE = 4;
+localparam int SF_GRACE = 2;
 
 longint sf_stop;
 int     sf_late;

@@ -90,13 +90,16 @@ module fj_undo_early
   logic     [      1:0] beat_r     [ENTS];
   logic                 init_done;
 
+  logic                 miss_take;
   ent_vec_t             miss_hit;
   ent_vec_t             drop_hit;
   ent_vec_t             take_hit;
 
-  assign miss_hit = ent_bit(i_miss_valid && (i_miss.kind != DEC_MARK), i_miss.ent);
-  assign drop_hit = ent_bit(i_drop_valid, i_drop_ent) | ent_bit(i_skip_valid, i_skip_ent);
-  assign take_hit = ent_bit(i_take_valid, i_take_ent);
+  // A mark carries entry 0 and line 0, and must leave every entry as it is
+  assign miss_take = i_miss_valid && (i_miss.kind != DEC_MARK);
+  assign miss_hit  = ent_bit(miss_take, i_miss.ent);
+  assign drop_hit  = ent_bit(i_drop_valid, i_drop_ent) | ent_bit(i_skip_valid, i_skip_ent);
+  assign take_hit  = ent_bit(i_take_valid, i_take_ent);
 
   // ---------------------------------------------------------------------------
   // Read issue
@@ -188,7 +191,7 @@ module fj_undo_early
       end
     end
     if (r_valid_r) beat_r[r_ent] <= r_beat + 2'd1;
-    if (i_miss_valid) line_r[i_miss.ent] <= i_miss.line;
+    if (miss_take) line_r[i_miss.ent] <= i_miss.line;
     if (i_take_valid) take_buf_r[i_take_ent] <= i_take_buf;
   end
 

@@ -16,6 +16,7 @@ module fj_undo_dec
     input ent_t  i_fwd_ent,
     input logic  i_fwd,
     input mptr_t i_fwd_ptr,
+    input logic  i_stop,
 
     // Buffer being allocated
     input  logic  i_alloc_valid,
@@ -68,6 +69,7 @@ module fj_undo_dec
         early_valid_r[i_fwd_ent] <= 1'b1;
         early_do_r[i_fwd_ent]    <= i_fwd;
       end
+      if (i_stop) early_do_r <= '0;
     end
   end
 

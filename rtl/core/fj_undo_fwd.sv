@@ -13,6 +13,7 @@ module fj_undo_fwd
     input logic i_rst_n,
 
     input cfg_t i_cfg,
+    input logic i_stop,
 
     // Oldest buffer not yet forwarded
     input  logic              i_head_valid,
@@ -43,6 +44,7 @@ module fj_undo_fwd
 
   localparam int unsigned OUT_W = 6;
   localparam logic [2:0] TAG_BEAT = 3'(LINE_BEATS);
+  localparam logic [2:0] LINE_LAST = 3'(LINE_BEATS - 1);
   localparam logic [7:0] LINE_LEN = 8'(LINE_BEATS - 1);
   localparam iid_t IID_LINE = iid_t'(0);
   localparam iid_t IID_TAG = iid_t'(1);
@@ -60,6 +62,7 @@ module fj_undo_fwd
   logic   [OUT_W-1:0] out_r;
   logic               error_r;
   logic               cnt_r;
+  logic               tag_dropped_r;
 
   // ---------------------------------------------------------------------------
   // Head decision
@@ -69,14 +72,23 @@ module fj_undo_fwd
   logic               head_bad;
   logic               start;
   logic               w_load;
+  logic               w_done;
+  logic               tag_drop;
   logic               b_err;
 
-  // Two bursts per line: the line, then its tag
+  // Two bursts per line: the line, then its tag. A stop skips every buffer
+  // not yet started.
   assign head_ready = i_head_valid && !i_head_wait && !busy_r;
-  assign head_skip = head_ready && !i_head_do;
-  assign head_bad = head_ready && i_head_do && i_head_rerr;
-  assign start = head_ready && i_head_do && !i_head_rerr && !maw_valid_r &&
+  assign head_skip = head_ready && (!i_head_do || i_stop);
+  assign head_bad = head_ready && i_head_do && i_head_rerr && !i_stop;
+  assign start = head_ready && i_head_do && !i_head_rerr && !maw_valid_r && !i_stop &&
       (out_r < OUT_W'((1 << OUT_W) - 2));
+
+  // A tag AW not yet raised when the stop comes is dropped, so that no new
+  // burst starts after it. Its pool line is free once the checkpoint is
+  // abandoned, so the stale tag there does no harm.
+  assign tag_drop = maw_valid_r && i_mram_aw_ready && tag_aw_r && i_stop;
+
   // Data follows its address: the line beats wait for the line AW and the
   // tag beat for the tag AW
   logic [1:0] aw_sent_r;
@@ -86,7 +98,8 @@ module fj_undo_fwd
   assign w_load = busy_r && beat_addressed && (!mw_valid_r || i_mram_w_ready);
   assign b_err = i_mram_b_valid && (i_mram_b.resp != AXI_OKAY) && (i_mram_b.resp != AXI_EXOKAY);
 
-  assign o_head_done = head_skip || head_bad || (w_load && beat_r == TAG_BEAT);
+  assign w_done = w_load && ((beat_r == TAG_BEAT) || (tag_dropped_r && beat_r == LINE_LAST));
+  assign o_head_done = head_skip || head_bad || w_done;
 
   // ---------------------------------------------------------------------------
   // Buffer read select
@@ -136,15 +149,16 @@ module fj_undo_fwd
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      maw_valid_r <= 1'b0;
-      tag_aw_r    <= 1'b0;
-      mw_valid_r  <= 1'b0;
-      busy_r      <= 1'b0;
-      beat_r      <= '0;
-      out_r       <= '0;
-      error_r     <= 1'b0;
-      cnt_r       <= 1'b0;
-      aw_sent_r   <= '0;
+      maw_valid_r   <= 1'b0;
+      tag_aw_r      <= 1'b0;
+      mw_valid_r    <= 1'b0;
+      busy_r        <= 1'b0;
+      beat_r        <= '0;
+      out_r         <= '0;
+      error_r       <= 1'b0;
+      cnt_r         <= 1'b0;
+      aw_sent_r     <= '0;
+      tag_dropped_r <= 1'b0;
     end else begin
       if (start) aw_sent_r <= '0;
       else if (maw_valid_r && i_mram_aw_ready) aw_sent_r <= aw_sent_r + 2'd1;
@@ -153,9 +167,12 @@ module fj_undo_fwd
         maw_valid_r <= 1'b1;
         tag_aw_r    <= 1'b1;
       end else if (maw_valid_r && i_mram_aw_ready) begin
-        maw_valid_r <= tag_aw_r;
+        maw_valid_r <= tag_aw_r && !i_stop;
         tag_aw_r    <= 1'b0;
       end
+
+      if (start) tag_dropped_r <= 1'b0;
+      else if (tag_drop) tag_dropped_r <= 1'b1;
 
       if (w_load) mw_valid_r <= 1'b1;
       else if (i_mram_w_ready) mw_valid_r <= 1'b0;
@@ -165,13 +182,13 @@ module fj_undo_fwd
         beat_r <= '0;
       end else if (w_load) begin
         beat_r <= beat_r + 3'd1;
-        if (beat_r == TAG_BEAT) busy_r <= 1'b0;
+        if (w_done) busy_r <= 1'b0;
       end
 
-      out_r   <= out_r + (start ? OUT_W'(2) : OUT_W'(0)) - OUT_W'(i_mram_b_valid);
+      out_r <= out_r + (start ? OUT_W'(2) : OUT_W'(0)) - OUT_W'(i_mram_b_valid) - OUT_W'(tag_drop);
 
       error_r <= head_bad || b_err;
-      cnt_r   <= start;
+      cnt_r <= start;
     end
   end
 
@@ -194,7 +211,7 @@ module fj_undo_fwd
         mw_r.last <= 1'b1;
       end else begin
         mw_r.data <= rd_data;
-        mw_r.last <= (beat_r == 3'(LINE_BEATS - 1));
+        mw_r.last <= (beat_r == LINE_LAST);
       end
       mw_r.strb <= '1;
     end
@@ -217,6 +234,11 @@ module fj_undo_fwd
   // Assertions
   // ---------------------------------------------------------------------------
 `ifdef FJ_ASSERT
+  logic reset_seen_r;
+
+  // The select is not reset, so it is checked from the second cycle after reset
+  always_ff @(posedge i_clk) reset_seen_r <= !i_rst_n;
+
   a_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_mram_aw_valid && !i_mram_aw_ready) |=> (o_mram_aw_valid && $stable(
@@ -236,7 +258,7 @@ module fj_undo_fwd
   else $error("fj_undo_fwd: MRAM response with nothing outstanding");
 
   a_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || reset_seen_r)
       sel_r == (BEATS'(1) << {i_head_idx, beat_r[1:0]}))
   else $error("fj_undo_fwd: buffer read select out of step");
 

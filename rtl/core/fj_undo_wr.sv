@@ -271,6 +271,7 @@ module fj_undo_wr
       .i_fwd_ent    (i_fwd_ent),
       .i_fwd        (i_fwd),
       .i_fwd_ptr    (i_fwd_ptr),
+      .i_stop       (!i_enable),
       .i_alloc_valid(act_alloc && req.fwd),
       .i_alloc_ent  (req.ent),
       .o_alloc_known(alloc_known),
@@ -446,6 +447,7 @@ module fj_undo_wr
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (i_cfg),
+      .i_stop         (!i_enable),
       .i_head_valid   ((fwd_p_r != alloc_p_r) && buf_rdone_r[fwd_idx]),
       .i_head_idx     (fwd_idx),
       .i_head_wait    (buf_wait_r[fwd_idx]),
@@ -472,8 +474,10 @@ module fj_undo_wr
   assign o_mram_ar_valid = 1'b0;
   assign o_mram_ar = '0;
 
-  // Every decided forward has its MRAM responses
-  assign o_fwd_idle = fwd_engine_idle && (buf_do_r == '0) && (buf_wait_r == '0) && dec_idle;
+  // Every decided forward has its MRAM responses. Once logging is off no
+  // forward is made, so only the open bursts count.
+  assign o_fwd_idle = fwd_engine_idle &&
+      (!i_enable || ((buf_do_r == '0) && (buf_wait_r == '0) && dec_idle));
 
   // ---------------------------------------------------------------------------
   // Buffer pointers and storage
@@ -517,6 +521,9 @@ module fj_undo_wr
         buf_wait_r[alloc_idx]  <= req.fwd && !alloc_known;
         buf_do_r[alloc_idx]    <= req.fwd && alloc_known && alloc_do;
       end
+
+      // The stop cancels every forward not yet started
+      if (!i_enable) buf_do_r <= '0;
     end
   end
 

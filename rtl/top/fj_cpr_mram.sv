@@ -311,7 +311,7 @@ module fj_cpr_mram
         .i_dram_r_valid    (i_recov_r_valid && i_dram_r.id[IID_W-1]),
         .i_dram_r          (i_dram_r),
         .o_mram_stop       (mram_stop),
-        .i_mram_idle       (mram_idle),
+        .i_mram_idle       (mram_idle && i_undo_fwd_idle),
         .o_copy_aw_valid   (copy_aw_valid),
         .i_copy_aw_ready   (copy_aw_ready),
         .o_copy_aw         (copy_aw),

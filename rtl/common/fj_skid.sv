@@ -49,8 +49,13 @@ module fj_skid #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifdef FJ_ASSERT
+  logic reset_seen_r;
+
+  // The stall of the cycle before a one-cycle reset is not carried over it
+  always_ff @(posedge i_clk) reset_seen_r <= !i_rst_n;
+
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || reset_seen_r) !$past(
       o_valid && !i_ready
   ) || (o_valid && $stable(
       o_data

@@ -346,12 +346,17 @@ module fj_sched
   // ---------------------------------------------------------------------------
 `ifdef FJ_ASSERT
   logic advanced_r;
+  logic reset_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) advanced_r <= 1'b0;
     else if (!o_quiesce_req) advanced_r <= 1'b0;
     else if (o_advance) advanced_r <= 1'b1;
   end
+
+  // Checks that look back one cycle skip the first cycle after reset, whose
+  // past values come from before a reset that lasted one cycle
+  always_ff @(posedge i_clk) reset_seen_r <= !i_rst_n;
 
   a_req_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
@@ -362,7 +367,7 @@ module fj_sched
   else $error("fj_sched: request raised before the acknowledge fell");
 
   a_req_fall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || reset_seen_r) $fell(
       o_quiesce_req
   ) |-> $past(
       i_quiesce_ack
@@ -396,7 +401,7 @@ module fj_sched
   else $error("fj_sched: release of a restore without a new generation");
 
   a_mode_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || reset_seen_r) $past(
       i_quiesce_ack
   ) |-> $stable(
       o_quiesce_mode
@@ -408,7 +413,7 @@ module fj_sched
   else $error("fj_sched: advance while the previous mark is pending");
 
   a_epoch_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_epoch != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || reset_seen_r) (o_epoch != $past(
       o_epoch
   )) |-> (o_advance || $past(
       i_start

@@ -264,6 +264,10 @@ module tb_undo_wr;
   // Forward expectations by pointer
   line_t       f_line          [      256];
   logic        f_open          [      256];
+  logic        f_line_done     [      256];
+  int          fwd_due_delay;
+  logic        fwd_always;
+  int          tags_dropped;
 
   // Forward decisions not yet given, by entry
   logic        d_pend          [       32];
@@ -313,6 +317,7 @@ module tb_undo_wr;
   logic        err_write_on;
   logic        backpressure;
   logic        jitter;
+  logic        mram_stall;
 
   // Rate measurement
   int          rel_count;
@@ -556,7 +561,7 @@ module tb_undo_wr;
         maq_tail                  = maq_tail + 1;
         if (mram_aw.len != 8'd3 && mram_aw.len != 8'd0) fail("forward burst is neither a line nor a tag");
       end
-      mram_aw_ready <= backpressure ? (rnd() % 2 != 0) : 1'b1;
+      mram_aw_ready <= !mram_stall && (backpressure ? (rnd() % 2 != 0) : 1'b1);
 
       if (mram_w_valid && mram_w_ready) begin
         if (maq_len[maq_head%MAX_WR] == 8'd3) begin
@@ -573,6 +578,7 @@ module tb_undo_wr;
           fwd_beats[mw_count] = mram_w.data;
           if (mram_w.last != (mw_count == 3)) fail("forward WLAST in the wrong beat");
           if (mw_count == 3) begin
+            if (ptr >= 0 && ptr <= 255) f_line_done[ptr] = 1'b1;
             mb_time[mb_tail%MAX_WR] <= cyc + MRAM_LAT;
             mb_tail <= mb_tail + 1;
             maq_head = maq_head + 1;
@@ -609,6 +615,24 @@ module tb_undo_wr;
         mram_b.resp  <= AXI_OKAY;
         mb_head      <= mb_head + 1;
       end
+    end
+  end
+
+  // No forward AW may be raised once logging has been off for a full cycle.
+  // An AW raised in the first cycle of the stop was decided before it.
+  logic mram_aw_held;
+  logic stop_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mram_aw_held <= 1'b0;
+      stop_seen    <= 1'b0;
+    end else begin
+      if (mram_aw_valid && !mram_aw_held && stop_seen) begin
+        fail($sformatf("MRAM AW to %h raised after the stop", mram_aw.addr));
+      end
+      mram_aw_held <= mram_aw_valid && !mram_aw_ready;
+      stop_seen    <= !enable;
     end
   end
 
@@ -780,6 +804,20 @@ module tb_undo_wr;
     @(posedge clk);
   endtask
 
+  // The mark passes the filter's miss queue ahead of its log request, with
+  // entry 0 and line 0
+  task automatic mark_miss();
+    dec_req_t m;
+    m           = '0;
+    m.kind      = DEC_MARK;
+    m.epoch.gin = cur_gin + 1;
+    log_valid  <= 1'b0;
+    miss_valid <= 1'b1;
+    miss       <= m;
+    @(posedge clk);
+    miss_valid <= 1'b0;
+  endtask
+
   task automatic send_mark();
     log_req_t r;
     r = '0;
@@ -902,16 +940,17 @@ module tb_undo_wr;
     // The decision follows on its own channel, and one in four says no
     if (use_fwd) begin
       d_pend[e] = 1'b1;
-      d_do[e]   = (rnd() % 4 != 0) || (err_read_on && line == err_read_line);
+      d_do[e]   = fwd_always || (rnd() % 4 != 0) || (err_read_on && line == err_read_line);
       d_ptr[e]  = mptr_t'(1 + next_fwd_ptr % 255);
-      d_due[e]  = cyc + int'(rnd() % 48);
-      if (d_do[e]) begin
-        next_fwd_ptr = next_fwd_ptr + 1;
+      d_due[e]  = cyc + ((fwd_due_delay >= 0) ? fwd_due_delay : int'(rnd() % 48));
+      if (d_do[e]) next_fwd_ptr = next_fwd_ptr + 1;
+      if (d_do[e] && enable) begin
         if (err_read_on && line == err_read_line) begin
           exp_fwd_errors = exp_fwd_errors + 1;
         end else begin
-          f_open[d_ptr[e][7:0]] = 1'b1;
-          f_line[d_ptr[e][7:0]] = line;
+          f_open[d_ptr[e][7:0]]      = 1'b1;
+          f_line[d_ptr[e][7:0]]      = line;
+          f_line_done[d_ptr[e][7:0]] = 1'b0;
         end
       end
     end
@@ -1054,6 +1093,42 @@ module tb_undo_wr;
   endfunction
 
   task automatic mark();
+    mark_miss();
+    send_mark();
+    marks_sent = marks_sent + 1;
+  endtask
+
+  // A first write to entry 0 whose old-line read waits for an older write on
+  // its line while the mark of an advance passes on the miss stream. The
+  // write belongs to the old interval, so its request comes before the mark's.
+  task automatic send_held_across_mark(input line_t line, input int hold);
+    log_req_t r;
+    dec_req_t m;
+    int seen;
+    wait_idle();
+    if (e_busy[0]) fail("entry 0 busy before a held write");
+    seen       = reads_seen[0];
+    e_busy[0]  = 1'b1;
+    lf_at[0]   = cyc + hold;
+    mq_line[0][mq_tail[0]%4] = line;
+    mq_free[0][mq_tail[0]%4] = lf_at[0];
+    mq_tail[0] = mq_tail[0] + 1;
+    m           = '0;
+    m.kind      = DEC_WRITE;
+    m.line      = line;
+    m.epoch.gin = cur_gin;
+    miss_valid <= 1'b1;
+    miss       <= m;
+    @(posedge clk);
+    miss_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    mark_miss();
+    wait_read(0, seen);
+    r           = '0;
+    r.kind      = DEC_WRITE;
+    r.line      = line;
+    r.epoch.gin = cur_gin;
+    send(r);
     send_mark();
     marks_sent = marks_sent + 1;
   endtask
@@ -1072,6 +1147,7 @@ module tb_undo_wr;
   // ---------------------------------------------------------------------------
   initial begin
     int n;
+    int cancelled;
     rng_state       = 32'h1234_5678;
     cyc             = 0;
     errors          = 0;
@@ -1094,6 +1170,10 @@ module tb_undo_wr;
     trunc_depth     = '0;
     backpressure    = 1'b0;
     jitter          = 1'b0;
+    mram_stall      = 1'b0;
+    fwd_due_delay   = -1;
+    fwd_always      = 1'b0;
+    tags_dropped    = 0;
     err_read_on     = 1'b0;
     err_write_on    = 1'b0;
     err_read_line   = '0;
@@ -1130,7 +1210,10 @@ module tb_undo_wr;
     miss            = '0;
     drop_valid      = 1'b0;
     drop_ent        = '0;
-    for (int i = 0; i < 256; i++) f_open[i] = 1'b0;
+    for (int i = 0; i < 256; i++) begin
+      f_open[i]      = 1'b0;
+      f_line_done[i] = 1'b0;
+    end
     for (int i = 0; i < SEQ_SLOTS; i++) begin
       x_placed[i] = 1'b0;
       x_bdone[i]  = 1'b0;
@@ -1252,7 +1335,7 @@ module tb_undo_wr;
     check_state("after truncate 1");
     check_written();
 
-    // Logging off
+    // Logging off: requests are released with no record and no forward
     $display("[8] logging disabled");
     enable <= 1'b0;
     for (int i = 0; i < 10; i++) send_line(random_line(), 1'b0);
@@ -1308,13 +1391,63 @@ module tb_undo_wr;
     check_state("after dropped reads");
     check_written();
 
+    // The mark of an advance passes the miss stream while an early read of
+    // entry 0 still waits for its line. The read and the record must carry
+    // the line of the miss.
+    $display("[11] mark while an early read waits for its line");
+    backpressure = 1'b0;
+    jitter = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      send_held_across_mark(LINE_BASE + 30'h5_0000 + line_t'(round), 40 + 50 * round);
+      for (int i = 0; i < 5; i++) send_line(random_line(), rnd() % 4 == 0);
+    end
+    check_state("marks behind held reads");
+    check_written();
+
+    // A stop while forwards are buffered behind a stalled MRAM. Forwards not
+    // started are cancelled, and only open bursts keep o_fwd_idle low.
+    $display("[12] stop with buffered forwards");
+    for (int round = 0; round < 3; round++) begin
+      wait_idle();
+      mram_stall = 1'b1;
+      fwd_always = 1'b1;
+      for (int i = 0; i < 6; i++) begin
+        fwd_due_delay = (i < 4) ? 0 : 400;
+        send_line(random_line(), 1'b1);
+      end
+      fwd_due_delay = -1;
+      fwd_always = 1'b0;
+      log_valid <= 1'b0;
+      repeat (120 + 20 * round) @(posedge clk);
+      enable <= 1'b0;
+      repeat (2 + 3 * round) @(posedge clk);
+      mram_stall = 1'b0;
+      n = 0;
+      while (mram_out != 0 || n < 60) begin
+        @(posedge clk);
+        n = n + 1;
+      end
+      if (!fwd_idle) fail("o_fwd_idle low after the stop with no burst open");
+      wait_idle();
+      cancelled = 0;
+      for (int i = 0; i < 256; i++) begin
+        if (f_open[i] && f_line_done[i]) tags_dropped = tags_dropped + 1;
+        else if (f_open[i]) cancelled = cancelled + 1;
+        f_open[i] = 1'b0;
+      end
+      if (cancelled == 0) fail("the stop cancelled no buffered forward");
+      enable <= 1'b1;
+      check_state($sformatf("stop round %0d", round));
+    end
+    check_written();
+
     wait_idle();
     for (int i = 0; i < 256; i++) begin
       if (f_open[i]) fail($sformatf("forward to pointer %0d never written", i));
     end
-    if (got_cnt_fwd != fwd_writes) fail($sformatf("forward count %0d, forwards written %0d", got_cnt_fwd, fwd_writes));
+    if (got_cnt_fwd != fwd_writes + tags_dropped) fail($sformatf("forward count %0d, forwards written %0d", got_cnt_fwd, fwd_writes));
     if (!fwd_idle) fail("o_fwd_idle low at the end");
-    $display("forwards written: %0d", fwd_writes);
+    $display("forwards written: %0d, tags dropped at a stop: %0d", fwd_writes, tags_dropped);
     if (errors == 0) begin
       $display("PASS: tb_undo_wr");
       $finish;

@@ -102,7 +102,8 @@ field taken as zero. Byte *k* of a beat is bits 8k+7 to 8k.
 ---------------
 
 Each entry's early slot has the states below. A miss of kind ``DEC_MARK``
-is ignored.
+(entry 0, line 0) changes no slot and no line address, so a read of entry 0
+that waits for its line keeps the line of its own miss.
 
 .. list-table:: Early slot states
    :header-rows: 1
@@ -159,7 +160,8 @@ architecture document.
        and ``mram_pool_lines`` are used
    * - ``i_enable``
      - in
-     - Logging on. When low, record requests are released with no record
+     - Logging on. When low, record requests are released with no record,
+       and no forward is made (4.2)
    * - ``i_start``, ``i_start_epoch``
      - in
      - Clear the table, position {0, 0} and sequence 0, and open segment 0
@@ -228,7 +230,7 @@ architecture document.
    * - ``o_fwd_idle``
      - out
      - No forward decision held and every decided forward has its MRAM B
-       responses
+       responses. While ``i_enable`` is low, no forward burst open
    * - ``o_idle``
      - out
      - No request held, every early slot, buffer and tracker free, every
@@ -333,13 +335,22 @@ A decision to forward writes the old line as one 4-beat burst to
 pointer and a CRC-32C over the 64 line bytes and the tag beat with its CRC
 field zero. The line part of that CRC is computed per buffer as the old line
 is read, next to the record CRC, and the tag beat is added as the tag is
-sent. A request with ``fwd`` set is
-read and forwarded even when no record is written (logging off, the segment
-aborted, or overflow), and its write is released once the old line is
-buffered. The release does not wait for the MRAM writes, but ``o_fwd_idle``
-and ``o_idle`` do. A forward whose old-line read failed is not written, and
+sent. A request with ``fwd`` set is read and forwarded even when no record
+is written (the segment aborted, or overflow), and its write is released once
+the old line is buffered. The release does not wait for the MRAM writes, but
+``o_fwd_idle`` and ``o_idle`` do. A forward whose old-line read failed is not written, and
 ``o_fwd_error`` pulses for it and for every MRAM write error response, so
 that the redo checkpoint can be aborted.
+
+A stop (``i_enable`` low) cancels every forward that has not started. From
+the first cycle of the stop the forwarder starts no line burst, drops the tag
+burst of a forward whose line AW is taken from that cycle on, and skips the
+buffers whose forward had not started. The forward flags of the buffers and
+of the decision table are cleared, and later decisions count as decisions not
+to forward. A line burst already started is completed. The last forward AW is
+raised in the first cycle of the stop, for a forward started, or a line AW
+taken, in the cycle before. ``o_fwd_idle`` then follows the open bursts alone,
+so that the redo cluster can wait for them.
 
 4.3 Truncation
 --------------
@@ -393,7 +404,8 @@ The module carries the concurrent assertions below under ``FJ_ASSERT``.
      - The registered next position follows the write position when a
        record is written
    * - ``a_select`` (``fj_undo_fwd``)
-     - The forward read select matches the forward buffer and beat
+     - The forward read select matches the forward buffer and beat, from
+       the second cycle after reset (the select is not reset)
    * - ``a_r_expected``, ``a_r_last``, ``a_b_expected`` (also in
        ``fj_undo_early``, ``fj_undo_trk`` and ``fj_undo_fwd``)
      - Responses match an outstanding request
@@ -432,9 +444,17 @@ testbench), old data and sequence number. The model also checks the segment
 table, drops on wrap, overflow, the read and write error aborts, truncation,
 forwards and their tags (CRC computed bytewise in the testbench), forward
 decisions sent at random times before and after their requests, including
-decisions not to forward, forwards while logging is off, that every release
+decisions not to forward, requests to forward while logging is off (none is
+made), that every release
 follows its record's B response and its forward decision, and that
-``o_idle`` is low during reset. A read error on a dropped line, whether
+``o_idle`` is low during reset. Marks are sent on the miss stream with entry 0
+and line 0 as well as on the request stream, and a case holds the read of
+entry 0 behind an older write on its line while a mark passes, so the read
+and the record must keep the line of the miss. Another case stops logging
+while forwards wait behind a stalled MRAM, and checks that no MRAM AW is
+raised after the first cycle of the stop, that forwards not started are not
+written and that ``o_fwd_idle`` rises once no burst is open, while decisions
+are still outstanding. A read error on a dropped line, whether
 dropped by the trie or released with no record, must give exactly one
 ``o_discard_error`` with its line and no abort, and a read error on a line
 that is logged must still abort the interval.

@@ -59,24 +59,32 @@ presented one cycle after it asks. The latencies are given below.
 Each client marks the request it presents as write path or background with
 ``i_c_aw_bg[c]`` and ``i_c_ar_bg[c]``, held with the request, and
 ``i_bg_aw_hold`` is high while an L2 write may be in the fast path. The class
-inputs are listed below. On the MRAM port every class input is tied low, so
+signals are listed below. On the MRAM port every class input is tied low, so
 that port arbitrates plain round robin.
 
-.. list-table:: Class inputs
+.. list-table:: Class signals
    :header-rows: 1
 
    * - Port
+     - Dir
      - Width
      - Meaning
    * - ``i_c_aw_bg``
+     - in
      - ``N_CLIENTS``
      - The AW presented by client ``c`` is background
    * - ``i_c_ar_bg``
+     - in
      - ``N_CLIENTS``
      - The AR presented by client ``c`` is background
    * - ``i_bg_aw_hold``
+     - in
      - 1
      - No background AW may start
+   * - ``o_c_aw_sel``
+     - out
+     - ``N_CLIENTS``
+     - The AW select names client ``c`` (``aw_sel_r``)
 
 2 Channels
 ==========
@@ -112,8 +120,15 @@ does the next AR of a client other than client 0.
 
 A client is told its request was taken by ``o_c_aw_ready`` or
 ``o_c_ar_ready`` in the handshake cycle. Every client must hold its AW and AR
-valid and payload until taken, because the select is chosen from the
-requests of the cycle before.
+valid, payload and class until taken, because the select is chosen from the
+requests of the cycle before. A background AW is the one exception. It is
+only a request until the select names its client, and in any cycle in which
+``o_c_aw_sel[c]`` is low the client may withdraw it or replace it with
+another AW of either class. A client can thus put a write-path AW ahead of a
+background one that the hold keeps back. No W beat of a background AW is
+taken before it is shown on the master, which is never before
+``o_c_aw_sel[c]`` is high. The select rests on client 0, so client 0 cannot
+use this exception.
 
 2.2 Write Data
 --------------
@@ -205,8 +220,9 @@ cycle. Background bursts can then follow each other every two cycles while
 the L2 is quiet. Under a saturated write channel, background writes wait.
 
 On the DRAM port the hold is the OR of the slave AW valid and the DRAM AW and
-W valids of the interceptor, and the only background writer is the slot
-formatter of the trie walker. An L2 AW taken at the slave in cycle *t* sends
+W valids of the interceptor. The background writers are the slot formatter
+and the node cache write-back of the trie walker, which share client 2 and
+use the exception of section 2.1 to let a write-back pass a formatter burst. An L2 AW taken at the slave in cycle *t* sends
 its DRAM AW and first W beat in cycle *t* + 2 at the earliest. A background
 AW presented in cycle *s* saw the hold low in *s* - 1 and *s* - 2, so every L2
 write taken at the slave before *s* has already passed its DRAM AW. An L2
@@ -261,7 +277,8 @@ The concurrent assertions, compiled with ``FJ_ASSERT``, are listed below.
    * - ``a_aw_no_4k_cross``, ``a_ar_no_4k_cross``
      - No client burst crosses a 4 KB boundary
    * - ``a_client_aw_held``, ``a_client_ar_held``
-     - A client AW or AR is held until taken
+     - A client AW or AR is held until taken, except a background AW in a
+       cycle in which its client is not selected
    * - ``a_guard_checked``
      - No guarded AW is taken before its guard result is registered
    * - ``a_ready_out_of_reset``
@@ -282,7 +299,8 @@ The concurrent assertions, compiled with ``FJ_ASSERT``, are listed below.
      - Every R beat has a read of its class outstanding, and no count
        overflows
    * - ``a_client_aw_class_held``, ``a_client_ar_class_held``
-     - A client holds the class of a request until it is taken
+     - A client holds the class of a request until it is taken, with the
+       same exception
 
 7 Verification
 ==============
@@ -308,12 +326,17 @@ beats. Directed checks cover the same-cycle path of client 0, the one-cycle
 path of an unguarded AR and a guarded AW with its W beat, client 0 taken in
 four consecutive cycles, two clients alternating with no idle master cycle,
 B and R routing in the same cycle, outputs in reset, a request held
-through reset, a background AR on client 0 at rest, and a background AW
-under the hold, behind a write-path AW and two cycles after the hold falls.
+through reset, a background AR on client 0 at rest, a background AW
+under the hold, behind a write-path AW and two cycles after the hold falls,
+and a background AW under the hold that its client replaces with a
+write-path AW, which must go out in the next cycle while the withdrawn AW
+never reaches the master.
 
 The proof ``dv/formal/mem_port.sby`` (bounded, depth 10) carries the same
 background rules with a per-client class fixed at reset, a free hold and a
-slave assumed to return R only for reads in flight.
+slave assumed to return R only for reads in flight. Its clients hold every
+request until taken, so the withdrawal of a background AW is covered by the
+unit testbench only.
 
 8 Timing
 ========

@@ -117,6 +117,7 @@ module fj_mem_port_fv
   // ---------------------------------------------------------------------------
   logic   [N_CLIENTS-1:0] c_aw_valid;
   logic   [N_CLIENTS-1:0] c_aw_ready;
+  logic   [N_CLIENTS-1:0] c_aw_sel;
   mem_a_t [N_CLIENTS-1:0] c_aw;
   mem_a_t [N_CLIENTS-1:0] c_ar;
   logic   [N_CLIENTS-1:0] c_w_valid;
@@ -160,6 +161,7 @@ module fj_mem_port_fv
       .o_c_aw_ready  (c_aw_ready),
       .i_c_aw        (c_aw),
       .i_c_aw_bg     (aw_bg_r),
+      .o_c_aw_sel    (c_aw_sel),
       .i_c_w_valid   (c_w_valid),
       .o_c_w_ready   (c_w_ready),
       .i_c_w         (c_w),

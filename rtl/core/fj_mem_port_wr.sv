@@ -16,6 +16,7 @@ module fj_mem_port_wr
     output logic   [N_CLIENTS-1:0] o_c_aw_ready,
     input  mem_a_t [N_CLIENTS-1:0] i_c_aw,
     input  logic   [N_CLIENTS-1:0] i_c_aw_bg,
+    output logic   [N_CLIENTS-1:0] o_c_aw_sel,
     input  logic   [N_CLIENTS-1:0] i_c_w_valid,
     output logic   [N_CLIENTS-1:0] o_c_w_ready,
     input  mem_w_t [N_CLIENTS-1:0] i_c_w,
@@ -162,6 +163,15 @@ module fj_mem_port_wr
   always_comb begin
     o_c_aw_ready           = '0;
     o_c_aw_ready[aw_sel_r] = aw_take;
+  end
+
+  // A background AW is only a request until the select names its client, so
+  // the client may withdraw or replace it in any cycle in which o_c_aw_sel is
+  // low. That lets a client put a write-path AW ahead of a background one that
+  // the hold keeps back.
+  always_comb begin
+    o_c_aw_sel           = '0;
+    o_c_aw_sel[aw_sel_r] = 1'b1;
   end
 
   assign o_m_awid    = {aw_sel_r, aw_sel_a.id};
@@ -429,9 +439,11 @@ module fj_mem_port_wr
 
     a_client_aw_class_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_c_aw_valid[c] && !o_c_aw_ready[c]) |=> $stable(
+        (i_c_aw_valid[c] && !o_c_aw_ready[c]) |=> (($past(
         i_c_aw_bg[c]
-    ))
+    ) && !o_c_aw_sel[c]) || $stable(
+        i_c_aw_bg[c]
+    )))
     else $error("fj_mem_port: client %0d changed AW class before ready", c);
 
     a_aw_no_4k_cross :
@@ -441,9 +453,11 @@ module fj_mem_port_wr
 
     a_client_aw_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_c_aw_valid[c] && !o_c_aw_ready[c]) |=> (i_c_aw_valid[c] && $stable(
+        (i_c_aw_valid[c] && !o_c_aw_ready[c]) |=> (($past(
+        i_c_aw_bg[c]
+    ) && !o_c_aw_sel[c]) || (i_c_aw_valid[c] && $stable(
         i_c_aw[c]
-    )))
+    ))))
     else $error("fj_mem_port: client %0d dropped AW before ready", c);
   end
 

@@ -141,6 +141,7 @@ module fj_cpr_redo_mram
   mem_a_t [N_MCLI-1:0] c_ar;
   logic [N_MCLI-1:0] m_aw_valid;
   logic [N_MCLI-1:0] m_aw_ready;
+  logic [N_MCLI-1:0] m_aw_sel;
   logic [N_MCLI-1:0] m_w_valid;
   logic [N_MCLI-1:0] m_w_ready;
   mem_w_t [N_MCLI-1:0] m_w;
@@ -372,6 +373,7 @@ module fj_cpr_redo_mram
       .o_c_aw_ready  (m_aw_ready),
       .i_c_aw        (c_aw),
       .i_c_aw_bg     ('0),
+      .o_c_aw_sel    (m_aw_sel),
       .i_c_w_valid   (m_w_valid),
       .o_c_w_ready   (m_w_ready),
       .i_c_w         (m_w),
@@ -422,7 +424,7 @@ module fj_cpr_redo_mram
 
   // Status that only the assertions use
   logic unused;
-  assign unused = ^{base_tag_addr[11:0], mram_issue, mram_end};
+  assign unused = ^{base_tag_addr[11:0], mram_issue, mram_end, m_aw_sel};
 
   // ===========================================================================
   // Assertions

@@ -60,6 +60,7 @@ module tb_mem_port;
   logic    [    NC-1:0]                  c_aw_bg;
   logic    [    NC-1:0]                  c_ar_bg;
   logic                                  bg_aw_hold;
+  logic    [    NC-1:0]                  c_aw_sel;
   logic                                  m_awvalid;
   logic                                  m_awready;
   logic    [M_ID_W-1:0]                  m_awid;
@@ -105,6 +106,7 @@ module tb_mem_port;
       .o_c_aw_ready  (c_aw_ready),
       .i_c_aw        (c_aw),
       .i_c_aw_bg     (c_aw_bg),
+      .o_c_aw_sel    (c_aw_sel),
       .i_c_w_valid   (c_w_valid),
       .o_c_w_ready   (c_w_ready),
       .i_c_w         (c_w),
@@ -806,6 +808,43 @@ module tb_mem_port;
     c_w_valid[2] = 1'b0;
   endtask
 
+  // A background AW that the hold keeps back is not selected, and its client
+  // replaces it with a write-path AW, which goes out next
+  task automatic test_bg_aw_replace();
+    bg_aw_hold = 1'b1;
+    @(negedge clk);
+    c_aw_valid[2] = 1'b1;
+    c_aw[2]       = {WIN_BASE, 8'h60, 4'h0, 8'd1, 6'd50};
+    c_aw_bg[2]    = 1'b1;
+    c_w_valid[2]  = 1'b1;
+    c_w[2]        = {128'h5050, 16'hFFFF, 1'b0};
+    repeat (4) begin
+      #1;
+      check(!m_awvalid && !m_wvalid && !c_aw_sel[2], "background AW selected under the hold");
+      @(negedge clk);
+    end
+    c_aw[2]    = {WIN_BASE, 8'h70, 4'h0, 8'd0, 6'd51};
+    c_aw_bg[2] = 1'b0;
+    c_w[2]     = {128'h5151, 16'hFFFF, 1'b1};
+    #1;
+    check(!m_awvalid, "replaced AW on the master in the cycle it was raised");
+    @(negedge clk);
+    #1;
+    check(
+        c_aw_sel[2] && m_awvalid && m_awid == {2'd2, 6'd51} && c_aw_ready == 4'b0100 &&
+          m_wvalid && m_wlast && m_wdata == 128'h5151,
+        "write-path AW that replaced a background AW not sent");
+    @(negedge clk);
+    c_aw_valid[2] = 1'b0;
+    c_w_valid[2]  = 1'b0;
+    bg_aw_hold    = 1'b0;
+    repeat (3) begin
+      #1;
+      check(!m_awvalid, "withdrawn background AW on the master");
+      @(negedge clk);
+    end
+  endtask
+
   // Client 0 reaches the master in the cycle it asks, with no register stage
   task automatic test_client0_direct();
     @(negedge clk);
@@ -1057,6 +1096,7 @@ module tb_mem_port;
     test_client0_stream();
     test_bg_ar_staged();
     test_bg_aw_hold();
+    test_bg_aw_replace();
 
     // Client 0 direct path, slave stalled so nothing completes
     ready_rate = 0;

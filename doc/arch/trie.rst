@@ -396,17 +396,16 @@ dropped at the swap.
 The formatter writes every sector of a slot with payload zero and its CRC,
 the interior pool first and then the leaf pool, in two-beat bursts on 32-byte
 boundaries. These are background writes on the DRAM port, which fits each
-one between L2 writes, and ``o_dram_aw_bg`` marks the AW of the trie as the
-formatter's. The formatter starts only when no write-back is outstanding. It
-raises no burst while a fill or a write-back is waiting or while
-``i_dram_bg_hold`` reports an L2 write on its way to DRAM, because a raised
-AW keeps the write channel of the trie until the port takes it. While
+one between L2 writes. The formatter starts only when no write-back is
+outstanding. It raises no burst while a fill or a write-back is waiting or
+while ``i_dram_bg_hold`` reports an L2 write on its way to DRAM. A raised
+burst that the port has not selected gives way to a write-back (section 5),
+so a formatter burst held back by L2 traffic never delays a walk. While
 write-backs are in flight it raises the next AW only once the data of the
 last burst has gone, so that a write-back can take the channel between
 bursts. Otherwise it raises the next AW with the data of one burst still
 owed, even in the cycle the last AW is taken, so that bursts can follow each
-other every two cycles. The first beat of a burst is offered with its AW,
-as the port requires of a background writer. Up to 16 bursts are open.
+other every two cycles. Up to 16 bursts are open, all on one ID.
 
 5 Node Cache
 ============
@@ -449,24 +448,51 @@ among frames that are neither dirty nor pinned by a parked step, a step in
 the pipeline, an open fill or the cleaner. The cleaner writes back dirty
 frames within 12 leaf frames and 4 interior frames of the victim pointers
 ahead of use, and every frame of a slot being flushed. A write-back burst
-covers a run of up to 4 contiguous dirty sectors, and up to 16 bursts are
-open. The sectors of a burst are read into an 8-beat queue before its AW is
-raised, because the walker's lookups have the node RAM ports first and a
-burst whose data trickled out behind them would hold the DRAM write channel
-for every other writer. The cleaner takes the next frame with the AW
-handshake. The write channel is shared with the formatter through a queue of
-AW owners, so the next AW can go while the data of the last burst is still
-being sent. With the queue empty, the writer whose AW is on offer sends W
-along with it.
+covers a run of up to 4 contiguous dirty sectors. The sectors of a burst are
+read into an 8-beat queue before its AW is raised, because the walker's
+lookups have the node RAM ports first and a burst whose data trickled out
+behind them would hold the DRAM write channel for every other writer. The AW
+then moves to an output register, and the cleaner takes the next frame while
+it waits for the port.
 
-Write-backs are write-path traffic on the DRAM port, so that no walk waits
-on the L2 for a clean frame. While the L2 is quiet, that is while
-``i_dram_bg_hold`` has been low at least once in the last 16 cycles, a burst
-is scanned as a single sector and its AW is offered only after two cycles
-with the hold low. The port then takes it in its first cycle and its beat
-goes with it, so an L2 write seen at the slave in that cycle does not wait
-for it. Under steady L2 traffic bursts are scanned at full length and
-offered at once.
+The write-back table holds one entry for each node with bursts open, and
+the entry index is the ID of those bursts. A burst of a node that already
+has an entry takes the same ID, so the DRAM applies the bursts of a node in
+the order they were issued, and a newer copy of a sector never lands ahead
+of an older one. An entry covers the span of all its bursts and is freed by
+the last of their B responses. The limits are given below.
+
+.. list-table:: Write-back limits
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Entries (nodes with bursts open)
+     - 16
+   * - Bursts open on one entry
+     - 7, a further burst of the node waits for a B
+   * - Sectors per burst, background
+     - 2
+   * - Sectors per burst, write path
+     - 4
+
+Write-backs are background traffic on the DRAM port (``o_dram_aw_bg``), so
+they take the write channel only between L2 writes. They become write-path
+traffic while a walk waits on the cleaner, that is from a step that is
+turned away for want of a victim frame until its pool has one again, and
+from a step whose fill overlaps an open write-back until the next write-back
+AW is taken. A burst scanned while no walk waits is at most two sectors long,
+and its AW is marked background only while no walk waits. A write-path AW
+on offer is held until the port takes it, as is any AW while the port
+selects the trie (``i_dram_aw_sel``). A background AW that the port has not
+selected may be replaced, so a write-back whose class rises goes out as
+write-path traffic, and a waiting write-back is offered ahead of a waiting
+formatter burst.
+
+The write channel is shared with the formatter through a queue of AW owners,
+so the next AW can go while the data of the last burst is still being sent.
+With the queue empty, the writer whose AW is on offer sends W along with it,
+a background writer only once the port selects it.
 
 The DRAM IDs are given below.
 
@@ -481,7 +507,7 @@ The DRAM IDs are given below.
      - Fill table index
    * - 1
      - Write-back
-     - Write-back table index
+     - Write-back table entry of the node
    * - 2
      - Formatting
      - 0

@@ -70,6 +70,7 @@ module fj_trie
     input  logic   i_dram_aw_ready,
     output mem_a_t o_dram_aw,
     output logic   o_dram_aw_bg,
+    input  logic   i_dram_aw_sel,
     input  logic   i_dram_bg_hold,
     output logic   o_dram_w_valid,
     input  logic   i_dram_w_ready,
@@ -160,8 +161,7 @@ module fj_trie
   logic                         wb_aw_valid;
   logic                         wb_aw_ready;
   mem_a_t                       wb_aw;
-  logic                         wb_aw_gated;
-  logic                         quiet;
+  logic                         wb_aw_bg;
   logic                         wb_w_valid;
   logic                         wb_w_ready;
   mem_w_t                       wb_w;
@@ -354,8 +354,7 @@ module fj_trie
       .o_aw_valid     (wb_aw_valid),
       .i_aw_ready     (wb_aw_ready),
       .o_aw           (wb_aw),
-      .o_aw_gated     (wb_aw_gated),
-      .i_quiet        (quiet),
+      .o_aw_bg        (wb_aw_bg),
       .o_w_valid      (wb_w_valid),
       .i_w_ready      (wb_w_ready),
       .o_w            (wb_w),
@@ -368,8 +367,7 @@ module fj_trie
   );
 
   // Fills and write-backs go ahead of formatting, and so does an L2 write on
-  // its way to DRAM, because the port would hold a formatter AW behind it and
-  // a write-back raised meanwhile would wait behind that AW.
+  // its way to DRAM, which the port would serve first in any case.
   assign fmt_hold = o_dram_ar_valid || wb_aw_valid || i_dram_bg_hold;
 
   fj_trie_fmt u_fmt (
@@ -396,49 +394,18 @@ module fj_trie
   );
 
   // ---------------------------------------------------------------------------
-  // L2 activity
-  // ---------------------------------------------------------------------------
-  // The L2 is quiet while the hold has been low at least once in the last
-  // QUIET_CYCLES cycles. Write-backs scanned then are single sectors, and one
-  // is raised only after two cycles with the hold low. It is then taken in
-  // its first cycle on the port and sends its beat with its AW, so it has
-  // left W before an L2 write seen at the slave in that cycle can follow.
-  // Under steady L2 traffic write-backs go ungated, so no walk waits on them.
-  localparam int unsigned QUIET_CYCLES = 16;
-  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
-
-  logic [QUIET_W-1:0] hold_run_r;
-  logic               hold_r;
-  logic               hold_q_r;
-  logic               wb_gate_open;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_run_r <= '0;
-      hold_r     <= 1'b0;
-      hold_q_r   <= 1'b0;
-    end else begin
-      hold_r   <= i_dram_bg_hold;
-      hold_q_r <= hold_r;
-      if (!i_dram_bg_hold) hold_run_r <= '0;
-      else if (hold_run_r != QUIET_W'(QUIET_CYCLES)) hold_run_r <= hold_run_r + 1'b1;
-    end
-  end
-
-  assign quiet = (hold_run_r != QUIET_W'(QUIET_CYCLES));
-  assign wb_gate_open = !wb_aw_gated || !quiet || (!hold_r && !hold_q_r);
-
-  // ---------------------------------------------------------------------------
   // Write channel sharing
   // ---------------------------------------------------------------------------
-  // An AW that has been raised stays with its writer until taken. W follows
-  // the AW order through a small owner queue, so a writer may send its next
-  // AW while the data of its last burst is still going out. With the queue
-  // empty the writer of the AW on offer sends W along with it, because the
-  // port starts a background burst only with W empty and counts on it being
-  // gone within two cycles, and a gated write-back counts on the same. A
-  // burst whose last beat leaves before its AW is taken is not queued, and
-  // early_done_r stops the next one from following early.
+  // A write-path AW on offer stays until taken. A background AW stays only
+  // while the port has the trie selected, and otherwise gives way to a
+  // write-back, so that a formatter burst held back by L2 traffic never
+  // blocks the write-back that a walk waits for. W follows the AW order
+  // through a small owner queue, so a writer may send its next AW while the
+  // data of its last burst is still going out. With the queue empty the
+  // writer of the AW on offer sends W along with it, because the port starts
+  // a background burst only with W empty and counts on it being gone within
+  // two cycles. A burst whose last beat leaves before its AW is taken is not
+  // queued, and early_done_r stops the next one from following early.
   typedef enum logic [1:0] {
     WR_NONE,
     WR_WB,
@@ -447,7 +414,9 @@ module fj_trie
 
   localparam int unsigned W_OPEN = 4;
 
-  writer_e       aw_lock_r;
+  writer_e       aw_offer_r;
+  logic          aw_offer_bg_r;
+  logic          aw_held;
   writer_e       aw_sel;
   writer_e       w_owner;
   logic    [1:0] w_owner_bits;
@@ -459,10 +428,12 @@ module fj_trie
   logic          early_last;
   logic          early_done_r;
 
+  assign aw_held = (aw_offer_r != WR_NONE) && (i_dram_aw_sel || !aw_offer_bg_r);
+
   always_comb begin
-    if (aw_lock_r != WR_NONE) aw_sel = aw_lock_r;
+    if (aw_held) aw_sel = aw_offer_r;
     else if (!w_queue_ready) aw_sel = WR_NONE;
-    else if (wb_aw_valid && wb_gate_open) aw_sel = WR_WB;
+    else if (wb_aw_valid) aw_sel = WR_WB;
     else if (fmt_aw_valid) aw_sel = WR_FMT;
     else aw_sel = WR_NONE;
   end
@@ -472,7 +443,7 @@ module fj_trie
   assign wb_aw_ready = (aw_sel == WR_WB) && i_dram_aw_ready;
   assign fmt_aw_ready = (aw_sel == WR_FMT) && i_dram_aw_ready;
   assign aw_take = o_dram_aw_valid && i_dram_aw_ready;
-  assign o_dram_aw_bg = (aw_sel == WR_FMT);
+  assign o_dram_aw_bg = aw_held ? aw_offer_bg_r : ((aw_sel == WR_FMT) || (aw_sel == WR_WB && wb_aw_bg));
 
   // Only the head of the queue is used
   /* verilator lint_off PINCONNECTEMPTY */
@@ -492,7 +463,10 @@ module fj_trie
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign w_early = !w_owner_valid && !early_done_r && (aw_sel != WR_NONE);
+  // A background AW may still give way until the port selects it, so its
+  // beat goes early only from then on
+  assign w_early = !w_owner_valid && !early_done_r && (aw_sel != WR_NONE) &&
+      (!o_dram_aw_bg || i_dram_aw_sel);
   always_comb begin
     if (w_owner_valid) w_owner = writer_e'(w_owner_bits);
     else if (w_early) w_owner = aw_sel;
@@ -507,8 +481,13 @@ module fj_trie
   assign early_last = !w_owner_valid && w_last_take;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) aw_lock_r <= WR_NONE;
-    else aw_lock_r <= writer_e'((o_dram_aw_valid && !i_dram_aw_ready) ? aw_sel : WR_NONE);
+    if (!i_rst_n) begin
+      aw_offer_r    <= WR_NONE;
+      aw_offer_bg_r <= 1'b0;
+    end else begin
+      aw_offer_r    <= writer_e'((o_dram_aw_valid && !i_dram_aw_ready) ? aw_sel : WR_NONE);
+      aw_offer_bg_r <= o_dram_aw_bg;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -529,15 +508,19 @@ module fj_trie
   else $error("fj_trie: write data with no burst open");
 
   logic   aw_hold_r;
+  logic   aw_bg_r;
   mem_a_t aw_prev_r;
 
   always_ff @(posedge i_clk) begin
     aw_hold_r <= i_rst_n && o_dram_aw_valid && !i_dram_aw_ready;
+    aw_bg_r   <= o_dram_aw_bg;
     aw_prev_r <= o_dram_aw;
   end
 
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !aw_hold_r || (o_dram_aw_valid && o_dram_aw == aw_prev_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(aw_hold_r && (i_dram_aw_sel || !aw_bg_r)) ||
+      (o_dram_aw_valid && o_dram_aw == aw_prev_r && o_dram_aw_bg == aw_bg_r))
   else $error("fj_trie: AW changed while stalled");
 
   a_pclaim_off :

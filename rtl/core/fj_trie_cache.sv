@@ -70,8 +70,7 @@ module fj_trie_cache
     output logic   o_aw_valid,
     input  logic   i_aw_ready,
     output mem_a_t o_aw,
-    output logic   o_aw_gated,
-    input  logic   i_quiet,
+    output logic   o_aw_bg,
     output logic   o_w_valid,
     input  logic   i_w_ready,
     output mem_w_t o_w,
@@ -123,6 +122,8 @@ module fj_trie_cache
   logic                          cl_busy;
   logic                          cl_rd;
   logic                          wb_conflict;
+  logic                          req_short;
+  logic                          req_blocked;
   logic                          wb_b_err;
   pa_t                           wb_b_err_addr;
   logic                          wb_rd_err;
@@ -426,6 +427,11 @@ module fj_trie_cache
   assign o_leaf_room = leaf_vic_ok && fill_free && fill_ready;
   assign o_int_room = int_vic_ok && fill_free && fill_ready;
 
+  // Steps turned away that wait on the write-back engine
+  assign req_short = i_req_valid && !lk_hit && i_req_install && !vic_ok;
+  assign req_blocked = i_req_valid && wb_conflict &&
+      (lk_hit ? (!lk_sec_valid && !fill_match) : (i_req_install && vic_ok && !i_req_new));
+
   always_comb begin
     status       = RSP_BUSY;
     status_frame = lk_frame;
@@ -544,7 +550,11 @@ module fj_trie_cache
       .i_leaf_vic_ptr    (leaf_vic_ptr),
       .i_int_vic_ptr     (int_vic_ptr),
       .i_flush_mask      (i_flush_mask),
-      .i_quiet           (i_quiet),
+      .i_req_short       (req_short),
+      .i_req_short_int   (req_int),
+      .i_req_blocked     (req_blocked),
+      .i_leaf_room       (leaf_vic_ok),
+      .i_int_room        (int_vic_ok),
       .o_cl_busy         (cl_busy),
       .o_cl_int          (cl_int),
       .o_cl_frame        (cl_frame),
@@ -575,7 +585,7 @@ module fj_trie_cache
       .o_aw_valid        (o_aw_valid),
       .i_aw_ready        (i_aw_ready),
       .o_aw              (o_aw),
-      .o_aw_gated        (o_aw_gated),
+      .o_aw_bg           (o_aw_bg),
       .o_w_valid         (o_w_valid),
       .i_w_ready         (i_w_ready),
       .o_w               (o_w),

@@ -22,7 +22,12 @@ module fj_trie_wb
     input logic  [       LF_W-1:0] i_leaf_vic_ptr,
     input logic  [       IF_W-1:0] i_int_vic_ptr,
     input logic  [BUILD_SLOTS-1:0] i_flush_mask,
-    input logic                    i_quiet,
+
+    input logic i_req_short,
+    input logic i_req_short_int,
+    input logic i_req_blocked,
+    input logic i_leaf_room,
+    input logic i_int_room,
 
     output logic                     o_cl_busy,
     output logic                     o_cl_int,
@@ -57,7 +62,7 @@ module fj_trie_wb
     output logic   o_aw_valid,
     input  logic   i_aw_ready,
     output mem_a_t o_aw,
-    output logic   o_aw_gated,
+    output logic   o_aw_bg,
     output logic   o_w_valid,
     input  logic   i_w_ready,
     output mem_w_t o_w,
@@ -92,22 +97,34 @@ module fj_trie_wb
   // ---------------------------------------------------------------------------
   // Write-back table
   // ---------------------------------------------------------------------------
-  logic  [WB_SLOTS-1:0] wb_valid_r;
+  // One entry per node with bursts open. AXI4 orders writes of one ID only,
+  // so a burst of a node that already has an entry reuses its ID, and a newer
+  // copy of a sector can never land ahead of an older one. The entry covers
+  // the span of all its bursts and lives until the last of their B responses.
+  localparam int unsigned WB_USES = 7;
+  localparam int unsigned USE_W = $clog2(WB_USES + 1);
+
+  logic  [WB_SLOTS-1:0] wb_valid;
   logic  [WB_SLOTS-1:0] wb_int_r;
   slot_t                wb_slot_r   [WB_SLOTS];
   node_t                wb_node_r   [WB_SLOTS];
   logic  [         5:0] wb_start_r  [WB_SLOTS];
   logic  [         6:0] wb_end_r    [WB_SLOTS];
   pa_t                  wb_addr_r   [WB_SLOTS];
+  logic  [   USE_W-1:0] wb_uses_r   [WB_SLOTS];
   logic  [    WB_W-1:0] wb_free_idx;
+
+  for (genvar w = 0; w < WB_SLOTS; w++) begin : g_wb_valid
+    assign wb_valid[w] = (wb_uses_r[w] != '0);
+  end
 
   // A fill waits for the B of every open write-back of a sector it covers
   always_comb begin
     wb_free_idx = '0;
     o_conflict  = 1'b0;
     for (int w = WB_SLOTS - 1; w >= 0; w--) begin
-      if (!wb_valid_r[w]) wb_free_idx = WB_W'(w);
-      if (wb_valid_r[w] && (wb_int_r[w] == i_chk_int) && (wb_slot_r[w] == i_chk_slot) &&
+      if (!wb_valid[w]) wb_free_idx = WB_W'(w);
+      if (wb_valid[w] && (wb_int_r[w] == i_chk_int) && (wb_slot_r[w] == i_chk_slot) &&
           (wb_node_r[w] == i_chk_node) && (i_chk_last >= wb_start_r[w]) &&
           ({1'b0, i_chk_sector} < wb_end_r[w])) begin
         o_conflict = 1'b1;
@@ -121,9 +138,7 @@ module fj_trie_wb
   // Frames at the victim pointer are cleaned ahead of use, and every frame
   // of a slot under flush is cleaned until none is dirty. The sectors of a
   // burst are read before its AW is raised, so its W beats never stall the
-  // DRAM write channel behind the walker's use of the node RAMs. While the L2
-  // is quiet a burst is one sector long and is gated by the trie, which fits
-  // it between L2 writes.
+  // DRAM write channel behind the walker's use of the node RAMs.
   typedef enum logic [1:0] {
     CL_IDLE,
     CL_SCAN,
@@ -135,8 +150,12 @@ module fj_trie_wb
   logic      [                      5:0] cl_next_r;
   logic      [                      4:0] cl_left_r;
   logic      [                      4:0] cl_issued_r;
-  logic                                  cl_gated_r;
+  logic                                  cl_bg_r;
   mem_a_t                                cl_aw_r;
+  logic                                  aw_q_valid_r;
+  logic                                  aw_q_bg_r;
+  mem_a_t                                aw_q_r;
+  logic                                  aw_q_free;
   logic                                  cl_rd_pending_r;
   logic                                  cl_rd_last_r;
   logic                                  cl_rd_int_r;
@@ -154,6 +173,12 @@ module fj_trie_wb
   logic      [          INT_SECTORS-1:0] scan_shift;
   logic      [                      4:0] scan_len;
   logic      [                      4:0] scan_max;
+  logic                                  scan_open;
+  logic      [                 WB_W-1:0] scan_open_idx;
+  logic      [                 WB_W-1:0] scan_idx;
+  logic                                  scan_go;
+  logic      [                      5:0] span_start;
+  logic      [                      6:0] span_end;
   slot_t                                 cl_slot;
   node_t                                 cl_node;
   logic                                  cl_rd;
@@ -192,6 +217,32 @@ module fj_trie_wb
     end
   end
 
+  // Walks waiting on the cleaner
+  // A burst is background traffic on the DRAM port unless a step has been
+  // turned away for want of a victim frame in a pool that still has none, or
+  // for a fill that overlaps an open write-back. Such a step waits on the
+  // cleaner, so its bursts then go as write-path traffic.
+  localparam int unsigned BG_MAX_LEN = 2;
+
+  logic leaf_wait_r;
+  logic int_wait_r;
+  logic block_wait_r;
+  logic urgent;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leaf_wait_r  <= 1'b0;
+      int_wait_r   <= 1'b0;
+      block_wait_r <= 1'b0;
+    end else begin
+      leaf_wait_r  <= (leaf_wait_r && !i_leaf_room) || (i_req_short && !i_req_short_int);
+      int_wait_r   <= (int_wait_r && !i_int_room) || (i_req_short && i_req_short_int);
+      block_wait_r <= (block_wait_r && !(o_aw_valid && i_aw_ready)) || i_req_blocked;
+    end
+  end
+
+  assign urgent = leaf_wait_r || int_wait_r || block_wait_r;
+
   // First dirty run of the chosen frame, at most one burst long
   assign scan_dirty = cl_int_r ? i_int_cl_dirty : INT_SECTORS'(i_leaf_cl_dirty);
   assign scan_first = scan_dirty & (~scan_dirty + 1'b1);
@@ -207,7 +258,7 @@ module fj_trie_wb
 
   assign scan_shift = scan_dirty >> scan_start;
 
-  assign scan_max = i_quiet ? 5'd1 : 5'(WB_MAX_LEN);
+  assign scan_max = urgent ? 5'(WB_MAX_LEN) : 5'(BG_MAX_LEN);
 
   always_comb begin
     logic run;
@@ -220,6 +271,30 @@ module fj_trie_wb
   end
 
   assign cl_base = cl_int_r ? i_int_base[cl_slot] : i_leaf_base[cl_slot];
+
+  // Open entry of the scanned node
+  always_comb begin
+    scan_open     = 1'b0;
+    scan_open_idx = '0;
+    for (int unsigned w = 0; w < WB_SLOTS; w++) begin
+      if (wb_valid[w] && (wb_int_r[w] == cl_int_r) && (wb_slot_r[w] == cl_slot) &&
+          (wb_node_r[w] == cl_node)) begin
+        scan_open     = 1'b1;
+        scan_open_idx = WB_W'(w);
+      end
+    end
+  end
+
+  assign scan_idx = scan_open ? scan_open_idx : wb_free_idx;
+  assign scan_go = (cl_state_r == CL_SCAN) && (scan_dirty != '0) &&
+      !(scan_open && wb_uses_r[scan_open_idx] == USE_W'(WB_USES));
+
+  always_comb begin
+    span_start = scan_start;
+    span_end   = 7'(scan_start) + 7'(scan_len);
+    if (scan_open && wb_start_r[scan_open_idx] < span_start) span_start = wb_start_r[scan_open_idx];
+    if (scan_open && wb_end_r[scan_open_idx] > span_end) span_end = wb_end_r[scan_open_idx];
+  end
 
   // Read port: the walker's lookup read wins. A read of the sector that the
   // walker writes in this cycle waits one cycle, because the node RAMs take
@@ -245,7 +320,7 @@ module fj_trie_wb
       cl_next_r       <= '0;
       cl_left_r       <= '0;
       cl_issued_r     <= '0;
-      cl_gated_r      <= 1'b0;
+      cl_bg_r         <= 1'b0;
       cl_aw_r         <= '0;
       cl_rd_pending_r <= 1'b0;
       cl_rd_last_r    <= 1'b0;
@@ -260,27 +335,28 @@ module fj_trie_wb
       end
       unique case (cl_state_r)
         CL_IDLE: begin
-          if (need_any && !wb_valid_r[wb_free_idx]) begin
+          if (need_any && !wb_valid[wb_free_idx]) begin
             cl_state_r <= CL_SCAN;
             cl_busy_r  <= 1'b1;
             cl_int_r   <= !(|leaf_need);
             cl_frame_r <= need_frame;
           end
         end
+        // A node whose entry has no use left waits here for a B
         CL_SCAN: begin
           if (scan_dirty == '0) begin
             cl_state_r <= CL_IDLE;
             cl_busy_r  <= 1'b0;
-          end else begin
+          end else if (scan_go) begin
             cl_state_r   <= CL_DATA;
             cl_next_r    <= scan_start;
             cl_left_r    <= scan_len;
             cl_issued_r  <= '0;
-            cl_gated_r   <= i_quiet;
+            cl_bg_r      <= !urgent;
             cl_aw_r.addr <= cl_base + node_offset(cl_int_r, cl_node) +
                 PA_W'({scan_start, 4'h0});
             cl_aw_r.len  <= 8'(scan_len - 1'b1);
-            cl_aw_r.id   <= {IID_WB, (IID_W - 2)'(wb_free_idx)};
+            cl_aw_r.id   <= {IID_WB, (IID_W - 2)'(scan_idx)};
           end
         end
         // The frame is released with the last read
@@ -295,11 +371,11 @@ module fj_trie_wb
             end
           end
         end
-        // The next frame is taken with the handshake, so the cleaner adds no
-        // idle cycle between bursts
+        // The AW moves to the output register as soon as that is free, and the
+        // next frame is taken at once, so the cleaner does not wait for the port
         CL_AW: begin
-          if (o_aw_valid && i_aw_ready) begin
-            if (need_any && !wb_valid_r[wb_free_idx]) begin
+          if (aw_q_free) begin
+            if (need_any && !wb_valid[wb_free_idx]) begin
               cl_state_r <= CL_SCAN;
               cl_busy_r  <= 1'b1;
               cl_int_r   <= !(|leaf_need);
@@ -314,19 +390,33 @@ module fj_trie_wb
     end
   end
 
-  // The last sector lands in the cycle after its read, before the W of a
-  // burst taken in that cycle is asked for. A gated burst waits for it,
-  // because its beat goes with the AW.
-  assign o_aw_valid = (cl_state_r == CL_AW) && (!cl_gated_r || !cl_rd_pending_r);
-  assign o_aw       = cl_aw_r;
-  assign o_aw_gated = cl_gated_r;
+  // Output AW. The last sector of a burst has landed by the time its AW is
+  // offered, so a background burst has both beats ready when the port
+  // selects it.
+  assign aw_q_free = !aw_q_valid_r || i_aw_ready;
 
-  // Write-back table entries live from the scan to the B response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wb_valid_r <= '0;
-      wb_int_r   <= '0;
+      aw_q_valid_r <= 1'b0;
+      aw_q_bg_r    <= 1'b0;
+      aw_q_r       <= '0;
+    end else if (aw_q_free) begin
+      aw_q_valid_r <= (cl_state_r == CL_AW);
+      aw_q_bg_r    <= cl_bg_r;
+      aw_q_r       <= cl_aw_r;
+    end
+  end
+
+  assign o_aw_valid = aw_q_valid_r;
+  assign o_aw       = aw_q_r;
+  assign o_aw_bg    = aw_q_bg_r && !urgent;
+
+  // Write-back table entries live from the scan to the last B response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_int_r <= '0;
       for (int unsigned w = 0; w < WB_SLOTS; w++) begin
+        wb_uses_r[w]  <= '0;
         wb_slot_r[w]  <= '0;
         wb_node_r[w]  <= '0;
         wb_start_r[w] <= '0;
@@ -334,17 +424,17 @@ module fj_trie_wb
         wb_addr_r[w]  <= '0;
       end
     end else begin
-      if (i_b_valid) wb_valid_r[i_b.id[WB_W-1:0]] <= 1'b0;
-      if (cl_state_r == CL_SCAN && scan_dirty != '0) begin
-        wb_valid_r[wb_free_idx] <= 1'b1;
-        wb_int_r[wb_free_idx] <= cl_int_r;
-        wb_slot_r[wb_free_idx] <= cl_slot;
-        wb_node_r[wb_free_idx] <= cl_node;
-        wb_start_r[wb_free_idx] <= scan_start;
-        wb_end_r[wb_free_idx] <= 7'(scan_start) + 7'(scan_len);
-        wb_addr_r[wb_free_idx] <= cl_base + node_offset(
-            cl_int_r, cl_node
-        ) + PA_W'({scan_start, 4'h0});
+      for (int unsigned w = 0; w < WB_SLOTS; w++) begin
+        wb_uses_r[w] <= wb_uses_r[w] + USE_W'(scan_go && scan_idx == WB_W'(w)) -
+            USE_W'(i_b_valid && i_b.id[WB_W-1:0] == WB_W'(w));
+      end
+      if (scan_go) begin
+        wb_int_r[scan_idx]   <= cl_int_r;
+        wb_slot_r[scan_idx]  <= cl_slot;
+        wb_node_r[scan_idx]  <= cl_node;
+        wb_start_r[scan_idx] <= span_start;
+        wb_end_r[scan_idx]   <= span_end;
+        wb_addr_r[scan_idx]  <= cl_base + node_offset(cl_int_r, cl_node) + PA_W'({span_start, 4'h0});
       end
     end
   end
@@ -371,7 +461,8 @@ module fj_trie_wb
       .o_count(wfifo_count)
   );
 
-  assign o_idle = (cl_state_r == CL_IDLE) && !cl_rd_pending_r && !o_w_valid && (wb_valid_r == '0);
+  assign o_idle = (cl_state_r == CL_IDLE) && !aw_q_valid_r && !cl_rd_pending_r && !o_w_valid &&
+      (wb_valid == '0);
 
   // ---------------------------------------------------------------------------
   // Flush progress
@@ -392,7 +483,7 @@ module fj_trie_wb
       if (i_int_frame_dirty[f] && i_flush_mask[i_int_frame_slot[f]]) flush_dirty = 1'b1;
     end
     for (int unsigned w = 0; w < WB_SLOTS; w++) begin
-      if (wb_valid_r[w] && i_flush_mask[wb_slot_r[w]]) flush_open = 1'b1;
+      if (wb_valid[w] && i_flush_mask[wb_slot_r[w]]) flush_open = 1'b1;
     end
   end
 
@@ -440,8 +531,13 @@ module fj_trie_wb
 
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_b_valid && !wb_valid_r[i_b.id[WB_W-1:0]]))
+      !(i_b_valid && !wb_valid[i_b.id[WB_W-1:0]]))
   else $error("fj_trie_wb: write response for no write-back");
+
+  a_bg_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_aw_valid && o_aw_bg && o_aw.len >= 8'(BG_MAX_LEN)))
+  else $error("fj_trie_wb: background burst longer than two beats");
 `endif
 
 endmodule

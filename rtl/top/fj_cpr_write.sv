@@ -415,6 +415,7 @@ module fj_cpr_write
   logic              trie_aw_bg;
   logic              d_bg_hold;
   logic [N_DCLI-1:0] d_aw_bg;
+  logic [N_DCLI-1:0] d_aw_sel;
   logic [N_DCLI-1:0] d_ar_bg;
 
   assign d_bg_hold = i_s_axi_awvalid || d_aw_valid[DSRC_L2] || d_w_valid[DSRC_L2];
@@ -480,6 +481,7 @@ module fj_cpr_write
       .i_dram_aw_ready   (d_aw_ready[DSRC_TRIE]),
       .o_dram_aw         (d_aw[DSRC_TRIE]),
       .o_dram_aw_bg      (trie_aw_bg),
+      .i_dram_aw_sel     (d_aw_sel[DSRC_TRIE]),
       .i_dram_bg_hold    (d_bg_hold),
       .o_dram_w_valid    (d_w_valid[DSRC_TRIE]),
       .i_dram_w_ready    (d_w_ready[DSRC_TRIE]),
@@ -636,6 +638,7 @@ module fj_cpr_write
       .o_c_aw_ready  (d_aw_ready),
       .i_c_aw        (d_aw),
       .i_c_aw_bg     (d_aw_bg),
+      .o_c_aw_sel    (d_aw_sel),
       .i_c_w_valid   (d_w_valid),
       .o_c_w_ready   (d_w_ready),
       .i_c_w         (d_w),

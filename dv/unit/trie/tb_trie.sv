@@ -149,6 +149,9 @@ module tb_trie;
   logic       aw_ready;
   mem_a_t     aw;
   logic       aw_bg;
+  logic       aw_sel;
+  logic       aw_ready_rnd;
+  logic       bg_hold;
   logic       w_valid;
   logic       w_ready;
   mem_w_t     w;
@@ -223,7 +226,8 @@ module tb_trie;
       .i_dram_aw_ready   (aw_ready),
       .o_dram_aw         (aw),
       .o_dram_aw_bg      (aw_bg),
-      .i_dram_bg_hold    (1'b0),
+      .i_dram_aw_sel     (aw_sel),
+      .i_dram_bg_hold    (bg_hold),
       .o_dram_w_valid    (w_valid),
       .i_dram_w_ready    (w_ready),
       .o_dram_w          (w),
@@ -275,6 +279,7 @@ module tb_trie;
   // ---------------------------------------------------------------------------
   logic        [127:0] dmem            [META_BEATS];
   int unsigned         pend_writes     [META_BEATS];
+  iid_t                pend_wid        [META_BEATS];
 
   int unsigned         lat_min = 10;
   int unsigned         lat_span = 50;
@@ -331,6 +336,43 @@ module tb_trie;
     end
   end
 
+  // Port stand-in. A background AW is taken only while the hold is low or
+  // once the port has selected it, and the select follows an AW that was
+  // offered and not taken, as at the DRAM port.
+  // Port stand-in. A background AW is selected in a cycle in which the hold
+  // is low and was low in the cycle before, and is taken from the next cycle
+  // on. Any other AW is selected once it has been offered. An AW that is
+  // selected and not taken is held, as at the DRAM port.
+  logic bg_hold_q;
+
+  assign aw_ready = aw_ready_rnd && (!aw_bg || aw_sel);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_sel    <= 1'b0;
+      bg_hold_q <= 1'b0;
+    end else begin
+      aw_sel    <= aw_valid && !aw_ready && (!aw_bg || aw_sel || (!bg_hold && !bg_hold_q));
+      bg_hold_q <= bg_hold;
+    end
+  end
+
+  // Hold runs of random length while bg_hold_pct is set
+  int unsigned bg_hold_pct = 0;
+  int unsigned bg_run_max = 64;
+  bit          bg_hold_force = 0;
+  int unsigned bg_run = 0;
+
+  always @(posedge clk) begin
+    if (bg_run == 0) begin
+      bg_run  <= 1 + rnd(bg_run_max);
+      bg_hold <= bg_hold_force || (rnd(100) < bg_hold_pct);
+    end else begin
+      bg_run <= bg_run - 1;
+      if (bg_hold_force) bg_hold <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     longint addr;
     int unsigned beat;
@@ -338,9 +380,9 @@ module tb_trie;
 
     r_valid  <= 1'b0;
     b_valid  <= 1'b0;
-    ar_ready <= (rnd(100) < ready_pct);
-    aw_ready <= (rnd(100) < ready_pct);
-    w_ready  <= (rnd(100) < ready_pct);
+    ar_ready     <= (rnd(100) < ready_pct);
+    aw_ready_rnd <= (rnd(100) < ready_pct);
+    w_ready      <= (rnd(100) < ready_pct);
 
     if (rst_n) begin
       // Address read
@@ -388,10 +430,20 @@ module tb_trie;
         end
       end
 
-      // Address write
+      // Address write. Writes of one address on different IDs would not be
+      // ordered by the DRAM, so a write to a sector with a write still open
+      // must use the ID of that write.
       if (aw_valid && aw_ready) begin
         addr = longint'(aw.addr);
-        if (aw_bg != (aw.id[IID_W-1:IID_W-2] == fj_trie_pkg::IID_FMT)) fail("formatter AW class wrong");
+        if (aw.id[IID_W-1:IID_W-2] == fj_trie_pkg::IID_FMT && !aw_bg) fail("formatter AW not background");
+        if (aw_bg && aw.len > 1) fail($sformatf("background burst of %0d beats", aw.len + 1));
+        for (int i = 0; i <= int'(aw.len); i++) begin
+          if (in_meta(addr) && pend_writes[addr_beat(addr)+i] != 0 &&
+              pend_wid[addr_beat(addr)+i] != aw.id) begin
+            fail($sformatf("write to %h on ID %h while a write on ID %h is open", addr + i * 16,
+                           aw.id, pend_wid[addr_beat(addr)+i]));
+          end
+        end
         if (!in_meta(
                 addr
             ) || addr[3:0] != 0 || aw.len > 15 ||
@@ -401,7 +453,10 @@ module tb_trie;
         wq_addr[wq_tail%MAX_BURSTS] = addr;
         wq_id[wq_tail%MAX_BURSTS]   = aw.id;
         wq_len[wq_tail%MAX_BURSTS]  = aw.len + 1;
-        for (int i = 0; i <= int'(aw.len); i++) pend_writes[addr_beat(addr)+i]++;
+        for (int i = 0; i <= int'(aw.len); i++) begin
+          pend_writes[addr_beat(addr)+i]++;
+          pend_wid[addr_beat(addr)+i] = aw.id;
+        end
         wq_tail++;
       end
 
@@ -1806,8 +1861,10 @@ module tb_trie;
       end
       ready_pct     = 40 + rnd(61);
       log_ready_pct = 50 + rnd(51);
+      bg_hold_pct   = (interval % 3 == 1) ? 50 : 0;
     end
     log_ready_pct = 100;
+    bg_hold_pct   = 0;
     wait_drain();
     check_skips();
     $display(
@@ -1832,6 +1889,47 @@ module tb_trie;
       prev_drop <= 1'b0;
       new_generation();
       check_synced();
+    end
+
+    // -------------------------------------------------------------------------
+    // Formatter burst held back by the hold
+    // -------------------------------------------------------------------------
+    // A formatter AW is raised as the hold falls for one cycle, so the port
+    // does not select it, and the hold then stays high, as it does while the
+    // L2 waits with its AW up. First writes to new pages need leaf frames
+    // that only write-backs can free, and they must all be answered.
+    begin
+      longint t0;
+      bit     caught;
+      new_generation();
+      bg_hold_pct = 50;
+      bg_run_max  = 2;
+      caught      = 0;
+      t0          = cycle;
+      while (!caught && cycle - t0 < 200_000) begin
+        @(posedge clk);
+        if (dut.u_fmt.o_aw_valid && !aw_sel && bg_hold) begin
+          bg_hold_force = 1;
+          caught        = 1;
+        end
+      end
+      bg_hold_pct = 0;
+      bg_run_max  = 64;
+      if (!caught) begin
+        fail("formatter AW never raised against the hold");
+      end else begin
+        for (int i = 0; i < STREAM_PAGES; i++) push_op(DEC_WRITE, {STREAM_BASE + page_t'(i), 6'(i % 64)}, epoch);
+        t0 = cycle;
+        while ((q_head != q_tail || answered != issued) && cycle - t0 < 100_000) @(posedge clk);
+        if (answered != issued) begin
+          fail($sformatf("%0d of %0d operations answered under the hold with a formatter AW raised",
+                         answered, issued));
+        end
+        $display("formatter AW held back: %0d first writes answered in %0d cycles under the hold",
+                 STREAM_PAGES, cycle - t0);
+      end
+      bg_hold_force = 0;
+      wait_drain();
     end
 
     // -------------------------------------------------------------------------

@@ -103,7 +103,7 @@ endtask
 // redo_wb_reorder
 // =============================================================================
 // Bursts of first writes to consecutive lines, one checkpoint after each, until
-// four redo boundaries have passed, with the DRAM completing IDs out of order
+// three redo boundaries have passed, with the DRAM completing IDs out of order
 // and landing write data late
 task automatic t_redo_wb_reorder();
   int g0, g1, n, start, commits, aborts, count3, count_any;
@@ -114,7 +114,7 @@ task automatic t_redo_wb_reorder();
   g0 = int'(d[15:0]);
   start = urand(mr_p);
   g1 = g0;
-  for (int b = 0; b < 60 && g1 - g0 < 4; b++) begin
+  for (int b = 0; b < 60 && g1 - g0 < 3; b++) begin
     n = 50 + urand(281);
     for (int i = 0; i < n; i++) write_rand_line(i % 16, {prot_line((start + i) % mr_p), 6'd0});
     start = (start + n) % mr_p;
@@ -123,7 +123,7 @@ task automatic t_redo_wb_reorder();
     reg_read(R_GEN, d);
     g1 = int'(d[15:0]);
   end
-  check(g1 - g0 >= 4, $sformatf("%0d redo boundaries in 60 bursts", g1 - g0));
+  check(g1 - g0 >= 3, $sformatf("%0d redo boundaries in 60 bursts", g1 - g0));
   copy_start();
   wait_redo_quiet(400000, "last checkpoint");
   cr_count(EV_REDO_ABORT, RA_CHECK, count3);

@@ -614,10 +614,13 @@ the new generation at the next redo boundary.
      - The controller is frozen with ``i_stop`` and the copier is halted.
        AW and AR requests that the copier, committer and apply engine raise
        after the stop cycle are held back from the MRAM port, and so are
-       their DRAM reads. Requests already raised are issued.
+       the committer's DRAM reads. Requests already raised are issued. The
+       copier's DRAM reads are not held, because the halted copier drops an
+       interceptor claim only once the claimed line has been read.
    * - Drain
      - The cluster waits until every MRAM burst and DRAM read it has issued
-       has its response and every interceptor and walker claim is closed.
+       has its response, every interceptor and walker claim is closed, and
+       no request is still offered to a port, the interceptor or the walker.
        ``REDO_STATUS`` keeps its busy bits, and ``o_busy`` makes the
        registers refuse a start.
    * - Clear

@@ -299,7 +299,10 @@ otherwise never drain. The rules are listed below.
        answer. An allocated line is written to MRAM
 
 The job ends when every claim is dropped, every walker claim and scan has
-its last answer and every MRAM write has its response.
+its last answer and every MRAM write has its response. At a stop of the
+engine the cluster holds back the copier's new MRAM writes but not its DRAM
+reads, so the job does not end. Its claims, walker claims, scans and line
+reads still close, and the cluster then resets the unit.
 
 4 Verification
 ==============
@@ -408,6 +411,12 @@ mode are listed below.
        a flipped bit in a leaf (fold modes) or interior sector, and an
        interior count below a child, followed by a full capture in the fold
        modes
+   * - Engine stop
+     - ``i_halt`` while a granted claim is open, with MRAM taking no new
+       write from then on. Within 20,000 cycles every interceptor claim,
+       walker claim, scan and line read must close with no request left
+       offered, while the job does not end. After a reset the unit runs a
+       full copy of the same trie
 
 The rate is measured on a ``COPY`` job with DRAM and MRAM latency 40, no
 backpressure, a grant delay of 2 cycles and a walker latency of 3 cycles

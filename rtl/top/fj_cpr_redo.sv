@@ -238,13 +238,16 @@ module fj_cpr_redo
   // Run and stop
   // ===========================================================================
   // A stop of the engine, or a restore that must own MRAM, freezes the
-  // committer and halts the copier. No new MRAM burst or DRAM read of the
-  // cluster is issued after it, and the cluster is cleared once every
-  // response and every claim is back.
+  // committer and halts the copier. No new MRAM burst or committer read is
+  // issued after it. The halted copier still reads the lines it has claimed,
+  // because each claim is dropped only at its data. The cluster is cleared
+  // once every response and every claim is back and no request is offered
+  // that a port could still take.
   logic [OPEN_W-1:0] dram_open_r;
   logic [OPEN_W-1:0] pclaim_open_r;
   logic [CLAIMS-1:0] claim_open_r;
-  logic [1:0] dar_pass_r;
+  logic dar_pass_r;
+  logic offered;
 
   // A restore stops the cluster once. The committer resumed by the restore
   // runs on while the restore request is still high.
@@ -258,7 +261,7 @@ module fj_cpr_redo
   assign stop_go = (run_r || starting_r) && !stop_r &&
       (!i_enable || (i_restore && !restore_seen_r));
   assign drained = i_mram_idle && (dram_open_r == '0) && (pclaim_open_r == '0) &&
-      (claim_open_r == '0);
+      (claim_open_r == '0) && !offered;
   assign clear = stop_r && drained;
 
   // A scan is open until its last answer
@@ -316,12 +319,33 @@ module fj_cpr_redo
   assign o_mram_stop = stop_now;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dar_pass_r <= '0;
-    end else begin
-      dar_pass_r <= {commit_ar_go && !commit_ar_ready, copy_ar_go && !copy_ar_ready};
-    end
+    if (!i_rst_n) dar_pass_r <= 1'b0;
+    else dar_pass_r <= commit_ar_go && !commit_ar_ready;
   end
+
+  // The MRAM stop gate passes a request that waited at the port in the cycle
+  // before, so the same rule is kept here to see what the port can still take.
+  localparam int unsigned MREQS = 6;
+
+  logic [MREQS-1:0] mreq_valid;
+  logic [MREQS-1:0] mreq_ready;
+  logic [MREQS-1:0] mreq_shown;
+  logic [MREQS-1:0] mreq_wait_r;
+
+  assign mreq_valid = {o_copy_aw_valid, o_copy_ar_valid, o_commit_aw_valid, o_commit_ar_valid,
+                       o_base_aw_valid, o_base_ar_valid};
+  assign mreq_ready = {i_copy_aw_ready, i_copy_ar_ready, i_commit_aw_ready, i_commit_ar_ready,
+                       i_base_aw_ready, i_base_ar_ready};
+  assign mreq_shown = mreq_valid & ({MREQS{!stop_now}} | mreq_wait_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mreq_wait_r <= '0;
+    else mreq_wait_r <= mreq_shown & ~mreq_ready;
+  end
+
+  // Requests that a port or the walker could take in the cycle of the clear
+  assign offered = o_dram_ar_valid || o_claim_valid || o_pclaim_valid || o_scan_valid ||
+      (mreq_shown != '0);
 
   // Open DRAM reads and claims
   logic dram_issue;
@@ -612,8 +636,8 @@ module fj_cpr_redo
   logic grant_commit;
   logic ar_wait_r;
 
-  assign copy_ar_go   = copy_ar_valid && (!stop_now || dar_pass_r[0]);
-  assign commit_ar_go = commit_ar_valid && (!stop_now || dar_pass_r[1]);
+  assign copy_ar_go   = copy_ar_valid;
+  assign commit_ar_go = commit_ar_valid && (!stop_now || dar_pass_r);
 
   always_comb begin
     if (ar_wait_r) grant_commit = grant_commit_r;

@@ -548,6 +548,7 @@ module tb_copier;
   int mram_err_at;
   int line_err_at;
   bit skip_err;
+  bit mram_shut;
   bit dram_ooo;
   int scan_step;
 
@@ -1109,7 +1110,7 @@ module tb_copier;
       end
       // W is taken only behind an accepted AW, as the memory port's W order
       // queue does once it holds an entry.
-      mram_aw_ready <= coin();
+      mram_aw_ready <= coin() && !mram_shut;
       mram_w_ready  <= coin() && (mw_q.size() > 0);
 
       mram_b_valid  <= 1'b0;
@@ -1300,6 +1301,71 @@ module tb_copier;
       fail("memory traffic after the job");
   endtask
 
+  // Engine stop: the copier is halted with claims open and MRAM takes no new
+  // write, as behind the cluster's stop gate. The job cannot end, but every
+  // claim, walker claim, scan and line read must close, and nothing may stay
+  // offered, so that the cluster can drain and reset the unit.
+  task automatic run_stop(input int slot, input int stop_at);
+    int start_cyc;
+    int open_at_stop;
+    int n;
+    bit quiet;
+    clear_job_state();
+    @(negedge clk);
+    job.mode = JOB_COPY;
+    job.slot = slot_t'(slot);
+    job.int_count = node_t'(int_count);
+    job.leaf_count = node_t'(leaf_count);
+    job_valid = 1'b1;
+    @(posedge clk);
+    while (!job_ready) @(posedge clk);
+    start_cyc = cyc;
+    job_on = 1;
+    @(negedge clk);
+    job_valid = 1'b0;
+
+    // Stop once a granted claim is open
+    open_at_stop = 0;
+    while (!job_done && (cyc - start_cyc < stop_at || open_at_stop == 0)) begin
+      open_at_stop = 0;
+      for (int t = 0; t < CLAIM_ENTRIES; t++) if (granted_now(t)) open_at_stop++;
+      @(negedge clk);
+    end
+    if (job_done) fail("stop: job ended before the stop");
+    halt = 1'b1;
+    mram_shut = 1;
+    stop_cyc = cyc;
+
+    // Drain without MRAM
+    n = 0;
+    quiet = 0;
+    while (!quiet && n < 20000) begin
+      @(negedge clk);
+      n++;
+      quiet = !claim_valid && !drop_valid && !pclaim_valid && !scan_valid && !dram_ar_valid &&
+          (prsp_due.size() == 0) && (dr_due.size() == 0) && (mw_q.size() == 0) &&
+          (mb_due.size() == 0);
+      for (int t = 0; t < CLAIM_ENTRIES; t++) if (cl_open[t]) quiet = 0;
+      for (int t = 0; t < SCAN_ENTRIES; t++) if (scan_busy[t]) quiet = 0;
+    end
+    if (!quiet) fail($sformatf("stop: requests still open %0d cycles after the stop", n));
+    if (job_done) fail("stop: job ended with MRAM writes held back");
+    $display("stop: %0d granted claims open at the stop, drained in %0d cycles", open_at_stop, n);
+
+    // The cluster resets the unit once drained
+    repeat (5) @(posedge clk);
+    rst_n = 1'b0;
+    halt = 1'b0;
+    mram_shut = 0;
+    job_on = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      check_reset_quiet("after the stop reset");
+    end
+  endtask
+
   // Every pool line written holds the DRAM line and a correct tag
   task automatic check_pool(input bit complete);
     int li;
@@ -1449,6 +1515,7 @@ module tb_copier;
     errors = 0;
     bad_trie = 0;
     halt_at = -1;
+    mram_shut = 0;
     cyc = 0;
     rst_n = 1'b0;
     job_valid = 1'b0;
@@ -1631,6 +1698,15 @@ module tb_copier;
     check_pool(0);
     if (allocs == 0) fail("pause before any line was copied");
     $display("stops: %0d lines allocated before the pause", allocs);
+
+    // Engine stop with claims open, then a full copy after the reset
+    knobs_random();
+    build_trie(2, 20, line_pct, 0, 10);
+    run_stop(2, 2000);
+    knobs_budget();
+    run_job(JOB_COPY, 2, -1, st);
+    expect_status(st, COPY_OK, "copy after the stop");
+    check_copy_full();
 
     if (errors == 0) $display("PASS seed %0d", seed);
     else $display("FAIL: %0d errors, seed %0d", errors, seed);

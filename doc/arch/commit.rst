@@ -295,6 +295,18 @@ in DRAM that already holds the restored contents. Lines that only dropped
 entries or later checkpoints referenced are never returned, as interface
 section 10.12 states.
 
+A restore that fails goes on from the chain of the committer itself. While
+``i_keep`` is high, a clear leaves the engine chain, the slot records and
+the committed head in place, and a resume takes the newest superblock from
+them instead of ``i_resume_sb``: its sequence number, chain and head, and
+the slot of the newest write that completed without error, so that a slot
+with a failed write is written next. The tail is that superblock's tail
+moved on to the start of the next ring line, because the places before it
+in its ring line are not known and must not be written again, and the
+places skipped were written as unused. The slot records, and with them the
+limit, stay as they were, a halted controller stays halted, and a full
+capture follows, because the checkpoint in progress was lost at the clear.
+
 The places before the restored tail in its ring line are not known to the
 return packer, so the first write of that line marks them unused. Up to 14
 free pool lines can be lost this way at each resume, until the next start
@@ -341,6 +353,10 @@ and the steps of section 1.5.
      - One-cycle pulse while ``i_enable`` and ``o_idle`` are high, with the
        second superblock
        written by a restore and its slot (section 1.6)
+   * - ``i_keep``
+     - in
+     - Level. A clear keeps the chain, and a resume goes on from it with a
+       full capture (section 1.6)
    * - ``i_redo_boundary``, ``i_gen``, ``i_mid``
      - in
      - Redo boundary into ``i_gen`` and the copy start point

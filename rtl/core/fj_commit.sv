@@ -20,11 +20,13 @@ module fj_commit
     output logic o_start_done,
     output logic o_start_fail,
 
-    // Resume from a restored superblock, taken while o_idle is high
+    // Resume from a restored superblock, taken while o_idle is high. With
+    // i_keep a clear leaves the chain in place and a resume goes on from it.
     input logic i_resume,
     input sb_t i_resume_sb,
     input logic i_resume_slot,
     input mptr_t [RING_PTRS-1:0] i_resume_ring,
+    input logic i_keep,
 
     // Scheduler
     input  logic i_redo_boundary,
@@ -229,6 +231,18 @@ module fj_commit
 
   assign resume = i_resume && i_enable && !i_stop && !i_clear;
 
+  // Resume image: the restored superblock, or the kept chain after a failed
+  // restore
+  sb_t                       cur_sb;
+  logic                      cur_slot;
+  sb_t                       resume_sb;
+  logic                      resume_slot;
+  mptr_t     [RING_PTRS-1:0] resume_ring;
+
+  assign resume_sb   = i_keep ? cur_sb : i_resume_sb;
+  assign resume_slot = i_keep ? cur_slot : i_resume_slot;
+  assign resume_ring = i_keep ? '0 : i_resume_ring;
+
   // ---------------------------------------------------------------------------
   // Controller
   // ---------------------------------------------------------------------------
@@ -244,8 +258,9 @@ module fj_commit
       .o_start_done     (o_start_done),
       .o_start_fail     (o_start_fail),
       .i_resume         (resume),
-      .i_resume_mark    (i_resume_sb.state.apply_mark),
-      .i_resume_len     (i_resume_sb.state.chain_len),
+      .i_resume_mark    (resume_sb.state.apply_mark),
+      .i_resume_len     (resume_sb.state.chain_len),
+      .i_keep           (i_keep),
       .i_redo_boundary  (i_redo_boundary),
       .i_gen            (i_gen),
       .i_mid            (i_mid),
@@ -335,9 +350,10 @@ module fj_commit
       .i_cfg           (i_cfg),
       .i_enable        (i_enable),
       .i_clear         (i_clear),
+      .i_keep          (i_keep),
       .i_resume        (resume),
-      .i_resume_sb     (i_resume_sb),
-      .i_resume_slot   (i_resume_slot),
+      .i_resume_sb     (resume_sb),
+      .i_resume_slot   (resume_slot),
       .i_sb_use        (sb_use),
       .i_entry         (new_entry),
       .i_img_load      (img_load),
@@ -366,6 +382,8 @@ module fj_commit
       .o_arena_free    (arena_free),
       .o_arenas_used   (arenas_used),
       .o_sb_image      (sb_image),
+      .o_cur_sb        (cur_sb),
+      .o_cur_slot      (cur_slot),
       .o_step          (step),
       .o_step_a        (step_a),
       .o_step_b        (step_b),
@@ -538,11 +556,11 @@ module fj_commit
       .o_node_mram_err   (node_mram_err),
       .o_node_ready      (node_ready),
       .i_resume          (resume),
-      .i_resume_seq      (i_resume_sb.head.seq),
-      .i_resume_slot     (i_resume_slot),
-      .i_resume_head     (i_resume_sb.free.head),
-      .i_resume_tail     (i_resume_sb.free.tail),
-      .i_resume_ring     (i_resume_ring),
+      .i_resume_seq      (resume_sb.head.seq),
+      .i_resume_slot     (resume_slot),
+      .i_resume_head     (resume_sb.free.head),
+      .i_resume_tail     (resume_sb.free.tail),
+      .i_resume_ring     (resume_ring),
       .i_sb_scan         (sb_scan),
       .o_sb_scan_done    (sb_scan_done),
       .i_sb_write        (sb_write),

@@ -14,6 +14,7 @@ module fj_commit_chain
     input cfg_t i_cfg,
     input logic i_enable,
     input logic i_clear,
+    input logic i_keep,
 
     // Restored superblock, the second of the two written by a restore
     input logic i_resume,
@@ -54,6 +55,8 @@ module fj_commit_chain
     output arena_t                    o_arena_free,
     output logic         [ARENAS-1:0] o_arenas_used,
     output sb_t                       o_sb_image,
+    output sb_t                       o_cur_sb,
+    output logic                      o_cur_slot,
 
     // Consolidation step and its inputs
     output step_e            o_step,
@@ -362,6 +365,53 @@ module fj_commit_chain
     o_sb_image.chain             = img_r.chain;
   end
 
+  // Newest superblock as the engine chain holds it, in the slot of the newest
+  // good write, so that a slot with a failed write is written next. Its ring
+  // line was written with zeros after its tail, and the tail moves on to the
+  // next ring line, because the places before it are not known here and must
+  // not be written again.
+  logic        good_slot;
+  fpos_t       good_tail;
+  fpos_t       cur_tail;
+  logic [26:0] ring_last;
+
+  assign good_slot = rec_valid_r[1] && (rec_seq_r[1] == sb_seq_r);
+  assign good_tail = rec_tail_r[good_slot];
+  assign ring_last = 27'({i_cfg.mram_ring_pages, 6'd0}) - 1'b1;
+
+  always_comb begin
+    cur_tail = good_tail;
+    if (good_tail.slot != '0) begin
+      cur_tail.slot = '0;
+      if (good_tail.line == ring_last) begin
+        cur_tail.lap  = !good_tail.lap;
+        cur_tail.line = '0;
+      end else begin
+        cur_tail.line = good_tail.line + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    o_cur_sb                   = '0;
+    o_cur_sb.head.magic        = SB_MAGIC;
+    o_cur_sb.head.version      = SB_VERSION;
+    o_cur_sb.head.seq          = sb_seq_r;
+    o_cur_sb.free.head         = committed_head_r;
+    o_cur_sb.free.tail         = cur_tail;
+    o_cur_sb.free.limit        = limit;
+    o_cur_sb.state.base_valid  = eng_r.base_valid;
+    o_cur_sb.state.base_area   = eng_r.base_area;
+    o_cur_sb.state.apply_mark  = eng_r.mark;
+    o_cur_sb.state.chain_len   = eng_r.len;
+    o_cur_sb.state.base_gen    = eng_r.base_gen;
+    o_cur_sb.state.rsvd1[7:0]  = eng_r.seconds;
+    o_cur_sb.state.rsvd1[15:8] = eng_r.minutes;
+    o_cur_sb.chain             = eng_r.chain;
+  end
+
+  assign o_cur_slot = good_slot;
+
   // ---------------------------------------------------------------------------
   // Restored chain
   // ---------------------------------------------------------------------------
@@ -388,7 +438,7 @@ module fj_commit_chain
   // Chain registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_enable || i_clear) begin
+    if (!i_rst_n || !i_enable || (i_clear && !i_keep)) begin
       eng_r            <= '0;
       img_r            <= '0;
       rec_valid_r      <= '0;
@@ -424,18 +474,21 @@ module fj_commit_chain
       end
 
       // A restore wrote the same superblock to both slots, the given slot
-      // last, so both slot records hold its tail and arenas
+      // last, so both slot records hold its tail and arenas. A kept chain
+      // keeps its slot records.
       if (i_resume) begin
-        eng_r                     <= resume_state;
-        img_r                     <= resume_state;
-        committed_head_r          <= i_resume_sb.free.head;
-        img_head_r                <= i_resume_sb.free.head;
-        img_tail_r                <= i_resume_sb.free.tail;
-        rec_valid_r               <= 2'b11;
-        rec_seq_r[i_resume_slot]  <= i_resume_sb.head.seq;
-        rec_seq_r[!i_resume_slot] <= i_resume_sb.head.seq - 1'b1;
-        rec_tail_r                <= {i_resume_sb.free.tail, i_resume_sb.free.tail};
-        rec_arenas_r              <= {resume_arenas, resume_arenas};
+        eng_r            <= resume_state;
+        img_r            <= resume_state;
+        committed_head_r <= i_resume_sb.free.head;
+        img_head_r       <= i_resume_sb.free.head;
+        img_tail_r       <= i_resume_sb.free.tail;
+        if (!i_keep) begin
+          rec_valid_r               <= 2'b11;
+          rec_seq_r[i_resume_slot]  <= i_resume_sb.head.seq;
+          rec_seq_r[!i_resume_slot] <= i_resume_sb.head.seq - 1'b1;
+          rec_tail_r                <= {i_resume_sb.free.tail, i_resume_sb.free.tail};
+          rec_arenas_r              <= {resume_arenas, resume_arenas};
+        end
       end
     end
   end

@@ -23,6 +23,7 @@ module fj_commit_ctl
     input logic       i_resume,
     input logic       i_resume_mark,
     input logic [2:0] i_resume_len,
+    input logic       i_keep,
 
     // Scheduler
     input  logic i_redo_boundary,
@@ -229,7 +230,7 @@ module fj_commit_ctl
       ctl_r            <= C_OFF;
       sb_use_r         <= SB_START;
       started_r        <= 1'b0;
-      halted_r         <= 1'b0;
+      halted_r         <= i_rst_n && i_enable && i_keep && halted_r;
       settle_r         <= '0;
       ck_active_r      <= 1'b0;
       ck_mid_r         <= 1'b0;
@@ -600,10 +601,12 @@ module fj_commit_ctl
       // generation starts with an empty current trie, so no capture follows.
       // An unfinished apply and the consolidation steps wait for the next
       // boundary, because a restore writes no superblock beyond its own two.
+      // A kept chain lost its checkpoint in progress, and a failed restore
+      // may have written lines that no trie holds, so a capture follows it.
       if (i_resume) begin
         ctl_r            <= C_IDLE;
         started_r        <= 1'b1;
-        halted_r         <= 1'b0;
+        halted_r         <= i_keep && halted_r;
         ck_active_r      <= 1'b0;
         ck_mid_r         <= 1'b0;
         ck_copied_r      <= 1'b0;
@@ -613,7 +616,7 @@ module fj_commit_ctl
         cur_full_r       <= 1'b0;
         lost_r           <= 1'b0;
         abort_pend_r     <= 1'b0;
-        cap_pend_r       <= 1'b0;
+        cap_pend_r       <= i_keep;
         fold_pend_r      <= 1'b0;
         fold_free_r      <= 1'b0;
         fold_wait_rb_r   <= 1'b0;

@@ -252,6 +252,7 @@ module tb_commit #(
       .i_resume_sb       (resume_sb),
       .i_resume_slot     (resume_slot),
       .i_resume_ring     (resume_ring),
+      .i_keep            (1'b0),
       .i_redo_boundary   (redo_boundary),
       .i_gen             (gen),
       .i_mid             (mid),

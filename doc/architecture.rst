@@ -597,6 +597,14 @@ takes it through ``i_resume`` once it is idle and then runs on the restored
 chain, free list and sequence. A restore request stops the cluster only
 once, so the resumed committer runs on while the request is still high.
 
+A restore that stops a running committer raises ``i_keep`` until its
+result. The clear then leaves the chain, the slot records and the committed
+head in place. If the restore fails, the committer resumes on that chain
+with the sequence, slot and head of the newest superblock and runs a full
+capture, because the checkpoint in progress was lost and the restore may
+have written lines that no trie holds. After a failed restore that found
+the committer off, the committer stays off until the next start.
+
 The restore clear is a start of the trie walker, the filter and the undo-log
 writer that software does not see. The writer opens its segment with the
 interval number, stamp 0 and generation that the release advance will take.

@@ -1591,7 +1591,10 @@ The undo ring, the build slots and the filter are then left as they were,
 and no superblock is written. An error response on a superblock write
 (detail 3) or on a DRAM write (detail 4) also ends the restore. After a
 failed restore that was started while ``CTRL.ENABLE`` was 0, redo
-checkpoints need a new start.
+checkpoints need a new start. After one started while ``CTRL.ENABLE`` was
+1, checkpoints go on from the newest superblock, so ``REDO_STATUS`` and
+``REDO_GEN`` read as before the restore, and the next checkpoint is a full
+capture.
 
 The last result is held in ``RESTORE_STATUS`` and ``RESTORE_SEQ_LO/HI``
 until the next restore begins. Entries of the chosen superblock from

@@ -179,6 +179,7 @@ module fj_cpr_redo
   logic unit_rst_n;
   logic resume_pend_r;
   logic resume;
+  logic keep_r;
 
   // Copier jobs and apply
   logic cjob_valid;
@@ -304,11 +305,19 @@ module fj_cpr_redo
   end
 
   // A restore that ended well leaves its superblock to the committer, which
-  // takes it once idle and then runs on the restored chain and free list
+  // takes it once idle and then runs on the restored chain and free list. A
+  // restore that stopped the running committer has it keep its chain through
+  // the clear, so that after a failure it goes on from that chain.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) keep_r <= 1'b0;
+    else if (i_start || resume || !commit_en || (i_rs_done && i_rs_ok)) keep_r <= 1'b0;
+    else if (stop_go && i_enable && run_r) keep_r <= 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) resume_pend_r <= 1'b0;
     else if (i_start || i_rs_start || resume) resume_pend_r <= 1'b0;
-    else if (i_rs_done && i_rs_ok) resume_pend_r <= 1'b1;
+    else if (i_rs_done && (i_rs_ok || keep_r)) resume_pend_r <= 1'b1;
   end
 
   assign resume = resume_pend_r && commit_idle && commit_en && !stop_now && !run_r && !starting_r;
@@ -453,6 +462,7 @@ module fj_cpr_redo
       .i_resume_sb       (i_rs_new_sb),
       .i_resume_slot     (i_rs_new_slot),
       .i_resume_ring     (i_rs_tail_words),
+      .i_keep            (keep_r),
       .o_start_done      (commit_start_done),
       .o_start_fail      (commit_start_fail),
       .i_redo_boundary   (i_redo_boundary),

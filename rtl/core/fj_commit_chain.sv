@@ -411,6 +411,16 @@ module fj_commit_chain
     end
   end
 
+  // Only the entries of the chain, because a resume releases those above it
+  chain_ent_t [CHAIN_MAX-1:0] cur_chain;
+
+  always_comb begin
+    cur_chain = '0;
+    for (int i = 0; i < CHAIN_MAX; i++) begin
+      if (3'(i) < eng_r.len) cur_chain[i] = eng_chain[i];
+    end
+  end
+
   always_comb begin
     o_cur_sb                   = '0;
     o_cur_sb.head.magic        = SB_MAGIC;
@@ -426,7 +436,7 @@ module fj_commit_chain
     o_cur_sb.state.base_gen    = eng_r.base_gen;
     o_cur_sb.state.rsvd1[7:0]  = eng_r.seconds;
     o_cur_sb.state.rsvd1[15:8] = eng_r.minutes;
-    o_cur_sb.chain             = eng_r.chain;
+    o_cur_sb.chain             = cur_chain;
   end
 
   assign o_cur_slot = good_slot;
@@ -488,9 +498,9 @@ module fj_commit_chain
   assign o_release_entry = release_r[release_idx];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_enable || i_clear) begin
+    if (!i_rst_n || !i_enable || (i_clear && !i_keep)) begin
       release_r <= '0;
-    end else if (i_resume) begin
+    end else if (i_resume && !i_keep) begin
       release_r <= resume_release;
     end else if (i_release_next) begin
       release_r[release_idx] <= '0;

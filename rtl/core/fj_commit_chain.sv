@@ -498,9 +498,9 @@ module fj_commit_chain
   assign o_release_entry = release_r[release_idx];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_enable || (i_clear && !i_keep)) begin
+    if (!i_rst_n || !i_enable || i_clear) begin
       release_r <= '0;
-    end else if (i_resume && !i_keep) begin
+    end else if (i_resume) begin
       release_r <= resume_release;
     end else if (i_release_next) begin
       release_r[release_idx] <= '0;

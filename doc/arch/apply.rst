@@ -73,6 +73,10 @@ The engine has the ports below, besides ``i_clk`` and ``i_rst_n``.
      - in
      - Pulse, only while ``o_idle`` is high. ``i_entry``, ``i_base_valid``
        and ``i_base_area`` are taken with it
+   * - ``i_return_only``
+     - in
+     - Taken with ``i_start``. The run skips the copy pass and only returns
+       the pointers of the entry (section 5)
    * - ``i_entry``
      - in
      - Chain entry to apply: arena, node counts, last generation
@@ -197,6 +201,10 @@ cycle when ready. Leaves that fail their checks, and entries with a pointer
 out of range, are not returned, so their pool lines are lost rather than
 returned twice. After an error response in the copy pass the return pass is
 skipped and ``o_done`` carries ``o_mram_err``.
+
+A run started with ``i_return_only`` writes nothing and goes from the setup
+straight to the return pass. The committer uses it to release the entries
+that a restore dropped from its chain.
 
 6 Assertions
 ============

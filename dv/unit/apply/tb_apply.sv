@@ -99,6 +99,7 @@ module tb_apply;
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
       .i_start        (start),
+      .i_return_only  (1'b0),
       .i_entry        (entry),
       .i_base_valid   (base_valid),
       .i_base_area    (base_area),

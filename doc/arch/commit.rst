@@ -305,6 +305,18 @@ over the pointer words of the tail ring line before the restored tail, and
 the return packer starts from them, so the first write of that line keeps
 them.
 
+A restore that fails goes on from the chain of the committer itself. While
+``i_keep`` is high, a clear leaves the engine chain, the slot records and
+the committed head in place, and a resume takes the newest superblock from
+them instead of ``i_resume_sb``: its sequence number, chain and head, and
+the slot of the newest write that completed without error, so that a slot
+with a failed write is written next. The tail is that superblock's tail
+moved on to the start of the next ring line, because the places before it
+in its ring line are not known and must not be written again, and the
+places skipped were written as unused. The slot records, and with them the
+limit, stay as they were, a halted controller stays halted, and a full
+capture follows, because the checkpoint in progress was lost at the clear.
+
 1.7 Release after a restore
 ---------------------------
 
@@ -370,6 +382,10 @@ and the steps of section 1.5.
      - One-cycle pulse while ``i_enable`` and ``o_idle`` are high, with the
        second superblock written by a restore, the dropped entries above its
        chain length, and its slot (sections 1.6 and 1.7)
+   * - ``i_keep``
+     - in
+     - Level. A clear keeps the chain, and a resume goes on from it with a
+       full capture (section 1.6)
    * - ``i_redo_boundary``, ``i_gen``, ``i_mid``
      - in
      - Redo boundary into ``i_gen`` and the copy start point

@@ -477,12 +477,15 @@ the last of their B responses. The limits are given below.
      - 4
 
 Write-backs are background traffic on the DRAM port (``o_dram_aw_bg``), so
-they take the write channel only between L2 writes. They become write-path
-traffic while a walk waits on the cleaner, that is from a step that is
-turned away for want of a victim frame until its pool has one again, and
+they take the write channel only between L2 writes, unless the write path
+may wait on the cleaner. They are write-path traffic while an operation,
+its forward lookup or a mark is in the walker, because any of their steps
+can need a clean frame. They are also write-path traffic from a step that
+is turned away for want of a victim frame until its pool has one again, and
 from a step whose fill overlaps an open write-back until the next write-back
-AW is taken. A burst scanned while no walk waits is at most two sectors long,
-and its AW is marked background only while no walk waits. A write-path AW
+AW is taken, so that claims, folds and scans cannot wait on the L2
+indefinitely. A burst scanned as background is at most two sectors long, and its AW
+is marked background only while none of these conditions holds. A write-path AW
 on offer is held until the port takes it, as is any AW while the port
 selects the trie (``i_dram_aw_sel``). A background AW that the port has not
 selected may be replaced, so a write-back whose class rises goes out as
@@ -541,8 +544,14 @@ holds the metadata area from random contents. It returns reads in order, one
 beat per cycle, takes write data offered with an AW ahead of the address
 handshake, makes written data visible at the B response and flags a
 fill that covers a sector with a write still open, or that is not one sector
-or the rest of one leaf. Every written sector is checked against a bytewise
-CRC-32C written in the testbench. The free list is a prefetch queue with
+or the rest of one leaf. It also flags a write to a sector that has a write
+open on another ID, a formatter AW that is not marked background, and a
+background burst of more than two beats. In front of it a stand-in for the
+DRAM port selects a background AW only after two cycles with the hold low
+and takes it from the next cycle on, and holds the select while a selected
+AW waits. The hold runs high and low at random in a third of the random
+intervals. Every written sector is checked against a bytewise CRC-32C
+written in the testbench. The free list is a prefetch queue with
 random refill and a mode in which it runs dry. A reference model keeps the valid, folded, stamp and
 pointer fields of every line of the current and previous tries. It checks
 every answer, filter fill, log request and forward decision, and every claim
@@ -578,7 +587,11 @@ its log request, the other waits for the decision of its write behind the
 full log queue. Both must answer no forward, no pointer may be taken after
 the reset, and a later claim must allocate the line of the second. The stored
 image of the previous slot is walked and compared with the model whenever
-``o_prev_synced`` rises after a window. Lost tries are made in the current
+``o_prev_synced`` rises after a window. In a directed case a formatter AW
+is raised in the one cycle in which the hold is low, so the stand-in does
+not select it, and the hold then stays high while 128 first writes to new
+pages need leaf frames that only write-backs can free. Every operation must
+be answered within 100,000 cycles. Lost tries are made in the current
 slot and in the previous slot by a corrupted fill, by an uncorrectable node
 cache word and by a fill error response, each followed by the recovery mark,
 a check of the roles and normal operation.
@@ -586,9 +599,9 @@ a check of the roles and normal operation.
 The figures measured on Verilator at a fixed DRAM latency of 40 cycles are
 listed below. The testbench requires at most 8 cycles per operation in the
 window and at most 4 cycles per claim on leaves that are not resident. The
-window figure misses its budget. It depends on the cache state left by the random phase, and runs with 16 to
-32 random intervals measure 7.76 to 8.34. The Icarus run enters the rate
-phase after 6 random intervals instead of 24.
+window figure depends on the cache state left by the random phase, and runs
+with 16 to 32 random intervals measure 6.74 to 6.86. The Icarus run enters
+the rate phase after 6 random intervals instead of 24.
 
 .. list-table:: Measured rates
    :header-rows: 1
@@ -596,11 +609,11 @@ phase after 6 random intervals instead of 24.
    * - Stream
      - Cycles per answer
    * - First writes, a new page each time, no previous trie
-     - 4.33
+     - 3.37
    * - First writes, a new page each time, window closed
-     - 4.67
+     - 3.77
    * - First writes, a new page each time, window open, every line forwarded
-     - 8.34 (8.76 to the last forward)
+     - 6.85 (7.17 to the last forward)
    * - First writes on a resident leaf
      - 3.05
    * - Logged-before lines on a resident leaf
@@ -610,10 +623,10 @@ phase after 6 random intervals instead of 24.
    * - Claims, 8 open, every line of 8 pages whose leaves are not resident
      - 3.26
    * - Claims, 8 open, a new page each time
-     - 22.3
+     - 22.5
    * - First writes, a new page each time, during a fold flood of 3,072
        folds (without the flood)
-     - 4.96 (4.79)
+     - 5.12 (4.27)
    * - Scans, 2 open, 8 full leaves that are not resident, cycles per scan
      - 105.4
    * - Claims, 8 open, every line of the 8 leaves left by those scans
@@ -631,8 +644,7 @@ through the pipeline one cycle apart.
 
 In the window every operation dirties a new leaf of the current trie and a
 leaf of the previous trie, so two one-beat write-back bursts are needed per
-operation, and the cleaner is busy in about 78 % of the cycles. A leaf
-victim is missing in about a third of the cycles, and the steps that are
-turned away for it take about two of the eight lookups per operation. The
-lookup stage is used in about 88 % of the cycles, so leaf frames and the
-cleaner, not the lookup stage, set the next limit.
+operation, and the cleaner is busy in about 86 % of the cycles. A leaf
+victim is missing in about a fifth of the cycles. The lookup stage is used
+in about 90 % of the cycles, so the lookup stage and the cleaner together
+set the next limit.

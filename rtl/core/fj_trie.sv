@@ -122,6 +122,7 @@ module fj_trie
   logic                         rsp_l2;
   logic                         leaf_room;
   logic                         int_room;
+  logic                         wp_walks;
   logic                         wr_valid;
   logic                         wr_int;
   logic       [            5:0] wr_frame;
@@ -267,6 +268,7 @@ module fj_trie
       .i_rsp_l2          (rsp_l2),
       .i_leaf_room       (leaf_room),
       .i_int_room        (int_room),
+      .o_wp_walks        (wp_walks),
       .o_wr_valid        (wr_valid),
       .o_wr_int          (wr_int),
       .o_wr_frame        (wr_frame),
@@ -326,6 +328,7 @@ module fj_trie
       .o_rsp_l2       (rsp_l2),
       .o_leaf_room    (leaf_room),
       .o_int_room     (int_room),
+      .i_wp_walks     (wp_walks),
       .i_wr_valid     (wr_valid),
       .i_wr_int       (wr_int),
       .i_wr_frame     (wr_frame),

@@ -37,6 +37,7 @@ module fj_trie_cache
     output logic                    o_rsp_l2,
     output logic                    o_leaf_room,
     output logic                    o_int_room,
+    input  logic                    i_wp_walks,
 
     input logic         i_wr_valid,
     input logic         i_wr_int,
@@ -550,6 +551,7 @@ module fj_trie_cache
       .i_leaf_vic_ptr    (leaf_vic_ptr),
       .i_int_vic_ptr     (int_vic_ptr),
       .i_flush_mask      (i_flush_mask),
+      .i_wp_walks        (i_wp_walks),
       .i_req_short       (req_short),
       .i_req_short_int   (req_int),
       .i_req_blocked     (req_blocked),

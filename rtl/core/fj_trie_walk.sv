@@ -99,6 +99,7 @@ module fj_trie_walk
     input logic                    i_rsp_l2,
     input logic                    i_leaf_room,
     input logic                    i_int_room,
+    output logic                   o_wp_walks,
 
     output logic         o_wr_valid,
     output logic         o_wr_int,
@@ -253,6 +254,7 @@ module fj_trie_walk
   // ---------------------------------------------------------------------------
   logic                         accept;
   logic                         table_empty;
+  logic                         ops_open;
   logic                         take_mark;
   logic                         mark_pending_r;
   logic                         pick;
@@ -349,6 +351,7 @@ module fj_trie_walk
       .o_take_op        (take_op),
       .o_take_mark      (take_mark),
       .o_table_empty    (table_empty),
+      .o_ops_open       (ops_open),
       .i_wake_valid     (i_wake_valid),
       .i_wake_tag       (i_wake_tag),
       .i_wake_sector    (i_wake_sector),
@@ -611,6 +614,9 @@ module fj_trie_walk
 
   assign o_idle = table_empty && pipe_empty && !mark_pending_r && (log_count == '0) &&
       !i_fill_busy && i_wb_idle && !i_flush_busy;
+
+  // Walks that the write path waits for
+  assign o_wp_walks = ops_open || mark_pending_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

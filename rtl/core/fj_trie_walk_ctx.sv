@@ -36,6 +36,7 @@ module fj_trie_walk_ctx
     output logic       o_take_op,
     output logic       o_take_mark,
     output logic       o_table_empty,
+    output logic       o_ops_open,
 
     input logic              i_wake_valid,
     input logic [FILL_W-1:0] i_wake_tag,
@@ -157,6 +158,7 @@ module fj_trie_walk_ctx
   end
 
   assign o_table_empty = (free_vec == '1);
+  assign o_ops_open    = (op_count != 0);
 
   // Fields of the deciding step
   assign o_x_kind      = c_kind_r[i_x_idx];

@@ -23,6 +23,7 @@ module fj_trie_wb
     input logic  [       IF_W-1:0] i_int_vic_ptr,
     input logic  [BUILD_SLOTS-1:0] i_flush_mask,
 
+    input logic i_wp_walks,
     input logic i_req_short,
     input logic i_req_short_int,
     input logic i_req_blocked,
@@ -218,30 +219,46 @@ module fj_trie_wb
   end
 
   // Walks waiting on the cleaner
-  // A burst is background traffic on the DRAM port unless a step has been
-  // turned away for want of a victim frame in a pool that still has none, or
-  // for a fill that overlaps an open write-back. Such a step waits on the
-  // cleaner, so its bursts then go as write-path traffic.
+  // A burst is background traffic on the DRAM port unless the write path may
+  // wait on the cleaner. That is the case while operations, their forward
+  // lookups or a mark are in the walker, because any of their steps can need
+  // a clean frame. A claim, fold or scan that is turned away for want of a
+  // victim frame, or for a fill that overlaps an open write-back, waits for
+  // background bursts at first, so that the copier does not take W beats from
+  // a stream of L2 writes. After WAIT_AGE cycles of such waiting the bursts
+  // go as write-path traffic, so that these walks are slowed by the L2 but
+  // never stopped.
   localparam int unsigned BG_MAX_LEN = 2;
+  localparam int unsigned WAIT_AGE = 2048;
+  localparam int unsigned AGE_W = $clog2(WAIT_AGE + 1);
 
-  logic leaf_wait_r;
-  logic int_wait_r;
-  logic block_wait_r;
-  logic urgent;
+  logic             wp_walks_r;
+  logic             leaf_wait_r;
+  logic             int_wait_r;
+  logic             block_wait_r;
+  logic             bg_wait;
+  logic [AGE_W-1:0] wait_age_r;
+  logic             urgent;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      wp_walks_r   <= 1'b0;
       leaf_wait_r  <= 1'b0;
       int_wait_r   <= 1'b0;
       block_wait_r <= 1'b0;
+      wait_age_r   <= '0;
     end else begin
+      wp_walks_r   <= i_wp_walks;
       leaf_wait_r  <= (leaf_wait_r && !i_leaf_room) || (i_req_short && !i_req_short_int);
       int_wait_r   <= (int_wait_r && !i_int_room) || (i_req_short && i_req_short_int);
       block_wait_r <= (block_wait_r && !(o_aw_valid && i_aw_ready)) || i_req_blocked;
+      if (!bg_wait) wait_age_r <= '0;
+      else if (wait_age_r != AGE_W'(WAIT_AGE)) wait_age_r <= wait_age_r + 1'b1;
     end
   end
 
-  assign urgent = leaf_wait_r || int_wait_r || block_wait_r;
+  assign bg_wait = leaf_wait_r || int_wait_r || block_wait_r;
+  assign urgent  = wp_walks_r || (wait_age_r == AGE_W'(WAIT_AGE));
 
   // First dirty run of the chosen frame, at most one burst long
   assign scan_dirty = cl_int_r ? i_int_cl_dirty : INT_SECTORS'(i_leaf_cl_dirty);

@@ -396,17 +396,16 @@ dropped at the swap.
 The formatter writes every sector of a slot with payload zero and its CRC,
 the interior pool first and then the leaf pool, in two-beat bursts on 32-byte
 boundaries. These are background writes on the DRAM port, which fits each
-one between L2 writes, and ``o_dram_aw_bg`` marks the AW of the trie as the
-formatter's. The formatter starts only when no write-back is outstanding. It
-raises no burst while a fill or a write-back is waiting or while
-``i_dram_bg_hold`` reports an L2 write on its way to DRAM, because a raised
-AW keeps the write channel of the trie until the port takes it. While
+one between L2 writes. The formatter starts only when no write-back is
+outstanding. It raises no burst while a fill or a write-back is waiting or
+while ``i_dram_bg_hold`` reports an L2 write on its way to DRAM. A raised
+burst that the port has not selected gives way to a write-back (section 5),
+so a formatter burst held back by L2 traffic never delays a walk. While
 write-backs are in flight it raises the next AW only once the data of the
 last burst has gone, so that a write-back can take the channel between
 bursts. Otherwise it raises the next AW with the data of one burst still
 owed, even in the cycle the last AW is taken, so that bursts can follow each
-other every two cycles. The first beat of a burst is offered with its AW,
-as the port requires of a background writer. Up to 16 bursts are open.
+other every two cycles. Up to 16 bursts are open, all on one ID.
 
 5 Node Cache
 ============
@@ -449,24 +448,54 @@ among frames that are neither dirty nor pinned by a parked step, a step in
 the pipeline, an open fill or the cleaner. The cleaner writes back dirty
 frames within 12 leaf frames and 4 interior frames of the victim pointers
 ahead of use, and every frame of a slot being flushed. A write-back burst
-covers a run of up to 4 contiguous dirty sectors, and up to 16 bursts are
-open. The sectors of a burst are read into an 8-beat queue before its AW is
-raised, because the walker's lookups have the node RAM ports first and a
-burst whose data trickled out behind them would hold the DRAM write channel
-for every other writer. The cleaner takes the next frame with the AW
-handshake. The write channel is shared with the formatter through a queue of
-AW owners, so the next AW can go while the data of the last burst is still
-being sent. With the queue empty, the writer whose AW is on offer sends W
-along with it.
+covers a run of up to 4 contiguous dirty sectors. The sectors of a burst are
+read into an 8-beat queue before its AW is raised, because the walker's
+lookups have the node RAM ports first and a burst whose data trickled out
+behind them would hold the DRAM write channel for every other writer. The AW
+then moves to an output register, and the cleaner takes the next frame while
+it waits for the port.
 
-Write-backs are write-path traffic on the DRAM port, so that no walk waits
-on the L2 for a clean frame. While the L2 is quiet, that is while
-``i_dram_bg_hold`` has been low at least once in the last 16 cycles, a burst
-is scanned as a single sector and its AW is offered only after two cycles
-with the hold low. The port then takes it in its first cycle and its beat
-goes with it, so an L2 write seen at the slave in that cycle does not wait
-for it. Under steady L2 traffic bursts are scanned at full length and
-offered at once.
+The write-back table holds one entry for each node with bursts open, and
+the entry index is the ID of those bursts. A burst of a node that already
+has an entry takes the same ID, so the DRAM applies the bursts of a node in
+the order they were issued, and a newer copy of a sector never lands ahead
+of an older one. An entry covers the span of all its bursts and is freed by
+the last of their B responses. The limits are given below.
+
+.. list-table:: Write-back limits
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Entries (nodes with bursts open)
+     - 16
+   * - Bursts open on one entry
+     - 7, a further burst of the node waits for a B
+   * - Sectors per burst, background
+     - 2
+   * - Sectors per burst, write path
+     - 4
+
+Write-backs are background traffic on the DRAM port (``o_dram_aw_bg``), so
+they take the write channel only between L2 writes, unless the write path
+may wait on the cleaner. They are write-path traffic while an operation,
+its forward lookup or a mark is in the walker, because any of their steps
+can need a clean frame. They are also write-path traffic from a step that
+is turned away for want of a victim frame until its pool has one again, and
+from a step whose fill overlaps an open write-back until the next write-back
+AW is taken, so that claims, folds and scans cannot wait on the L2
+indefinitely. A burst scanned as background is at most two sectors long, and its AW
+is marked background only while none of these conditions holds. A write-path AW
+on offer is held until the port takes it, as is any AW while the port
+selects the trie (``i_dram_aw_sel``). A background AW that the port has not
+selected may be replaced, so a write-back whose class rises goes out as
+write-path traffic, and a waiting write-back is offered ahead of a waiting
+formatter burst.
+
+The write channel is shared with the formatter through a queue of AW owners,
+so the next AW can go while the data of the last burst is still being sent.
+With the queue empty, the writer whose AW is on offer sends W along with it,
+a background writer only once the port selects it.
 
 The DRAM IDs are given below.
 
@@ -481,7 +510,7 @@ The DRAM IDs are given below.
      - Fill table index
    * - 1
      - Write-back
-     - Write-back table index
+     - Write-back table entry of the node
    * - 2
      - Formatting
      - 0
@@ -515,8 +544,14 @@ holds the metadata area from random contents. It returns reads in order, one
 beat per cycle, takes write data offered with an AW ahead of the address
 handshake, makes written data visible at the B response and flags a
 fill that covers a sector with a write still open, or that is not one sector
-or the rest of one leaf. Every written sector is checked against a bytewise
-CRC-32C written in the testbench. The free list is a prefetch queue with
+or the rest of one leaf. It also flags a write to a sector that has a write
+open on another ID, a formatter AW that is not marked background, and a
+background burst of more than two beats. In front of it a stand-in for the
+DRAM port selects a background AW only after two cycles with the hold low
+and takes it from the next cycle on, and holds the select while a selected
+AW waits. The hold runs high and low at random in a third of the random
+intervals. Every written sector is checked against a bytewise CRC-32C
+written in the testbench. The free list is a prefetch queue with
 random refill and a mode in which it runs dry. A reference model keeps the valid, folded, stamp and
 pointer fields of every line of the current and previous tries. It checks
 every answer, filter fill, log request and forward decision, and every claim
@@ -552,7 +587,11 @@ its log request, the other waits for the decision of its write behind the
 full log queue. Both must answer no forward, no pointer may be taken after
 the reset, and a later claim must allocate the line of the second. The stored
 image of the previous slot is walked and compared with the model whenever
-``o_prev_synced`` rises after a window. Lost tries are made in the current
+``o_prev_synced`` rises after a window. In a directed case a formatter AW
+is raised in the one cycle in which the hold is low, so the stand-in does
+not select it, and the hold then stays high while 128 first writes to new
+pages need leaf frames that only write-backs can free. Every operation must
+be answered within 100,000 cycles. Lost tries are made in the current
 slot and in the previous slot by a corrupted fill, by an uncorrectable node
 cache word and by a fill error response, each followed by the recovery mark,
 a check of the roles and normal operation.
@@ -560,9 +599,9 @@ a check of the roles and normal operation.
 The figures measured on Verilator at a fixed DRAM latency of 40 cycles are
 listed below. The testbench requires at most 8 cycles per operation in the
 window and at most 4 cycles per claim on leaves that are not resident. The
-window figure misses its budget. It depends on the cache state left by the random phase, and runs with 16 to
-32 random intervals measure 7.76 to 8.34. The Icarus run enters the rate
-phase after 6 random intervals instead of 24.
+window figure depends on the cache state left by the random phase, and runs
+with 16 to 32 random intervals measure 6.74 to 6.86. The Icarus run enters
+the rate phase after 6 random intervals instead of 24.
 
 .. list-table:: Measured rates
    :header-rows: 1
@@ -570,11 +609,11 @@ phase after 6 random intervals instead of 24.
    * - Stream
      - Cycles per answer
    * - First writes, a new page each time, no previous trie
-     - 4.33
+     - 3.37
    * - First writes, a new page each time, window closed
-     - 4.67
+     - 3.77
    * - First writes, a new page each time, window open, every line forwarded
-     - 8.34 (8.76 to the last forward)
+     - 6.85 (7.17 to the last forward)
    * - First writes on a resident leaf
      - 3.05
    * - Logged-before lines on a resident leaf
@@ -584,10 +623,10 @@ phase after 6 random intervals instead of 24.
    * - Claims, 8 open, every line of 8 pages whose leaves are not resident
      - 3.26
    * - Claims, 8 open, a new page each time
-     - 22.3
+     - 22.5
    * - First writes, a new page each time, during a fold flood of 3,072
        folds (without the flood)
-     - 4.96 (4.79)
+     - 5.12 (4.27)
    * - Scans, 2 open, 8 full leaves that are not resident, cycles per scan
      - 105.4
    * - Claims, 8 open, every line of the 8 leaves left by those scans
@@ -605,8 +644,7 @@ through the pipeline one cycle apart.
 
 In the window every operation dirties a new leaf of the current trie and a
 leaf of the previous trie, so two one-beat write-back bursts are needed per
-operation, and the cleaner is busy in about 78 % of the cycles. A leaf
-victim is missing in about a third of the cycles, and the steps that are
-turned away for it take about two of the eight lookups per operation. The
-lookup stage is used in about 88 % of the cycles, so leaf frames and the
-cleaner, not the lookup stage, set the next limit.
+operation, and the cleaner is busy in about 86 % of the cycles. A leaf
+victim is missing in about a fifth of the cycles. The lookup stage is used
+in about 90 % of the cycles, so the lookup stage and the cleaner together
+set the next limit.

@@ -102,17 +102,18 @@ endtask
 // trie_loss_deadlock
 // -----------------------------------------------------------------------------
 localparam int LOSS_LINES = 4096;
-localparam int LOSS_OPS = 12000;
 
 bit loss_watch;
 int loss_reads_seen;
 int loss_marked;
+bit loss_traffic_stop;
 bit loss_traffic_done;
 
 initial begin
   loss_watch = 0;
   loss_reads_seen = 0;
   loss_marked = 0;
+  loss_traffic_stop = 0;
   loss_traffic_done = 0;
 end
 
@@ -125,9 +126,10 @@ always @(posedge clk) begin
   end
 end
 
-task automatic loss_traffic(input int ops);
+// Queued faster than the engine drains, until the test stops it
+task automatic loss_traffic();
   logic [35:0] a;
-  for (int i = 0; i < ops; i++) begin
+  while (!loss_traffic_stop) begin
     a = DATA_BASE + 36'(urand(LOSS_LINES) * 64);
     if (urand(8) == 0) read_line(urand(64), a);
     else write_rand_legal(urand(64), a);
@@ -191,7 +193,7 @@ task automatic loss_step(input string what);
 endtask
 
 task automatic t_trie_loss_deadlock();
-  int nodes, slot, n, commits0, commits, losses, loss_after;
+  int nodes, slot, n, commits0, commits, losses;
   prog_region(0, DATA_BASE, 40);
   prog_region(1, DATA_BASE + 36'(40 * 4096), 24);
   for (int r = 2; r < 4; r++) prog_region(r, 36'd0, 0);
@@ -204,16 +206,13 @@ task automatic t_trie_loss_deadlock();
   prog_mram_sized(3 * LOSS_LINES + 1, 0, 0);
   reg_write(R_IRQ_ENABLE, IRQ_ALL);
   enable_engine();
-  if ($test$plusargs("LOSS_DRAM_RANDOM")) set_dram_random(1);
-  if ($test$plusargs("LOSS_L2_RANDOM")) set_l2_random(1);
-  if (!$value$plusargs("LOSSES=%d", losses)) losses = REDO_EN == 0 ? 2 : 1;
-  if (!$value$plusargs("LOSS_AFTER=%d", loss_after)) loss_after = 1500;
+  losses = REDO_EN == 0 ? 2 : 1;
 
   fork
-    loss_traffic(LOSS_OPS);
+    loss_traffic();
   join_none
   n = 0;
-  while (u_ref.aw_total < loss_after && n < 200000) begin
+  while (u_ref.aw_total < 1500 && n < 200000) begin
     @(posedge clk);
     n++;
   end
@@ -225,25 +224,27 @@ task automatic t_trie_loss_deadlock();
     wait_cycles(2000);
     loss_step($sformatf("loss %0d", k + 1));
   end
+  // A commit after the loss, with logging going on meanwhile
   if (REDO_EN != 0) begin
     n = 0;
     cnt_read(CNT_COMMITS, commits);
     while (commits <= commits0 && n < 600000) begin
-      wait_cycles(256);
-      n += 256;
+      loss_progress(10000, $sformatf("%0d cycles into the commit wait", n));
+      n += 10000;
       cnt_read(CNT_COMMITS, commits);
     end
     check(commits > commits0, $sformatf("no redo checkpoint committed in %0d cycles after the loss", n));
   end
 
-  // Traffic runs out and every request is answered
+  // Traffic stops and every request is answered
+  loss_traffic_stop = 1;
   n = 0;
-  while (!loss_traffic_done && n < 1000000) begin
+  while (!loss_traffic_done && n < 100000) begin
     wait_cycles(64);
     n += 64;
   end
-  check(loss_traffic_done, $sformatf("L2 traffic stalled, %0d of %0d accepted writes, %0d requests open",
-        u_ref.aw_total, LOSS_OPS, u_l2.n_out));
+  check(loss_traffic_done, $sformatf("L2 traffic stalled after %0d accepted writes, %0d requests open",
+        u_ref.aw_total, u_l2.n_out));
   if (!loss_traffic_done) finish_test();
   n = 0;
   while (u_l2.n_out != 0 && n < 100000) begin

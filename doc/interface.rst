@@ -224,9 +224,14 @@ A rollback of depth d returns every protected line to its contents at the
 start of the d-th newest interval, where depth 1 is the current interval. It
 is started by ``CMD.ROLLBACK`` or by an error line whose policy asks for it.
 A depth is available when the ring holds the d newest intervals and none of
-them was aborted (``STATUS.RETAINED`` gives the largest available depth, and
-never more than ``REDO_RATIO``). A rollback to an unavailable depth is refused
-(event ``ROLLBACK_REFUSED`` with detail 1, interrupt ``ROLLBACK_FAILED``) and
+them was aborted. In redo builds the d-th newest interval must also have
+begun at or after the previous redo boundary, which is the boundary that
+began the generation whose trie is T(g) (10.1), or the start before the first
+redo boundary. A rollback therefore never crosses more than the current redo
+boundary. ``STATUS.RETAINED`` gives the largest available depth, never more
+than ``REDO_RATIO``, so it counts only intervals that began at or after the
+previous redo boundary. A rollback to an unavailable depth is refused (event
+``ROLLBACK_REFUSED`` with detail 1, interrupt ``ROLLBACK_FAILED``) and
 nothing else happens.
 
 The engine raises the quiesce in ``ROLLBACK`` mode, waits for the
@@ -243,7 +248,10 @@ so no filter entry or trie stamp of a rolled-back interval can match it, and
 every line is logged again on its first write. The rolled-back intervals no
 longer count in ``STATUS.RETAINED``, and the new interval counts from its
 advance. With H intervals held before a rollback of depth d, H - d + 1 are
-held after it, and the usual cap at ``REDO_RATIO`` applies to the result.
+held after it, and the cap at ``REDO_RATIO`` and the limit at the previous
+redo boundary apply to the result. For example, when the advance of a
+rollback is itself a redo boundary, the intervals older than the generation
+that was current before it are no longer available.
 
 After the rollback every protected line equals its contents at the start of
 the target interval, that is at the advance that began it, or at the start
@@ -321,8 +329,13 @@ resource.
        rollback finish; a freeze is taken after it.
    * - Two error lines in one cycle
      - Both latched; served most severe class first, then lowest line
-   * - Software command during a rollback or start
-     - Refused with ``PERR_BUSY``
+   * - Software command during a rollback, a restore or a start
+     - Refused with ``PERR_BUSY``. A rollback or restore counts from the cycle
+       after its command is accepted, or after its error event is taken,
+       until its release, including the time its request waits for the
+       sequencer. ``CTRL.ENABLE`` = 0 is refused in the same way.
+       ``CMD.UNFREEZE`` is refused only while the engine is not frozen,
+       because a rollback taken while frozen waits for it
 
 5 Memory formats
 ================
@@ -1438,7 +1451,10 @@ An undo rollback whose target lies before the current redo boundary first
 aborts a checkpoint of T(g) in progress, or, if T(g) is committed, writes a
 superblock that drops it from the chain and returns its lines, to both
 slots. Replay starts only after those B responses, and T(g) is folded into
-the current trie after the replay.
+the current trie after the replay. No rollback reaches before the previous
+redo boundary (3.6), so every other committed entry ends at a boundary no
+later than the start of the target interval, and its recovery point still
+matches memory as it was at that boundary.
 
 10.9 Power loss
 ---------------
@@ -1598,8 +1614,10 @@ until the next restore begins. Entries of the chosen superblock from
 ``VALID`` to ``CHAIN`` - 1 failed a check of the validate pass, and those
 from ``PREFIX`` to ``VALID`` - 1 were dropped because of p.
 
-A REDO request during an undo rollback abandons the replay, logs
-``ROLLBACK_ABANDON`` and runs the restore under the same quiesce. A record
+A REDO request during an undo rollback, from the rollback's quiesce up to
+the end of its replay, abandons the rollback, logs ``ROLLBACK_ABANDON`` and
+runs the restore under the same quiesce. A REDO request taken after the
+replay has ended waits and is served after the release. A record
 that fails its check during an undo rollback in a redo build logs
 ``RECORD_BAD`` and ``ROLLBACK_ESCALATE`` and raises ``ROLLBACK_FAILED`` as in
 3.6, and the restore with p = 0 follows before the quiesce is released.

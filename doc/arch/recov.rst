@@ -68,6 +68,16 @@ Every port is listed below. Pulses are one cycle wide. Types are from
      - out, in, out
      - 1
      - Rollback quiesce request, L2 acknowledged, release pulse
+   * - ``i_gen_gin``, ``i_prev_gin``
+     - in
+     - ``gin_t``
+     - Interval numbers at which the current and the previous redo
+       generation began
+   * - ``o_rb_cross``, ``i_rb_cross_done``, ``o_rb_folded``
+     - out, in, out
+     - 1
+     - Settle the checkpoint of the previous trie before the replay, settled,
+       fold the previous trie after the release
    * - ``i_icpt_idle``, ``i_undo_idle``, ``i_trie_idle``
      - in
      - 1
@@ -103,7 +113,12 @@ Every port is listed below. Pulses are one cycle wide. Types are from
    * - ``o_active``
      - out
      - 1
-     - A rollback is in progress
+     - The sequencer is not idle (``STATUS.ROLLBACK``)
+   * - ``o_busy``
+     - out
+     - 1
+     - ``o_active``, or a request that will start a rollback or restore is
+       held, from the cycle after its pulse or its event (``PERR_BUSY``)
    * - ``o_retained``
      - out
      - 4
@@ -202,13 +217,18 @@ zero. ``GIN`` is always ``i_epoch.gin`` at the time the event leaves.
 ----------------
 
 A rollback of depth d is available when 1 <= d <= ``i_seg_count``,
-d <= ``redo_ratio`` and none of segments 0 to d-1 is aborted. A request for
+d <= ``redo_ratio`` and none of segments 0 to d-1 is aborted. In redo builds
+segment d-1 must also have a ``gin`` not below ``i_prev_gin``, so no
+rollback crosses more than the current redo boundary. A request for
 a depth that is not available logs ``EV_ROLLBACK_REFUSED`` with detail 1,
 raises ``ROLLBACK_FAILED`` and changes nothing else. ``o_retained`` is the
 largest available depth. Availability is checked when the request is
 served and again after the drain, because the segment table may move while
 the quiesce is raised. A depth found unavailable at the second check is
 refused in the same way, with ``o_rb_done`` releasing the quiesce.
+``i_prev_gin`` takes its new value in the cycle of the redo boundary, and
+the segment table is read one place deeper from the advance, so
+``o_retained`` follows the advance after one cycle.
 
 4.2 Sequence
 ------------
@@ -410,10 +430,14 @@ sequencer is busy.
    * - Running
      - Request
      - Outcome
-   * - Undo rollback
+   * - Undo rollback, from the quiesce to the last write-back response
      - ``REDO``
-     - The replay is abandoned (``EV_ROLLBACK_ABANDON``) and the restore
-       runs under the same quiesce, without a rollback interrupt
+     - The rollback is abandoned (``EV_ROLLBACK_ABANDON`` with the depth
+       being run), a replay in progress drains first, and the restore runs
+       under the same quiesce, without a rollback interrupt
+   * - Undo rollback, after its replay has ended
+     - ``REDO``
+     - Waits, as below
    * - Undo rollback
      - ``UNDO``
      - Section 4.3
@@ -431,8 +455,10 @@ sequencer is busy.
      - Applied after the release
 
 A restore that is pending but not yet handed to the engine takes a larger
-position directly. An ``UNDO`` that waited through a restore is normally
-refused with detail 1, because the restore has emptied the ring.
+position directly. A waiting ``UNDO`` always followed a restore and is
+refused with detail 1 and ``ROLLBACK_FAILED`` when it is served, without a
+look at the segment table, because the restore has emptied the ring and the
+release has begun a new interval.
 
 7 Performance
 =============
@@ -491,6 +517,8 @@ The assertions below are compiled with ``FJ_ASSERT``.
      - DRAM writes only while ``o_block`` is high in a write pass
    * - ``fj_recov``
      - ``o_rb_done`` and a low ``o_block`` follow the release state
+   * - ``fj_recov``
+     - No restore request is left when the sequencer is idle
    * - ``fj_recov_intake``
      - A served line was pending
    * - ``fj_recov_server``
@@ -558,7 +586,18 @@ interval start. The cases are listed below.
        ``REDO`` during a restore
      - One abandon, starts at 1, 3 and then the waiting 2, every event
        logged
-   * - ``UNDO`` during a restore
-     - Refused with detail 1 after the release
-   * - ``REDO`` during an undo rollback
-     - ``EV_ROLLBACK_ABANDON``, a restore, ``RESTORE_DONE`` only
+   * - ``UNDO`` during a restore, with the segment table emptied and with it
+       kept by the clear
+     - Refused with detail 1 after the release, no record read
+   * - ``REDO`` during an undo rollback, at each of the first 60 cycles after
+       the request and at each cycle near the end of the replay
+     - ``EV_ROLLBACK_ABANDON`` of the depth, a restore, ``RESTORE_DONE`` only,
+       or after the replay has ended ``EV_ROLLBACK_DONE`` and then the
+       restore. Never a restore request left over
+   * - ``REDO`` while the cross waits
+     - ``EV_ROLLBACK_ABANDON``, no record read, a restore
+   * - Previous boundary at the fifth newest interval, and one GIN past it
+     - ``o_retained`` 5 and 4, depth 6 refused with detail 1 and no quiesce,
+       depth 5 crosses once. Undo-only build: 6 and no limit
+   * - Software rollback, policy rollback and software restore
+     - ``o_busy`` from the cycle after the request to the release

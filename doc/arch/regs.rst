@@ -130,7 +130,12 @@ register block decodes and the programming error codes are in
    * - ``i_rollback``
      - in
      - 1
-     - ``STATUS.ROLLBACK``, and the busy condition of ``CTRL`` and ``CMD``
+     - ``STATUS.ROLLBACK``
+   * - ``i_recov_busy``
+     - in
+     - 1
+     - ``o_busy`` of ``fj_recov``, part of the busy condition of ``CTRL`` and
+       ``CMD`` (3.3)
    * - ``i_frozen``, ``i_tracking_lost``, ``i_aborted``
      - in
      - 1
@@ -206,7 +211,7 @@ The enable state moves as shown below.
      - 
 
 Writing ``CTRL.ENABLE`` = 0 returns to Off in the same cycle, from any
-state, and ``o_enable`` falls at once. While ``i_rollback`` is high this
+state, and ``o_enable`` falls at once. While the engine is busy (3.3) this
 write is refused with ``PERR_BUSY``. ``i_start_done`` outside Starting is
 ignored. The checks begin in the cycle after the write, from a registered
 start. The counters are cleared by ``o_start`` and the log serial number
@@ -216,9 +221,12 @@ except Off.
 3.3 Commands
 ------------
 
-A ``CMD`` write with more than one of bits [3:0] set is refused with
-``PERR_BUSY``. Otherwise the single bit is handled in the order below, and
-the first rule that applies decides.
+The engine is busy while ``i_recov_busy`` is high and in the cycle after
+``o_sw_rollback`` or ``o_sw_restore``, so a rollback or restore counts from
+the cycle after its command, including one that follows a start. A ``CMD``
+write with more than one of bits [3:0] set is refused with ``PERR_BUSY``.
+Otherwise the single bit is handled in the order below, and the first rule
+that applies decides.
 
 .. list-table:: Command handling
    :header-rows: 1
@@ -233,7 +241,7 @@ the first rule that applies decides.
      - Off
      - ``PERR_NOT_ENABLED``
    * - ``CHECKPOINT``
-     - ``i_rollback`` high
+     - Busy
      - ``PERR_BUSY``
    * - ``CHECKPOINT``
      - Otherwise
@@ -245,7 +253,7 @@ the first rule that applies decides.
      - Off
      - ``PERR_NOT_ENABLED``
    * - ``ROLLBACK``
-     - ``i_rollback`` high
+     - Busy
      - ``PERR_BUSY``
    * - ``ROLLBACK``
      - ``DEPTH`` 0, above 8 or above ``REDO_RATIO``
@@ -266,13 +274,16 @@ the first rule that applies decides.
      - Off
      - Checks start, as for ``CTRL.ENABLE``
    * - ``RESTORE``
-     - ``i_rollback`` high
+     - Busy
      - ``PERR_BUSY``
    * - ``RESTORE``
      - Otherwise
      - ``o_sw_restore`` with ``o_sw_position``
    * - ``UNFREEZE``
-     - Always
+     - Busy and ``i_frozen`` low
+     - ``PERR_BUSY``
+   * - ``UNFREEZE``
+     - Otherwise
      - ``o_unfreeze``
 
 Every rejection sets ``PROG_ERR``, raises interrupt ``PROG_ERR`` and logs
@@ -417,7 +428,8 @@ testbench. The cases are listed below.
        checked
    * - Layout writes while starting and enabled
      - Value kept, ``PERR_CHANGE_ENABLED``
-   * - Commands in each state
+   * - Commands in each state, commands and a disable right after an
+       accepted rollback or restore, an unfreeze while frozen
      - Pulses or the codes of 3.3
    * - ``RESTORE`` in Off with a failing check, with passing checks, then
        a plain start

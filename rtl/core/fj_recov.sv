@@ -28,6 +28,7 @@ module fj_recov
     input  logic                        i_rb_quiesced,
     output logic                        o_rb_done,
     input  gin_t                        i_gen_gin,
+    input  gin_t                        i_prev_gin,
     output logic                        o_rb_cross,
     input  logic                        i_rb_cross_done,
     output logic                        o_rb_folded,
@@ -63,6 +64,7 @@ module fj_recov
     output logic                        o_freeze,
     input  logic                        i_unfreeze,
     output logic                        o_active,
+    output logic                        o_busy,
     output logic      [  SEG_CNT_W-1:0] o_retained,
     output logic                        o_ev_valid,
     output log_ent_t                    o_ev,
@@ -111,13 +113,16 @@ module fj_recov
   // ---------------------------------------------------------------------------
   logic [RETAINED-1:0] depth_ok_r;
 
-  fj_recov_avail u_avail (
+  fj_recov_avail #(
+      .REDO_EN(REDO_EN)
+  ) u_avail (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_redo_ratio(i_cfg.redo_ratio),
       .i_seg       (i_seg),
       .i_seg_count (i_seg_count),
       .i_gin       (i_epoch.gin),
+      .i_prev_gin  (i_prev_gin),
       .o_depth_ok  (depth_ok_r),
       .o_retained  (o_retained)
   );
@@ -200,6 +205,7 @@ module fj_recov
   logic srv_irq_err_event;
   logic srv_irq_refused;
   logic srv_cnt_err_event;
+  logic srv_busy;
 
   fj_recov_server #(
       .REDO_EN(REDO_EN)
@@ -240,7 +246,8 @@ module fj_recov
       .i_ev_grant     (srv_grant),
       .o_irq_err_event(srv_irq_err_event),
       .o_irq_refused  (srv_irq_refused),
-      .o_cnt_err_event(srv_cnt_err_event)
+      .o_cnt_err_event(srv_cnt_err_event),
+      .o_busy         (srv_busy)
   );
 
   assign rs_mode = rs_pend_r || (sq_state_r == SQ_RESTORE);
@@ -372,6 +379,9 @@ module fj_recov
   logic                 rel_rs_r;
   logic                 rel_rs_ok_r;
   logic                 esc_r;
+  logic                 undo_run_r;
+  logic                 setup_abandon;
+  logic                 setup_cross;
   logic                 run_valid;
   logic [SEG_IDX_W-1:0] target;
 
@@ -386,7 +396,7 @@ module fj_recov
 
   assign sq_accepting = (sq_state_r == SQ_QUIESCE) || (sq_state_r == SQ_DRAIN) ||
       (sq_state_r == SQ_SETUP) || (sq_state_r == SQ_CROSS) || (sq_state_r == SQ_LAUNCH) || (sq_state_r == SQ_RUN) ||
-      (sq_state_r == SQ_STOP);
+      (sq_state_r == SQ_STOP) || ((sq_state_r == SQ_EV1) && after_setup_r);
   assign run_valid = (run_depth_r != '0) && (run_depth_r <= DEPTH_W'(RETAINED)) &&
       depth_ok_r[SEG_IDX_W'(run_depth_r-1'b1)];
   assign target = SEG_IDX_W'(run_depth_r - 1'b1);
@@ -400,7 +410,14 @@ module fj_recov
   end
   assign rp_start = (sq_state_r == SQ_LAUNCH);
   assign rp_stop = (sq_state_r == SQ_RUN) && (deeper_pend_r || rs_pend_r) && !rp_done;
-  assign rs_go = (sq_state_r == SQ_SETUP) && rs_pend_r;
+  // Setup decisions. A restore request ends an undo rollback that is still
+  // held, whether or not its replay has begun. A larger position taken in
+  // the setup cycle holds the restore back by one cycle, so the engine starts
+  // with it.
+  assign setup_abandon = (sq_state_r == SQ_SETUP) && undo_run_r && (rs_pend_r || rs_switch);
+  assign setup_cross = (sq_state_r == SQ_SETUP) && !setup_abandon && !rs_pend_r && run_valid &&
+      REDO_EN && !crossed_r && (seg_gin[target] < i_gen_gin);
+  assign rs_go = (sq_state_r == SQ_SETUP) && rs_pend_r && !undo_run_r && !rs_raise;
   assign seq_ev_req = (sq_state_r == SQ_EV1) || (sq_state_r == SQ_EV2);
   assign seq_ev = (sq_state_r == SQ_EV2) ? ev2_r : ev1_r;
 
@@ -427,6 +444,7 @@ module fj_recov
       rel_rs_r       <= 1'b0;
       rel_rs_ok_r    <= 1'b0;
       esc_r          <= 1'b0;
+      undo_run_r     <= 1'b0;
       rs_pend_r      <= 1'b0;
       rs_pos_r       <= '0;
       crossed_r      <= 1'b0;
@@ -444,6 +462,7 @@ module fj_recov
             rel_clear_r    <= 1'b0;
             rel_done_ok_r  <= 1'b0;
             rel_rb_irq_r   <= sq_start;
+            undo_run_r     <= sq_start;
             rs_pend_r      <= sq_start_rs;
             rs_pos_r       <= req_depth;
             sq_state_r     <= SQ_QUIESCE;
@@ -466,13 +485,21 @@ module fj_recov
             rp_seg_off_r[k] <= i_next_seq - seg_seq[k];
             rp_seg_gin_r[k] <= seg_gin[k];
           end
-          // A target before the current redo boundary first settles the
-          // previous trie's checkpoint, whose lines the replay changes
-          if (rs_pend_r) begin
+          if (setup_abandon) begin
+            ev1_r         <= make_ev(EV_ROLLBACK_ABANDON, 16'(run_depth_r));
+            ev2_valid_r   <= 1'b0;
+            after_setup_r <= 1'b1;
+            undo_run_r    <= 1'b0;
+            sq_state_r    <= SQ_EV1;
+          end else if (rs_go) begin
             rs_pend_r    <= 1'b0;
             rel_rb_irq_r <= esc_r;
             sq_state_r   <= SQ_RESTORE;
-          end else if (run_valid && REDO_EN && !crossed_r && (seg_gin[target] < i_gen_gin)) begin
+          end else if (rs_pend_r) begin
+            sq_state_r <= SQ_SETUP;
+          end else if (setup_cross) begin
+            // A target before the current redo boundary first settles the
+            // previous trie's checkpoint, whose lines the replay changes
             sq_state_r <= SQ_CROSS;
           end else if (run_valid) begin
             sq_state_r <= SQ_LAUNCH;
@@ -499,7 +526,11 @@ module fj_recov
         SQ_LAUNCH: sq_state_r <= SQ_RUN;
 
         SQ_RUN: begin
+          // A restore request taken with the last response still abandons
+          // the rollback, which has no truncation or release of its own yet
           if (deeper_pend_r || rs_pend_r) begin
+            sq_state_r <= SQ_STOP;
+          end else if (rp_done && rs_switch && (rp_result == RES_OK)) begin
             sq_state_r <= SQ_STOP;
           end else if (rp_done) begin
             after_setup_r <= 1'b0;
@@ -526,6 +557,7 @@ module fj_recov
                 rs_pend_r   <= 1'b1;
                 rs_pos_r    <= '0;
                 esc_r       <= 1'b1;
+                undo_run_r  <= 1'b0;
               end else begin
                 ev2_r       <= make_ev(EV_ROLLBACK_REFUSED, REFUSE_BAD_REC);
                 rel_clear_r <= 1'b0;
@@ -542,7 +574,8 @@ module fj_recov
             after_setup_r <= 1'b1;
             run_depth_r   <= deeper_depth_r;
             rp_write_r    <= REDO_EN;
-            sq_state_r    <= SQ_EV1;
+            if (rs_pend_r || rs_switch) undo_run_r <= 1'b0;
+            sq_state_r <= SQ_EV1;
           end
         end
 
@@ -624,8 +657,7 @@ module fj_recov
       o_cnt_err_event <= 1'b0;
     end else begin
       rb_done_r <= (sq_state_r == SQ_RELEASE);
-      cross_r         <= (sq_state_r == SQ_SETUP) && !rs_pend_r && run_valid && REDO_EN &&
-          !crossed_r && (seg_gin[target] < i_gen_gin);
+      cross_r         <= setup_cross;
       folded_r <= (sq_state_r == SQ_RELEASE) && crossed_r;
       truncate_r <= (sq_state_r == SQ_RELEASE) && rel_truncate_r;
       filter_clear_r <= (sq_state_r == SQ_RELEASE) && rel_clear_r;
@@ -637,6 +669,7 @@ module fj_recov
 
   assign o_rb_req         = (sq_state_r != SQ_IDLE) || rb_done_r;
   assign o_active         = (sq_state_r != SQ_IDLE);
+  assign o_busy           = (sq_state_r != SQ_IDLE) || srv_busy;
   assign o_restore        = rs_mode;
   assign o_block          = (sq_state_r != SQ_IDLE) && (sq_state_r != SQ_QUIESCE);
   assign o_claim_hold     = (sq_state_r == SQ_DRAIN);
@@ -676,6 +709,10 @@ module fj_recov
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !rp_done || (sq_state_r == SQ_RUN) || (sq_state_r == SQ_STOP))
   else $error("fj_recov: replay finished with no replay waited for");
+
+  a_restore_not_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (sq_state_r == SQ_IDLE) |-> !rs_pend_r)
+  else $error("fj_recov: restore request left behind by the sequencer");
 
   a_rb_done_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -54,7 +54,10 @@ module fj_recov_server
     input  logic i_ev_grant,
     output logic o_irq_err_event,
     output logic o_irq_refused,
-    output logic o_cnt_err_event
+    output logic o_cnt_err_event,
+
+    // Rollback or restore request held for the sequencer
+    output logic o_busy
 );
 
   localparam int unsigned LINE_IDX_W = $clog2(ERR_LINES);
@@ -181,7 +184,15 @@ module fj_recov_server
 
       unique case (sv_state_r)
         SV_IDLE: begin
-          if (wait_serve) begin
+          // An UNDO request waits only for a restore, and the restore has
+          // emptied the ring, so it is refused without a look at the ring
+          // that the release has begun again
+          if (wait_serve && (wait_policy_r.action == ACT_UNDO)) begin
+            wait_valid_r <= 1'b0;
+            sv_policy_r  <= wait_policy_r;
+            sv_ev_r      <= make_ev(EV_ROLLBACK_REFUSED, REFUSE_DEPTH);
+            sv_state_r   <= SV_EMIT;
+          end else if (wait_serve) begin
             wait_valid_r <= 1'b0;
             sv_policy_r  <= wait_policy_r;
             sv_state_r   <= SV_ACT;
@@ -249,6 +260,10 @@ module fj_recov_server
       ((sv_policy_r.action == ACT_IRQ) || (sv_policy_r.action == ACT_UNDO));
   assign o_irq_refused = i_ev_grant && (sv_state_r == SV_EMIT);
   assign o_cnt_err_event = i_ev_grant && (sv_state_r == SV_LOG);
+
+  assign o_busy = sw_pend_r || sw_rs_pend_r || wait_valid_r ||
+      (((sv_state_r == SV_LOG) || (sv_state_r == SV_ACT)) &&
+       ((sv_policy_r.action == ACT_UNDO) || ((sv_policy_r.action == ACT_REDO) && REDO_EN && i_enable)));
 
   // ---------------------------------------------------------------------------
   // Freeze

@@ -25,7 +25,8 @@ module fj_regs_cmd
     input logic [ 6:0] i_redo_ratio,
 
     // Engine state
-    input logic i_rollback,
+    input logic i_recov_busy,
+    input logic i_frozen,
     input logic i_redo_busy,
     input logic i_start_done,
     input logic i_start_fail,
@@ -87,6 +88,9 @@ module fj_regs_cmd
   logic            check_fail;
   logic            check_pass;
   logic            starting;
+  logic            busy;
+  logic            rollback_r;
+  logic            restore_r;
 
   assign ctrl_on    = i_ctrl_sel && i_strb[0] && i_wdata[CTRL_ENABLE];
   assign ctrl_off   = i_ctrl_sel && i_strb[0] && !i_wdata[CTRL_ENABLE];
@@ -94,6 +98,10 @@ module fj_regs_cmd
   assign cmd_bits   = i_wdata[3:0];
   assign cmd_depth  = i_wdata[CMD_DEPTH_LSB+:4];
   assign starting   = (en_state_r == EN_CHECK) || (en_state_r == EN_STARTING);
+
+  // A rollback or restore counts from the cycle after its command, while the
+  // request is still on its way to the sequencer
+  assign busy       = i_recov_busy || rollback_r || restore_r;
   assign check_start = (ctrl_on || restore_check) && (en_state_r == EN_OFF) && !i_redo_busy;
   assign check_pass = i_check_done && (en_state_r == EN_CHECK) && (i_check_code == PERR_NONE);
   assign check_fail = i_check_done && (en_state_r == EN_CHECK) && (i_check_code != PERR_NONE);
@@ -107,7 +115,7 @@ module fj_regs_cmd
     restore_check = 1'b0;
     if (i_write && i_rw_star && locked) begin
       apb_perr = PERR_CHANGE_ENABLED;
-    end else if (ctrl_off && locked && i_rollback) begin
+    end else if (ctrl_off && locked && busy) begin
       apb_perr = PERR_BUSY;
     end else if (ctrl_on && (en_state_r == EN_OFF) && i_redo_busy) begin
       apb_perr = PERR_BUSY;
@@ -116,7 +124,7 @@ module fj_regs_cmd
     end else if (cmd_write && (cmd_bits[CMD_CHECKPOINT] || cmd_bits[CMD_ROLLBACK])) begin
       if (starting) apb_perr = PERR_BUSY;
       else if (en_state_r == EN_OFF) apb_perr = PERR_NOT_ENABLED;
-      else if (i_rollback) apb_perr = PERR_BUSY;
+      else if (busy) apb_perr = PERR_BUSY;
       else if (cmd_bits[CMD_CHECKPOINT]) do_ckpt = 1'b1;
       else if ((cmd_depth == '0) || (cmd_depth > 4'(RETAINED)) ||
                ({3'b0, cmd_depth} > i_redo_ratio))
@@ -129,10 +137,13 @@ module fj_regs_cmd
       else if (starting) apb_perr = PERR_BUSY;
       else if ((en_state_r == EN_OFF) && i_redo_busy) apb_perr = PERR_BUSY;
       else if (en_state_r == EN_OFF) restore_check = 1'b1;
-      else if (i_rollback) apb_perr = PERR_BUSY;
+      else if (busy) apb_perr = PERR_BUSY;
       else do_restore = 1'b1;
     end else if (cmd_write && cmd_bits[CMD_UNFREEZE]) begin
-      do_unfreeze = 1'b1;
+      // A rollback taken while frozen waits for this command, so it is never
+      // refused then
+      if (busy && !i_frozen) apb_perr = PERR_BUSY;
+      else do_unfreeze = 1'b1;
     end
     apb_perr_valid = (apb_perr != PERR_NONE);
   end
@@ -142,10 +153,8 @@ module fj_regs_cmd
   // ===========================================================================
   logic start_r;
   logic ckpt_r;
-  logic rollback_r;
   logic [3:0] depth_r;
   logic unfreeze_r;
-  logic restore_r;
   logic [3:0] position_r;
   logic restore_start_r;
 
@@ -188,7 +197,7 @@ module fj_regs_cmd
         default: en_state_r <= EN_OFF;
       endcase
       // Logging stops in the cycle of the i_write
-      if (ctrl_off && !(locked && i_rollback)) en_state_r <= EN_OFF;
+      if (ctrl_off && !(locked && busy)) en_state_r <= EN_OFF;
     end
   end
 

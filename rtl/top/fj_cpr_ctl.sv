@@ -206,6 +206,7 @@ module fj_cpr_ctl
   logic filter_clear;
   logic freeze;
   logic recov_active;
+  logic recov_busy;
   logic [SEG_CNT_W-1:0] retained;
   logic recov_ev_valid;
   log_ent_t recov_ev;
@@ -233,6 +234,8 @@ module fj_cpr_ctl
 
   // Tracking state
   gin_t gen_gin_r;
+  gin_t prev_gin_r;
+  gin_t prev_gin;
   logic tracking_lost_r;
 
   // ECC events
@@ -275,6 +278,7 @@ module fj_cpr_ctl
       .i_quiesce_req  (quiesce_req),
       .i_quiesce_ack  (i_quiesce_ack),
       .i_rollback     (recov_active),
+      .i_recov_busy   (recov_busy),
       .i_frozen       (freeze),
       .i_tracking_lost(tracking_lost_r),
       .i_aborted      (i_undo_aborted || tracking_lost_r),
@@ -362,6 +366,7 @@ module fj_cpr_ctl
       .i_rb_quiesced     (rb_quiesced),
       .o_rb_done         (rb_done),
       .i_gen_gin         (gen_gin_r),
+      .i_prev_gin        (prev_gin),
       .o_rb_cross        (o_rb_cross),
       .i_rb_cross_done   (i_rb_cross_done),
       .o_rb_folded       (o_rb_folded),
@@ -394,6 +399,7 @@ module fj_cpr_ctl
       .o_freeze          (freeze),
       .i_unfreeze        (unfreeze),
       .o_active          (recov_active),
+      .o_busy            (recov_busy),
       .o_retained        (retained),
       .o_ev_valid        (recov_ev_valid),
       .o_ev              (recov_ev),
@@ -498,14 +504,24 @@ module fj_cpr_ctl
   // ===========================================================================
   // Tracking state
   // ===========================================================================
-  // Interval number at which the current generation began
+  // Interval numbers at which the current and the previous generation began.
+  // A start or the clear of a restore leaves no older interval in the ring, so
+  // both take the current number there.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gen_gin_r <= '0;
-    end else if (o_redo_boundary || start_done) begin
-      gen_gin_r <= o_epoch.gin;
+      gen_gin_r  <= '0;
+      prev_gin_r <= '0;
+    end else if (start_done) begin
+      gen_gin_r  <= o_epoch.gin;
+      prev_gin_r <= o_epoch.gin;
+    end else if (o_redo_boundary) begin
+      gen_gin_r  <= o_epoch.gin;
+      prev_gin_r <= gen_gin_r;
     end
   end
+
+  // Taken from the boundary cycle on, so the available depths do not lag it
+  assign prev_gin = o_redo_boundary ? gen_gin_r : prev_gin_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

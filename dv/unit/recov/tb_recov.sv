@@ -93,6 +93,7 @@ module tb_recov;
   logic                        rb_quiesced;
   logic                        rb_done;
   gin_t                        gen_gin;
+  gin_t                        prev_gin;
   logic                        rb_cross;
   logic                        rb_cross_done;
   logic                        rb_folded;
@@ -131,6 +132,7 @@ module tb_recov;
   logic                        freeze;
   logic                        unfreeze;
   logic                        active;
+  logic                        busy;
   logic      [            3:0] retained;
   logic                        ev_valid;
   log_ent_t                    ev;
@@ -182,6 +184,7 @@ module tb_recov;
       .i_rb_quiesced   (rb_quiesced),
       .o_rb_done       (rb_done),
       .i_gen_gin       (gen_gin),
+      .i_prev_gin      (prev_gin),
       .o_rb_cross      (rb_cross),
       .i_rb_cross_done (rb_cross_done),
       .o_rb_folded     (rb_folded),
@@ -214,6 +217,7 @@ module tb_recov;
       .o_freeze        (freeze),
       .i_unfreeze      (unfreeze),
       .o_active        (active),
+      .o_busy          (busy),
       .o_retained      (retained),
       .o_ev_valid      (ev_valid),
       .o_ev            (ev),
@@ -504,6 +508,7 @@ module tb_recov;
   bit   rs_result_ok;
   int   rs_lines;
   int   rs_clear_delay;
+  bit   rs_keep_ring;
   int   rs_phase;
   int   rs_left;
   int   rs_wstate;
@@ -595,7 +600,7 @@ module tb_recov;
         rs_clear_left--;
         if (rs_clear_left == 0) begin
           rs_clear_done <= 1'b1;
-          seg_count = '0;
+          if (!rs_keep_ring) seg_count = '0;
         end
       end
 
@@ -921,6 +926,8 @@ module tb_recov;
     rd_max_outstanding = 0;
     long_bursts        = 0;
     gen_gin            = '0;
+    prev_gin           = '0;
+    rs_keep_ring       = 1'b0;
     cross_delay        = 1;
     repeat (3) step();
     rst_n = 1'b1;
@@ -1618,6 +1625,45 @@ module tb_recov;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Depth limit at the previous redo boundary
+  // ---------------------------------------------------------------------------
+  task automatic test_limit();
+    int ir;
+
+    // Boundaries at the third and fifth newest intervals: depth 6 would cross both
+    cross_history(1);
+    prev_gin = seg_gin_u[4];
+    repeat (3) step();
+    check(retained == (REDO_EN ? 4'd5 : 4'd6), $sformatf("previous boundary: retained %0d", retained));
+    sw_rb(6);
+    wait_idle(40000);
+    if (REDO_EN) begin
+      ir = find_ev(EV_ROLLBACK_REFUSED, 0);
+      check(ev_n == 1 && ir == 0 && ev_detail[ir] == 16'd1, "depth past the previous boundary: refused");
+      check(rb_req_cycles == 0 && first_ar_cycle < 0 && n_cross == 0, "refused depth raised a quiesce");
+      check(irq_seen == (IRQ_W'(1) << IRQ_ROLLBACK_FAILED), "refused depth: interrupt");
+      expect_after(0);
+      check_dram("refused depth");
+      cross_history(1);
+      prev_gin = seg_gin_u[4];
+      repeat (3) step();
+      sw_rb(5);
+      wait_idle(40000);
+      expect_done(5, "depth at the previous boundary");
+      expect_crossed("depth at the previous boundary");
+    end else begin
+      expect_done(6, "undo-only build, no boundary limit");
+    end
+
+    // One GIN past the start of the fifth newest interval
+    cross_history(2);
+    prev_gin = seg_gin_u[4] + 32'd1;
+    repeat (3) step();
+    check(retained == (REDO_EN ? 4'd4 : 4'd6), $sformatf("boundary inside a gap: retained %0d", retained));
+    prev_gin = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Replay rate at DRAM latency 40
   // ---------------------------------------------------------------------------
   real rate_total;
@@ -1651,6 +1697,126 @@ module tb_recov;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Requests held before the sequencer is active, and REDO at every point of
+  // a rollback
+  // ---------------------------------------------------------------------------
+  task automatic redo_at(input int offset, input string what);
+    int ia;
+    int idn;
+    rs_history();
+    policy[1] = {ACT_REDO, 4'd1};
+    sw_rb(2);
+    repeat (offset) step();
+    pulse_lines(16'h0002, 2'd1);
+    wait_idle(40000);
+    ia  = find_ev(EV_ROLLBACK_ABANDON, 0);
+    idn = find_ev(EV_ROLLBACK_DONE, 0);
+    check(n_rs_start == 1 && rs_pos_log[0] == 1, {what, ": one restore at position 1"});
+    check(!restore && !active, {what, ": restore left pending"});
+    if (idn < 0) begin
+      check(count_ev(EV_ROLLBACK_ABANDON) == 1 && ia >= 0 && ev_detail[ia] == 16'd2,
+            {what, ": no ABANDON of depth 2"});
+      check(n_done == 1 && n_truncate == 0 && n_rollback == 0, {what, ": abandoned rollback ended"});
+      check(irq_seen == (IRQ_W'(1) << IRQ_RESTORE_DONE), {what, ": interrupts"});
+    end else begin
+      // Taken after the replay had ended: the restore follows the release
+      check(count_ev(EV_ROLLBACK_ABANDON) == 0, {what, ": finished rollback abandoned"});
+      check(n_done == 2 && n_truncate == 1 && n_rollback == 1, {what, ": rollback then restore"});
+    end
+  endtask
+
+  task automatic test_requests();
+    int t_end;
+    int n_ab;
+    int ir;
+
+    // Busy from the request to the release, software and policy rollbacks
+    rs_history();
+    sw_rb(1);
+    while (!active) begin
+      check(busy, "software rollback: not busy before the sequencer");
+      step();
+    end
+    while (active) begin
+      check(busy, "software rollback: not busy while active");
+      step();
+    end
+    repeat (3) step();
+    check(!busy, "busy after the rollback");
+    rs_history();
+    policy[0] = {ACT_UNDO, 4'd1};
+    err_class = '0;
+    err_valid[0] = 1'b1;
+    while (u_dut.u_server.sv_state_r == 0) step();
+    err_valid[0] = 1'b0;
+    while (!active) begin
+      check(busy, "policy rollback: not busy before the sequencer");
+      step();
+    end
+    wait_idle(20000);
+    policy[0] = {ACT_IRQ, 4'd0};
+    if (REDO_EN) begin
+      rs_history();
+      rs_sw(0);
+      while (!active) begin
+        check(busy, "software restore: not busy before the sequencer");
+        step();
+      end
+      wait_idle(20000);
+    end
+
+    if (!REDO_EN) return;
+
+    // REDO in every state of the rollback up to its release
+    rs_history();
+    sw_rb(2);
+    t_end = cycle;
+    wait_idle(40000);
+    t_end = done_cycle - t_end;
+    for (int off = 0; off < 60; off++) redo_at(off, $sformatf("REDO %0d cycles after the rollback", off));
+    n_ab = 0;
+    for (int off = t_end - 40; off < t_end + 4; off++) begin
+      redo_at(off, $sformatf("REDO %0d cycles after the rollback, near its end", off));
+      n_ab += count_ev(EV_ROLLBACK_ABANDON);
+    end
+    check(n_ab > 0, "no REDO near the end of the replay abandoned it");
+
+    // REDO while the cross waits
+    cross_history(2);
+    policy[1]   = {ACT_REDO, 4'd1};
+    cross_delay = 200;
+    sw_rb(4);
+    for (int k = 0; k < 2000 && !cross_pending; k++) step();
+    check(cross_pending, "REDO during the cross: no cross");
+    pulse_lines(16'h0002, 2'd1);
+    wait_idle(40000);
+    check(count_ev(EV_ROLLBACK_ABANDON) == 1 && ev_detail[find_ev(EV_ROLLBACK_ABANDON, 0)] == 16'd4,
+          "REDO during the cross: no ABANDON of depth 4");
+    check(n_rs_start == 1 && n_truncate == 0 && n_rollback == 0 && n_done == 1,
+          "REDO during the cross: restore and release");
+    check(first_ar_cycle < 0, "REDO during the cross: records read");
+    policy[1] = {ACT_IRQ, 4'd0};
+
+    // A waiting UNDO is refused even where the ring still holds its depth
+    rs_history();
+    rs_keep_ring = 1'b1;
+    rs_len       = 800;
+    policy[0]    = {ACT_UNDO, 4'd1};
+    rs_sw(0);
+    while (n_rs_start == 0) step();
+    pulse_lines(16'h0001, 2'd0);
+    wait_idle(40000);
+    ir = find_ev(EV_ROLLBACK_REFUSED, 0);
+    check(ir >= 0 && ev_detail[ir] == 16'd1, "waiting UNDO over a kept ring: not refused");
+    check(n_done == 1 && n_truncate == 0 && first_ar_cycle < 0, "waiting UNDO over a kept ring: ran");
+    check(irq_seen == ((IRQ_W'(1) << IRQ_RESTORE_DONE) | (IRQ_W'(1) << IRQ_ROLLBACK_FAILED) |
+                       (IRQ_W'(1) << IRQ_ERR_EVENT)), "waiting UNDO over a kept ring: interrupts");
+    rs_keep_ring = 1'b0;
+    rs_len       = 300;
+    policy[0]    = {ACT_IRQ, 4'd0};
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1675,8 +1841,10 @@ module tb_recov;
     test_write_error();
     test_rate();
     test_cross();
+    test_limit();
     default_cfg();
     test_restore();
+    test_requests();
 
     $display("tb_recov: %0d cycles", cycle);
     if (errors == 0) $display("PASS: tb_recov REDO_EN=%0d", REDO_EN);

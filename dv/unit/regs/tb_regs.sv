@@ -83,6 +83,9 @@ module tb_regs;
   logic                        quiesce_req;
   logic                        quiesce_ack;
   logic                        rollback;
+  logic                        recov_busy;
+  logic                        sw_held_r;
+  logic                        hold_model;
   logic                        frozen;
   logic                        tracking_lost;
   logic                        aborted;
@@ -142,6 +145,7 @@ module tb_regs;
       .i_quiesce_req  (quiesce_req),
       .i_quiesce_ack  (quiesce_ack),
       .i_rollback     (rollback),
+      .i_recov_busy   (recov_busy),
       .i_frozen       (frozen),
       .i_tracking_lost(tracking_lost),
       .i_aborted      (aborted),
@@ -162,6 +166,11 @@ module tb_regs;
       .i_restore      (restore),
       .i_rs_result    (rs_result)
   );
+
+  // Where enabled, the sequencer model holds an accepted rollback or restore
+  // from the cycle after its pulse
+  always @(posedge clk) sw_held_r <= rst_n && (sw_rollback || sw_restore || sw_held_r);
+  assign recov_busy = rollback || (hold_model && sw_held_r);
 
   // ===========================================================================
   // Pulse monitors
@@ -341,6 +350,7 @@ module tb_regs;
     quiesce_ack   = 1'b0;
     rollback      = 1'b0;
     frozen        = 1'b0;
+    hold_model    = 1'b0;
     tracking_lost = 1'b0;
     aborted       = 1'b0;
     retained      = '0;
@@ -834,12 +844,49 @@ module tb_regs;
     // Commands
     clear_pulses();
     wr32(12'h00C, 32'h1);
-    wr32(12'h00C, 32'h0000_0302);
     wr32(12'h00C, 32'h8);
+    wr32(12'h00C, 32'h0000_0302);
     repeat (2) step();
     check(n_ckpt == 1 && n_rollback == 1 && last_depth == 3 && n_unfreeze == 1,
           "checkpoint, rollback and unfreeze pulses");
     expect_rd(12'h014, 32'd0, "accepted commands leave PROG_ERR");
+
+    // Busy from the cycle after an accepted rollback, before the sequencer
+    // is active. An unfreeze is taken while frozen.
+    hold_model = 1'b1;
+    sw_held_r  = 1'b0;
+    clear_pulses();
+    step();
+    wr32(12'h00C, 32'h0000_0102);
+    wr32(12'h00C, 32'h1);
+    expect_rd(12'h014, 32'd12, "checkpoint right after a rollback");
+    wr32(12'h00C, 32'h8);
+    expect_rd(12'h014, 32'd12, "unfreeze right after a rollback");
+    frozen = 1'b1;
+    wr32(12'h00C, 32'h8);
+    frozen = 1'b0;
+    step();
+    check(n_rollback == 1 && n_ckpt == 0 && n_unfreeze == 1, $sformatf(
+          "commands right after a rollback: %0d rollbacks, %0d checkpoints, %0d unfreezes",
+          n_rollback, n_ckpt, n_unfreeze));
+    wr32(12'h008, 32'h0);
+    expect_rd(12'h014, 32'd12, "disable right after a rollback");
+    check(enable, "disabled right after a rollback");
+    sw_held_r = 1'b0;
+    step();
+    if (REDO_EN) begin
+      wr32(12'h00C, 32'h0000_1004);
+      wr32(12'h00C, 32'h0000_0102);
+      expect_rd(12'h014, 32'd12, "rollback right after a restore");
+      step();
+      check(n_restore == 1 && n_rollback == 1, "rollback right after a restore pulsed");
+      sw_held_r = 1'b0;
+      step();
+    end
+    hold_model = 1'b0;
+    clear_pulses();
+    n_ckpt = 1;
+    wr32(12'h014, 32'h0);
     wr32(12'h00C, 32'h3);
     expect_rd(12'h014, 32'd12, "two command bits");
     wr32(12'h00C, 32'h0000_0002);
@@ -851,6 +898,7 @@ module tb_regs;
     wr32(12'h014, 32'h0);
     wr32(12'h00C, 32'h0000_9004);
     repeat (2) step();
+    sw_held_r = 1'b0;
     if (REDO_EN) begin
       expect_rd(12'h014, 32'd0, "restore accepted");
       check(n_restore == 1 && last_position == 9, "restore pulse with position 9");
@@ -870,7 +918,7 @@ module tb_regs;
     check(enable, "disabled during a rollback");
     rollback = 1'b0;
     repeat (2) step();
-    check(n_rollback == 1 && n_ckpt == 1, "refused commands pulsed");
+    check(n_rollback == 0 && n_ckpt == 1, "refused commands pulsed");
 
     // Disable takes effect in the write cycle
     wr32(12'h008, 32'h0);

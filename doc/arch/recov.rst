@@ -437,7 +437,7 @@ sequencer is busy.
        under the same quiesce, without a rollback interrupt
    * - Undo rollback, after its replay has ended
      - ``REDO``
-     - Waits, as below
+     - Waits and is served after the release
    * - Undo rollback
      - ``UNDO``
      - Section 4.3

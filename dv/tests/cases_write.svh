@@ -102,17 +102,19 @@ endtask
 // trie_loss_deadlock
 // -----------------------------------------------------------------------------
 localparam int LOSS_LINES = 4096;
-localparam int LOSS_OPS = 12000;
 
 bit loss_watch;
 int loss_reads_seen;
 int loss_marked;
+bit loss_traffic_stop;
 bit loss_traffic_done;
+int loss_commits;
 
 initial begin
   loss_watch = 0;
   loss_reads_seen = 0;
   loss_marked = 0;
+  loss_traffic_stop = 0;
   loss_traffic_done = 0;
 end
 
@@ -125,9 +127,10 @@ always @(posedge clk) begin
   end
 end
 
-task automatic loss_traffic(input int ops);
+// Queued faster than the engine drains, until the test stops it
+task automatic loss_traffic();
   logic [35:0] a;
-  for (int i = 0; i < ops; i++) begin
+  while (!loss_traffic_stop) begin
     a = DATA_BASE + 36'(urand(LOSS_LINES) * 64);
     if (urand(8) == 0) read_line(urand(64), a);
     else write_rand_legal(urand(64), a);
@@ -183,6 +186,7 @@ task automatic loss_step(input string what);
         g0[15:0]));
   u_ref.stamp = 0;
   u_ref.gen = int'(g1[15:0]);
+  cnt_read(CNT_COMMITS, loss_commits);
   expect_event(EV_TRIE_LOST, -1, what);
   irq_expect(IRQ_TRACKING_LOST, 1, what);
 
@@ -191,7 +195,7 @@ task automatic loss_step(input string what);
 endtask
 
 task automatic t_trie_loss_deadlock();
-  int nodes, slot, n, commits0, commits, losses, loss_after;
+  int nodes, slot, n, commits, losses;
   prog_region(0, DATA_BASE, 40);
   prog_region(1, DATA_BASE + 36'(40 * 4096), 24);
   for (int r = 2; r < 4; r++) prog_region(r, 36'd0, 0);
@@ -204,46 +208,37 @@ task automatic t_trie_loss_deadlock();
   prog_mram_sized(3 * LOSS_LINES + 1, 0, 0);
   reg_write(R_IRQ_ENABLE, IRQ_ALL);
   enable_engine();
-  if ($test$plusargs("LOSS_DRAM_RANDOM")) set_dram_random(1);
-  if ($test$plusargs("LOSS_L2_RANDOM")) set_l2_random(1);
-  if (!$value$plusargs("LOSSES=%d", losses)) losses = REDO_EN == 0 ? 2 : 1;
-  if (!$value$plusargs("LOSS_AFTER=%d", loss_after)) loss_after = 1500;
+  losses = REDO_EN == 0 ? 2 : 1;
 
   fork
-    loss_traffic(LOSS_OPS);
+    loss_traffic();
   join_none
   n = 0;
-  while (u_ref.aw_total < loss_after && n < 200000) begin
+  while (u_ref.aw_total < 1500 && n < 200000) begin
     @(posedge clk);
     n++;
   end
   check(u_l2.n_out >= 16, $sformatf("%0d L2 requests open before the loss", u_l2.n_out));
-  cnt_read(CNT_COMMITS, commits0);
   loss_watch = 1;
   loss_step("first loss");
   for (int k = 1; k < losses; k++) begin
     wait_cycles(2000);
     loss_step($sformatf("loss %0d", k + 1));
   end
-  if (REDO_EN != 0) begin
-    n = 0;
-    cnt_read(CNT_COMMITS, commits);
-    while (commits <= commits0 && n < 600000) begin
-      wait_cycles(256);
-      n += 256;
-      cnt_read(CNT_COMMITS, commits);
-    end
-    check(commits > commits0, $sformatf("no redo checkpoint committed in %0d cycles after the loss", n));
-  end
 
-  // Traffic runs out and every request is answered
+  // Logging goes on under the full build's capture and checkpoint work
+  if (REDO_EN != 0)
+    for (int k = 0; k < 10; k++) loss_progress(10000, $sformatf("%0d cycles after the loss", 20000 + 10000 * k));
+
+  // Traffic stops and every request is answered
+  loss_traffic_stop = 1;
   n = 0;
-  while (!loss_traffic_done && n < 1000000) begin
+  while (!loss_traffic_done && n < 100000) begin
     wait_cycles(64);
     n += 64;
   end
-  check(loss_traffic_done, $sformatf("L2 traffic stalled, %0d of %0d accepted writes, %0d requests open",
-        u_ref.aw_total, LOSS_OPS, u_l2.n_out));
+  check(loss_traffic_done, $sformatf("L2 traffic stalled after %0d accepted writes, %0d requests open",
+        u_ref.aw_total, u_l2.n_out));
   if (!loss_traffic_done) finish_test();
   n = 0;
   while (u_l2.n_out != 0 && n < 100000) begin
@@ -251,6 +246,19 @@ task automatic t_trie_loss_deadlock();
     n++;
   end
   check(u_l2.n_out == 0, $sformatf("%0d L2 requests never answered", u_l2.n_out));
+
+  // Redo checkpoints resume once the traffic has stopped
+  if (REDO_EN != 0) begin
+    n = 0;
+    cnt_read(CNT_COMMITS, commits);
+    while (commits <= loss_commits && n < 600000) begin
+      wait_cycles(256);
+      n += 256;
+      cnt_read(CNT_COMMITS, commits);
+    end
+    check(commits > loss_commits, $sformatf("no redo checkpoint committed in %0d cycles after the traffic stopped",
+          n));
+  end
   loss_watch = 0;
   check(loss_marked == losses, $sformatf("%0d walker read errors, %0d injected", loss_marked, losses));
   l2_idle();

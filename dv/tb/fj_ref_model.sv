@@ -87,6 +87,8 @@ module fj_ref_model
   int           rb_target_gin;
   bit           shadow_valid;
   int           lost_gin;
+  int           bnd_gin_cur;
+  int           bnd_gin_prev;
   bit           aborted_any    [       256];
 
   logic [511:0] shadow         [DATA_LINES];
@@ -196,7 +198,7 @@ module fj_ref_model
     int n;
     n = 0;
     for (int i = ret_n - 1; i >= 0; i--) begin
-      if (ret_aborted[i]) break;
+      if (ret_aborted[i] || ret_gin[i] < bnd_gin_prev) break;
       n++;
     end
     if (n > RETAINED_MAX) n = RETAINED_MAX;
@@ -235,6 +237,8 @@ module fj_ref_model
     redo_forced = 0;
     cur_gin++;
     start_gin = cur_gin;
+    bnd_gin_cur = cur_gin;
+    bnd_gin_prev = cur_gin;
     stamp = 0;
     gen = (gen + 1) % 65536;
     ret_n = 0;
@@ -322,9 +326,12 @@ module fj_ref_model
     for (int i = 0; i < SNAP_LINES; i++) adv_snap[i] = shadow[i];
   endtask
 
-  // The advance last seen opened generation g
+  // The advance last seen opened generation g. No rollback reaches before
+  // the boundary that began the previous generation.
   task automatic boundary_seen(input int g);
     int k;
+    bnd_gin_prev = bnd_gin_cur;
+    bnd_gin_cur = adv_gin;
     k = g % BSNAPS;
     for (int i = 0; i < SNAP_LINES; i++) bsnap[k][i] = adv_snap[i];
     bsnap_gen[k] = g;
@@ -400,6 +407,8 @@ module fj_ref_model
   task automatic reset_state();
     enabled = 0;
     cur_gin = 0;
+    bnd_gin_cur = 0;
+    bnd_gin_prev = 0;
     stamp = 0;
     gen = 0;
     trie_lost = 0;

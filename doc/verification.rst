@@ -1443,6 +1443,24 @@ restore line passes. restore_loss_rounds passes with seeds 1 to 6, no pool
 line left the pool in those runs, and the stop after four restores that
 seed 3 showed once in an earlier run was not seen again.
 
+The trie write-back changes (write-backs of a node on one ID, background
+write-backs, and a background AW at the DRAM port that gives way until
+selected) were run on Verilator with ``dv/run_tests.py --sim verilator
+--no-unit -j 2`` and the lines fast_path, stream_latency, first_write_seq,
+first_write_page, trie_corrupt, redo_lost_trie, redo_fast_path_bg,
+redo_first_write_seq, redo_first_write_page, redo_copier_rate,
+redo_intervals, redo_fast_path_wb and trie_loss_deadlock (both builds), and
+every one passed. redo_fast_path_wb measures 3.94 cycles per line over the
+57 of 60 streams that meet walker writes (4.85 before the change), and
+first_write_page 11.14 in steady state and 11.63 from the first AW. All four
+seeds of redo_wb_reorder end with two generations, two commits and no
+abort, and then fail the check of at least three redo boundaries in 15
+bursts. The third boundary came before only from the boundary forced after
+a detail-3 abort, since 3.5 postpones a boundary while the previous
+checkpoint is not committed. The unit tests mem_port and trie (Verilator,
+with and without redo) pass, and the trie window measures 6.74 to 6.86
+cycles per first write over 16 to 32 random intervals.
+
 The copier that takes its lines from walker scans was run on Verilator at
 ``FJ_MODEL_OPT=-O0`` (``dv/run_tests.py --sim verilator -j 2`` with every
 redo and restore line, the lines of the undo-only and no-consolidator

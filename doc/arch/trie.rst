@@ -480,17 +480,21 @@ Write-backs are background traffic on the DRAM port (``o_dram_aw_bg``), so
 they take the write channel only between L2 writes, unless the write path
 may wait on the cleaner. They are write-path traffic while an operation,
 its forward lookup or a mark is in the walker, because any of their steps
-can need a clean frame. They are also write-path traffic from a step that
-is turned away for want of a victim frame until its pool has one again, and
-from a step whose fill overlaps an open write-back until the next write-back
-AW is taken, so that claims, folds and scans cannot wait on the L2
-indefinitely. A burst scanned as background is at most two sectors long, and its AW
-is marked background only while none of these conditions holds. A write-path AW
-on offer is held until the port takes it, as is any AW while the port
-selects the trie (``i_dram_aw_sel``). A background AW that the port has not
-selected may be replaced, so a write-back whose class rises goes out as
-write-path traffic, and a waiting write-back is offered ahead of a waiting
-formatter burst.
+can need a clean frame. A claim, fold or scan can be turned away for want
+of a victim frame, or for a fill that overlaps an open write-back. The
+write-backs stay background while it waits, so that the copier takes no W
+beats from a stream of L2 writes, but after 2,048 cycles of such waiting
+they turn write-path, so that these walks are slowed by the L2 and never
+stopped. The wait ends when the pool has a victim frame again, or with the
+next write-back AW for an overlapping fill.
+
+A burst scanned as background is at most two sectors long, and its AW is
+marked background only while the write path does not wait on the cleaner.
+A write-path AW on offer is held until the port takes it, as is any AW
+while the port selects the trie (``i_dram_aw_sel``). A background AW that
+the port has not selected may be replaced, so a write-back whose class
+rises goes out as write-path traffic, and a waiting write-back is offered
+ahead of a waiting formatter burst.
 
 The write channel is shared with the formatter through a queue of AW owners,
 so the next AW can go while the data of the last burst is still being sent.

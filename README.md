@@ -102,6 +102,7 @@ random backpressure off, except where a unit test is named.
 | Logged-write throughput | one line every 4 cycles | 4.00 cycles per line | `fast_path` |
 | Fast path with the copier running | 2 cycles, one line every 4 cycles | 2 cycles, 4.00 cycles per line | `redo_fast_path_bg` |
 | Fast path while a build slot is formatted | 2 cycles, one line every 4 cycles | 2 cycles (2.00 on average, 2 at worst), 4.00 cycles per line | `redo_fast_path_bg` |
+| Fast path while the walker writes trie metadata | one line every 4 cycles | 3.94 cycles per line over the streams with walker writes | `redo_fast_path_wb` |
 | First writes, sequential lines, DRAM latency 40, 512 lines | one line every 12 cycles | 10.02 in steady state, 10.30 from the first AW | `first_write_seq` |
 | First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 11.09 in steady state, 11.58 from the first AW | `first_write_page` |
 | First writes inside the forwarding window, sequential | one line every 12 cycles | 10.02 in steady state, 10.36 from the first AW | `redo_first_write_seq` |

@@ -179,6 +179,7 @@ module fj_cpr_redo
   logic unit_rst_n;
   logic resume_pend_r;
   logic resume;
+  logic keep_r;
 
   // Copier jobs and apply
   logic cjob_valid;
@@ -188,6 +189,7 @@ module fj_cpr_redo
   copy_stat_e cjob_status;
   logic cabort;
   logic apply_start;
+  logic apply_return_only;
   chain_ent_t apply_entry;
   logic apply_base_valid;
   logic apply_base_area;
@@ -238,13 +240,16 @@ module fj_cpr_redo
   // Run and stop
   // ===========================================================================
   // A stop of the engine, or a restore that must own MRAM, freezes the
-  // committer and halts the copier. No new MRAM burst or DRAM read of the
-  // cluster is issued after it, and the cluster is cleared once every
-  // response and every claim is back.
+  // committer and halts the copier. No new MRAM burst or committer read is
+  // issued after it. The halted copier still reads the lines it has claimed,
+  // because each claim is dropped only at its data. The cluster is cleared
+  // once every response and every claim is back and no request is offered
+  // that a port could still take.
   logic [OPEN_W-1:0] dram_open_r;
   logic [OPEN_W-1:0] pclaim_open_r;
   logic [CLAIMS-1:0] claim_open_r;
-  logic [1:0] dar_pass_r;
+  logic dar_pass_r;
+  logic offered;
 
   // A restore stops the cluster once. The committer resumed by the restore
   // runs on while the restore request is still high.
@@ -258,7 +263,7 @@ module fj_cpr_redo
   assign stop_go = (run_r || starting_r) && !stop_r &&
       (!i_enable || (i_restore && !restore_seen_r));
   assign drained = i_mram_idle && (dram_open_r == '0) && (pclaim_open_r == '0) &&
-      (claim_open_r == '0);
+      (claim_open_r == '0) && !offered;
   assign clear = stop_r && drained;
 
   // A scan is open until its last answer
@@ -301,11 +306,19 @@ module fj_cpr_redo
   end
 
   // A restore that ended well leaves its superblock to the committer, which
-  // takes it once idle and then runs on the restored chain and free list
+  // takes it once idle and then runs on the restored chain and free list. A
+  // restore that stopped the running committer has it keep its chain through
+  // the clear, so that after a failure it goes on from that chain.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) keep_r <= 1'b0;
+    else if (i_start || resume || !commit_en || (i_rs_done && i_rs_ok)) keep_r <= 1'b0;
+    else if (stop_go && i_enable && run_r) keep_r <= 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) resume_pend_r <= 1'b0;
     else if (i_start || i_rs_start || resume) resume_pend_r <= 1'b0;
-    else if (i_rs_done && i_rs_ok) resume_pend_r <= 1'b1;
+    else if (i_rs_done && (i_rs_ok || keep_r)) resume_pend_r <= 1'b1;
   end
 
   assign resume = resume_pend_r && commit_idle && commit_en && !stop_now && !run_r && !starting_r;
@@ -316,12 +329,33 @@ module fj_cpr_redo
   assign o_mram_stop = stop_now;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dar_pass_r <= '0;
-    end else begin
-      dar_pass_r <= {commit_ar_go && !commit_ar_ready, copy_ar_go && !copy_ar_ready};
-    end
+    if (!i_rst_n) dar_pass_r <= 1'b0;
+    else dar_pass_r <= commit_ar_go && !commit_ar_ready;
   end
+
+  // The MRAM stop gate passes a request that waited at the port in the cycle
+  // before, so the same rule is kept here to see what the port can still take.
+  localparam int unsigned MREQS = 6;
+
+  logic [MREQS-1:0] mreq_valid;
+  logic [MREQS-1:0] mreq_ready;
+  logic [MREQS-1:0] mreq_shown;
+  logic [MREQS-1:0] mreq_wait_r;
+
+  assign mreq_valid = {o_copy_aw_valid, o_copy_ar_valid, o_commit_aw_valid, o_commit_ar_valid,
+                       o_base_aw_valid, o_base_ar_valid};
+  assign mreq_ready = {i_copy_aw_ready, i_copy_ar_ready, i_commit_aw_ready, i_commit_ar_ready,
+                       i_base_aw_ready, i_base_ar_ready};
+  assign mreq_shown = mreq_valid & ({MREQS{!stop_now}} | mreq_wait_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mreq_wait_r <= '0;
+    else mreq_wait_r <= mreq_shown & ~mreq_ready;
+  end
+
+  // Requests that a port or the walker could take in the cycle of the clear
+  assign offered = o_dram_ar_valid || o_claim_valid || o_pclaim_valid || o_scan_valid ||
+      (mreq_shown != '0);
 
   // Open DRAM reads and claims
   logic dram_issue;
@@ -429,6 +463,7 @@ module fj_cpr_redo
       .i_resume_sb       (i_rs_new_sb),
       .i_resume_slot     (i_rs_new_slot),
       .i_resume_ring     (i_rs_tail_words),
+      .i_keep            (keep_r),
       .o_start_done      (commit_start_done),
       .o_start_fail      (commit_start_fail),
       .i_redo_boundary   (i_redo_boundary),
@@ -461,6 +496,7 @@ module fj_cpr_redo
       .i_cjob_status     (cjob_status),
       .o_cabort          (cabort),
       .o_apply_start     (apply_start),
+      .o_apply_return_only(apply_return_only),
       .o_apply_entry     (apply_entry),
       .o_apply_base_valid(apply_base_valid),
       .o_apply_base_area (apply_base_area),
@@ -531,6 +567,7 @@ module fj_cpr_redo
       .i_rst_n        (unit_rst_n),
       .i_cfg          (i_cfg),
       .i_start        (apply_start),
+      .i_return_only  (apply_return_only),
       .i_entry        (apply_entry),
       .i_base_valid   (apply_base_valid),
       .i_base_area    (apply_base_area),
@@ -612,8 +649,8 @@ module fj_cpr_redo
   logic grant_commit;
   logic ar_wait_r;
 
-  assign copy_ar_go   = copy_ar_valid && (!stop_now || dar_pass_r[0]);
-  assign commit_ar_go = commit_ar_valid && (!stop_now || dar_pass_r[1]);
+  assign copy_ar_go   = copy_ar_valid;
+  assign commit_ar_go = commit_ar_valid && (!stop_now || dar_pass_r);
 
   always_comb begin
     if (ar_wait_r) grant_commit = grant_commit_r;

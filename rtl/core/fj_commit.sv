@@ -472,17 +472,32 @@ module fj_commit
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
+  // Event details are kept from the superblock's completion, because the
+  // clear that ends a stop can reset the chain before the event is queued
+  gen_t ev_commit_gen_r;
+  gen_t ev_base_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_commit_gen_r <= '0;
+      ev_base_gen_r   <= '0;
+    end else if (sb_taken) begin
+      ev_commit_gen_r <= new_entry.last_gen;
+      ev_base_gen_r   <= eng.chain[0].last_gen;
+    end
+  end
+
   fj_commit_ev u_ev (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_commit        (ev_commit),
-      .i_commit_gen    (top_gen),
+      .i_commit_gen    (ev_commit_gen_r),
       .i_commit_seq    (o_sb_seq[PA_W-1:0]),
       .i_abort         (ev_abort),
       .i_abort_cause   (ev_abort_cause),
       .i_abort_counted (!halted),
       .i_applied       (ev_applied),
-      .i_base_gen      (eng.base_gen),
+      .i_base_gen      (ev_base_gen_r),
       .i_forced_apply  (ev_forced_apply),
       .i_node_lost     (ev_node_lost),
       .i_sb_bad        (sb_bad),
@@ -632,7 +647,7 @@ module fj_commit
   // Inputs and fields that this unit does not need
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_apply_node_bad, arenas_used};
+  assign unused_inputs = ^{i_apply_node_bad, arenas_used, top_gen};
 
 
   // ---------------------------------------------------------------------------

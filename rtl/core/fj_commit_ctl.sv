@@ -275,9 +275,10 @@ module fj_commit_ctl
     end
 
     // A superblock whose write was issued before a stop still reports its
-    // event. The rest of the controller stays frozen until the clear.
-    if (i_rst_n && i_enable && !i_clear && i_stop && (ctl_r == C_SB_WAIT) && i_sb_taken) begin
-      ctl_r        <= C_IDLE;
+    // event, also in the cycle of the clear, which can follow its response
+    // at once. The rest of the controller stays frozen until the clear.
+    if (i_rst_n && i_enable && i_stop && (ctl_r == C_SB_WAIT) && i_sb_taken) begin
+      if (!i_clear) ctl_r <= C_IDLE;
       o_ev_commit  <= (sb_use_r == SB_COMMIT) && i_sb_write_ok;
       o_ev_applied <= (sb_use_r == SB_FINAL);
     end

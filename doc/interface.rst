@@ -224,9 +224,14 @@ A rollback of depth d returns every protected line to its contents at the
 start of the d-th newest interval, where depth 1 is the current interval. It
 is started by ``CMD.ROLLBACK`` or by an error line whose policy asks for it.
 A depth is available when the ring holds the d newest intervals and none of
-them was aborted (``STATUS.RETAINED`` gives the largest available depth, and
-never more than ``REDO_RATIO``). A rollback to an unavailable depth is refused
-(event ``ROLLBACK_REFUSED`` with detail 1, interrupt ``ROLLBACK_FAILED``) and
+them was aborted. In redo builds the d-th newest interval must also have
+begun at or after the previous redo boundary, which is the boundary that
+began the generation whose trie is T(g) (10.1), or the start before the first
+redo boundary. A rollback therefore never crosses more than the current redo
+boundary. ``STATUS.RETAINED`` gives the largest available depth, never more
+than ``REDO_RATIO``, so it counts only intervals that began at or after the
+previous redo boundary. A rollback to an unavailable depth is refused (event
+``ROLLBACK_REFUSED`` with detail 1, interrupt ``ROLLBACK_FAILED``) and
 nothing else happens.
 
 The engine raises the quiesce in ``ROLLBACK`` mode, waits for the
@@ -243,7 +248,10 @@ so no filter entry or trie stamp of a rolled-back interval can match it, and
 every line is logged again on its first write. The rolled-back intervals no
 longer count in ``STATUS.RETAINED``, and the new interval counts from its
 advance. With H intervals held before a rollback of depth d, H - d + 1 are
-held after it, and the usual cap at ``REDO_RATIO`` applies to the result.
+held after it, and the cap at ``REDO_RATIO`` and the limit at the previous
+redo boundary apply to the result. For example, when the advance of a
+rollback is itself a redo boundary, the intervals older than the generation
+that was current before it are no longer available.
 
 After the rollback every protected line equals its contents at the start of
 the target interval, that is at the advance that began it, or at the start
@@ -321,8 +329,13 @@ resource.
        rollback finish; a freeze is taken after it.
    * - Two error lines in one cycle
      - Both latched; served most severe class first, then lowest line
-   * - Software command during a rollback or start
-     - Refused with ``PERR_BUSY``
+   * - Software command during a rollback, a restore or a start
+     - Refused with ``PERR_BUSY``. A rollback or restore counts from the cycle
+       after its command is accepted, or after its error event is taken,
+       until its release, including the time its request waits for the
+       sequencer. ``CTRL.ENABLE`` = 0 is refused in the same way.
+       ``CMD.UNFREEZE`` is refused only while the engine is not frozen,
+       because a rollback taken while frozen waits for it
 
 5 Memory formats
 ================
@@ -966,7 +979,10 @@ finish normally, and the retained intervals are discarded.
 In builds with ``REDO_EN`` = 1 a stop also abandons the redo checkpoint in
 progress, a base apply in progress and the forwarding window. The engine
 issues no new MRAM burst after the stop, waits for the responses of every
-burst in flight, and then leaves the MRAM port idle. The superblocks are left
+burst in flight, and then leaves the MRAM port idle. From the third cycle
+after the access phase of the APB write of ``CTRL.ENABLE`` = 0, no new MRAM
+AW or AR is raised, except for a burst requested earlier that still waits for
+its turn at the MRAM port. The superblocks are left
 as they were, so the newest committed checkpoint stays a recovery point. No
 ``REDO_ABORT`` is logged for it. ``REDO_STATUS`` bits [11:6] stay high
 until the MRAM responses are in, and a start written before they fall is
@@ -1324,8 +1340,15 @@ because the data may have landed. The next superblock takes the next
 sequence number and is written to the same slot, and it is issued at once
 with the same contents. The chain state is kept as if the write had
 succeeded. Event ``REDO_ABORT`` (detail 7) is logged for each such error.
+
 After three consecutive errors no further superblock is issued until the
-next commit, which again uses that slot.
+next commit or the next redo boundary, whichever comes first. The commit, or
+the first superblock needed after that boundary, again uses that slot.
+Meanwhile a drop (10.8) and every consolidation step other than an hour
+apply (10.13) still run, and each takes effect in the chain without its
+superblock. The next superblock written records their result. A base apply
+(10.7), an hour apply included, waits until the stop has ended and does not
+hold the redo boundary meanwhile.
 
 10.6 Free list
 --------------
@@ -1342,7 +1365,8 @@ superblocks that completed without error, so a line returned before
 superblock k becomes allocatable only once superblocks k and k+1, or later
 ones, have completed in both slots. The allocator never passes the limit,
 and meeting it while a line is needed is exhaustion (10.8). An arena left
-by a superblock follows the same rule. The head that a superblock records is
+by a superblock follows the same rule. The limit does not move while
+superblocks are stopped after write errors (10.5). The head that a superblock records is
 the position after the last pointer taken for a committed checkpoint, and an
 aborted checkpoint returns the head to it, which returns every line taken
 for it.
@@ -1409,7 +1433,9 @@ none afterwards. A copier claim still open at that point fails.
      - Free-list exhaustion
      - After the fold, entry 0 is applied (10.7) and removed, one at a time,
        while the chain is not empty and fewer than P places lie between
-       head and limit. Each apply logs ``POINT_LOST`` (detail 2)
+       head and limit. Each apply logs ``POINT_LOST`` (detail 2). While
+       superblocks are stopped (10.5) the applies wait for the next redo
+       boundary
    * - 3
      - A sector CRC, pointer or node-count check failed during commit
      - The fold is a full capture
@@ -1438,7 +1464,12 @@ An undo rollback whose target lies before the current redo boundary first
 aborts a checkpoint of T(g) in progress, or, if T(g) is committed, writes a
 superblock that drops it from the chain and returns its lines, to both
 slots. Replay starts only after those B responses, and T(g) is folded into
-the current trie after the replay.
+the current trie after the replay. Its pool lines are returned at the tail
+with that fold, and a superblock with the same chain is then written to
+both slots, from which they are free. No rollback reaches before the
+previous redo boundary (3.6), so every other committed entry ends at a
+boundary no later than the start of the target interval, and its recovery
+point still matches memory as it was at that boundary.
 
 10.9 Power loss
 ---------------
@@ -1582,24 +1613,39 @@ begins the new generation, so after it ``STATUS.STAMP`` reads 0 and
 ``STATUS.RETAINED`` reads 1. The new ``GEN`` is one more than the larger of
 ``GEN`` before the release and the last generation of the chosen prefix (its
 base generation for prefix 0), so generations in MRAM keep rising across a
-power loss. Lines referenced only by entries beyond the
-chosen prefix stay out of the free list until the next start. Every line
-written counts in counter 6.
+power loss. Every line written counts in counter 6.
+
+Once the second write has completed, no superblock refers to the entries of
+the chosen superblock beyond the chosen prefix, including those that failed
+the validate pass. When the restore has ended, the committer walks each of
+these entries, oldest first, and returns at the tail the pool line of every
+valid leaf entry. Pointers that are 0 or lie outside the pool, and those
+under a node that fails the checks of 10.13.1, are not returned. The
+committer then writes a superblock with the restored chain and the new tail
+to both slots, with sequence numbers S + 3 and S + 4 (10.5), and logs no
+event for them. The returned lines are allocatable from then on, and the
+arenas of those entries are free. With no entry beyond the prefix nothing is
+returned and no superblock follows the restore.
 
 A restore that fails raises ``RESTORE_FAILED`` and releases the quiesce.
 The undo ring, the build slots and the filter are then left as they were,
 and no superblock is written. An error response on a superblock write
 (detail 3) or on a DRAM write (detail 4) also ends the restore. After a
 failed restore that was started while ``CTRL.ENABLE`` was 0, redo
-checkpoints need a new start.
+checkpoints need a new start. After one started while ``CTRL.ENABLE`` was
+1, checkpoints go on from the newest superblock, so ``REDO_STATUS`` and
+``REDO_GEN`` read as before the restore, and the next checkpoint is a full
+capture.
 
 The last result is held in ``RESTORE_STATUS`` and ``RESTORE_SEQ_LO/HI``
 until the next restore begins. Entries of the chosen superblock from
 ``VALID`` to ``CHAIN`` - 1 failed a check of the validate pass, and those
 from ``PREFIX`` to ``VALID`` - 1 were dropped because of p.
 
-A REDO request during an undo rollback abandons the replay, logs
-``ROLLBACK_ABANDON`` and runs the restore under the same quiesce. A record
+A REDO request during an undo rollback, from the rollback's quiesce up to
+the end of its replay, abandons the rollback, logs ``ROLLBACK_ABANDON`` and
+runs the restore under the same quiesce. A REDO request taken after the
+replay has ended waits and is served after the release. A record
 that fails its check during an undo rollback in a redo build logs
 ``RECORD_BAD`` and ``ROLLBACK_ESCALATE`` and raises ``ROLLBACK_FAILED`` as in
 3.6, and the restore with p = 0 follows before the quiesce is released.

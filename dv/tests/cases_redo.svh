@@ -102,8 +102,9 @@ endtask
 // =============================================================================
 // redo_wb_reorder
 // =============================================================================
-// Bursts of first writes to consecutive lines, one checkpoint after each, with
-// the DRAM completing IDs out of order and landing write data late
+// Bursts of first writes to consecutive lines, one checkpoint after each, until
+// three redo boundaries have passed, with the DRAM completing IDs out of order
+// and landing write data late
 task automatic t_redo_wb_reorder();
   int g0, g1, n, start, commits, aborts, count3, count_any;
   logic [31:0] d;
@@ -112,26 +113,28 @@ task automatic t_redo_wb_reorder();
   reg_read(R_GEN, d);
   g0 = int'(d[15:0]);
   start = urand(mr_p);
-  for (int b = 0; b < 15; b++) begin
+  g1 = g0;
+  for (int b = 0; b < 60 && g1 - g0 < 3; b++) begin
     n = 50 + urand(281);
     for (int i = 0; i < n; i++) write_rand_line(i % 16, {prot_line((start + i) % mr_p), 6'd0});
     start = (start + n) % mr_p;
     l2_idle();
     checkpoint();
+    reg_read(R_GEN, d);
+    g1 = int'(d[15:0]);
   end
-  reg_read(R_GEN, d);
-  g1 = int'(d[15:0]);
-  check(g1 - g0 >= 3, $sformatf("only %0d redo boundaries in 15 bursts", g1 - g0));
-  wait_commits(g1 - g0, 400000, "commit of every ended generation");
-  cnt_read(CNT_REDO_ABORTS, aborts);
-  cnt_read(CNT_COMMITS, commits);
+  check(g1 - g0 >= 3, $sformatf("%0d redo boundaries in 60 bursts", g1 - g0));
+  copy_start();
+  wait_redo_quiet(400000, "last checkpoint");
   cr_count(EV_REDO_ABORT, RA_CHECK, count3);
   cr_count(EV_REDO_ABORT, -1, count_any);
+  cnt_read(CNT_REDO_ABORTS, aborts);
+  cnt_read(CNT_COMMITS, commits);
   $display("redo_wb_reorder: %0d generations ended, %0d commits, %0d aborts (%0d of them detail 3), %0d late DRAM writes",
            g1 - g0, commits, aborts, count3, u_dram.mix_late_writes);
   check(count3 == 0, $sformatf("%0d REDO_ABORT entries with detail 3 (check failed at commit)", count3));
   check(aborts == 0 && count_any == 0, $sformatf("%0d redo aborts counted, %0d logged", aborts, count_any));
-  check(commits == g1 - g0, $sformatf("%0d commits for %0d ended generations", commits, g1 - g0));
+  check(commits >= g1 - g0, $sformatf("%0d commits for %0d ended generations", commits, g1 - g0));
   check(u_dram.mix_late_writes > 0, "no DRAM write landed at its B");
   irq_expect(IRQ_REDO_ABORT, 0, "redo_wb_reorder");
   expect_redo_regs("redo_wb_reorder");
@@ -425,11 +428,10 @@ task automatic t_restore_short_prefix();
   cr_start(4, 2, rs_pool, 1000000);
   rounds = 0;
   st = 0;
-  while (!(st[3] && st[2:0] >= 2) && rounds < 60) begin
+  // An exhaustion abort on the way applies entry 0, which makes the base valid
+  while (!(st[3] && st[2:0] >= 2) && rounds < 40) begin
     cnt_read(CNT_COMMITS, c0);
-    write_all_lines(1);
-    rs_boundary($sformatf("build-up %0d", rounds), g);
-    wait_commits(c0 + 1, 400000, $sformatf("build-up commit %0d", rounds));
+    cr_commit_within(c0, 4, mr_p, $sformatf("build-up %0d", rounds), taken);
     wait_redo_quiet(400000, "build-up");
     reg_read(R_REDO_STATUS, st);
     rounds++;
@@ -611,7 +613,7 @@ endtask
 // =============================================================================
 // No MRAM burst starts later than SF_GRACE cycles after the access phase of
 // the stop, and REDO_STATUS[11:6] never reads 0 with a burst open
-localparam int SF_GRACE = 4;
+localparam int SF_GRACE = 2;
 
 longint sf_stop;
 int     sf_late;

@@ -20,11 +20,13 @@ module fj_commit
     output logic o_start_done,
     output logic o_start_fail,
 
-    // Resume from a restored superblock, taken while o_idle is high
+    // Resume from a restored superblock, taken while o_idle is high. With
+    // i_keep a clear leaves the chain in place and a resume goes on from it.
     input logic i_resume,
     input sb_t i_resume_sb,
     input logic i_resume_slot,
     input mptr_t [RING_PTRS-1:0] i_resume_ring,
+    input logic i_keep,
 
     // Scheduler
     input  logic i_redo_boundary,
@@ -65,6 +67,7 @@ module fj_commit
 
     // Apply engine
     output logic       o_apply_start,
+    output logic       o_apply_return_only,
     output chain_ent_t o_apply_entry,
     output logic       o_apply_base_valid,
     output logic       o_apply_base_area,
@@ -158,6 +161,9 @@ module fj_commit
   logic                      halted;
   logic                      sb_slot;
   logic                      resume;
+  logic                      release_pend;
+  logic                      release_next;
+  chain_ent_t                release_entry;
 
   // Sub-unit handshakes
   logic                      sb_scan;
@@ -229,6 +235,18 @@ module fj_commit
 
   assign resume = i_resume && i_enable && !i_stop && !i_clear;
 
+  // Resume image: the restored superblock, or the kept chain after a failed
+  // restore
+  sb_t                       cur_sb;
+  logic                      cur_slot;
+  sb_t                       resume_sb;
+  logic                      resume_slot;
+  mptr_t     [RING_PTRS-1:0] resume_ring;
+
+  assign resume_sb   = i_keep ? cur_sb : i_resume_sb;
+  assign resume_slot = i_keep ? cur_slot : i_resume_slot;
+  assign resume_ring = i_keep ? '0 : i_resume_ring;
+
   // ---------------------------------------------------------------------------
   // Controller
   // ---------------------------------------------------------------------------
@@ -244,8 +262,9 @@ module fj_commit
       .o_start_done     (o_start_done),
       .o_start_fail     (o_start_fail),
       .i_resume         (resume),
-      .i_resume_mark    (i_resume_sb.state.apply_mark),
-      .i_resume_len     (i_resume_sb.state.chain_len),
+      .i_resume_mark    (resume_sb.state.apply_mark),
+      .i_resume_len     (resume_sb.state.chain_len),
+      .i_keep           (i_keep),
       .i_redo_boundary  (i_redo_boundary),
       .i_gen            (i_gen),
       .i_mid            (i_mid),
@@ -270,6 +289,8 @@ module fj_commit
       .o_apply_start    (o_apply_start),
       .i_apply_done     (i_apply_done),
       .i_apply_mram_err (i_apply_mram_err),
+      .i_release_pend   (release_pend),
+      .o_release_next   (release_next),
       .i_step_end       (step_end),
       .i_step_use       (step_use),
       .i_step_next      (step_next),
@@ -335,9 +356,10 @@ module fj_commit
       .i_cfg           (i_cfg),
       .i_enable        (i_enable),
       .i_clear         (i_clear),
+      .i_keep          (i_keep),
       .i_resume        (resume),
-      .i_resume_sb     (i_resume_sb),
-      .i_resume_slot   (i_resume_slot),
+      .i_resume_sb     (resume_sb),
+      .i_resume_slot   (resume_slot),
       .i_sb_use        (sb_use),
       .i_entry         (new_entry),
       .i_img_load      (img_load),
@@ -366,13 +388,20 @@ module fj_commit
       .o_arena_free    (arena_free),
       .o_arenas_used   (arenas_used),
       .o_sb_image      (sb_image),
+      .o_cur_sb        (cur_sb),
+      .o_cur_slot      (cur_slot),
+      .i_release_next  (release_next),
+      .o_release_pend  (release_pend),
+      .o_release_entry (release_entry),
       .o_step          (step),
       .o_step_a        (step_a),
       .o_step_b        (step_b),
       .o_step_level    (step_level)
   );
 
-  assign o_apply_entry = eng.chain[0];
+  // A release runs the apply engine's return pass alone on a dropped entry
+  assign o_apply_return_only = (ctl_view.state == C_RELEASE);
+  assign o_apply_entry = o_apply_return_only ? release_entry : eng.chain[0];
   assign o_apply_base_valid = eng.base_valid;
   assign o_apply_base_area = eng.base_area;
 
@@ -417,14 +446,16 @@ module fj_commit
 
   // A halted controller serves nothing, so it must not hold the boundary
   // either. A capture waits for a lost trie to recover at that boundary, so it
-  // must not hold it. Merges and their superblocks only hold the next copy,
-  // which waits for the pending steps.
+  // must not hold it. Merges, releases and their superblocks only hold the
+  // next copy, which waits for them.
   assign o_hold_job = !ctl_view.halted && ((ctl_view.cap_pend && !i_trie_lost_level) ||
       ctl_view.fold_pend || ctl_view.rb_pend ||
       (!ctl_view.sb_stop && (ctl_view.apply_pend || exh_more)) ||
       (job_running && (ctl_view.job_mode != JOB_COPY)) || (ctl_view.state == C_APPLY) ||
       ((ctl_view.state != C_IDLE) && (ctl_view.state != C_OFF) && (ctl_view.state != C_MERGE) &&
-       !((ctl_view.sb_use == SB_STEP) && sb_step) && !ctl_view.ck_active));
+       (ctl_view.state != C_RELEASE) &&
+       !(((ctl_view.sb_use == SB_STEP) || (ctl_view.sb_use == SB_RELEASE)) && sb_step) &&
+       !ctl_view.ck_active));
 
   always_comb begin
     o_redo_status = '0;
@@ -453,23 +484,38 @@ module fj_commit
   end
 
   assign o_idle = ((ctl_view.state == C_IDLE) || (ctl_view.state == C_OFF) || (ctl_view.state == C_HALT)) &&
-      !o_hold_job && !(ctl_view.cons_pend && !ctl_view.halted) && !ctl_view.ck_active && fl_ret_idle &&
-      node_ready && sb_ready;
+      !o_hold_job && !release_pend && !(ctl_view.cons_pend && !ctl_view.halted) && !ctl_view.ck_active &&
+      fl_ret_idle && node_ready && sb_ready;
 
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
+  // Event details are kept from the superblock's completion, because the
+  // clear that ends a stop can reset the chain before the event is queued
+  gen_t ev_commit_gen_r;
+  gen_t ev_base_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_commit_gen_r <= '0;
+      ev_base_gen_r   <= '0;
+    end else if (sb_taken) begin
+      ev_commit_gen_r <= new_entry.last_gen;
+      ev_base_gen_r   <= eng.chain[0].last_gen;
+    end
+  end
+
   fj_commit_ev u_ev (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_commit        (ev_commit),
-      .i_commit_gen    (top_gen),
+      .i_commit_gen    (ev_commit_gen_r),
       .i_commit_seq    (o_sb_seq[PA_W-1:0]),
       .i_abort         (ev_abort),
       .i_abort_cause   (ev_abort_cause),
       .i_abort_counted (!halted),
       .i_applied       (ev_applied),
-      .i_base_gen      (eng.base_gen),
+      .i_base_gen      (ev_base_gen_r),
       .i_forced_apply  (ev_forced_apply),
       .i_node_lost     (ev_node_lost),
       .i_sb_bad        (sb_bad),
@@ -538,11 +584,11 @@ module fj_commit
       .o_node_mram_err   (node_mram_err),
       .o_node_ready      (node_ready),
       .i_resume          (resume),
-      .i_resume_seq      (i_resume_sb.head.seq),
-      .i_resume_slot     (i_resume_slot),
-      .i_resume_head     (i_resume_sb.free.head),
-      .i_resume_tail     (i_resume_sb.free.tail),
-      .i_resume_ring     (i_resume_ring),
+      .i_resume_seq      (resume_sb.head.seq),
+      .i_resume_slot     (resume_slot),
+      .i_resume_head     (resume_sb.free.head),
+      .i_resume_tail     (resume_sb.free.tail),
+      .i_resume_ring     (resume_ring),
       .i_sb_scan         (sb_scan),
       .o_sb_scan_done    (sb_scan_done),
       .i_sb_write        (sb_write),
@@ -619,7 +665,7 @@ module fj_commit
   // Inputs and fields that this unit does not need
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_apply_node_bad, arenas_used};
+  assign unused_inputs = ^{i_apply_node_bad, arenas_used, top_gen};
 
 
   // ---------------------------------------------------------------------------

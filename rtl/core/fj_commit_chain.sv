@@ -14,6 +14,7 @@ module fj_commit_chain
     input cfg_t i_cfg,
     input logic i_enable,
     input logic i_clear,
+    input logic i_keep,
 
     // Restored superblock, the second of the two written by a restore
     input logic i_resume,
@@ -54,6 +55,13 @@ module fj_commit_chain
     output arena_t                    o_arena_free,
     output logic         [ARENAS-1:0] o_arenas_used,
     output sb_t                       o_sb_image,
+    output sb_t                       o_cur_sb,
+    output logic                      o_cur_slot,
+
+    // Entries of the restored chain beyond its length, to be released
+    input  logic       i_release_next,
+    output logic       o_release_pend,
+    output chain_ent_t o_release_entry,
 
     // Consolidation step and its inputs
     output step_e            o_step,
@@ -65,21 +73,25 @@ module fj_commit_chain
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  chain_state_t                          eng_r;
-  chain_state_t                          img_r;
-  chain_state_t                          img_nxt;
-  fpos_t                                 committed_head_r;
-  fpos_t                                 img_head_r;
-  fpos_t                                 img_tail_r;
+  chain_state_t                             eng_r;
+  chain_state_t                             img_r;
+  chain_state_t                             img_nxt;
+  fpos_t                                    committed_head_r;
+  fpos_t                                    img_head_r;
+  fpos_t                                    img_tail_r;
 
   // Slot records for the limit rule
-  logic         [       1:0]             rec_valid_r;
-  logic         [       1:0][      63:0] rec_seq_r;
-  fpos_t        [       1:0]             rec_tail_r;
-  logic         [       1:0][ARENAS-1:0] rec_arenas_r;
-  fpos_t                                 limit;
-  logic         [ARENAS-1:0]             img_arenas;
-  logic         [ARENAS-1:0]             arenas_used;
+  logic         [          1:0]             rec_valid_r;
+  logic         [          1:0][      63:0] rec_seq_r;
+  fpos_t        [          1:0]             rec_tail_r;
+  logic         [          1:0][ARENAS-1:0] rec_arenas_r;
+  fpos_t                                    limit;
+  logic         [   ARENAS-1:0]             img_arenas;
+  logic         [   ARENAS-1:0]             arenas_used;
+
+  // Dropped entries of a restore, released oldest first
+  chain_ent_t   [CHAIN_MAX-1:0]             release_r;
+  logic         [   ARENAS-1:0]             release_arenas;
 
   // ---------------------------------------------------------------------------
   // Limit
@@ -137,9 +149,19 @@ module fj_commit_chain
     return mask;
   endfunction
 
-  // An arena that either slot may still reference, or the engine chain, is in use
-  assign img_arenas  = chain_arenas(img_r.chain, img_r.len);
-  assign arenas_used = rec_arenas_r[0] | rec_arenas_r[1] | chain_arenas(eng_r.chain, eng_r.len);
+  // An arena that either slot may still reference, the engine chain or a
+  // release still to read, is in use
+  always_comb begin
+    release_arenas = '0;
+    for (int i = 0; i < CHAIN_MAX; i++) begin
+      if (release_r[i].valid) release_arenas[release_r[i].arena] = 1'b1;
+    end
+  end
+
+  assign img_arenas = chain_arenas(img_r.chain, img_r.len);
+  assign arenas_used = rec_arenas_r[0] | rec_arenas_r[1] | release_arenas | chain_arenas(
+      eng_r.chain, eng_r.len
+  );
 
   always_comb begin
     o_arena_found = 1'b0;
@@ -362,15 +384,88 @@ module fj_commit_chain
     o_sb_image.chain             = img_r.chain;
   end
 
+  // Newest superblock as the engine chain holds it, in the slot of the newest
+  // good write, so that a slot with a failed write is written next. Its ring
+  // line was written with zeros after its tail, and the tail moves on to the
+  // next ring line, because the places before it are not known here and must
+  // not be written again.
+  logic        good_slot;
+  fpos_t       good_tail;
+  fpos_t       cur_tail;
+  logic [26:0] ring_last;
+
+  assign good_slot = rec_valid_r[1] && (rec_seq_r[1] == sb_seq_r);
+  assign good_tail = rec_tail_r[good_slot];
+  assign ring_last = 27'({i_cfg.mram_ring_pages, 6'd0}) - 1'b1;
+
+  always_comb begin
+    cur_tail = good_tail;
+    if (good_tail.slot != '0) begin
+      cur_tail.slot = '0;
+      if (good_tail.line == ring_last) begin
+        cur_tail.lap  = !good_tail.lap;
+        cur_tail.line = '0;
+      end else begin
+        cur_tail.line = good_tail.line + 1'b1;
+      end
+    end
+  end
+
+  // Only the entries of the chain, because a resume releases those above it
+  chain_ent_t [CHAIN_MAX-1:0] cur_chain;
+
+  always_comb begin
+    cur_chain = '0;
+    for (int i = 0; i < CHAIN_MAX; i++) begin
+      if (3'(i) < eng_r.len) cur_chain[i] = eng_chain[i];
+    end
+  end
+
+  always_comb begin
+    o_cur_sb                   = '0;
+    o_cur_sb.head.magic        = SB_MAGIC;
+    o_cur_sb.head.version      = SB_VERSION;
+    o_cur_sb.head.seq          = sb_seq_r;
+    o_cur_sb.free.head         = committed_head_r;
+    o_cur_sb.free.tail         = cur_tail;
+    o_cur_sb.free.limit        = limit;
+    o_cur_sb.state.base_valid  = eng_r.base_valid;
+    o_cur_sb.state.base_area   = eng_r.base_area;
+    o_cur_sb.state.apply_mark  = eng_r.mark;
+    o_cur_sb.state.chain_len   = eng_r.len;
+    o_cur_sb.state.base_gen    = eng_r.base_gen;
+    o_cur_sb.state.rsvd1[7:0]  = eng_r.seconds;
+    o_cur_sb.state.rsvd1[15:8] = eng_r.minutes;
+    o_cur_sb.chain             = cur_chain;
+  end
+
+  assign o_cur_slot = good_slot;
+
   // ---------------------------------------------------------------------------
   // Restored chain
   // ---------------------------------------------------------------------------
-  chain_state_t              resume_state;
-  logic         [ARENAS-1:0] resume_arenas;
+  chain_state_t                 resume_state;
+  logic         [   ARENAS-1:0] resume_arenas;
+
+  chain_ent_t   [CHAIN_MAX-1:0] resume_sb_chain;
+  chain_ent_t   [CHAIN_MAX-1:0] resume_chain;
+  chain_ent_t   [CHAIN_MAX-1:0] resume_release;
+
+  assign resume_sb_chain = i_resume_sb.chain;
+
+  // Places from the chain length up carry the entries that the restore dropped
+  always_comb begin
+    resume_chain   = '0;
+    resume_release = '0;
+    for (int i = 0; i < CHAIN_MAX; i++) begin
+      if (3'(i) < i_resume_sb.state.chain_len) resume_chain[i] = resume_sb_chain[i];
+      else if (resume_sb_chain[i].valid) resume_release[i] = resume_sb_chain[i];
+    end
+  end
 
   always_comb begin
     resume_state            = '0;
-    resume_state.chain      = i_resume_sb.chain;
+    resume_state.chain      = resume_chain;
     resume_state.len        = i_resume_sb.state.chain_len;
     resume_state.base_valid = i_resume_sb.state.base_valid;
     resume_state.base_area  = i_resume_sb.state.base_area;
@@ -382,13 +477,41 @@ module fj_commit_chain
     end
   end
 
-  assign resume_arenas = chain_arenas(i_resume_sb.chain, i_resume_sb.state.chain_len);
+  assign resume_arenas = chain_arenas(resume_chain, i_resume_sb.state.chain_len);
+
+  // ---------------------------------------------------------------------------
+  // Release list
+  // ---------------------------------------------------------------------------
+  logic [2:0] release_idx;
+
+  always_comb begin
+    o_release_pend = 1'b0;
+    release_idx    = '0;
+    for (int i = CHAIN_MAX - 1; i >= 0; i--) begin
+      if (release_r[i].valid) begin
+        o_release_pend = 1'b1;
+        release_idx    = 3'(i);
+      end
+    end
+  end
+
+  assign o_release_entry = release_r[release_idx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable || i_clear) begin
+      release_r <= '0;
+    end else if (i_resume) begin
+      release_r <= resume_release;
+    end else if (i_release_next) begin
+      release_r[release_idx] <= '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Chain registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_enable || i_clear) begin
+    if (!i_rst_n || !i_enable || (i_clear && !i_keep)) begin
       eng_r            <= '0;
       img_r            <= '0;
       rec_valid_r      <= '0;
@@ -424,18 +547,21 @@ module fj_commit_chain
       end
 
       // A restore wrote the same superblock to both slots, the given slot
-      // last, so both slot records hold its tail and arenas
+      // last, so both slot records hold its tail and arenas. A kept chain
+      // keeps its slot records.
       if (i_resume) begin
-        eng_r                     <= resume_state;
-        img_r                     <= resume_state;
-        committed_head_r          <= i_resume_sb.free.head;
-        img_head_r                <= i_resume_sb.free.head;
-        img_tail_r                <= i_resume_sb.free.tail;
-        rec_valid_r               <= 2'b11;
-        rec_seq_r[i_resume_slot]  <= i_resume_sb.head.seq;
-        rec_seq_r[!i_resume_slot] <= i_resume_sb.head.seq - 1'b1;
-        rec_tail_r                <= {i_resume_sb.free.tail, i_resume_sb.free.tail};
-        rec_arenas_r              <= {resume_arenas, resume_arenas};
+        eng_r            <= resume_state;
+        img_r            <= resume_state;
+        committed_head_r <= i_resume_sb.free.head;
+        img_head_r       <= i_resume_sb.free.head;
+        img_tail_r       <= i_resume_sb.free.tail;
+        if (!i_keep) begin
+          rec_valid_r               <= 2'b11;
+          rec_seq_r[i_resume_slot]  <= i_resume_sb.head.seq;
+          rec_seq_r[!i_resume_slot] <= i_resume_sb.head.seq - 1'b1;
+          rec_tail_r                <= {i_resume_sb.free.tail, i_resume_sb.free.tail};
+          rec_arenas_r              <= {resume_arenas, resume_arenas};
+        end
       end
     end
   end

@@ -99,6 +99,22 @@ task automatic cr_commit_within(input int c0, input int rounds, input int lines,
         taken * u_ref.cfg_ratio));
 endtask
 
+// Redo state for a failure message
+task automatic cr_state(input string what);
+  logic [31:0] st, rst, gen;
+  int aborts, commits, det;
+  bit found;
+  logic [35:0] a;
+  reg_read(R_REDO_STATUS, st);
+  reg_read(R_STATUS, rst);
+  reg_read(R_GEN, gen);
+  cnt_read(CNT_REDO_ABORTS, aborts);
+  cnt_read(CNT_COMMITS, commits);
+  cr_find(EV_REDO_ABORT, -1, found, det, a);
+  $display("[%0d] %s: REDO_STATUS %h, STATUS %h, GEN %0d, %0d commits, %0d aborts, newest REDO_ABORT detail %0d, MRAM AW by source %0d %0d %0d %0d",
+           cycle, what, st, rst, gen[15:0], commits, aborts, det, mp_aw[0], mp_aw[1], mp_aw[2], mp_aw[3]);
+endtask
+
 // =============================================================================
 // redo_wb_reorder
 // =============================================================================
@@ -236,7 +252,10 @@ task automatic cr_failed_restore_checks(input string what, input logic [31:0] st
     redo_traffic(96, 6);
     rs_boundary($sformatf("%s: boundary %0d after the failure", what, k + 1), g);
     wait_commits(c0 + 1, 200000, $sformatf("%s: commit %0d after the failure", what, k + 1));
-    if (errors != 0) return;
+    if (errors != 0) begin
+      cr_state(what);
+      return;
+    end
     mram_check($sformatf("%s: commit %0d after the failure", what, k + 1), 1);
     check(newest_gen() == g - 1, $sformatf("%s: newest entry %0d, expected %0d", what, newest_gen(), g - 1));
     expect_redo_regs($sformatf("%s: commit %0d after the failure", what, k + 1));

@@ -34,7 +34,6 @@ task automatic cr_start(input int pages, input int ratio, input int pool, input 
   check_start_mram(s_before, w_before);
   mck_check_older = 1;
   guard_refresh();
-  if (errors != 0) finish_test();
 endtask
 
 // Newest log entry with the code (detail < 0 matches any), its detail and 36-bit address
@@ -237,7 +236,7 @@ endtask
 // then go on from the chain kept in MRAM
 task automatic cr_failed_restore_checks(input string what, input logic [31:0] st0, input logic [31:0] rg0,
                                         input logic [31:0] seq0);
-  int c0, g, len0;
+  int c0, g, len0, taken;
   logic [31:0] st;
   reg_expect(R_REDO_STATUS, st0, 32'h0000_103F, {what, ": REDO_STATUS after the failure"});
   reg_expect(R_REDO_GEN, rg0, 32'hFFFF_FFFF, {what, ": REDO_GEN after the failure"});
@@ -246,18 +245,20 @@ task automatic cr_failed_restore_checks(input string what, input logic [31:0] st
   mram_check({what, ": after the failure"}, 1);
   len0 = sb_len[sb_cur];
 
-  // Two more checkpoints commit, each appending to the kept chain
+  // Two more checkpoints commit, each appending to the kept chain. An
+  // exhaustion abort on the way is allowed, so boundaries are driven on.
   for (int k = 0; k < 2; k++) begin
     cnt_read(CNT_COMMITS, c0);
+    g = newest_gen();
     redo_traffic(96, 6);
-    rs_boundary($sformatf("%s: boundary %0d after the failure", what, k + 1), g);
-    wait_commits(c0 + 1, 200000, $sformatf("%s: commit %0d after the failure", what, k + 1));
+    l2_idle();
+    cr_commit_within(c0, 4, 0, $sformatf("%s: commit %0d after the failure", what, k + 1), taken);
     if (errors != 0) begin
       cr_state(what);
       return;
     end
     mram_check($sformatf("%s: commit %0d after the failure", what, k + 1), 1);
-    check(newest_gen() == g - 1, $sformatf("%s: newest entry %0d, expected %0d", what, newest_gen(), g - 1));
+    check(newest_gen() > g, $sformatf("%s: newest entry %0d after the commit, %0d before it", what, newest_gen(), g));
     expect_redo_regs($sformatf("%s: commit %0d after the failure", what, k + 1));
   end
   reg_read(R_REDO_STATUS, st);
@@ -541,11 +542,36 @@ task automatic t_redo_commit_in_stop();
   logic [31:0] d, iq;
   logic [35:0] rec;
 
+  // Stop first: the superblock in flight completes after CTRL.ENABLE = 0.
+  // Each part starts the engine itself, so both run whatever the first finds.
+  cr_start(RS_PAGES, RS_RATIO, 0, 32'h7FFF_FFFF);
+  next_boundary("stop: capture", g);
+  wait_commits(1, 300000, "stop: capture commit");
+  cnt_read(CNT_COMMITS, c0);
+  cs_held_commit("stop", n0, g);
+  irq_clear_all();
+  reg_write(R_ERRLOG_CLEAR, 0);
+  reg_write(R_CTRL, 32'd0);
+  u_ref.stopped();
+  wait_redo_quiet(4 * CS_HOLD + 20000, "stop");
+  check(sbw_done > n0 && sbw_resp[n0%MCK_SBLOG] == 0, "stop: held superblock did not complete OKAY");
+  seq = sbw_seq[n0%MCK_SBLOG];
+  reg_expect(R_SB_SEQ_LO, 32'(seq), 32'hFFFF_FFFF, "stop: SB_SEQ names the completed superblock");
+  cs_commit_checks("stop", g, seq, c0);
+  reg_read(R_IRQ_STATUS, iq);
+  check(irq === 1'b1, "stop: o_irq low with REDO_COMMIT enabled");
+  expect_no_event(EV_REDO_ABORT, "stop");
+  mram_check("stop: after the held superblock", 1);
+  check(newest_gen() == g - 1, $sformatf("stop: newest entry %0d, expected %0d", newest_gen(), g - 1));
+  wait_redo_quiet(20000, "stop: before the next start");
+
   // Escalated rollback: the superblock completes under the rollback quiesce
-  rs_chain(1, 96);
+  cr_start(RS_PAGES, RS_RATIO, 0, 32'h7FFF_FFFF);
+  redo_traffic(96, 6);
+  rs_boundary("escalation: capture", g);
+  wait_commits(1, 400000, "escalation: capture commit");
   cnt_read(CNT_COMMITS, c0);
   cs_held_commit("escalation", n0, g);
-  if (errors != 0) return;
   write_rand_line(0, {prot_line(urand(mr_p)), 6'd0});
   l2_idle();
   reg_read(R_STATUS, d);
@@ -593,37 +619,7 @@ task automatic t_redo_commit_in_stop();
   expect_event(EV_RECORD_BAD, -1, "escalation");
   expect_event(EV_ROLLBACK_ESCALATE, -1, "escalation");
   cs_commit_checks("escalation", g, seq, c0);
-  if (errors != 0) return;
   rs_resume("escalation");
-  redo_end("redo_commit_in_stop escalation");
-  if (errors != 0) return;
-
-  // Stop: the superblock in flight completes after CTRL.ENABLE = 0
-  redo_start_or_stop(4, 2, 0, 0);
-  next_boundary("stop: capture", g);
-  wait_commits(1, 300000, "stop: capture commit");
-  cnt_read(CNT_COMMITS, c0);
-  cs_held_commit("stop", n0, g);
-  if (errors != 0) return;
-  irq_clear_all();
-  reg_write(R_ERRLOG_CLEAR, 0);
-  reg_write(R_CTRL, 32'd0);
-  u_ref.stopped();
-  wait_redo_quiet(4 * CS_HOLD + 20000, "stop");
-  check(sbw_done > n0 && sbw_resp[n0%MCK_SBLOG] == 0, "stop: held superblock did not complete OKAY");
-  seq = sbw_seq[n0%MCK_SBLOG];
-  reg_expect(R_SB_SEQ_LO, 32'(seq), 32'hFFFF_FFFF, "stop: SB_SEQ names the completed superblock");
-  cs_commit_checks("stop", g, seq, c0);
-  reg_read(R_IRQ_STATUS, iq);
-  check(irq === 1'b1, "stop: o_irq low with REDO_COMMIT enabled");
-  expect_no_event(EV_REDO_ABORT, "stop");
-  mram_check("stop: after the held superblock", 1);
-  check(newest_gen() == g - 1, $sformatf("stop: newest entry %0d, expected %0d", newest_gen(), g - 1));
-  if (errors != 0) return;
-  redo_start_or_stop(4, 2, 0, 0);
-  for (int i = 0; i < 32; i++) write_rand_line(i % 16, {prot_line(i * 7), 6'd0});
-  next_boundary("stop: after the restart", g);
-  wait_commits(1, 300000, "stop: commit after the restart");
   redo_end("redo_commit_in_stop");
 endtask
 

@@ -154,7 +154,8 @@ module fj_apply
         end
         // A return-only run skips the copy pass
         A_SETUP: begin
-          if (walk_start) state_r <= return_only_r ? A_RETURN : A_COPY;
+          if (walk_start && return_only_r) state_r <= A_RETURN;
+          else if (walk_start) state_r <= A_COPY;
         end
         A_COPY: begin
           if (copy_done && (copy_err || read_err_r)) state_r <= A_DONE;

@@ -569,7 +569,9 @@ module fj_commit_chain
   assign o_eng = eng_r;
   assign o_img_len = img_r.len;
   assign o_committed_head = committed_head_r;
-  assign o_limit = limit;
+  // A kept limit is hidden until the resume, so that the free list, reset by
+  // the clear, reads no ring line while the restore engine owns the client
+  assign o_limit = i_keep ? '0 : limit;
   assign o_arenas_used = arenas_used;
 
   // Fields that this unit does not need

@@ -316,6 +316,8 @@ in its ring line are not known and must not be written again, and the
 places skipped were written as unused. The slot records, and with them the
 limit, stay as they were, a halted controller stays halted, and a full
 capture follows, because the checkpoint in progress was lost at the clear.
+Until the resume the free list is given a limit of zero, so that it reads
+no ring line while the restore engine owns the MRAM client.
 
 1.7 Release after a restore
 ---------------------------

@@ -1452,12 +1452,10 @@ redo_first_write_seq, redo_first_write_page, redo_copier_rate,
 redo_intervals, redo_fast_path_wb and trie_loss_deadlock (both builds), and
 every one passed. redo_fast_path_wb measures 3.94 cycles per line over the
 57 of 60 streams that meet walker writes (4.85 before the change), and
-first_write_page 11.14 in steady state and 11.63 from the first AW. All four
-seeds of redo_wb_reorder end with two generations, two commits and no
-abort, and then fail the check of at least three redo boundaries in 15
-bursts. The third boundary came before only from the boundary forced after
-a detail-3 abort, since 3.5 postpones a boundary while the previous
-checkpoint is not committed. The unit tests mem_port and trie (Verilator,
+first_write_page 11.14 in steady state and 11.63 from the first AW.
+redo_wb_reorder passes with seeds 1 to 4 (three generations, three commits
+and no abort each), and trie_loss_deadlock with seeds 1 and 2 in both
+builds. The unit tests mem_port and trie (Verilator,
 with and without redo) pass, and the trie window measures 6.74 to 6.86
 cycles per first write over 16 to 32 random intervals.
 

@@ -1443,6 +1443,22 @@ restore line passes. restore_loss_rounds passes with seeds 1 to 6, no pool
 line left the pool in those runs, and the stop after four restores that
 seed 3 showed once in an earlier run was not seen again.
 
+The trie write-back changes (write-backs of a node on one ID, background
+write-backs, and a background AW at the DRAM port that gives way until
+selected) were run on Verilator with ``dv/run_tests.py --sim verilator
+--no-unit -j 2`` and the lines fast_path, stream_latency, first_write_seq,
+first_write_page, trie_corrupt, redo_lost_trie, redo_fast_path_bg,
+redo_first_write_seq, redo_first_write_page, redo_copier_rate,
+redo_intervals, redo_fast_path_wb and trie_loss_deadlock (both builds), and
+every one passed. redo_fast_path_wb measures 3.94 cycles per line over the
+57 of 60 streams that meet walker writes (4.85 before the change), and
+first_write_page 11.14 in steady state and 11.63 from the first AW.
+redo_wb_reorder passes with seeds 1 to 4 (three generations, three commits
+and no abort each), and trie_loss_deadlock with seeds 1 and 2 in both
+builds. The unit tests mem_port and trie (Verilator,
+with and without redo) pass, and the trie window measures 6.74 to 6.86
+cycles per first write over 16 to 32 random intervals.
+
 The copier that takes its lines from walker scans was run on Verilator at
 ``FJ_MODEL_OPT=-O0`` (``dv/run_tests.py --sim verilator -j 2`` with every
 redo and restore line, the lines of the undo-only and no-consolidator

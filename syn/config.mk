@@ -68,8 +68,8 @@ export ADDITIONAL_LIBS      := $(ADDITIONAL_TYP_LIBS)
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
-# Setup is reported at the slow corner. The hold margin takes effect from
-# clock tree synthesis on, which the pnr target does not reach.
+# Repair after clock tree synthesis and global route works on both corners,
+# with the hold margin below
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT   = 100
@@ -85,8 +85,8 @@ export MACRO_PLACE_HALO   = 20 20
 export MACRO_PLACEMENT_TCL = $(FJ_ROOT)/syn/macro_place.tcl
 export PDN_TCL            = $(FJ_ROOT)/syn/pdn.tcl
 
-# Timing is repaired after global placement only. Repair on the unplaced
-# netlist and timing-driven placement take hours on the larger units.
+# Timing is not repaired on the unplaced netlist, and placement is not timing
+# driven, as both take hours on the larger units
 export REMOVE_ABC_BUFFERS = 1
 export GPL_TIMING_DRIVEN  = 0
 

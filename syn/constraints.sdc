@@ -25,7 +25,14 @@ set_input_delay  -min $in_min  -clock i_clk $data_inputs
 set_output_delay -max $out_max -clock i_clk [all_outputs]
 set_output_delay -min $out_min -clock i_clk [all_outputs]
 
-set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+# Outside the flow (make synth) the reset has no buffer tree yet, and
+# syn/sta.tcl drives it as an estimated tree instead of one cell
+if {[info exists ::env(DESIGN_NAME)]} {
+  set driven_inputs $data_inputs
+} else {
+  set driven_inputs [delete_from_list $data_inputs [get_ports i_rst_n]]
+}
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $driven_inputs
 set_load         0.006 [all_outputs]
 
 # -----------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 # =============================================================================
-# pnr_report.tcl : slow-corner timing of a placed and repaired unit
+# pnr_report.tcl : timing and route figures of a laid-out unit
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -8,38 +8,86 @@ source $::env(SCRIPTS_DIR)/load.tcl
 if {[info exists ::env(PNR_ODB)] && $::env(PNR_ODB) ne ""} {
   set odb $::env(PNR_ODB)
 } else {
-  set odb 3_6_place_repair_timing.odb
+  set odb 5_route.odb
 }
-if {[file exists $::env(RESULTS_DIR)/3_place.sdc]} {
-  load_design $odb 3_place.sdc
+set stage [string index $odb 0]
+
+# The constraints of the latest stage not past the database
+foreach sdc {5_route.sdc 5_1_grt.sdc 4_cts.sdc 3_place.sdc 2_floorplan.sdc} {
+  if {[string index $sdc 0] <= $stage && [file exists $::env(RESULTS_DIR)/$sdc]} {
+    break
+  }
+}
+load_design $odb $sdc
+
+# Parasitics from extraction once detailed routing has run, from placement
+# before. The clock is ideal before clock tree synthesis.
+set routed [expr {$stage == 5 && ![string match 5_1_* $odb]}]
+if {$stage >= 4} {
+  set_propagated_clock [all_clocks]
+}
+if {$routed} {
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $::env(RCX_RULES)
 } else {
-  load_design $odb 2_floorplan.sdc
+  estimate_parasitics -placement
 }
-estimate_parasitics -placement
 
 set out_dir $::env(WORK_HOME)
 
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
-set path_ends [find_timing_paths -path_delay max -corner slow -group_path_count 100000 \
-  -endpoint_path_count 1 -sort_by_slack -slack_max 0]
+proc failing_count {delay corner} {
+  llength [find_timing_paths -path_delay $delay -corner $corner -group_path_count 100000 \
+    -endpoint_path_count 1 -slack_max 0]
+}
 
+set block [ord::get_db_block]
 set cells 0
-foreach inst [[ord::get_db_block] getInsts] {
+foreach inst [$block getInsts] {
   set type [[$inst getMaster] getType]
   if {$type eq "CORE" || $type eq "BLOCK"} {
     incr cells
   }
 }
 
+# Signal nets that carry wires, supply nets excluded
+set routed_nets 0
+foreach net [$block getNets] {
+  if {![$net isSpecial] && [$net getWire] ne "NULL"} {
+    incr routed_nets
+  }
+}
+
+# Violations left by the detailed router, one entry per violation
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if {!$routed} {
+  set drc not_run
+} elseif {[file exists $drc_file]} {
+  set fh [open $drc_file]
+  set drc [regexp -all -line {^\s*violation type:} [read $fh]]
+  close $fh
+} else {
+  set drc 0
+}
+
 set summary [open $out_dir/summary.txt w]
-puts $summary "unit         $::env(DESIGN_NAME)"
-puts $summary "stage        [file rootname $odb]"
-puts $summary "cells        $cells"
-puts $summary "wns_ns       [format %.3f [sta::worst_slack -max -corner slow]]"
-puts $summary "tns_ns       [format %.3f [sta::total_negative_slack -max -corner slow]]"
-puts $summary "failing      [llength $path_ends]"
+puts $summary "unit             $::env(DESIGN_NAME)"
+puts $summary "stage            [file rootname $odb]"
+puts $summary "cells            $cells"
+puts $summary "routed_nets      [expr {$routed ? $routed_nets : {not_run}}]"
+puts $summary "drc              $drc"
+foreach corner {slow fast} {
+  puts $summary "setup_wns_$corner   [format %.3f [sta::worst_slack -max -corner $corner]]"
+  puts $summary "setup_tns_$corner   [format %.3f [sta::total_negative_slack -max -corner $corner]]"
+  puts $summary "setup_fail_$corner  [failing_count max $corner]"
+}
+foreach corner {fast slow} {
+  puts $summary "hold_wns_$corner    [format %.3f [sta::worst_slack -min -corner $corner]]"
+  puts $summary "hold_tns_$corner    [format %.3f [sta::total_negative_slack -min -corner $corner]]"
+  puts $summary "hold_fail_$corner   [failing_count min $corner]"
+}
 close $summary
 
 # -----------------------------------------------------------------------------
@@ -49,6 +97,10 @@ report_checks -path_delay max -corner slow -group_path_count 50 -endpoint_path_c
   -format end > $out_dir/failing.txt
 report_checks -path_delay max -corner slow -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 3 > $out_dir/paths.txt
+report_checks -path_delay min -corner fast -group_path_count 50 -endpoint_path_count 1 \
+  -format end > $out_dir/hold.txt
+report_checks -path_delay min -corner fast -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 3 > $out_dir/hold_paths.txt
 
 # -----------------------------------------------------------------------------
 # Failing endpoints by start and end register
@@ -74,7 +126,8 @@ foreach path_end $path_ends {
   foreach pin [[$path_end path] pins] {
     lappend pins [get_full_name $pin]
   }
-  if {[lindex $pins end] eq "i_clk"} {
+  # The clock source and tree buffers are not the start register
+  while {[llength $pins] > 1 && [regexp {^(i_clk|clkbuf_|clkload)} [lindex $pins end]]} {
     set pins [lrange $pins 0 end-1]
   }
   set slack [expr {[$path_end slack] * 1e9}]

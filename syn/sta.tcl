@@ -1,5 +1,5 @@
 # =============================================================================
-# sta.tcl : OpenSTA setup report of the synthesized netlist
+# sta.tcl : OpenSTA setup and hold report of the synthesized netlist
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -9,21 +9,55 @@ set out_dir   $::env(SYN_DIR)
 set wire_load $::env(WIRE_LOAD)
 set kit       $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 
-read_liberty $kit/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+define_corners slow fast
+read_liberty -corner slow $kit/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+read_liberty -corner fast $kit/sg13g2_stdcell/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
 foreach lib [lsort [glob $kit/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib]] {
-  read_liberty $lib
+  read_liberty -corner slow $lib
+}
+foreach lib [lsort [glob $kit/sg13g2_sram/lib/RM_IHPSG13_*_fast_1p32V_m55C.lib]] {
+  read_liberty -corner fast $lib
 }
 
 read_verilog $out_dir/fj_cpr_top.v
 link_design fj_cpr_top
 read_sdc syn/constraints.sdc
 
-# The reset net is not buffered before placement, so only data pins are timed
-set_false_path -from [get_ports i_rst_n]
-
 # No placement yet, so nets are estimated from the library wire load table
 set_wire_load_mode top
 set_wire_load_model -name $wire_load
+
+# -----------------------------------------------------------------------------
+# Reset tree
+# -----------------------------------------------------------------------------
+# i_rst_n is timed as data, but before placement it is one net with thousands
+# of loads and no buffers, whose wire load figure means nothing. The SDC gives
+# the port no driving cell here, its nets carry no wire load, and its arrival
+# is delayed by an estimated tree of fanout 8 at 0.30 ns per stage, the order
+# of sg13g2_buf_8 at that load at the slow corner. The minimum delay stays at
+# the port budget, which is the pessimistic side for hold.
+set reset_port   [get_ports i_rst_n]
+set reset_net    [get_nets i_rst_n]
+set reset_pins   {}
+set iter [$reset_net connected_pin_iterator]
+while {[$iter has_next]} {
+  set pin [$iter next]
+  if {[$pin is_leaf]} {
+    lappend reset_pins $pin
+  }
+}
+$iter finish
+set reset_loads  [llength $reset_pins]
+set reset_stages [expr {$reset_loads > 1 ? int(ceil(log($reset_loads) / log(8))) : 0}]
+set reset_tree   [expr {0.30 * $reset_stages}]
+set reset_max    [expr {0.30 * [get_property [get_clocks i_clk] period] + $reset_tree}]
+
+set_input_transition 0.20 $reset_port
+set_load 0 $reset_net
+if {$reset_loads > 0} {
+  set_load 0 [get_nets -of_objects $reset_pins]
+}
+set_input_delay -max $reset_max -clock i_clk $reset_port
 
 # -----------------------------------------------------------------------------
 # Path helpers
@@ -95,15 +129,23 @@ proc ns {seconds} {
 # Summary
 # -----------------------------------------------------------------------------
 set summary [open $out_dir/sta_summary.txt w]
-puts $summary "wire load    $wire_load"
-puts $summary "wns_ns       [ns [sta::worst_slack_cmd max]]"
-puts $summary "tns_ns       [ns [sta::total_negative_slack_cmd max]]"
+puts $summary "wire load       $wire_load"
+puts $summary "reset loads     $reset_loads"
+puts $summary "reset tree ns   [format %.2f $reset_tree]"
+foreach corner {slow fast} {
+  puts $summary "setup_wns_$corner  [format %.3f [sta::worst_slack -max -corner $corner]]"
+  puts $summary "setup_tns_$corner  [format %.3f [sta::total_negative_slack -max -corner $corner]]"
+}
+foreach corner {fast slow} {
+  puts $summary "hold_wns_$corner   [format %.3f [sta::worst_slack -min -corner $corner]]"
+  puts $summary "hold_tns_$corner   [format %.3f [sta::total_negative_slack -min -corner $corner]]"
+}
 
 # -----------------------------------------------------------------------------
 # Worst endpoints
 # -----------------------------------------------------------------------------
 # One path per endpoint, worst first, for every endpoint of the design
-set path_ends [find_timing_paths -path_delay max -group_path_count 1000000 \
+set path_ends [find_timing_paths -path_delay max -corner slow -group_path_count 1000000 \
   -endpoint_path_count 1 -sort_by_slack]
 
 set failing 0
@@ -115,9 +157,8 @@ foreach path_end $path_ends {
   }
   lappend rows $row
 }
-puts $summary "endpoints    [llength $rows]"
-puts $summary "failing      $failing"
-close $summary
+puts $summary "endpoints       [llength $rows]"
+puts $summary "setup_fail_slow $failing"
 
 set worst [open $out_dir/sta_endpoints.txt w]
 puts $worst [format "%-4s %9s %9s %5s  %-24s  %-s" rank slack arrival depth unit "start -> end"]
@@ -169,10 +210,28 @@ unit_table $rows 1 $out_dir/sta_units.txt
 unit_table $rows 2 $out_dir/sta_subunits.txt
 
 # -----------------------------------------------------------------------------
+# Hold at the fast corner
+# -----------------------------------------------------------------------------
+set hold_rows {}
+set hold_failing 0
+foreach path_end [find_timing_paths -path_delay min -corner fast -group_path_count 1000000 \
+  -endpoint_path_count 1 -sort_by_slack -slack_max 0] {
+  lappend hold_rows [path_row $path_end]
+  incr hold_failing
+}
+puts $summary "hold_fail_fast  $hold_failing"
+close $summary
+unit_table $hold_rows 2 $out_dir/sta_hold_units.txt
+
+# -----------------------------------------------------------------------------
 # Full reports of the ten worst paths
 # -----------------------------------------------------------------------------
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+report_checks -path_delay max -corner slow -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 3 > $out_dir/sta_paths.txt
+report_checks -path_delay min -corner fast -group_path_count 10 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 3 > $out_dir/sta_hold_paths.txt
+report_checks -path_delay max -corner slow -from $reset_port -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 3 > $out_dir/sta_reset_path.txt
 
 report_tns
 report_wns

@@ -48,8 +48,9 @@ The top level ``fj_cpr_top`` has the parameters below.
 
 The DRAM and MRAM master ID width is 8 bits. The top two bits name the source
 inside the engine (DRAM: 0 L2 traffic, 1 undo writer, 2 trie walker,
-3 recovery, and the copier and committer reading build slots with ID bit 5
-set; MRAM: 0 forwards, 1 copier, 2 committer and free list, 3 base apply), so
+3 recovery, and with ID bit 5 set the copier reading protected lines and
+build slots and the committer reading build slots; MRAM: 0 forwards,
+1 copier, 2 committer and free list, 3 base apply), so
 that a monitor can attribute every memory transaction. Every engine master
 sends W beats in the order of its AW addresses, one burst at a time. As AXI4
 allows, the beats of a burst can be accepted before its AW.
@@ -100,7 +101,7 @@ QoS, region, user) are not carried. AxSIZE is always 16 bytes at the masters.
    * - MRAM master
      - ``o_m_mram_axi_*`` / ``i_m_mram_axi_*``, as the DRAM master with
        30-bit addresses
-     - Idle in the undo-only build
+     - Every output held low in the undo-only build
    * - Ownership hint
      - ``i_hint_valid``, ``o_hint_ready``, ``i_hint_addr[36]``
      - Valid/ready
@@ -109,7 +110,9 @@ QoS, region, user) are not carried. AxSIZE is always 16 bytes at the masters.
      - Four-phase handshake, mode 0 ``CHECKPOINT``, 1 ``ROLLBACK``
    * - Error intake
      - ``i_err_valid[16]``, ``i_err_class[32]``
-     - Class of line k in bits [2k+1:2k]
+     - Class of line k in bits [2k+1:2k]. Synchronous to ``i_clk``, so an
+       asynchronous source must be synchronized before the port. The class
+       is held from the cycle in which its line rises
    * - APB4 slave
      - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``,
        ``i_apb_paddr[12]``, ``i_apb_pwdata[32]``, ``i_apb_pstrb[4]``,
@@ -127,19 +130,26 @@ QoS, region, user) are not carried. AxSIZE is always 16 bytes at the masters.
 ---------
 
 Software programs the regions, the undo ring, the metadata area, the periods
-and the policies, then writes ``CTRL.ENABLE`` = 1. The programming checks of
-section 6.3 run first. If they pass, ``STATUS.STARTING`` is set while the
-three trie build slots are formatted, then ``STATUS.ENABLED`` is set and the
+and the policies, then writes ``CTRL.ENABLE`` = 1. ``STATUS.STARTING`` is
+set while the programming checks of section 6.3 run (about 40 cycles) and
+``CTRL.ENABLE`` reads 1 meanwhile. If a check fails, both fall.
+``PROG_ERR`` holds the outcome of the checks once ``STATUS.STARTING`` has
+fallen. If the checks pass, ``STATUS.STARTING`` stays set while the three
+trie build slots are formatted, then ``STATUS.ENABLED`` is set and the
 ``START_DONE`` interrupt is raised. Start takes a new interval number: ``GIN``
 increases by one, the stamp is 0 and ``GEN`` increases by one. The undo ring
-is empty after a start. Writes accepted before ``STATUS.ENABLED`` is set are
-not logged.
+is empty after a start, and the first record takes slot 0 of the first ring
+page with sequence number 0. Writes accepted before ``STATUS.ENABLED`` is
+set are not logged.
 
 3.2 Writes
 ----------
 
 A write is protected when its line lies inside a region with ``PAGES`` not
 zero and the engine is enabled. Every other write passes to DRAM unchanged.
+Writes and reads reach DRAM with their bytes and strobes unchanged. A WRAP
+burst is issued to DRAM as an INCR burst of the same length from the lowest
+address it covers.
 
 A write is tagged at its AW handshake with the current undo interval. Before
 the first write of an interval to a protected line reaches DRAM, the engine
@@ -211,8 +221,9 @@ one interval at a time while the next build slot is still being formatted
 and, in redo builds, while the checkpoint of the previous trie is not
 committed or a fold or base apply runs (section 10). An advance that would
 take the stamp past 127 waits instead until the redo boundary can be taken.
-A redo boundary is also forced at the next advance after a redo abort and at
-once after a lost trie. ``GEN`` increases by one at each redo boundary. If
+A redo boundary is also forced at the next advance after a redo abort, and
+after a lost trie at the first advance that the postponement allows. Until
+then the interval stays aborted and ``STATUS.TRACKING_LOST`` stays high. ``GEN`` increases by one at each redo boundary. If
 ``i_quiesce_ack`` has not risen ``QUIESCE_TIMEOUT`` cycles after the request,
 event ``QUIESCE_TIMEOUT`` is logged, its interrupt is raised and the request
 stays high.
@@ -340,6 +351,11 @@ one exception is a record whose old-line read gets an error response: its
 position and sequence number stay unused, and its interval is aborted
 (section 8), so no rollback ever reads that position. The ring is divided
 into one segment per interval, and the engine retains up to eight segments.
+Every interval takes a segment when it begins, also one that writes no
+record. When a ninth interval begins, the oldest segment leaves the table
+with no event. A segment with no record shares its start with the next
+segment, and the ring wrap drops it like any other segment, with event
+``CKPT_DROPPED``, when a record lands on that start one lap later.
 
 5.1.1 Record
 ~~~~~~~~~~~~
@@ -459,28 +475,36 @@ write while ``CTRL.ENABLE`` is 1 or the start is running is ignored and sets
      - RO
      - build
      - [0] REDO_EN, [1] CONSOLIDATOR_EN, [15:8] VERSION = 1,
-       [19:16] regions = 4, [27:24] retained intervals = 8
+       [19:16] regions = 4, [27:24] retained intervals = 8. Bit 1 is the
+       parameter as built, and a consolidator is present only when bit 0
+       is also 1
    * - 0x008
      - CTRL
      - RW
      - 0
-     - [0] ENABLE. Writing 1 from 0 runs the checks and starts (3.1); a
-       failed check leaves it 0. Writing 0 stops logging at once, discards
-       the retained intervals, and is refused with ``BUSY`` during a rollback
+     - [0] ENABLE. Writing 1 from 0 runs the checks and starts (3.1). It
+       reads 1 while the checks run and falls when a check fails. Writing 0
+       stops logging at once, discards the retained intervals, and is
+       refused with ``BUSY`` during a rollback
    * - 0x00C
      - CMD
      - WO
      - 
      - [0] CHECKPOINT, [1] ROLLBACK with [11:8] DEPTH, [2] RESTORE with
-       [15:12] POSITION, [3] UNFREEZE. Exactly one command bit per write,
-       otherwise ``BUSY``
+       [15:12] POSITION, [3] UNFREEZE. More than one command bit gives
+       ``BUSY``, and a write with none is ignored
    * - 0x010
      - STATUS
      - RO
      - 0
      - [0] ENABLED, [1] STARTING, [2] QUIESCING, [3] ROLLBACK, [4] FROZEN,
        [5] TRACKING_LOST, [6] ABORTED, [7] RESTORE, [11:8] RETAINED,
-       [22:16] STAMP
+       [22:16] STAMP. QUIESCING is high from the request until the
+       acknowledge falls. ABORTED is high while the current interval is
+       aborted and while TRACKING_LOST is high. After an advance it shows
+       the previous interval until the advance reaches the undo-log writer,
+       which after a lost trie takes up to the 600 cycles of the filter
+       clear (3.4)
    * - 0x014
      - PROG_ERR
      - RO
@@ -647,7 +671,9 @@ write while ``CTRL.ENABLE`` is 1 or the start is running is ignored and sets
        3 failed), [2] SLOT chosen, [5:3] PREFIX length, [8:6] CHAIN length
        of the chosen superblock, [11:9] VALID prefix of it, [12] OTHER slot
        gave a recovery point, [15:13] its prefix length, [18:16] failure
-       DETAIL, [23:20] POSITION p
+       DETAIL, [23:20] POSITION p. After a restore that chose no superblock
+       only STATE, DETAIL and POSITION are defined. [15:13] is defined only
+       when OTHER is 1
    * - 0x164, 0x168
      - RESTORE_SEQ_LO, RESTORE_SEQ_HI
      - RO
@@ -791,8 +817,7 @@ The interrupt status bits are set by the events below and cleared by writing
 
 The error log holds the 64 newest events in a ring. ``COUNT`` gives the
 entries held and ``NEXT`` the index the next entry goes to, so the newest is
-at ``NEXT`` - 1. ``OVERFLOW`` is set when an entry is lost or an unread
-entry is overwritten. Events wait in a 16-entry queue and enter the log in arrival
+at ``NEXT`` - 1. ``OVERFLOW`` is set when an entry is lost or overwritten. Events wait in a 16-entry queue and enter the log in arrival
 order, events of one cycle in source order. An event is lost, and
 ``OVERFLOW`` set, only when the queue has no room for it, so a burst of up to
 16 events is never lost. Each entry has four words:
@@ -810,7 +835,10 @@ order, events of one cycle in source order. An event is lost, and
    * - DATA2
      - Address [31:0]
    * - DATA3
-     - [3:0] address [35:32], [31:16] serial number of the entry
+     - [3:0] address [35:32], [31:16] serial number of the entry, which
+       counts entries from the last start request that ran the checks
+       (``CTRL.ENABLE`` = 1, or ``CMD.RESTORE`` written while disabled),
+       whether or not its checks passed
 
 The event codes are listed below.
 
@@ -822,7 +850,8 @@ The event codes are listed below.
      - Detail and address
    * - 0x01
      - ERR_INTAKE
-     - Source = line, class
+     - Source = line, class. Detail is the policy applied, [2:0] ACTION
+       and [11:8] DEPTH
    * - 0x02
      - UNDO_AXI_ERR
      - 0 old-line read, 1 record write, 2 old-line read whose data was
@@ -918,9 +947,11 @@ The counters are 32 bits, saturate, and are cleared at start.
    * - 4
      - Hints decided
    * - 5
-     - Rollbacks finished
+     - Rollbacks that end with ``ROLLBACK_DONE``. A rollback stopped by a
+       failed record, refused or abandoned is not counted
    * - 6
-     - Lines written back by rollbacks and restores
+     - Lines written back by rollbacks and restores, including the
+       write-backs of an abandoned rollback
    * - 7
      - Corrected ECC errors
    * - 8
@@ -930,13 +961,15 @@ The counters are 32 bits, saturate, and are cleared at start.
    * - 10
      - Error-line events
    * - 11
-     - Lines forwarded to MRAM
+     - Lines forwarded to MRAM, counted at their OKAY MRAM B response,
+       also when the checkpoint is later aborted
    * - 12
-     - Lines copied to MRAM by the copier
+     - Lines copied to MRAM by the copier, counted as counter 11
    * - 13
      - Redo checkpoints committed
    * - 14
-     - Redo checkpoints aborted
+     - ``REDO_ABORT`` events that end a checkpoint in progress (not
+       detail 7, nor a merge or apply write error)
    * - 15
      - Free-ring lines skipped
 
@@ -976,7 +1009,10 @@ refused with ``BUSY``.
 ----------
 
 While frozen, the quiesce request stays high in ``CHECKPOINT`` mode with no
-advance. ``CMD.UNFREEZE`` drops it, again with no advance.
+advance. ``CMD.UNFREEZE`` drops it, again with no advance. A freeze that
+arrives during a checkpoint quiesce holds that quiesce with no advance.
+After ``CMD.UNFREEZE`` the request falls and a new checkpoint quiesce
+follows.
 
 8 Aborts and errors
 ===================
@@ -993,7 +1029,11 @@ interrupt.
      - Current interval aborted: no more records in it, depths reaching its
        start or earlier unavailable, a checkpoint is forced. Writes continue
        and are released unlogged. After a read error the record's position
-       and sequence number stay unused. Event ``UNDO_AXI_ERR``
+       and sequence number stay unused. A record write error aborts the
+       interval that is current when its B response arrives, which can be
+       the one after the record's own, and no depth then reaches the
+       record's interval. Event ``UNDO_AXI_ERR``, for the first error of
+       an interval only
    * - Error response on an old-line read whose data is discarded (the line
        was already logged, or the write is released with no record)
      - Nothing is aborted, no ring position or sequence number is used or
@@ -1002,7 +1042,9 @@ interrupt.
    * - Ring overflow (the current interval alone fills the ring)
      - As above, event ``RING_OVERFLOW``
    * - Ring wrap into the oldest retained interval
-     - That interval is dropped, event ``CKPT_DROPPED``
+     - That interval is dropped, event ``CKPT_DROPPED``. The drop is judged
+       when the record is written, against the segments retained then, also
+       for a record decided before a stop or an advance
    * - Error response or CRC failure on a trie sector read, an error
        response on a trie write, or an uncorrectable error in the node cache
      - Trie lost: the current interval is aborted and a checkpoint that is
@@ -1440,6 +1482,9 @@ superblock that drops it from the chain and returns its lines, to both
 slots. Replay starts only after those B responses, and T(g) is folded into
 the current trie after the replay.
 
+After a rollback that aborts or drops T(g), the forced redo boundary is the
+first advance after the rollback's own.
+
 10.9 Power loss
 ---------------
 
@@ -1598,6 +1643,12 @@ until the next restore begins. Entries of the chosen superblock from
 ``VALID`` to ``CHAIN`` - 1 failed a check of the validate pass, and those
 from ``PREFIX`` to ``VALID`` - 1 were dropped because of p.
 
+A restore that chooses a superblock with its apply mark set keeps the mark
+when the marked entry lies in the chosen prefix, and the apply is run again.
+Otherwise the mark is cleared. ``RESTORE_OTHER`` follows the validate pass,
+and the lines written count in counter 6 also when the apply pass then
+fails.
+
 A REDO request during an undo rollback abandons the replay, logs
 ``ROLLBACK_ABANDON`` and runs the restore under the same quiesce. A record
 that fails its check during an undo rollback in a redo build logs
@@ -1659,7 +1710,8 @@ entry has the level of its place in the chain, A's first generation, B's
 last generation, the node counts of the result, and the full flag set when
 either input is full.
 
-Every node read is checked as in the base apply: header CRC, level, prefix,
+A full input is read like any other, from its root through its interior
+nodes to its leaves. Every node read is checked as in the base apply: header CRC, level, prefix,
 node number, a generation equal to the last generation of its entry, child
 numbers below the entry's node counts, and an OKAY response. A valid leaf
 entry whose pointer lies outside the pool, and every line of a leaf that

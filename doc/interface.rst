@@ -1083,7 +1083,8 @@ at a fixed latency and random backpressure off.
        write
    * - Undo replay
      - One line every 10 cycles
-     - Lines restored per cycle during replay
+     - Lines restored per cycle during replay, at a fixed DRAM latency of
+       10 cycles (test ``rollback_basic``)
 
 10 Redo checkpoints
 ===================

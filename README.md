@@ -82,8 +82,8 @@ in the known issues.
 | `make mutants` | The mutant table against each unit's test (deliberate test bugs, applied to copies) |
 | `make formal` | SymbiYosys proofs of the FIFO, skid buffer, arbiter and memory port |
 | `make model` | Murphi models with rumur, outside CI (`apt-get install rumur`) |
-| `make synth` | Synthesis and static timing on IHP SG13G2, outside CI |
-| `make pnr` | OpenROAD flow on IHP SG13G2 through global placement with repair, unit by unit, outside CI |
+| `make synth` | Synthesis and static timing on IHP SG13G2, setup and hold at the slow and fast corners, outside CI |
+| `make pnr` | OpenROAD flow on IHP SG13G2 to detailed route, unit by unit, outside CI |
 | `make ports` | Yosys report of which unit ports leave or enter a flop directly, for the per-port budgets of the SDC |
 
 CI (`.ci/run`) installs ccache, runs `make lint`, `make elab`, `make formal`,
@@ -129,7 +129,7 @@ each on a superblock, a leaf and the root. The top-level sample
 (`redo_corrupt_sample`) detects 9 of 9, 3 of 3 each in the current
 superblock, a leaf of the newest entry and a line tag.
 
-Cell counts and placed slack per unit are in `doc/synthesis.rst`.
+Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`.
 
 ## Known issues
 

@@ -223,7 +223,8 @@ committed or a fold or base apply runs (section 10). An advance that would
 take the stamp past 127 waits instead until the redo boundary can be taken.
 A redo boundary is also forced at the next advance after a redo abort, and
 after a lost trie at the first advance that the postponement allows. Until
-then the interval stays aborted and ``STATUS.TRACKING_LOST`` stays high. ``GEN`` increases by one at each redo boundary. If
+then the interval stays aborted and ``STATUS.TRACKING_LOST`` stays high.
+``GEN`` increases by one at each redo boundary. If
 ``i_quiesce_ack`` has not risen ``QUIESCE_TIMEOUT`` cycles after the request,
 event ``QUIESCE_TIMEOUT`` is logged, its interrupt is raised and the request
 stays high.
@@ -817,7 +818,8 @@ The interrupt status bits are set by the events below and cleared by writing
 
 The error log holds the 64 newest events in a ring. ``COUNT`` gives the
 entries held and ``NEXT`` the index the next entry goes to, so the newest is
-at ``NEXT`` - 1. ``OVERFLOW`` is set when an entry is lost or overwritten. Events wait in a 16-entry queue and enter the log in arrival
+at ``NEXT`` - 1. ``OVERFLOW`` is set when an entry is lost or overwritten.
+Events wait in a 16-entry queue and enter the log in arrival
 order, events of one cycle in source order. An event is lost, and
 ``OVERFLOW`` set, only when the queue has no room for it, so a burst of up to
 16 events is never lost. Each entry has four words:
@@ -1712,7 +1714,8 @@ last generation, the node counts of the result, and the full flag set when
 either input is full.
 
 A full input is read like any other, from its root through its interior
-nodes to its leaves. Every node read is checked as in the base apply: header CRC, level, prefix,
+nodes to its leaves. Every node read is checked as in the base apply:
+header CRC, level, prefix,
 node number, a generation equal to the last generation of its entry, child
 numbers below the entry's node counts, and an OKAY response. A valid leaf
 entry whose pointer lies outside the pool, and every line of a leaf that

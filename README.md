@@ -147,7 +147,7 @@ Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`
 | Wrap drops in the undo-only build | After an aborted interval, `CKPT_DROPPED` entries come at other points than the reference model's wrap drops (`mixed_random` undo-only seed 1). It is not yet decided whether the model or the design departs from section 8. |
 | Open combinational path through the top | `make ports` shows `o_dram_ar_valid` of the committer reaching its own `i_dram_ar_ready` through the read grants of the redo and write clusters, 46 RTL cells deep with the cones in the committer. The DRAM port no longer passes a client AR valid or class to its ready, but each grant still selects the ready from the valids. AXI4 lets a ready depend on its valid, so this is not a loop, but the path has not been timed as a whole. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 at a fixed DRAM latency of 10 cycles (`rollback_basic`) after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
-| Timing at 96 MHz not closed | Placed figures (`make pnr-<unit>`, `doc/synthesis.rst`): `fj_sched` +3.455 ns, `fj_mem_port` +0.336 ns (before the traffic classes), `fj_freelist` +0.024 ns, `fj_undo_wr` -0.079 ns after two attempts, `fj_recov` -0.265 ns, `fj_copier` -0.867 ns, `fj_regs` -2.353 ns after two attempts, `fj_filter` -3.946 ns, `fj_apply` -0.155 ns with registered RAM reads (configuration sums into the area bases), and -3.034 ns with the budgets of `syn/unit_budgets.tcl` (leaf RAM read register to `o_ret_valid`), `fj_commit` -1.293 ns (list RAM macro through SECDED into the child register), `fj_icpt` -6.670 ns with the W beat registered after the decoder and the AW ready taken off the address (hazard flag to `o_dram_ar`, with the write-buffer macro into the new presentation register at -6.529 ns and the read-buffer macro to `o_s_axi_rdata` at -6.503 ns), against -7.455 ns and -8.510 ns before and `fj_restore` -0.749 ns with registered RAM reads and MRAM ports and the budgets of `syn/unit_budgets.tcl` (into the walk index, and the superblock W last flag to `o_mram_w` at -0.730 ns), from -10.591 ns before. The SRAM macros take 6.4 to 7.4 ns from clock to output at the slow corner, and the filter, copier, interceptor, commit unit and register file decode the read word in the same cycle. `fj_trie` -42.819 ns at its full size before timing repair (`make pnr-fj_trie FJ_SYNTH_HIER=1`, 33,839 failing endpoints, the worst being the walker's lookup through the tag compare and fill decision of the node cache in one cycle, 16.7 ns of logic). The other new `fj_apply`, `fj_commit` and `fj_icpt` figures were taken with the port budgets before `syn/unit_budgets.tcl`, so their port paths must be measured again. Of 423 signals between units, 168 are registered at neither end (`make ports`). All 168 have split budgets in the SDC, and on 72 of them the logic of the top or a cluster module between the two units is covered only by `make synth`. With these budgets `make pnr-fj_sched` ends at -0.909 ns on one path from an input through the unit to an output, as the split does not budget such paths. `fj_sched` now registers that output (`o_quiescing`) and has not been placed again, nor has `fj_mem_port` with its AR readies driven from flops. |
+| Timing at 96 MHz not closed | Layout figures of this release (`make pnr-<unit>`, section 5.1 of `doc/synthesis.rst`), setup at the slow and fast corners and hold at the fast corner: `fj_sched` routed with no router DRC violation, setup +1.131 ns slow and +1.976 ns fast, hold +0.186 ns. `fj_freelist` misses: its detailed route did not finish in the time given, so it has no routed net or DRC figure, and after global route it meets setup (+0.347 ns slow, +2.713 ns fast) and hold (+0.199 ns). `fj_mem_port` misses: its global route ended with congestion after timing repair, so it is not routed, and after clock tree synthesis setup fails at -4.416 ns slow and -3.815 ns fast (173 and 78 endpoints, worst from `i_c_ar_bg` to `o_c_ar_ready`, whose port budgets alone exceed the period), with hold at +0.199 ns. Not run, so with no routed, hold or fast-corner figure: `fj_trie`, `fj_undo_wr`, `fj_recov`, `fj_regs`, `fj_copier`, `fj_icpt`, `fj_filter`, `fj_commit`, `fj_apply` and `fj_restore`. Their only figures are slow-corner setup after placement with the earlier flow (section 5.2), where most of them fail. `make synth` has not been run since it loads the fast corner and times the reset as data, so the whole block has no hold figure and the distribution of `i_rst_n` to the units is not timed. Signals between units that are registered at neither end have split budgets in the SDC, and logic of the top or a cluster module between two units is covered only by `make synth` (`make ports`, section 3.1 of `doc/synthesis.rst`). |
 | Files over the size rule | `fj_cpr_write.sv` has 605 lines of logic against the house limit of about 600, after the scan port of the walker was wired through it. A line of logic is a line that still holds code once comments and blank lines are removed. |
 | Coverage below 90 % in single files | The totals meet the target, but `fj_recov_server.sv` is at 83.8 % of its lines and 76.1 % of its branch arms, and five more files are below 90 % of their branch arms (`make coverage`, section 10.2 of the test plan). The `default` items of fully decoded `case` statements are counted among the arms never reached. |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |

@@ -222,7 +222,6 @@ module fj_commit_ctl
     o_prev_drop <= 1'b0;
     o_cabort <= 1'b0;
     o_apply_start <= 1'b0;
-    o_release_next <= 1'b0;
     o_merge_start <= 1'b0;
     o_rb_cross_done <= 1'b0;
     o_ev_commit <= 1'b0;
@@ -573,10 +572,7 @@ module fj_commit_ctl
 
         // Lines under a node that fails, or behind a read error, stay lost
         C_RELEASE: begin
-          if (i_apply_done) begin
-            o_release_next <= 1'b1;
-            ctl_r          <= C_IDLE;
-          end
+          if (i_apply_done) ctl_r <= C_IDLE;
         end
 
         // Abort: stop forwards, wait for every write of the checkpoint
@@ -679,6 +675,10 @@ module fj_commit_ctl
   // that the applies of a full chain or of an exhausted pool can move the limit
   assign o_sb_unstop = i_redo_boundary && started_r;
   assign o_ring_fail = ring_fail;
+
+  // The entry leaves the list with the done, so the idle state never sees it
+  // again
+  assign o_release_next = (ctl_r == C_RELEASE) && i_apply_done && i_enable && !i_stop && !i_clear;
   assign o_node_start  = (ctl_r == C_SYNC) && !i_stop && !abort_pend_r && !i_abort_trig && i_fwd_idle &&
       i_prev_synced && i_node_ready;
 

@@ -1350,10 +1350,10 @@ superblock k becomes allocatable only once superblocks k and k+1, or later
 ones, have completed in both slots. The allocator never passes the limit,
 and meeting it while a line is needed is exhaustion (10.8). An arena left
 by a superblock follows the same rule. The limit does not move while
-superblocks are stopped after write errors (10.5). The head that a superblock records is
-the position after the last pointer taken for a committed checkpoint, and an
-aborted checkpoint returns the head to it, which returns every line taken
-for it.
+superblocks are stopped after write errors (10.5). The head that a
+superblock records is the position after the last pointer taken for a
+committed checkpoint, and an aborted checkpoint returns the head to it,
+which returns every line taken for it.
 
 10.7 Base apply
 ---------------
@@ -1446,11 +1446,11 @@ boundary.
 
 An undo rollback whose target lies before the current redo boundary first
 aborts a checkpoint of T(g) in progress, or, if T(g) is committed, writes a
-superblock that drops it from the chain and returns its lines, to both
-slots. Replay starts only after those B responses, and T(g) is folded into
-the current trie after the replay. Its pool lines are returned at the tail
-with that fold, and a superblock with the same chain is then written to
-both slots, from which they are free.
+superblock that drops it from the chain to both slots. Replay starts only
+after those B responses, and T(g) is folded into the current trie after the
+replay. Its pool lines are returned at the tail with that fold, and a
+superblock with the same chain is then written to both slots, from which
+they are free.
 
 10.9 Power loss
 ---------------
@@ -1606,7 +1606,7 @@ committer then writes a superblock with the restored chain and the new tail
 to both slots, with sequence numbers S + 3 and S + 4 (10.5), and logs no
 event for them. The returned lines are allocatable from then on, and the
 arenas of those entries are free. With no entry beyond the prefix nothing is
-returned and no superblock follows the restore.
+returned and these two superblocks are not written.
 
 A restore that fails raises ``RESTORE_FAILED`` and releases the quiesce.
 The undo ring, the build slots and the filter are then left as they were,

@@ -462,7 +462,8 @@ still part of the run.
        nothing landed
      - ``REDO_ABORT`` (7), retry at once to the same slot with the next
        number and the same contents, ``SB_SEQ`` of the retry. After three
-       errors no superblock until the next commit, which uses that slot
+       errors no superblock until the next commit or redo boundary, and the
+       next one uses that slot
    * - redo_exhaustion
      - Pool of 2P + 1 lines, ``REDO_RATIO`` 1, every line written in every
        generation

@@ -162,9 +162,11 @@ COPY job waits until the apply has removed entry 0. The chain state is taken
 as written in every case.
 
 A superblock write that is in flight when ``i_stop`` rises completes, and
-its response is still taken: a commit logs ``REDO_COMMIT`` with its
-interrupt and count, and a final superblock logs ``BASE_APPLIED``. The rest
-of the controller stays frozen until ``i_clear``.
+its response is still taken, also in the cycle of ``i_clear``: a commit logs
+``REDO_COMMIT`` with its interrupt and count, and a final superblock logs
+``BASE_APPLIED``. Their details are registered at the completion, because
+the clear resets the chain. The rest of the controller stays frozen until
+``i_clear``.
 
 The start, the drop of a committed trie and the release after a restore
 write the image twice, once to each slot. A start write with an error

@@ -1462,6 +1462,21 @@ start, and meeting the limit while a line is needed is exhaustion (10.6).
 The MRAM checker found no pool line leaked. The test now uses a pool of
 6P + 1 lines, and passes with seeds 1 to 6.
 
+After the amendments of 10.5, 10.6, 10.8 and 10.12 (superblocks stopped by
+three write errors are tried again at the next redo boundary, the lines of
+the entries beyond a restore's prefix and of a dropped trie come back with a
+superblock to both slots, and a superblock that completes during a stop is
+reported) these lines were run on Verilator with ``-j 2`` and pass:
+redo_sb_err, redo_mram_err_commit, redo_exhaustion and redo_consol_many in
+both builds, redo_base_apply, restore_position, restore_loss_rounds with
+seeds 1 and 4, redo_corrupt_sample, restore_power_loss with seed 1,
+redo_rollback_cross, redo_sb_err_exhausted and restore_short_prefix. The
+unit tests commit and freelist pass. redo_commit_in_stop passes its
+escalation part and stops in its second part at a start that is written
+while the engine is still enabled, which starts nothing. mixed_random with
+seed 15 stops at the assertion of the known issue "Undo writer assertion in
+a rollback".
+
 7 Cases for recovery from MRAM
 ==============================
 

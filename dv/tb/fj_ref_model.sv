@@ -5,7 +5,8 @@
 module fj_ref_model
   import fj_tb_pkg::*;
 #(
-    parameter int ID_W = 6
+    parameter int ID_W    = 6,
+    parameter int REDO_EN = 1
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -77,6 +78,7 @@ module fj_ref_model
   int           ret_slot       [    MAXRET];
   int           ret_records    [    MAXRET];
   bit           ret_aborted    [    MAXRET];
+  int           ret_bnd        [    MAXRET];
   int           dropped;
   int           overflows;
   int           advances;
@@ -88,6 +90,11 @@ module fj_ref_model
   bit           shadow_valid;
   int           lost_gin;
   bit           aborted_any    [       256];
+
+  // Redo boundaries since the start, predicted or told by the GEN reads
+  bit           bnd_told;
+  bit           bnd_unknown;
+  int           bnd_count;
 
   logic [511:0] shadow         [DATA_LINES];
 
@@ -192,11 +199,14 @@ module fj_ref_model
     return {a[35:4], 4'h0} + 36'(i * 16);
   endfunction
 
+  // In redo builds no depth reaches before the boundary that began the
+  // previous generation, or before the start while there is none
   function automatic int retained();
     int n;
     n = 0;
     for (int i = ret_n - 1; i >= 0; i--) begin
       if (ret_aborted[i]) break;
+      if (REDO_EN != 0 && ret_bnd[i] + 1 < bnd_count) break;
       n++;
     end
     if (n > RETAINED_MAX) n = RETAINED_MAX;
@@ -237,6 +247,8 @@ module fj_ref_model
     start_gin = cur_gin;
     stamp = 0;
     gen = (gen + 1) % 65536;
+    bnd_count = 0;
+    bnd_unknown = 0;
     ret_n = 0;
     for (int i = 0; i < MAXRET; i++) snap_used[i] = 0;
     for (int i = 0; i < SNAP_LINES; i++) begin
@@ -263,6 +275,7 @@ module fj_ref_model
         ret_slot[i-1] = ret_slot[i];
         ret_records[i-1] = ret_records[i];
         ret_aborted[i-1] = ret_aborted[i];
+        ret_bnd[i-1] = ret_bnd[i];
       end
       ret_n--;
     end
@@ -283,6 +296,7 @@ module fj_ref_model
     ret_slot[ret_n] = slot;
     ret_records[ret_n] = 0;
     ret_aborted[ret_n] = trie_lost;
+    ret_bnd[ret_n] = bnd_count;
     tb_top.u_mon.retire_interval(cur_gin - 256);
     aborted_any[cur_gin%256] = trie_lost;
     rec_pred[cur_gin%256] = 0;
@@ -301,7 +315,9 @@ module fj_ref_model
   endtask
 
   // A lost trie forces the next advance to be a redo boundary, and logging
-  // resumes in the interval it opens
+  // resumes in the interval it opens. The prediction misses postponed
+  // boundaries, so while the testbench reads GEN after every advance the
+  // rollback limit follows those reads instead.
   task automatic advance();
     cur_gin++;
     advances++;
@@ -309,7 +325,9 @@ module fj_ref_model
     if (stamp >= cfg_ratio || trie_lost || redo_forced) begin
       stamp = 0;
       gen   = (gen + 1) % 65536;
+      if (!bnd_told) bnd_count++;
     end
+    if (bnd_told && REDO_EN != 0) bnd_unknown = 1;
     trie_lost = 0;
     redo_forced = 0;
     push_interval();
@@ -329,6 +347,15 @@ module fj_ref_model
     for (int i = 0; i < SNAP_LINES; i++) bsnap[k][i] = adv_snap[i];
     bsnap_gen[k] = g;
     bsnap_gin[k] = adv_gin;
+  endtask
+
+  // GEN read after the advance last seen, moved says whether it changed
+  task automatic gen_told(input bit moved);
+    if (moved) begin
+      bnd_count++;
+      if (ret_n > 0) ret_bnd[ret_n-1] = bnd_count;
+    end
+    bnd_unknown = 0;
   endtask
 
   function automatic bit has_bsnap(input int g);
@@ -383,6 +410,7 @@ module fj_ref_model
         ret_slot[i-1] = ret_slot[i];
         ret_records[i-1] = ret_records[i];
         ret_aborted[i-1] = ret_aborted[i];
+        ret_bnd[i-1] = ret_bnd[i];
       end
       ret_n--;
       dropped++;
@@ -404,6 +432,8 @@ module fj_ref_model
     gen = 0;
     trie_lost = 0;
     redo_forced = 0;
+    bnd_count = 0;
+    bnd_unknown = 0;
     ret_n = 0;
     rb_depth = 0;
     rb_expect_fail = 0;
@@ -438,6 +468,7 @@ module fj_ref_model
     cfg_slot_pages = 64;
     cfg_int_nodes = 32;
     cfg_ratio = 100;
+    bnd_told = 0;
     if (!$value$plusargs("TRACE_LINE=%h", trace_line)) trace_line = '1;
     errors = 0;
     adv_count = 0;

@@ -219,7 +219,8 @@ module tb_top #(
   );
 
   fj_ref_model #(
-      .ID_W(6)
+      .ID_W   (6),
+      .REDO_EN(REDO_EN)
   ) u_ref (
       .clk         (clk),
       .rst_n       (rst_n),

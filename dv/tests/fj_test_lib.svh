@@ -243,7 +243,19 @@ task automatic rollback(input int depth, input bit expect_ok);
   end
 endtask
 
+// Until the GEN read after the last advance has told the model of a boundary
+task automatic wait_gen_told(input string what);
+  int n;
+  n = 0;
+  while (u_ref.bnd_unknown && n < 2000) begin
+    @(posedge clk);
+    n++;
+  end
+  check(!u_ref.bnd_unknown, {what, ": GEN not read after the last advance"});
+endtask
+
 task automatic expect_retained(input string what);
+  wait_gen_told(what);
   reg_expect(R_STATUS, 32'(u_ref.retained()) << 8, 32'h0000_0F00, what);
 endtask
 

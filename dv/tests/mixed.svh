@@ -168,6 +168,7 @@ task automatic mx_regs(input string what);
     reg_read(R_STATUS, st);
     tries++;
   end while ((adv != u_ref.advances || quiesce_req === 1'b1) && tries < 8);
+  wait_gen_told(what);
   check(int'(g) == u_ref.cur_gin, $sformatf("%s: GIN %0d, expected %0d", what, g, u_ref.cur_gin));
   check((st & 32'h0000_00BF) == 32'h1, $sformatf("%s: STATUS %h, expected ENABLED alone in bits 7:0", what, st));
   check(int'(st[11:8]) == u_ref.retained(), $sformatf("%s: STATUS.RETAINED %0d, expected %0d", what, st[11:8],
@@ -437,6 +438,7 @@ task automatic mx_intake(input string what);
   mx_traffic(urand(120));
   wait_cycles(urand(400));
   while (quiesce_req === 1'b1) @(posedge clk);
+  wait_gen_told(what);
   ret = u_ref.retained();
   ok = act == ACT_UNDO && depth <= ret && !masked;
   crossing = 0;

@@ -1395,14 +1395,20 @@ initial begin : gen_watcher
     u_apb.read(R_GEN, g);
     if (u_ref.adv_count != seen) begin
       mck_fail("a second advance came before GEN was read");
-    end else if (int'(g[15:0]) != mck_last_gen) begin
-      u_ref.boundary_seen(int'(g[15:0]));
-      bnd_adv[int'(g[15:0])%64] = seen;
-      bnd_gen[int'(g[15:0])%64] = int'(g[15:0]);
-      mck_last_gen = int'(g[15:0]);
+    end else begin
+      u_ref.gen_told(int'(g[15:0]) != mck_last_gen);
+      if (int'(g[15:0]) != mck_last_gen) begin
+        u_ref.boundary_seen(int'(g[15:0]));
+        bnd_adv[int'(g[15:0])%64] = seen;
+        bnd_gen[int'(g[15:0])%64] = int'(g[15:0]);
+        mck_last_gen = int'(g[15:0]);
+      end
     end
   end
 end
+
+// The model takes its redo boundaries from these reads while they run
+always @(mck_on) u_ref.bnd_told = mck_on;
 
 // -----------------------------------------------------------------------------
 // Test helpers

@@ -550,6 +550,7 @@ task automatic rs_adopt();
     u_ref.pred_prev[i] = -1;
   end
   u_ref.push_interval();
+  u_ref.gen_told(1);
   u_ref.take_snapshot();
   u_ref.adv_gin = int'(gin);
   u_ref.boundary_seen(int'(gen[15:0]));

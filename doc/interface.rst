@@ -1017,9 +1017,10 @@ issues no new MRAM burst after the stop, waits for the responses of every
 burst in flight, and then leaves the MRAM port idle. From the third cycle
 after the access phase of the APB write of ``CTRL.ENABLE`` = 0, no new MRAM
 AW or AR is raised, except for a burst requested earlier that still waits for
-its turn at the MRAM port. The superblocks are left
-as they were, so the newest committed checkpoint stays a recovery point. No
-``REDO_ABORT`` is logged for it. ``REDO_STATUS`` bits [11:6] stay high
+its turn at the MRAM port. A superblock whose write was issued before the
+stop completes, and its ``REDO_COMMIT`` is logged. No other superblock is
+written, so the newest committed checkpoint stays a recovery point, and no
+``REDO_ABORT`` is logged for the abandoned checkpoint. ``REDO_STATUS`` bits [11:6] stay high
 until the MRAM responses are in, and a start written before they fall is
 refused with ``BUSY``.
 

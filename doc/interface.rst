@@ -976,10 +976,12 @@ The counters are 32 bits, saturate, and are cleared at start.
    * - 10
      - Error-line events
    * - 11
-     - Lines forwarded to MRAM, counted at their OKAY MRAM B response,
-       also when the checkpoint is later aborted
+     - Lines forwarded to MRAM, counted when the line's MRAM burst is
+       started, also when it later gets an error response or the
+       checkpoint is aborted
    * - 12
-     - Lines copied to MRAM by the copier, counted as counter 11
+     - Lines copied to MRAM by the copier, counted at their OKAY MRAM B
+       response, also when the checkpoint is later aborted
    * - 13
      - Redo checkpoints committed
    * - 14

@@ -248,7 +248,10 @@ every line that the replay writes already has its pool line in T(g) and is
 skipped by the copier.
 
 A completed replay ends with the cycle shown below. ``o_rb_req`` stays high
-up to and including the ``o_rb_done`` cycle.
+up to and including the ``o_rb_done`` cycle. ``o_block`` stays high in that cycle
+and the next, in which the scheduler's advance reaches the interceptor. A write
+or hint accepted before the advance would carry the interval that was just
+truncated, and its record would be placed in the segment of an older interval.
 
 .. list-table:: End of a completed rollback
    :header-rows: 1
@@ -259,7 +262,9 @@ up to and including the ``o_rb_done`` cycle.
      - 1, d
    * - ``o_filter_clear``, ``o_rb_done``, ``o_cnt_rollback``
      - 1
-   * - ``o_block``, ``o_active``
+   * - ``o_block``
+     - 1
+   * - ``o_active``
      - 0
    * - ``o_irq_event``
      - ``ROLLBACK_DONE``
@@ -516,7 +521,7 @@ The assertions below are compiled with ``FJ_ASSERT``.
    * - ``fj_recov``
      - DRAM writes only while ``o_block`` is high in a write pass
    * - ``fj_recov``
-     - ``o_rb_done`` and a low ``o_block`` follow the release state
+     - ``o_rb_done`` and a high ``o_block`` follow the release state
    * - ``fj_recov``
      - No restore request is left when the sequencer is idle
    * - ``fj_recov_intake``

@@ -390,6 +390,7 @@ module fj_recov
   logic                 cross_r;
   logic                 folded_r;
   logic                 truncate_r;
+  logic                 adv_hold_r;
   logic                 filter_clear_r;
   logic                 cnt_rollback_r;
   logic [    IRQ_W-1:0] irq_r;
@@ -651,6 +652,7 @@ module fj_recov
       cross_r         <= 1'b0;
       folded_r        <= 1'b0;
       truncate_r      <= 1'b0;
+      adv_hold_r      <= 1'b0;
       filter_clear_r  <= 1'b0;
       cnt_rollback_r  <= 1'b0;
       irq_r           <= '0;
@@ -660,6 +662,7 @@ module fj_recov
       cross_r         <= setup_cross;
       folded_r <= (sq_state_r == SQ_RELEASE) && crossed_r;
       truncate_r <= (sq_state_r == SQ_RELEASE) && rel_truncate_r;
+      adv_hold_r <= rb_done_r;
       filter_clear_r <= (sq_state_r == SQ_RELEASE) && rel_clear_r;
       cnt_rollback_r <= (sq_state_r == SQ_RELEASE) && rel_done_ok_r;
       irq_r <= irq_nxt;
@@ -671,7 +674,11 @@ module fj_recov
   assign o_active         = (sq_state_r != SQ_IDLE);
   assign o_busy           = (sq_state_r != SQ_IDLE) || srv_busy;
   assign o_restore        = rs_mode;
-  assign o_block          = (sq_state_r != SQ_IDLE) && (sq_state_r != SQ_QUIESCE);
+  // The block is held through the done cycle and the advance cycle after
+  // it. A write or hint taken there would carry the epoch of an interval
+  // that was just truncated, and its record would land in an older segment.
+  assign o_block          = ((sq_state_r != SQ_IDLE) && (sq_state_r != SQ_QUIESCE)) ||
+      rb_done_r || adv_hold_r;
   assign o_claim_hold     = (sq_state_r == SQ_DRAIN);
   assign o_rb_done        = rb_done_r;
   assign o_rb_cross       = cross_r;
@@ -716,7 +723,7 @@ module fj_recov
 
   a_rb_done_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sq_state_r == SQ_RELEASE) |=> (o_rb_done && !o_block))
+      (sq_state_r == SQ_RELEASE) |=> (o_rb_done && o_block))
   else $error("fj_recov: release without done");
 `endif
 

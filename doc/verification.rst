@@ -57,7 +57,11 @@ The models are listed below.
        latency baseline
 
 Latency in the DRAM model is counted from the AR handshake to the first read
-beat, and from the last W handshake to the B response.
+beat, and from the last W handshake to the B response. The option
+``set_reorder`` of the memory model, off by default, delays every response by
+a random number of cycles up to a given spread. It also lets the data of a
+random choice of writes reach the store only with their B response, while
+writes of one ID still land in order.
 
 2 Reference model and monitors
 ==============================
@@ -343,11 +347,30 @@ The tests are listed below.
        and the acknowledge low, one request fall and one advance (``GIN`` up
        by one), ``ROLLBACK_DONE`` with the depth and its interrupt,
        snapshot compare, ``RETAINED``
+   * - cmd_after_rollback
+     - From a fresh start each time, ``CMD.ROLLBACK`` of depth 1 followed at
+       once by a second register write. ``CMD.CHECKPOINT`` (also one and two
+       cycles later), ``CMD.RESTORE``, ``CMD.UNFREEZE``, ``CMD.ROLLBACK`` and
+       ``CTRL.ENABLE`` = 0 (full and undo-only builds)
+     - ``PROG_ERR`` of ``BUSY`` (or ``NOT_BUILT`` for the restore in the
+       undo-only build) with its event and interrupt, the rollback alone
+       carried out (one quiesce, one advance, ``ROLLBACK_DONE``), no restore
+       event, ``CTRL.ENABLE`` 1, ``GIN``, DRAM contents
    * - reset_mid_traffic
      - Reset with traffic in flight, APB read and AXI write from the first
        cycle after
      - Outputs low in reset, APB without wait states, write accepted within
        256 cycles and not logged
+   * - reset_one_cycle
+     - Reset for one clock edge in first writes with random DRAM timing, and
+       again a few cycles after ``CMD.CHECKPOINT`` with writes queued, each
+       with an APB read of ``ID`` set up in the first cycle after it. Then a
+       start, writes, a checkpoint and a depth-2 rollback (full and
+       undo-only builds)
+     - No design assertion, the ``ID`` read without wait states or error, a
+       protected write accepted within 257 cycles and not logged, register
+       reset values, one record per first write after the start, snapshot
+       compare
    * - random_init
      - smoke from random (Verilator) or X (Icarus) initial state
      - Outputs known after reset, then as smoke
@@ -388,6 +411,13 @@ The tests are listed below.
      - Logged line written again (W0) with its B held 200 cycles,
        checkpoint, then a first write of the new interval to the line
      - Record of the new interval holds W0, rollback restores W0
+   * - old_read_after_advance
+     - A region starting above line 0. A first write held behind a
+       150-cycle L2 read of its line, ``CMD.CHECKPOINT`` before either
+       finishes, then a depth-2 rollback (full and undo-only builds)
+     - Every old-line read of the written line, the record of the old
+       interval holds the start contents of the line, DRAM contents, the
+       rollback restores the start contents
    * - filter_fill_advance
      - First write to a line at DRAM latency 200, checkpoint before its
        decision, two writes to the line in the new interval
@@ -406,6 +436,17 @@ The tests are listed below.
      - Eight lone hints, then 24 hints among 640 first writes to other
        lines, DRAM latency 40 (full and undo-only builds)
      - Every hint recorded within the hint bound at latency 40
+   * - trie_loss_deadlock
+     - Regions of 40 and 24 pages, ``REDO_RATIO`` 4, ``UNDO_PERIOD``
+       20,000, L2 traffic (one in eight a read) queued faster than the
+       engine drains, so that 16 requests stay open. After 1,500 accepted
+       writes one error response on a trie sector read, and a second one in
+       the undo-only build (seeds 1 and 2, full and undo-only builds)
+     - Forced boundary, ``TRIE_LOST``, ``TRACKING_LOST``, records and L2
+       responses in each of four 5,000-cycle windows after every loss and,
+       in the full build, in ten more of 10,000 cycles. Every request
+       answered once the traffic stops, then a commit in the full build, no
+       ``QUIESCE_TIMEOUT``, DRAM contents
 
 The undo-only part (``REDO_EN`` = 0) is a second build of the testbench. It
 runs rollback_basic, record_corrupt, policy_redo_refused, hint_bound and
@@ -434,6 +475,15 @@ still part of the run.
      - Checker after every commit, counters 11 to 14, ``REDO_COMMIT`` event
        and interrupt, no ``REDO_ABORT``, ``REDO_STATUS``, ``SB_SEQ`` and
        ``REDO_GEN`` against the decoded superblock
+   * - redo_wb_reorder
+     - DRAM model with ``set_reorder`` (spread 24), ``REDO_RATIO`` 3, bursts
+       of 50 to 330 first writes to consecutive lines with a checkpoint
+       after each, until three redo boundaries have passed (at most 60
+       bursts, seeds 1 to 4)
+     - A commit for every generation ended, no ``REDO_ABORT`` counted or
+       logged and no interrupt, late DRAM writes seen, ``REDO_STATUS``,
+       ``SB_SEQ`` and ``REDO_GEN`` against the decoded superblock, DRAM
+       contents
    * - redo_first_write_seq, redo_first_write_page
      - 512 first writes in the forwarding window of the full capture at DRAM
        and MRAM latency 40, sequential or cycling over 64 pages so that no
@@ -464,6 +514,14 @@ still part of the run.
        number and the same contents, ``SB_SEQ`` of the retry. After three
        errors no superblock until the next commit or redo boundary, and the
        next one uses that slot
+   * - redo_sb_err_exhausted
+     - Pool of 2P + 1 lines, ``REDO_RATIO`` 2, ``CONSOL_RATIO`` 0x0202,
+       every line written in every redo interval. Three superblock write
+       errors in a row after the first commit that leaves fewer than P
+       places between head and limit
+     - Three ``REDO_ABORT`` (7), then with every MRAM write good a commit
+       within eight redo intervals and another within eight more, the MRAM
+       checks
    * - redo_exhaustion
      - Pool of 2P + 1 lines, ``REDO_RATIO`` 1, every line written in every
        generation
@@ -480,6 +538,16 @@ still part of the run.
        slow MRAM, both across the redo boundary
      - No valid slot offers the crossed trie at the first replay write,
        ``REDO_ABORT`` (5) only in the open case, DRAM contents, later commits
+   * - rollback_two_boundaries
+     - ``REDO_RATIO`` 4 with advances by ``CMD.CHECKPOINT`` only. Eight
+       lines written in the last interval of generation 1, writes in
+       generation 2 up to stamp 3, a depth-3 rollback whose advance is the
+       boundary into generation 3, then rollbacks of depth 4, 3 and 2,
+       writes, a commit and a restore of position 0
+     - ``RETAINED`` of 2 after the first rollback, depths 4 and 3 refused
+       with no quiesce and no ``REDO_ABORT``, depth 2 carried out with
+       ``REDO_ABORT`` (5), snapshot compare, the MRAM checks after the
+       commit, restore checks
    * - redo_lost_trie
      - Read error on a trie sector fill in the first generation (current
        trie), then in a forwarding window (previous trie)
@@ -538,6 +606,32 @@ still part of the run.
        superblocks unchanged, no ``REDO_ABORT`` and no commit, the current
        slot (the marked one for the apply) decodes to its boundary, start
        checks of 10.4 for the late start
+   * - redo_stop_copying
+     - Four rounds, each from its own start, 64 pages, ``REDO_RATIO`` 2.
+       ``CTRL.ENABLE`` = 0 from 20 to 15,000 cycles after the first pool
+       write of the copier on the full capture, in two rounds with 64
+       first writes under way
+     - Copier running at the stop, ``REDO_STATUS`` [11:6] low within
+       50,000 cycles with no MRAM burst open, no abort, commit or
+       ``REDO_ABORT``, both superblock slots unchanged, DRAM contents, a
+       commit after the last start
+   * - redo_stop_forwards
+     - Six rounds, 16 pages, ``REDO_RATIO`` 2. 64 first writes in the
+       forwarding window of the full capture, with ``CTRL.ENABLE`` = 0
+       written 200 to 400 cycles into them
+     - Forwards before the stop, no MRAM AW or AR from the third cycle
+       after the access phase of the stop, ``REDO_STATUS`` [11:6] never
+       zero with a burst open, DRAM contents, a commit after a new start
+   * - redo_commit_in_stop
+     - Superblock B of the second commit held 600 cycles, with
+       ``CTRL.ENABLE`` = 0 written while it is open. Then from a new start
+       the same held superblock, one first write, one bit flipped in the
+       newest record and a depth-1 rollback
+     - The superblock completes, ``REDO_COMMIT`` with its generation and
+       number, interrupt and counter 13. After the stop ``SB_SEQ`` naming
+       it, ``o_irq`` high and no ``REDO_ABORT``. After the rollback
+       ``RECORD_BAD``, ``ROLLBACK_ESCALATE``, the superblock completed
+       inside the rollback quiesce and chosen, restore checks
    * - redo_checker_selftest
      - No start. A one-page image of generation 4 written into MRAM by the
        testbench (trie, pool lines, tags, free ring, two superblocks), then
@@ -605,6 +699,14 @@ source 3 with ID bit 5 set to a protected line.
        is formatted
      - At most 2 added cycles and one line every 4 cycles, copier running at
        the end, empty sectors written during the measurement, no records
+   * - redo_fast_path_wb
+     - Streams of 256 back-to-back full-line writes to logged lines at DRAM
+       and MRAM latency 20, first with the redo path idle, then while the
+       copier copies the full capture and the walker writes the trie back,
+       until the capture commits
+     - At most 4 cycles per line (DRAM AW to AW) in every stream that meets
+       walker writes, printed as a figure, no records, the capture
+       committed, DRAM contents
    * - redo_corrupt_sample
      - Pool of 6P + 1 lines. Chain of three commits, then nine restores,
        each after one fault: a single bit, then bursts of 2 to 32 bits
@@ -769,6 +871,22 @@ DRAM unchanged. The tests are listed below.
    * - restore_position
      - Position 1, then position 15
      - The point one entry shorter, then no point
+   * - restore_failed_enabled
+     - Chain of two commits, ``CMD.RESTORE`` of position 7 while enabled,
+       then a class 1 event with policy REDO and depth 9
+     - After each failure ``RESTORE_FAILED`` (1), ``REDO_STATUS``,
+       ``REDO_GEN`` and ``SB_SEQ`` unchanged, ``CTRL.ENABLE`` 1, then two
+       checkpoints that each commit within four redo intervals and add to
+       the kept chain
+   * - restore_short_prefix
+     - Pool of 3P + 1 lines, ``CONSOL_RATIO`` 0x0202, every line written
+       for each commit until the base is valid with a chain of two, then
+       ``CMD.RESTORE`` of a position equal to the chain length and twelve
+       checkpoints with every line written
+     - ``RESTORE_DONE`` with prefix 0, the recovery point in DRAM, restore
+       checks without the one on lines of dropped entries (10.12 returns
+       them), each checkpoint committed within three redo intervals, the
+       MRAM checks
    * - restore_escalate
      - One record of the newest interval corrupted, depth-1 rollback
      - ``RECORD_BAD``, ``ROLLBACK_ESCALATE``, no ``ROLLBACK_DONE``, restore
@@ -781,11 +899,27 @@ DRAM unchanged. The tests are listed below.
        a class 0 IRQ event during another restore
      - The deeper restore taken, then ``ERR_EVENT`` with the restore
        finished normally
+   * - undo_req_after_restore
+     - Chain of two commits, class 2 policy UNDO of depth 1, MRAM latency 60.
+       ``CMD.RESTORE`` of position 0 while enabled, and a class 2 event once
+       the restore has issued eight MRAM reads
+     - No quiesce after the release of the restore, ``ERR_INTAKE``,
+       ``ROLLBACK_REFUSED`` (1) and interrupt ``ROLLBACK_FAILED``, no
+       ``ROLLBACK_DONE``, restore checks
    * - restore_during_rollback
      - Class 1 event with policy REDO while a depth-1 rollback of 192 lines
        replays at DRAM latency 200
      - ``ROLLBACK_ABANDON`` (1), no ``ROLLBACK_DONE``, restore of position 0
        under the same quiesce
+   * - redo_req_in_rollback_drain
+     - Chain of two commits, class 0 policy REDO. A depth-1 rollback with 16
+       of 120 first writes open at DRAM latency 60 to 90 and no new L2
+       request, and a class 0 event 0 to 60 cycles after the rollback
+       quiesce rises (seeds 1 and 2)
+     - No replay read or write-back before the event, ``ERR_INTAKE``,
+       ``ROLLBACK_ABANDON`` (1), no ``ROLLBACK_DONE`` or
+       ``ROLLBACK_REFUSED``, restore checks, the queued writes after the
+       release
    * - restore_apply_cut
      - Power loss after 32 base-line writes of the first apply (fourth commit
        at one second per minute and one minute per hour, fifth without the
@@ -1487,11 +1621,8 @@ redo_sb_err, redo_mram_err_commit, redo_exhaustion and redo_consol_many in
 both builds, redo_base_apply, restore_position, restore_loss_rounds with
 seeds 1 and 4, redo_corrupt_sample, restore_power_loss with seed 1,
 redo_rollback_cross, redo_sb_err_exhausted and restore_short_prefix. The
-unit tests commit and freelist pass. redo_commit_in_stop passes its
-escalation part and stops in its second part at a start that is written
-while the engine is still enabled, which starts nothing. mixed_random with
-seed 15 stops at the assertion of the known issue "Undo writer assertion in
-a rollback".
+unit tests commit and freelist pass. redo_commit_in_stop passes both its
+parts.
 
 7 Cases for recovery from MRAM
 ==============================

@@ -114,7 +114,7 @@ random backpressure off, except where a unit test is named.
 | Undo replay, undo-only build, DRAM latency 10 | one line every 10 cycles | 10.54 cycles per line (missed) | `rollback_basic` (undo-only) |
 | Redo copy at the top level, L2 idle, DRAM and MRAM latency 40 | one line every 8 cycles | 7.11 cycles per line | `redo_copier_rate` |
 | Redo copy, 8 claims, DRAM and MRAM latency 40 | one line every 8 cycles | 6.37 to 6.42 cycles per line; 8.75 to 8.82 with claim grants 0 to 40 cycles late | unit test `copier`, Verilator |
-| Walker inside the forwarding window | 8 cycles per first write (unit budget) | 6.85 on Verilator (7.17 to the last forward); 9.10 (9.53) on Icarus, measured before the background write-backs (missed) | unit test `trie` |
+| Walker inside the forwarding window | 8 cycles per first write (unit budget) | 6.85 on Verilator (7.17 to the last forward), 6.80 on Icarus (7.20) | unit test `trie` |
 | Trie claims, 8 in flight | a claim every 4 cycles | 2.17 cycles per claim on a resident leaf, 3.26 on leaves that are not resident | unit test `trie` |
 | Restore apply pass, MRAM and DRAM latency 40 | several MRAM reads outstanding | 6.40 to 6.49 cycles per line (base and trie), 6.60 to 6.73 (trie only) | unit test `restore`, Verilator, three seeds |
 | Consolidator merge, MRAM latency 40 | background | 6.72 to 6.75 cycles per line | unit test `consol` |
@@ -138,7 +138,7 @@ Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`
 |---|---|
 | Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except `redo_first_write_copier`, which is known-fail with its first failure and misses its rate (below), and `mixed_random` seed 4 and its undo-only seed 1, known-fail for the issues below (seeds 1 to 3 of the full build pass). |
 | First writes on a new page while the copier runs | 13.86 cycles per line, 14.18 from the first AW, against 12 (`redo_first_write_copier`), after the interceptor's W beat was registered (13.53 and 14.21 before), and 13.08 and 13.48 while the copier still read T(n)'s leaves itself. The copier now takes its lines from walker scans of each leaf, so each leaf is read from DRAM once, and it copies faster (`redo_copier_rate`), but the first writes of the new-page phase still wait for their forward decisions while it runs. A copy of a sparse trie is slower, because every leaf costs a scan of 32 sectors (23.70 cycles per line at 5 % of lines valid against 17.08, unit test `copier`). |
-| Walker figures | The forwarding-window rate of the unit test on Verilator is 6.74 to 6.86 cycles per first write over 16 to 32 random intervals, within the unit budget of 8. The Icarus run with redo (`trie_icarus_on`, known-fail) was last measured at 9.10 cycles (9.53 to the last forward) before the write-backs became background traffic and the cleaner stopped waiting for each AW handshake. First writes during a flood of folds take 5.12 cycles per op against 4.27 without the flood. Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals. The Icarus run with redo also fails the reach check of its random phase, which is shorter there (6 intervals) and offered no scan of a page without a leaf since the copier took its lines from leaf scans (`trie_icarus_on`, known-fail with both checks in its pattern). |
+| Walker figures | First writes during a flood of folds take 5.12 cycles per op against 4.27 without the flood. Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals, and the Icarus run with redo takes about 40 minutes of the unit-test phase on a loaded machine. |
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |
 | Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
 | Pool lines after a restore | After a restore the committer returns the lines of the entries beyond the chosen prefix (section 10.12 of the specification), but not those under a node that fails its checks. A stop (`CTRL.ENABLE` = 0) or another restore that comes before the committer has written the superblocks of that return leaves the lines not yet returned out of the free list until the next start. |

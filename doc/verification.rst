@@ -1624,6 +1624,16 @@ redo_rollback_cross, redo_sb_err_exhausted and restore_short_prefix. The
 unit tests commit and freelist pass. redo_commit_in_stop passes both its
 parts.
 
+A clean clone of main at f23a482 ran ``bash .ci/run`` with an empty HOME
+on 8 cores and exited 0 in 3,404 s. ``make test`` gave 166 passed, 0
+failed and 5 known-fail lines, of which the Icarus trie line with redo passed
+(6.80 cycles per first write in the forwarding window, 7.20 to the last
+forward) and was then taken off the known-fail list. ``make coverage`` gave
+97.5 % of lines, 95.7 % of branch arms and 37 of 37 cover points, and ``make
+mutants`` 54 of 57 rows killed, 2 waived and 1 proved equivalent. Every line
+of the write-path, control and reset cases and of the redo checkpoint, commit
+and restore cases passed, and mixed_random seeds 1 to 3 passed.
+
 7 Cases for recovery from MRAM
 ==============================
 

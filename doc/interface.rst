@@ -1065,7 +1065,10 @@ interrupt.
    * - Ring wrap into the oldest retained interval
      - That interval is dropped, event ``CKPT_DROPPED``. The drop is judged
        when the record is written, against the segments retained then, also
-       for a record decided before a stop or an advance
+       for a record decided before a stop or an advance. A record of the old
+       interval written after an advance is judged against the segments held
+       before that advance, and it can therefore drop the segment that the
+       advance releases
    * - Error response or CRC failure on a trie sector read, an error
        response on a trie write, or an uncorrectable error in the node cache
      - Trie lost: the current interval is aborted and a checkpoint that is
@@ -1674,9 +1677,13 @@ valid leaf entry. Pointers that are 0 or lie outside the pool, and those
 under a node that fails the checks of 10.13.1, are not returned. The
 committer then writes a superblock with the restored chain and the new tail
 to both slots, with sequence numbers S + 3 and S + 4 (10.5), and logs no
-event for them. The returned lines are allocatable from then on, and the
-arenas of those entries are free. With no entry beyond the prefix nothing is
-returned and these two superblocks are not written.
+event for them. These two superblocks have the apply mark clear. The returned
+lines are allocatable from then on, and the arenas of those entries are free.
+With no entry beyond the prefix nothing is returned and these two superblocks
+are not written. An apply whose mark the restore kept is run again from step 1
+of 10.7 at the redo boundary that ends the generation begun by the release,
+after the returns above and before the trie of that generation is copied or
+any consolidation step runs.
 
 A restore that fails raises ``RESTORE_FAILED`` and releases the quiesce.
 The undo ring, the build slots and the filter are then left as they were,

@@ -88,8 +88,9 @@ The engine has the ports below, besides ``i_clk`` and ``i_rst_n``.
      - Pulse when both passes are over, or after the copy pass on an error
    * - ``o_mram_err``, ``o_node_bad``
      - out
-     - Status with ``o_done``: an error response was seen, a node failed
-       its checks
+     - Status with ``o_done``, held until the next ``o_done``: an error
+       response was seen in the copy pass, a node failed its checks in the
+       copy pass
    * - ``o_fold_valid``, ``i_fold_ready``, ``o_fold``
      - out, in, out
      - One fold per bad source line, with one mask bit set
@@ -204,7 +205,9 @@ skipped and ``o_done`` carries ``o_mram_err``.
 
 A run started with ``i_return_only`` writes nothing and goes from the setup
 straight to the return pass. The committer uses it to release the entries
-that a restore dropped from its chain.
+that a restore dropped from its chain. A node read with an error response
+fails there like any other node, so its pointers are not returned, and the
+run ends with ``o_mram_err`` and ``o_node_bad`` low.
 
 6 Assertions
 ============
@@ -265,6 +268,12 @@ MRAM model has a random latency of 20 to 60 cycles and ready at 70 %.
        generation, a root entry past the node count
    * - Error responses
      - A failed source read and a failed destination write
+   * - Return only, read errors
+     - A return-only run with a failed header read of a level 2 node and a
+       failed body read of a leaf: no write and no fold, every pointer
+       returned once except those below the two nodes, and no error status
+   * - Clean after a return-only run
+     - As the clean case, run right after the return-only run
    * - Throughput
      - One region of 32 pages, half the lines in the trie, MRAM latency 40,
        no backpressure

@@ -164,10 +164,13 @@ module fj_apply
         A_RETURN: begin
           if (ret_end) state_r <= A_DONE;
         end
+        // A return-only run writes nothing, and a node read error there only
+        // fails the node, so it never reports an MRAM error. The copier's
+        // error flag is still the one of the last copy pass.
         A_DONE: begin
           if (!walk_busy) begin
             o_done     <= 1'b1;
-            o_mram_err <= copy_err || read_err_r;
+            o_mram_err <= !return_only_r && (copy_err || read_err_r);
             o_node_bad <= node_bad_r;
             state_r    <= A_IDLE;
           end

@@ -204,6 +204,9 @@ module fj_commit_ctl
   logic rb_now;
   logic ring_fail;
   logic job_take;
+  logic run_end;
+  logic run_err;
+  logic run_node_bad;
 
   logic resume_apply;
 
@@ -214,6 +217,13 @@ module fj_commit_ctl
   assign job_take = o_cjob_valid && i_cjob_ready;
   assign rb_now = i_rb_cross && started_r;
   assign ring_fail = i_fl_mram_err && started_r;
+
+  // Apply and merge engines hold their status until their next run, so only
+  // the engine that this state started is heard
+  assign run_end = ((ctl_r == C_APPLY) && i_apply_done) || ((ctl_r == C_MERGE) && i_merge_done);
+  assign run_err = ((ctl_r == C_APPLY) && i_apply_mram_err) ||
+      ((ctl_r == C_MERGE) && i_merge_mram_err);
+  assign run_node_bad = (ctl_r == C_MERGE) && i_merge_node_bad;
 
   always_ff @(posedge i_clk) begin
     // Pulses
@@ -556,15 +566,15 @@ module fj_commit_ctl
 
         // A write error halts the controller with the current superblock kept
         C_APPLY, C_MERGE: begin
-          if (i_apply_done || i_merge_done) begin
+          if (run_end) begin
             sb_use_r <= sb_use_e'((ctl_r == C_MERGE) ? SB_STEP : SB_FINAL);
             ctl_r    <= C_FLUSH;
-            if (i_apply_mram_err || i_merge_mram_err || halted_r || ring_fail) begin
+            if (run_err || halted_r || ring_fail) begin
               halted_r         <= 1'b1;
               o_ev_abort       <= !halted_r;
               o_ev_abort_cause <= RABORT_MRAM;
               sb_use_r         <= SB_NONE;
-            end else if (i_merge_node_bad) begin
+            end else if (run_node_bad) begin
               o_ev_node_lost <= 1'b1;
               cap_pend_r     <= 1'b1;
             end

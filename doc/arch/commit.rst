@@ -254,9 +254,11 @@ apply engine inside the unit. The controller runs one job at a time, so the
 returns never meet, and the outside returns keep priority regardless. Lost
 lines are passed to ``o_fold_*`` and logged as ``POINT_LOST`` (detail 1) on
 the queue of the apply engine's lost lines. A merge with ``o_mram_err`` halts
-the controller as an apply error does, and no superblock is written for
-it. A merge with ``o_node_bad`` is written as usual, logs ``POINT_LOST``
-(detail 3, address 0) and sets the capture pending.
+the controller as an apply error does, and no superblock is written for it.
+A merge with ``o_node_bad`` is written as usual, logs ``POINT_LOST`` (detail
+3, address 0) and sets the capture pending. Both engines hold their status
+until their next run, so the controller takes the status of the apply
+engine only in ``C_APPLY`` and that of the merge only in ``C_MERGE``.
 
 When an exhaustion apply removes the last entry of a level, the count of
 that level returns to zero in the final superblock. When it removes the
@@ -332,8 +334,8 @@ ahead of every other job, the controller runs the apply engine on each entry
 of the list, oldest first, with ``o_apply_return_only`` high (state
 ``C_RELEASE``). The engine skips its copy pass and returns every pointer of
 the entry's leaves through the return port. Pointers under a node that
-fails its checks, or behind a read error, are not returned, and neither
-status halts the controller.
+fails its checks, including a node read with an error response, are not
+returned, and the release never halts the controller.
 
 After the last entry the tail is flushed and the release superblock, which
 holds the restored chain with the new tail and no apply mark, is written to
@@ -714,6 +716,14 @@ The cases run, each with three seeds, are listed below.
        restored head, and whose tail must be the restored tail. Three more
        commits follow with no abort, and without the consolidator at least
        one apply. Run in both builds
+   * - ``release``
+     - Three commits, then a restore to the third commit with its newest
+       entry left out. The release of that entry ends with the MRAM error
+       status high, and the stand-in holds it until its next run, so no
+       later state may take it for its own. The two release superblocks
+       must follow with the restored chain, and four more commits must
+       follow with no abort, including a merge with the consolidator and an
+       apply without it. Run in both builds
    * - ``stop_copy``, ``stop_commit``
      - ``i_stop`` during the copy and during the node moves: the status word
        is held for 2000 cycles, no superblock write and no event, busy bits

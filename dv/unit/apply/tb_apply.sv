@@ -64,6 +64,7 @@ module tb_apply;
   // ---------------------------------------------------------------------------
   cfg_t       cfg;
   logic       start;
+  logic       return_only;
   chain_ent_t entry;
   logic       base_valid;
   logic       base_area;
@@ -99,7 +100,7 @@ module tb_apply;
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
       .i_start        (start),
-      .i_return_only  (1'b0),
+      .i_return_only  (return_only),
       .i_entry        (entry),
       .i_base_valid   (base_valid),
       .i_base_area    (base_area),
@@ -216,6 +217,8 @@ module tb_apply;
   int           n_leaf;
   bit           int_bad    [MAX_INT];
   bit           leaf_bad   [MAX_LEAF];
+  bit           int_rerr   [MAX_INT];
+  bit           leaf_rerr  [MAX_LEAF];
   int           gen;
   bit           exp_node_bad;
   bit           exp_mram_err;
@@ -226,6 +229,7 @@ module tb_apply;
   line_t        lost_seen  [MAX_P];
   int           n_lost;
   int           n_ret;
+  int           n_aw;
   int           fold_ready_pct;
   int           ret_ready_pct;
 
@@ -457,7 +461,7 @@ module tb_apply;
       status = 0;
       return;
     end
-    if (n1 >= n_int || int_bad[n1]) begin
+    if (n1 >= n_int || int_bad[n1] || int_rerr[n1]) begin
       status = 2;
       return;
     end
@@ -466,13 +470,13 @@ module tb_apply;
       status = 0;
       return;
     end
-    if (n2 >= n_int || int_bad[n2]) begin
+    if (n2 >= n_int || int_bad[n2] || int_rerr[n2]) begin
       status = 2;
       return;
     end
     lf = int_ent[n2][pg&255];
     if (lf == 0) status = 0;
-    else if (lf >= n_leaf || leaf_bad[lf]) status = 2;
+    else if (lf >= n_leaf || leaf_bad[lf] || leaf_rerr[lf]) status = 2;
   endtask
 
   // Expected destination image, folds and returns
@@ -540,6 +544,7 @@ module tb_apply;
         if (ret_ptr < POOL_LINES) got_ret[ret_ptr] = got_ret[ret_ptr] + 1;
         n_ret = n_ret + 1;
       end
+      if (aw_valid && aw_ready) n_aw = n_aw + 1;
     end
     fold_ready <= int'(rnd() % 100) < fold_ready_pct;
     ret_ready  <= int'(rnd() % 100) < ret_ready_pct;
@@ -578,7 +583,8 @@ module tb_apply;
   int t_copy;
   int t_done;
 
-  task automatic run_apply(input string name, input int area, input bit with_base, input bit full);
+  task automatic run_apply(input string name, input int area, input bit with_base, input bit full,
+                           input bit ret_only);
     int n;
     int bad_lines;
     int ret_lines;
@@ -589,6 +595,7 @@ module tb_apply;
     n_fold = 0;
     n_lost = 0;
     n_ret = 0;
+    n_aw = 0;
     for (int k = 0; k < POOL_LINES; k++) got_ret[k] = 0;
     entry = '0;
     entry.valid = 1'b1;
@@ -603,9 +610,11 @@ module tb_apply;
     @(negedge clk);
     if (!idle) fail("engine not idle before start");
     start = 1'b1;
+    return_only = ret_only;
     t_start = cyc;
     @(negedge clk);
     start = 1'b0;
+    return_only = 1'b0;
     n = 0;
     t_copy = 0;
     while (!done) begin
@@ -623,9 +632,16 @@ module tb_apply;
     repeat (5) @(negedge clk);
     if (!idle) fail($sformatf("%s: engine not idle after done", name));
 
+    // A return-only run writes and folds nothing
+    if (ret_only) begin
+      if (n_aw != 0 || n_fold != 0 || n_lost != 0)
+        fail($sformatf("%s: %0d writes, %0d folds and %0d lost in a return-only run", name, n_aw,
+                       n_fold, n_lost));
+    end
+
     // Destination area, byte for byte
     bad_lines = 0;
-    for (int j = 0; j < p_lines; j++) begin
+    for (int j = 0; j < p_lines && !ret_only; j++) begin
       d = peek_line(base_line_addr(1 - area, j));
       t = u_mram.peek(base_tag_addr(1 - area, j));
       if (j == ecc_j) begin
@@ -640,7 +656,7 @@ module tb_apply;
 
     // Folds and lost lines, in line order
     n = 0;
-    for (int j = 0; j < p_lines; j++) begin
+    for (int j = 0; j < p_lines && !ret_only; j++) begin
       if (exp_bad[j]) begin
         if (n >= n_fold || fold_seen[n] != line_of[j])
           fail($sformatf("%s: fold %0d is not line 0x%0h", name, n, line_of[j]));
@@ -649,7 +665,7 @@ module tb_apply;
         n = n + 1;
       end
     end
-    if (n_fold != bad_lines || n_lost != bad_lines)
+    if (!ret_only && (n_fold != bad_lines || n_lost != bad_lines))
       fail($sformatf("%s: %0d folds and %0d lost for %0d bad lines", name, n_fold, n_lost, bad_lines));
 
     // Returns: every pointer of a good leaf once, none after an error
@@ -666,7 +682,7 @@ module tb_apply;
     end
 
     if (saw_err != exp_mram_err) fail($sformatf("%s: error status %0d, expected %0d", name, saw_err, exp_mram_err));
-    if (saw_bad != exp_node_bad) fail($sformatf("%s: node status %0d, expected %0d", name, saw_bad, exp_node_bad));
+    if (!ret_only && saw_bad != exp_node_bad) fail($sformatf("%s: node status %0d, expected %0d", name, saw_bad, exp_node_bad));
     if (u_mram.bad_access != 0) fail($sformatf("%s: MRAM model saw a protocol error", name));
     if (ecc_armed && !ecc_done) fail($sformatf("%s: buffer error was not injected", name));
     $display("  %s: %0d lines, %0d bad, %0d returns, %0d cycles, error %0d, node bad %0d", name,
@@ -685,6 +701,8 @@ module tb_apply;
     area = int'(rnd() % 2);
     for (int k = 0; k < MAX_INT; k++) int_bad[k] = 1'b0;
     for (int k = 0; k < MAX_LEAF; k++) leaf_bad[k] = 1'b0;
+    for (int k = 0; k < MAX_INT; k++) int_rerr[k] = 1'b0;
+    for (int k = 0; k < MAX_LEAF; k++) leaf_rerr[k] = 1'b0;
     exp_mram_err = 1'b0;
     u_mram.clear_errors();
     build_trie(pct, 10);
@@ -741,6 +759,27 @@ module tb_apply;
       exp_mram_err = 1'b1;
     end
 
+    if (fault == 5) begin
+      // Return pass alone, with one failed header read of the level 2 node
+      // over pages 0x2100 and 0x2101 and one failed body read of the leaf of
+      // page 0x12346. Each node is read once, so the error makes it fail.
+      lf = int_ent[0][8'h00];
+      if (lf != 0) lf = int_ent[lf][8'h21];
+      if (lf == 0) fail("no level 2 node over page 0x2100");
+      else begin
+        int_rerr[lf] = 1'b1;
+        u_mram.fail_read(arena_addr() + ma_t'(SLOT_PAGES * 4096 + lf * 16));
+      end
+      lf = int_ent[0][8'h01];
+      if (lf != 0) lf = int_ent[lf][8'h23];
+      if (lf != 0) lf = int_ent[lf][8'h46];
+      if (lf == 0) fail("no leaf for page 0x12346");
+      else begin
+        leaf_rerr[lf] = 1'b1;
+        u_mram.fail_read(arena_addr() + ma_t'(INT_NODES * 1024 + lf * 512));
+      end
+    end
+
     expect_results(area, with_base);
     ecc_j       = -1;
     ecc_armed   = 1'b0;
@@ -756,7 +795,7 @@ module tb_apply;
         exp_bad[j] = 1'b1;
       end
     end
-    run_apply(name, area, with_base, pct == 100);
+    run_apply(name, area, with_base, pct == 100, fault == 5);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -774,6 +813,7 @@ module tb_apply;
     errors = 0;
     cyc = 0;
     start = 1'b0;
+    return_only = 1'b0;
     entry = '0;
     base_valid = 1'b0;
     base_area = 1'b0;
@@ -799,6 +839,8 @@ module tb_apply;
     scenario("bad tags", 0, 50, 1'b1, 1);
     scenario("bad nodes", 0, 50, 1'b1, 2);
     scenario("error responses", 0, 50, 1'b1, 3);
+    scenario("return only, read errors", 0, 50, 1'b1, 5);
+    scenario("clean after a return-only run", 0, 40, 1'b1, 0);
     scenario("buffer ECC", 0, 50, 1'b1, 4);
 
     if (!quick) begin

@@ -188,6 +188,7 @@ module tb_commit #(
   copy_stat_e        cjob_status;
   logic              cabort;
   logic              apply_start;
+  logic              apply_return_only;
   chain_ent_t        apply_entry;
   logic              apply_base_valid;
   logic              apply_base_area;
@@ -282,6 +283,7 @@ module tb_commit #(
       .i_cjob_status     (cjob_status),
       .o_cabort          (cabort),
       .o_apply_start     (apply_start),
+      .o_apply_return_only(apply_return_only),
       .o_apply_entry     (apply_entry),
       .o_apply_base_valid(apply_base_valid),
       .o_apply_base_area (apply_base_area),
@@ -741,6 +743,11 @@ module tb_commit #(
   int              sb_applies;
   int              sb_drops;
 
+  // Entries dropped by a restore, and the superblocks of their release
+  ent_rec_t        rel_q            [$];
+  int              release_sbs;
+  int              n_release;
+
   // Commit expected next, and positions in ring places
   logic            exp_commit_valid;
   ent_rec_t        exp_commit;
@@ -1085,7 +1092,7 @@ module tb_commit #(
 
     // Consolidation steps run after every commit until none applies
     is_step = 1'b0;
-    if (CONSOL) begin
+    if (CONSOL && release_sbs == 0) begin
       while (cons_pend && model_kind(keep, drop) == 0) cons_pend = 1'b0;
       if (cons_pend && model_kind(keep, drop) != 6 && !exp_mark) begin
         is_step = 1'b1;
@@ -1151,7 +1158,11 @@ module tb_commit #(
     end else begin
       if (img[1][31:0] != place_fpos(committed_pos))
         fail("superblock head is not the committed head");
-      if (mark && !exp_mark) begin
+      if (release_sbs != 0) begin
+        kind = "release";
+        release_sbs--;
+        if (rel_q.size() != 0) fail("release superblock before every dropped entry was released");
+      end else if (mark && !exp_mark) begin
         kind = "mark";
         exp_mark = 1'b1;
         if (img[4][5:3] != 3'd0) fail("apply mark on an entry other than 0");
@@ -1381,6 +1392,7 @@ module tb_commit #(
   int         full_set           [int];
 
   int   n_apply_start;
+  int   n_merge_start;
   logic fold_busy;
   logic job_cleared;
 
@@ -1389,6 +1401,7 @@ module tb_commit #(
     if (cabort) abort_seen = 1'b1;
     if (clear) job_cleared = 1'b1;
     if (apply_start) n_apply_start++;
+    if (dut.merge_start) n_merge_start++;
   end
 
   task automatic give_back(int p);
@@ -1546,8 +1559,13 @@ module tb_commit #(
   // ---------------------------------------------------------------------------
   // Apply stand-in
   // ---------------------------------------------------------------------------
+  // Like the engine, the stand-in holds its status from its done to the next
+  // one. A release with release_err ends with the error status high and keeps
+  // back the pointers of the first page, and no later state may take that
+  // status for its own.
   logic apply_fail;
   logic ring_err_on_apply;
+  logic release_err;
 
   initial begin
     apply_done = 1'b0;
@@ -1558,6 +1576,27 @@ module tb_commit #(
       @(posedge clk);
       #1;
       if (!(rst_n && apply_start)) continue;
+      if (apply_return_only) begin
+        n_release++;
+        if (rel_q.size() == 0 || int'(apply_entry.last_gen) != rel_q[0].gen) begin
+          fail("release of an entry that the restore did not drop");
+        end else begin
+          g = rel_q[0].id;
+          void'(rel_q.pop_front());
+          foreach (tr_lines[g][i])
+          if (tr_ptr[g].exists(tr_lines[g][i]) && tr_ptr[g][tr_lines[g][i]] != 0 &&
+              !(release_err && tr_lines[g][i] < 64))
+            give_back(tr_ptr[g][tr_lines[g][i]]);
+        end
+        repeat (urand(1, 20)) @(posedge clk);
+        #1;
+        apply_done = 1'b1;
+        apply_mram_err = release_err;
+        @(posedge clk);
+        #1;
+        apply_done = 1'b0;
+        continue;
+      end
       if (ring_err_on_apply) err_ring_writes = 1;
       g = int'(apply_entry.last_gen);
       if (exp_chain.size() == 0 || g != exp_chain[0].gen || !exp_mark)
@@ -1575,7 +1614,6 @@ module tb_commit #(
       @(posedge clk);
       #1;
       apply_done = 1'b0;
-      apply_mram_err = 1'b0;
     end
   end
 
@@ -1721,12 +1759,15 @@ module tb_commit #(
   // As a restore writes them: the image of commit n with sequence S + 1 in
   // slot s and S + 2 in the other slot, where S is the highest in MRAM. The
   // second is handed to the committer.
-  task automatic restore_to(int n, int s);
+  // The newest drop entries of that chain can be left out of the restored
+  // prefix, and they are then released.
+  task automatic restore_to(int n, int s, int drop = 0);
     logic [2047:0] img;
     longint        seq;
     int            len;
     seq = current_seq(len);
     img = hist_img[n];
+    img[128*4+6+:3] = img[128*4+6+:3] - 3'(drop);
     for (int w = 0; w < 2; w++) begin
       img[63:0] = 64'(seq + 1 + w);
       img[128*15+:128] = sb_crc_beat(img);
@@ -1741,6 +1782,9 @@ module tb_commit #(
       resume_ring[k] = mptr_t'(mram_rd(longint'(ring_base) + 64 * longint'(img[128+36+:27]) + 16 * (k / 4)) >> (32 * (k % 4)));
 
     exp_chain = hist_chain[n];
+    rel_q.delete();
+    for (int k = 0; k < drop; k++) rel_q.push_front(exp_chain.pop_back());
+    release_sbs = (drop != 0) ? 2 : 0;
     exp_secs = int'(img[128*4+32+:8]);
     exp_mins = int'(img[128*4+40+:8]);
     cons_pend = CONSOL;
@@ -1915,11 +1959,15 @@ module tb_commit #(
     corrupt_gen = -1;
     apply_fail = 1'b0;
     ring_err_on_apply = 1'b0;
+    release_err = 1'b0;
+    release_sbs = 0;
+    n_release = 0;
     err_ring_writes = 0;
     fwd_exhausted = 1'b0;
     dirty_window = 1'b0;
     flush_gap = 0;
     n_apply_start = 0;
+    n_merge_start = 0;
     fold_busy = 1'b0;
     cur_gen = 0;
     sync_gap = 0;
@@ -2425,6 +2473,30 @@ module tb_commit #(
         run_normal(3, 20);
         if (count_ev(EV_REDO_ABORT, -1) != 0) fail("abort after the resume");
         if (!CONSOL && sb_applies == 0) fail("no apply on the resumed chain");
+      end
+
+      // Restore to the third of three commits with its newest entry left out,
+      // whose release meets a read error. The engine's status of the release
+      // stays up, and the merges and applies after it must not take it for
+      // their own: checkpoints go on with no abort.
+      "release": begin
+        int commits;
+        int merges;
+        run_normal(3, 20);
+        release_err = 1'b1;
+        restore_to(3, urand(0, 1), 1);
+        wait_settled();
+        if (n_release != 1) fail($sformatf("%0d releases, expected 1", n_release));
+        if (release_sbs != 0) fail($sformatf("%0d release superblocks missing", release_sbs));
+        if (!apply_mram_err) fail("release status not held");
+        commits = sb_commits;
+        merges = n_merge_start;
+        run_normal(4, 20);
+        if (sb_commits != commits + 4)
+          fail($sformatf("%0d commits after the release, expected 4", sb_commits - commits));
+        if (count_ev(EV_REDO_ABORT, -1) != 0) fail("abort after the release");
+        if (CONSOL && n_merge_start == merges) fail("no merge after the release");
+        if (!CONSOL && sb_applies == 0) fail("no apply after the release");
       end
 
       // Restore to the second of three commits, then checkpoints larger

@@ -293,8 +293,8 @@ only.
    * - Verilator 5.052
      - 1 to 3
      - Pass
-     - 6.05 to 6.13 cycles per line
-     - 7.51 to 7.59 cycles per line
+     - 6.13 to 6.16 cycles per line
+     - 7.64 to 7.67 cycles per line
    * - Icarus Verilog 13
      - 1
      - Pass

@@ -960,6 +960,18 @@ DRAM unchanged. The tests are listed below.
      - ``POINT_LOST`` (3) at address 0, interrupt 17, the merged entry in
        the newest superblock with its root header CRC inverted, the next
        checkpoint full with every line equal to the memory at its boundary
+   * - restore_return_read_err
+     - ``REDO_RATIO`` 2, ``UNDO_PERIOD`` 2500, ``CONSOL_RATIO`` 0x0201 and
+       random traffic with random DRAM, MRAM and L2 timing until a boundary
+       finds an hour, a minute and a second. The first line of the second's root then answers reads with
+       SLVERR through ``CMD.RESTORE`` of position 0 while enabled and the
+       return of the dropped second, and reads correctly afterwards (seeds 1
+       to 3)
+     - ``RESTORE_DONE`` with the prefix before the second, restore checks,
+       the two return superblocks with the restored chain and the chosen
+       free list. Then a merge superblock and at least two commits after it,
+       ``SB_SEQ`` and ``GEN`` rising, no ``REDO_ABORT`` entry, count or
+       interrupt, the MRAM checks and the DRAM window
    * - mixed_random
      - 24 events drawn at random, each after a phase of random reads,
        writes, hints and same-line runs with random DRAM, MRAM and L2

@@ -122,12 +122,18 @@ task automatic rs_sb_read(input int k, input int s);
   rs_ok[k] = rs_why[k] == "";
 endtask
 
+// MRAM lines that answer reads with an error response. A node whose first line
+// lies in them cannot be read, so it fails like a bad header.
+logic [ 29:0] rs_rd_err_lo = 30'd0;
+logic [ 29:0] rs_rd_err_hi = 30'd0;
+
 // Node header check
 function automatic bit rs_node_ok(input int a, input bit leaf, input int n, input logic [1:0] level,
                                   input logic [23:0] prefix, input int first, input int last);
   logic [ 31:0] c;
   logic [127:0] h;
   int g;
+  if (node_addr(a, leaf, n) >= rs_rd_err_lo && node_addr(a, leaf, n) < rs_rd_err_hi) return 0;
   c = 32'hFFFF_FFFF;
   for (int k = 0; k < (leaf ? 32 : 64); k++) c = crc32c_beat16(c, mbeat(node_addr(a, leaf, n) + 30'(k * 16)));
   h = mbeat(hdr_addr(a, leaf, n));

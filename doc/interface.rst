@@ -1442,8 +1442,11 @@ The area that was in use is not written again before the superblock after
 this one has completed, because an older superblock may still use it. A
 source line that fails its check is folded into the current trie so that
 the next checkpoint takes it again, event ``POINT_LOST`` (detail 1, line
-address) is logged, and the apply goes on. The chain is never such that the
-base image is not valid and entry 0 is not full.
+address) is logged, and the apply goes on. An error response on the read of
+a source line or of a node of entry 0 counts as a failed check, so every
+line below a failed node is folded as well, and step 3, which reads the
+nodes again, returns no pointer below a node that fails there. The chain is
+never such that the base image is not valid and entry 0 is not full.
 
 An error response on an MRAM write during an apply leaves the marked
 superblock current and stops the redo path until the next start (event

@@ -19,9 +19,10 @@ copied, and the new tag is written with it.
 The work is done in two passes over the arena trie of the entry. The copy
 pass merges the trie walk with the sweep over protected lines and writes the
 new base area. When every write has its B response without error, the return
-pass walks the trie again and returns every pointer of the entry. Returns are
-kept out of the copy pass so that an apply that fails leaves every pool line
-of the entry in place, because the entry then stays in the chain.
+pass walks the trie again and returns every pointer of the entry below nodes
+that pass their checks. Returns are kept out of the copy pass so that an
+apply that fails on a write leaves every pool line of the entry in place,
+because the entry then stays in the chain.
 
 The engine is split into the modules below.
 
@@ -85,11 +86,12 @@ The engine has the ports below, besides ``i_clk`` and ``i_rst_n``.
      - The area in use holds a valid image, and which area it is
    * - ``o_done``
      - out
-     - Pulse when both passes are over, or after the copy pass on an error
+     - Pulse when both passes are over, or after the copy pass on a write
+       error
    * - ``o_mram_err``, ``o_node_bad``
      - out
-     - Status with ``o_done``, held until the next ``o_done``: an error
-       response was seen in the copy pass, a node failed its checks in the
+     - Status with ``o_done``, held until the next ``o_done``: a write of
+       the copy pass had an error response, a node failed its checks in the
        copy pass
    * - ``o_fold_valid``, ``i_fold_ready``, ``o_fold``
      - out, in, out
@@ -200,8 +202,11 @@ The return pass reads each good leaf two entries per access and offers every
 valid pointer from 1 to ``MRAM_POOL_LINES`` - 1 on the return port, one per
 cycle when ready. Leaves that fail their checks, and entries with a pointer
 out of range, are not returned, so their pool lines are lost rather than
-returned twice. After an error response in the copy pass the return pass is
-skipped and ``o_done`` carries ``o_mram_err``.
+returned twice. The return pass reads every node again and checks it as in
+section 3, so a node that failed in the copy pass only, after a transient
+read error, has its lines folded and its pointers returned. After an error
+response on a write of the copy pass the return pass is skipped and
+``o_done`` carries ``o_mram_err``.
 
 A run started with ``i_return_only`` writes nothing and goes from the setup
 straight to the return pass. The committer uses it to release the entries
@@ -245,9 +250,11 @@ more than one level 2 node. The testbench computes the expected destination
 area and tags, the bad lines and the pointers to return, runs the apply and
 compares the destination area and every tag byte for byte. It checks that
 the folds and ``o_lost`` pulses name exactly the bad lines in line order,
-that every expected pointer is returned exactly once (none after an error),
-and the two status bits. Fold and return ready are random at 70 %, and the
-MRAM model has a random latency of 20 to 60 cycles and ready at 70 %.
+that every expected pointer is returned exactly once (none after a write
+error), and the two status bits. The MRAM model gives an error response
+either to the next read of an address or to every read of it. Fold and
+return ready are random at 70 %, and the MRAM model has a random latency of
+20 to 60 cycles and ready at 70 %.
 
 .. list-table:: Cases
    :header-rows: 1
@@ -268,6 +275,13 @@ MRAM model has a random latency of 20 to 60 cycles and ready at 70 %.
        generation, a root entry past the node count
    * - Error responses
      - A failed source read and a failed destination write
+   * - Read errors
+     - A full apply with no write error: the header of a level 2 node and
+       the body of a leaf fail in both walks, the body of another leaf in
+       the copy walk only, and one pool line and one base tag read fail.
+       Their lines are folded in order, ``o_mram_err`` stays low,
+       ``o_node_bad`` is high, and every pointer is returned once except
+       those below the two nodes that fail in both walks
    * - Return only, read errors
      - A return-only run with a failed header read of a level 2 node and a
        failed body read of a leaf: no write and no fold, every pointer
@@ -293,8 +307,8 @@ only.
    * - Verilator 5.052
      - 1 to 3
      - Pass
-     - 6.13 to 6.16 cycles per line
-     - 7.64 to 7.67 cycles per line
+     - 6.02 to 6.10 cycles per line
+     - 7.53 to 7.61 cycles per line
    * - Icarus Verilog 13
      - 1
      - Pass

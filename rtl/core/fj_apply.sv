@@ -116,23 +116,20 @@ module fj_apply
   logic         copy_err;
   logic         walk_busy;
   logic         walk_bad;
-  logic         walk_err;
   logic         walk_init_done;
   logic         copy_init_done;
   logic         ret_end;
   logic         node_bad_r;
-  logic         read_err_r;
   logic         return_only_r;
 
   assign walk_start = ((state_r == A_SETUP) && walk_init_done && copy_init_done) ||
-      ((state_r == A_COPY) && copy_done && !copy_err && !read_err_r);
+      ((state_r == A_COPY) && copy_done && !copy_err);
   assign copy_start = (state_r == A_SETUP) && walk_init_done && copy_init_done && !return_only_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= A_IDLE;
       node_bad_r    <= 1'b0;
-      read_err_r    <= 1'b0;
       return_only_r <= 1'b0;
       o_done        <= 1'b0;
       o_mram_err    <= 1'b0;
@@ -141,14 +138,12 @@ module fj_apply
       o_done <= 1'b0;
 
       if (state_r == A_COPY && walk_bad) node_bad_r <= 1'b1;
-      if (walk_err) read_err_r <= 1'b1;
 
       case (state_r)
         A_IDLE: begin
           if (i_start) begin
             state_r       <= A_SETUP;
             node_bad_r    <= 1'b0;
-            read_err_r    <= 1'b0;
             return_only_r <= i_return_only;
           end
         end
@@ -158,19 +153,18 @@ module fj_apply
           else if (walk_start) state_r <= A_COPY;
         end
         A_COPY: begin
-          if (copy_done && (copy_err || read_err_r)) state_r <= A_DONE;
+          if (copy_done && copy_err) state_r <= A_DONE;
           else if (copy_done) state_r <= A_RETURN;
         end
         A_RETURN: begin
           if (ret_end) state_r <= A_DONE;
         end
-        // A return-only run writes nothing, and a node read error there only
-        // fails the node, so it never reports an MRAM error. The copier's
-        // error flag is still the one of the last copy pass.
+        // A return-only run writes nothing, and the copier's error flag is
+        // still the one of the last copy pass
         A_DONE: begin
           if (!walk_busy) begin
             o_done     <= 1'b1;
-            o_mram_err <= !return_only_r && (copy_err || read_err_r);
+            o_mram_err <= !return_only_r && copy_err;
             o_node_bad <= node_bad_r;
             state_r    <= A_IDLE;
           end
@@ -223,7 +217,6 @@ module fj_apply
       .i_r_valid       (walk_r_valid),
       .i_r             (i_mram_r),
       .o_node_bad      (walk_bad),
-      .o_read_err      (walk_err),
       .o_busy          (walk_busy),
       .o_init_done     (walk_init_done)
   );

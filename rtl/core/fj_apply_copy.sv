@@ -459,8 +459,9 @@ module fj_apply_copy
       if (aw_fire && !i_b_valid) b_out_r <= b_out_r + 1'b1;
       else if (!aw_fire && i_b_valid) b_out_r <= b_out_r - 1'b1;
 
+      // A read error response only fails its line
       if (i_start) mram_err_r <= 1'b0;
-      else if (b_err || r_err) mram_err_r <= 1'b1;
+      else if (b_err) mram_err_r <= 1'b1;
 
       if (job_take) begin
         job_valid_r <= 1'b1;

@@ -33,7 +33,6 @@ module fj_apply_walk
     input  mem_r_t i_r,
 
     output logic o_node_bad,
-    output logic o_read_err,
     output logic o_busy,
     output logic o_init_done
 );
@@ -487,9 +486,7 @@ module fj_apply_walk
       ld_hdr_in_r    <= 1'b0;
       ld_err_r       <= 1'b0;
       ld_crc_r       <= CRC_INIT;
-      o_read_err     <= 1'b0;
     end else begin
-      o_read_err <= r_err;
       if (start_load) begin
         ld_beats_r     <= '0;
         ld_body_done_r <= 1'b0;

@@ -219,6 +219,8 @@ module tb_apply;
   bit           leaf_bad   [MAX_LEAF];
   bit           int_rerr   [MAX_INT];
   bit           leaf_rerr  [MAX_LEAF];
+  bit           int_rerr_ret [MAX_INT];
+  bit           leaf_rerr_ret[MAX_LEAF];
   int           gen;
   bit           exp_node_bad;
   bit           exp_mram_err;
@@ -446,10 +448,14 @@ module tb_apply;
     end
   endtask
 
-  // Page status from the trie as written, following the node checks
-  task automatic page_path(input int pg, output int status, output int lf);
+  // Page status from the trie as written, following the node checks, in the
+  // copy walk or in the return walk
+  task automatic page_path(input int pg, input bit ret_walk, output int status, output int lf);
     int n1;
     int n2;
+    bit n1_rerr;
+    bit n2_rerr;
+    bit lf_rerr;
     status = 1;
     lf = 0;
     if (int_bad[0]) begin
@@ -461,7 +467,8 @@ module tb_apply;
       status = 0;
       return;
     end
-    if (n1 >= n_int || int_bad[n1] || int_rerr[n1]) begin
+    n1_rerr = (n1 < n_int) && (ret_walk ? int_rerr_ret[n1] : int_rerr[n1]);
+    if (n1 >= n_int || int_bad[n1] || n1_rerr) begin
       status = 2;
       return;
     end
@@ -470,19 +477,24 @@ module tb_apply;
       status = 0;
       return;
     end
-    if (n2 >= n_int || int_bad[n2] || int_rerr[n2]) begin
+    n2_rerr = (n2 < n_int) && (ret_walk ? int_rerr_ret[n2] : int_rerr[n2]);
+    if (n2 >= n_int || int_bad[n2] || n2_rerr) begin
       status = 2;
       return;
     end
     lf = int_ent[n2][pg&255];
+    lf_rerr = (lf < n_leaf) && (ret_walk ? leaf_rerr_ret[lf] : leaf_rerr[lf]);
     if (lf == 0) status = 0;
-    else if (lf >= n_leaf || leaf_bad[lf] || leaf_rerr[lf]) status = 2;
+    else if (lf >= n_leaf || leaf_bad[lf] || lf_rerr) status = 2;
   endtask
 
-  // Expected destination image, folds and returns
+  // Expected destination image, folds and returns. Returns follow the
+  // return walk, which reads every node again.
   task automatic expect_results(input int area, input bit with_base);
     int status;
     int lf;
+    int ret_status;
+    int ret_lf;
     int s;
     int p;
     ma_t src;
@@ -492,9 +504,13 @@ module tb_apply;
     for (int k = 0; k < POOL_LINES; k++) exp_ret[k] = 1'b0;
     exp_node_bad = 1'b0;
     for (int j = 0; j < p_lines; j++) begin
-      page_path(page_of[j/64], status, lf);
+      page_path(page_of[j/64], 1'b0, status, lf);
+      page_path(page_of[j/64], 1'b1, ret_status, ret_lf);
       if (status == 2) exp_node_bad = 1'b1;
       s = j % 64;
+      if (ret_status == 1 && leaf_valid[ret_lf][s] && leaf_ptr[ret_lf][s] >= 1 &&
+          leaf_ptr[ret_lf][s] < POOL_LINES)
+        exp_ret[leaf_ptr[ret_lf][s]] = 1'b1;
       exp_bad[j] = 1'b0;
       src = '0;
       stag = '0;
@@ -505,7 +521,6 @@ module tb_apply;
         if (p >= 1 && p < POOL_LINES) begin
           src = POOL_BASE + ma_t'(p * 64);
           stag = TAG_BASE + ma_t'(p * 16);
-          exp_ret[p] = 1'b1;
         end else exp_bad[j] = 1'b1;
       end else if (with_base) begin
         src = base_line_addr(area, j);
@@ -703,6 +718,8 @@ module tb_apply;
     for (int k = 0; k < MAX_LEAF; k++) leaf_bad[k] = 1'b0;
     for (int k = 0; k < MAX_INT; k++) int_rerr[k] = 1'b0;
     for (int k = 0; k < MAX_LEAF; k++) leaf_rerr[k] = 1'b0;
+    for (int k = 0; k < MAX_INT; k++) int_rerr_ret[k] = 1'b0;
+    for (int k = 0; k < MAX_LEAF; k++) leaf_rerr_ret[k] = 1'b0;
     exp_mram_err = 1'b0;
     u_mram.clear_errors();
     build_trie(pct, 10);
@@ -724,7 +741,6 @@ module tb_apply;
     if (fault == 1) begin
       for (int k = 0; k < 6; k++) begin
         j = int'(rnd() % 32'(p_lines));
-        page_path(page_of[j/64], status, lf);
         case (k % 3)
           0: begin
             if (in_trie[j]) u_mram.flip(POOL_BASE + ma_t'(ptr_of[j] * 64 + 16), int'(rnd() % 128));
@@ -767,7 +783,7 @@ module tb_apply;
       if (lf != 0) lf = int_ent[lf][8'h21];
       if (lf == 0) fail("no level 2 node over page 0x2100");
       else begin
-        int_rerr[lf] = 1'b1;
+        int_rerr_ret[lf] = 1'b1;
         u_mram.fail_read(arena_addr() + ma_t'(SLOT_PAGES * 4096 + lf * 16));
       end
       lf = int_ent[0][8'h01];
@@ -775,8 +791,61 @@ module tb_apply;
       if (lf != 0) lf = int_ent[lf][8'h46];
       if (lf == 0) fail("no leaf for page 0x12346");
       else begin
+        leaf_rerr_ret[lf] = 1'b1;
+        u_mram.fail_read(arena_addr() + ma_t'(INT_NODES * 1024 + lf * 512));
+      end
+    end
+
+    if (fault == 6) begin
+      // Read errors in a full apply, none on a write. The header of the
+      // level 2 node over pages 0x2100 and 0x2101 and the body of the leaf of
+      // page 0x12346 fail in both walks, so their lines are bad and their
+      // pointers are kept. The leaf of page 0x20FE fails in the copy walk
+      // only, so its lines are bad and its pointers are returned.
+      lf = int_ent[0][8'h00];
+      if (lf != 0) lf = int_ent[lf][8'h21];
+      if (lf == 0) fail("no level 2 node over page 0x2100");
+      else begin
+        int_rerr[lf] = 1'b1;
+        int_rerr_ret[lf] = 1'b1;
+        u_mram.fail_read_always(arena_addr() + ma_t'(SLOT_PAGES * 4096 + lf * 16));
+      end
+      lf = int_ent[0][8'h01];
+      if (lf != 0) lf = int_ent[lf][8'h23];
+      if (lf != 0) lf = int_ent[lf][8'h46];
+      if (lf == 0) fail("no leaf for page 0x12346");
+      else begin
+        leaf_rerr[lf] = 1'b1;
+        leaf_rerr_ret[lf] = 1'b1;
+        u_mram.fail_read_always(arena_addr() + ma_t'(INT_NODES * 1024 + lf * 512));
+      end
+      lf = int_ent[0][8'h00];
+      if (lf != 0) lf = int_ent[lf][8'h20];
+      if (lf != 0) lf = int_ent[lf][8'hFE];
+      if (lf == 0) fail("no leaf for page 0x20FE");
+      else begin
         leaf_rerr[lf] = 1'b1;
         u_mram.fail_read(arena_addr() + ma_t'(INT_NODES * 1024 + lf * 512));
+      end
+
+      // One pool line body and one base tag, each on a page whose path holds
+      for (j = 0; j < p_lines; j++) begin
+        page_path(page_of[j/64], 1'b0, status, lf);
+        if (status == 1 && in_trie[j]) break;
+      end
+      if (j == p_lines) fail("no pool line under a good leaf");
+      else begin
+        u_mram.fail_read(POOL_BASE + ma_t'(ptr_of[j] * 64));
+        src_bad[j] = 1'b1;
+      end
+      for (j = p_lines / 2; j < p_lines; j++) begin
+        page_path(page_of[j/64], 1'b0, status, lf);
+        if (status != 2 && !in_trie[j]) break;
+      end
+      if (j == p_lines) fail("no base line on a good page");
+      else begin
+        u_mram.fail_read(base_tag_addr(area, j));
+        src_bad[j] = 1'b1;
       end
     end
 
@@ -839,6 +908,7 @@ module tb_apply;
     scenario("bad tags", 0, 50, 1'b1, 1);
     scenario("bad nodes", 0, 50, 1'b1, 2);
     scenario("error responses", 0, 50, 1'b1, 3);
+    scenario("read errors", 0, 50, 1'b1, 6);
     scenario("return only, read errors", 0, 50, 1'b1, 5);
     scenario("clean after a return-only run", 0, 40, 1'b1, 0);
     scenario("buffer ECC", 0, 50, 1'b1, 4);

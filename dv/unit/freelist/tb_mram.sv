@@ -39,12 +39,15 @@ module tb_mram
   int          tear_pct = 0;
   logic [31:0] rng_state = 32'h1234_5678;
 
-  // One-shot error responses, matched on the first beat address of a burst
+  // One-shot and standing error responses, matched on the first beat address
+  // of a burst
   localparam int ERR_SLOTS = 8;
   logic        err_rd_on   [ERR_SLOTS];
   ma_t         err_rd_addr [ERR_SLOTS];
   logic        err_wr_on   [ERR_SLOTS];
   ma_t         err_wr_addr [ERR_SLOTS];
+  logic        err_rs_on   [ERR_SLOTS];
+  ma_t         err_rs_addr [ERR_SLOTS];
 
   logic [127:0] mem[MEM_BEATS];
   int           bad_access;
@@ -77,6 +80,7 @@ module tb_mram
     for (int k = 0; k < ERR_SLOTS; k++) begin
       err_rd_on[k] = 1'b0;
       err_wr_on[k] = 1'b0;
+      err_rs_on[k] = 1'b0;
     end
   endtask
 
@@ -85,6 +89,17 @@ module tb_mram
       if (!err_rd_on[k]) begin
         err_rd_on[k]   = 1'b1;
         err_rd_addr[k] = addr;
+        return;
+      end
+    end
+  endtask
+
+  // Every read of the address fails until clear_errors
+  task automatic fail_read_always(input ma_t addr);
+    for (int k = 0; k < ERR_SLOTS; k++) begin
+      if (!err_rs_on[k]) begin
+        err_rs_on[k]   = 1'b1;
+        err_rs_addr[k] = addr;
         return;
       end
     end
@@ -213,6 +228,7 @@ module tb_mram
               err_rd_on[k] = 1'b0;
               rq_err[slot] = 1'b1;
             end
+            if (err_rs_on[k] && err_rs_addr[k] == ma_t'(ar.addr)) rq_err[slot] = 1'b1;
           end
         end
       end

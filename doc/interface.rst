@@ -1054,7 +1054,8 @@ interrupt.
        interval that is current when its B response arrives, which can be
        the one after the record's own, and no depth then reaches the
        record's interval. Event ``UNDO_AXI_ERR``, for the first error of
-       an interval only
+       an interval only. A read error on a line that is being forwarded also
+       aborts the redo checkpoint in progress (10.8)
    * - Error response on an old-line read whose data is discarded (the line
        was already logged, or the write is released with no record)
      - Nothing is aborted, no ring position or sequence number is used or
@@ -1481,7 +1482,8 @@ none afterwards. A copier claim still open at that point fails.
      - Cause
      - Further effect
    * - 1
-     - Error response on an MRAM write of the checkpoint
+     - Error response on an MRAM write of the checkpoint, or on the old-line
+       read of a line forwarded to it
      - 
    * - 2
      - Free-list exhaustion
@@ -1506,6 +1508,17 @@ none afterwards. A copier claim still open at that point fails.
    * - 7
      - Error response on a superblock write
      - 10.5; no fold
+
+A forwarded line whose old-line read gets an error response cannot reach
+the pool line that its write took, so the checkpoint is aborted with detail
+1, whether or not the write has an undo record. A first write or hint to a
+line that is valid in T(g) with pointer 0 is forwarded when it is decided
+before the copier starts on T(g) and its allocation does not meet
+exhaustion. It is not forwarded when the copier has claimed the line first
+or the forwarding window has closed, so its read error then leaves the
+checkpoint alone. While the copier walks T(g) either may reach the line
+first (10.10), so either outcome is allowed: the checkpoint is aborted with
+detail 1, or it goes on with the line copied by the copier.
 
 A lost trie (section 8) forces a checkpoint that is also a redo boundary.
 The interval in which it is lost is aborted as in section 8, the

@@ -480,7 +480,8 @@ and logs ``REDO_ABORT``. The follow-up of each cause is given below.
      - Cause
      - Follow-up
    * - 1
-     - Error response on a node write, a forward or a copier write
+     - Error response on a node write, a copier write, a forward write or
+       the old-line read of a forward (``i_fwd_err``)
      - FOLD of T(g), ``o_force_redo``
    * - 2
      - Copier or forward exhaustion, or no free arena

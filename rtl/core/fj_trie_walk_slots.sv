@@ -105,7 +105,7 @@ module fj_trie_walk_slots
   logic                    starting_r;
   logic  [            1:0] start_step_r;
   logic                    fmt_pending_r;
-  logic                    fmt_for_start_r;
+  logic                    fmt_stale_r;
   logic                    fmt_bad_r;
   slot_t                   fmt_slot_r;
   gen_t                    cur_gen_r;
@@ -118,6 +118,7 @@ module fj_trie_walk_slots
   node_t                   sc_node_r       [BUILD_SLOTS];
 
   logic                    fmt_start;
+  logic                    fmt_done;
   logic  [BUILD_SLOTS-1:0] fmt_start_mask;
   logic                    fwd_close;
   logic                    swap;
@@ -156,7 +157,7 @@ module fj_trie_walk_slots
       starting_r      <= 1'b0;
       start_step_r    <= '0;
       fmt_pending_r   <= 1'b0;
-      fmt_for_start_r <= 1'b0;
+      fmt_stale_r     <= 1'b0;
       fmt_bad_r       <= 1'b0;
       fmt_slot_r      <= '0;
       cur_gen_r       <= '0;
@@ -213,17 +214,17 @@ module fj_trie_walk_slots
       // Formatting, repeated after a burst error
       if (fmt_start) begin
         fmt_pending_r <= 1'b0;
-        fmt_for_start_r <= starting_r;
         int_next_r[fmt_slot_r] <= node_t'(1);
         leaf_next_r[fmt_slot_r] <= node_t'(1);
         sc_valid_r[fmt_slot_r] <= 1'b0;
       end
       if (i_fmt_err) fmt_bad_r <= 1'b1;
-      if (i_fmt_done) begin
+      if (i_fmt_done) fmt_stale_r <= 1'b0;
+      if (fmt_done) begin
         fmt_bad_r <= 1'b0;
         if (fmt_bad_r || i_fmt_err) begin
           fmt_pending_r <= 1'b1;
-        end else if (fmt_for_start_r) begin
+        end else if (starting_r) begin
           start_step_r <= start_step_r + 1'b1;
           if (start_step_r == 2'd2) begin
             starting_r    <= 1'b0;
@@ -234,7 +235,7 @@ module fj_trie_walk_slots
             fmt_pending_r <= 1'b1;
             fmt_slot_r    <= fmt_slot_r + 1'b1;
           end
-        end else if (!starting_r) begin
+        end else begin
           spare_ready_r <= 1'b1;
         end
       end
@@ -261,6 +262,7 @@ module fj_trie_walk_slots
         starting_r     <= 1'b1;
         start_step_r   <= '0;
         fmt_pending_r  <= 1'b1;
+        fmt_stale_r    <= i_fmt_busy;
         fmt_bad_r      <= 1'b0;
         fmt_slot_r     <= 2'd0;
         gen_known_r    <= 1'b0;
@@ -272,6 +274,11 @@ module fj_trie_walk_slots
   // The formatter may still be busy with a background slot when a start
   // arrives, so the first job of the start waits for it.
   assign fmt_start = fmt_pending_r && !i_fmt_busy && !i_start;
+
+  // A job still running at a start belongs to the run before it, so its
+  // done is dropped. Every start job is launched while starting, so a done
+  // taken while starting is a step of this start.
+  assign fmt_done  = i_fmt_done && !fmt_stale_r && !i_start;
 
   always_comb begin
     fmt_start_mask = '0;
@@ -418,6 +425,15 @@ module fj_trie_walk_slots
   a_format_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_fmt_go && i_fmt_busy))
   else $error("fj_trie_walk_slots: format started while the formatter is busy");
+
+  a_fmt_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_fmt_go && (fmt_slot_r >= BUILD_SLOTS)))
+  else $error("fj_trie_walk_slots: format of a slot outside the build slots");
+
+  a_start_formatted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_start_done |-> (!i_fmt_busy && !fmt_pending_r && !fmt_stale_r))
+  else $error("fj_trie_walk_slots: start done with a slot still to format");
 
   a_swap_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(swap && !spare_ready_r))

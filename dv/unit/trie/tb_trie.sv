@@ -1464,6 +1464,43 @@ module tb_trie;
     prev_slot_tb  = 2;
   endtask
 
+  // A second start while the first one formats slot 0. The job still
+  // running belongs to the first start, and its done must not count for the
+  // second one.
+  task automatic start_over_start();
+    longint t0;
+    @(posedge clk);
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    t0 = cycle;
+    while (!(dut.u_fmt.o_busy && fmt_beats > 64) && cycle - t0 < 100_000) @(posedge clk);
+    if (!dut.u_fmt.o_busy) fail("start over start: first format not seen");
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    t0 = cycle;
+    while (!start_done) begin
+      @(posedge clk);
+      if (cycle - t0 > 900_000) begin
+        $display("FAIL: start timeout after a start over a start");
+        $finish;
+      end
+    end
+    if (dut.u_fmt.o_busy) fail("start over start: start done while a slot is still formatted");
+    for (int s = 0; s < 3; s++) check_formatted(s);
+    @(posedge clk);
+    t0 = cycle;
+    while (cycle - t0 < 2_000 && !start_done && !dut.u_fmt.o_busy) @(posedge clk);
+    if (start_done) fail("start over start: second start done");
+    if (dut.u_fmt.o_busy) fail("start over start: format job after the start");
+    $display("start over start: three slots formatted once the second start is done");
+    model_reset();
+    cur_slot_tb   = 0;
+    spare_slot_tb = 1;
+    prev_slot_tb  = 2;
+  endtask
+
   task automatic random_ops(input int count);
     for (int i = 0; i < count; i++) begin
       int p;
@@ -1799,7 +1836,9 @@ module tb_trie;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
-    // Start formats all three slots
+    // Start formats all three slots, also when a second start comes while
+    // the first one formats
+    start_over_start();
     do_start();
     for (int s = 0; s < 3; s++) check_formatted(s);
     $display("start: three slots formatted, %0d format beats", fmt_beats);

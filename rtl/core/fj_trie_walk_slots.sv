@@ -119,6 +119,7 @@ module fj_trie_walk_slots
 
   logic                    fmt_start;
   logic                    fmt_done;
+  logic                    fmt_err;
   logic  [BUILD_SLOTS-1:0] fmt_start_mask;
   logic                    fwd_close;
   logic                    swap;
@@ -218,11 +219,11 @@ module fj_trie_walk_slots
         leaf_next_r[fmt_slot_r] <= node_t'(1);
         sc_valid_r[fmt_slot_r] <= 1'b0;
       end
-      if (i_fmt_err) fmt_bad_r <= 1'b1;
+      if (fmt_err) fmt_bad_r <= 1'b1;
       if (i_fmt_done) fmt_stale_r <= 1'b0;
       if (fmt_done) begin
         fmt_bad_r <= 1'b0;
-        if (fmt_bad_r || i_fmt_err) begin
+        if (fmt_bad_r || fmt_err) begin
           fmt_pending_r <= 1'b1;
         end else if (starting_r) begin
           start_step_r <= start_step_r + 1'b1;
@@ -276,9 +277,10 @@ module fj_trie_walk_slots
   assign fmt_start = fmt_pending_r && !i_fmt_busy && !i_start;
 
   // A job still running at a start belongs to the run before it, so its
-  // done is dropped. Every start job is launched while starting, so a done
-  // taken while starting is a step of this start.
+  // errors and its done are dropped. Every start job is launched while
+  // starting, so a done taken while starting is a step of this start.
   assign fmt_done  = i_fmt_done && !fmt_stale_r && !i_start;
+  assign fmt_err   = i_fmt_err && !fmt_stale_r && !i_start;
 
   always_comb begin
     fmt_start_mask = '0;
@@ -370,7 +372,7 @@ module fj_trie_walk_slots
       o_trie_lost <= 1'b0;
       if (i_start || recover) begin
         lost_r <= 1'b0;
-      end else if (!lost_r && (i_cache_lost || i_fmt_err)) begin
+      end else if (!lost_r && (i_cache_lost || fmt_err)) begin
         lost_r      <= 1'b1;
         o_trie_lost <= 1'b1;
         o_lost_addr <= i_cache_lost ? i_cache_lost_addr : i_fmt_err_addr;

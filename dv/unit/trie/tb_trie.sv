@@ -286,6 +286,7 @@ module tb_trie;
   int unsigned         ready_pct = 70;
   bit                  flip_arm = 0;
   bit                  rerr_arm = 0;
+  bit                  berr_arm = 0;
   longint              flip_addr = -1;
   longint              ar_beats = 0;
   longint              w_beats = 0;
@@ -502,7 +503,8 @@ module tb_trie;
         end
         b_valid <= 1'b1;
         b.id    <= wq_id[bq_head % MAX_BURSTS];
-        b.resp  <= AXI_OKAY;
+        b.resp  <= berr_arm ? AXI_SLVERR : AXI_OKAY;
+        berr_arm = 0;
         bq_head++;
       end
     end
@@ -576,6 +578,7 @@ module tb_trie;
   bit     model_gen_known = 0;
   bit     fwd_window = 0;
   bit     lost_q = 0;
+  longint n_lost = 0;
   longint lost_cycle = -1;
   int     skip_idx   [4096];
   int     n_skips = 0;
@@ -736,6 +739,7 @@ module tb_trie;
       if (trie_lost) begin
         lost_q     = 1;
         lost_cycle = cycle;
+        n_lost++;
       end
       if (start) lost_q = 0;
     end
@@ -1465,10 +1469,11 @@ module tb_trie;
   endtask
 
   // A second start while the first one formats slot 0. The job still
-  // running belongs to the first start, and its done must not count for the
-  // second one.
+  // running belongs to the first start, and its write error and its done
+  // must not count for the second one.
   task automatic start_over_start();
     longint t0;
+    longint lost0;
     @(posedge clk);
     start <= 1'b1;
     @(posedge clk);
@@ -1479,6 +1484,8 @@ module tb_trie;
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
+    berr_arm = 1;
+    lost0 = n_lost;
     t0 = cycle;
     while (!start_done) begin
       @(posedge clk);
@@ -1487,6 +1494,7 @@ module tb_trie;
         $finish;
       end
     end
+    if (berr_arm) fail("start over start: no write response of the first job after the second start");
     if (dut.u_fmt.o_busy) fail("start over start: start done while a slot is still formatted");
     for (int s = 0; s < 3; s++) check_formatted(s);
     @(posedge clk);
@@ -1494,6 +1502,7 @@ module tb_trie;
     while (cycle - t0 < 2_000 && !start_done && !dut.u_fmt.o_busy) @(posedge clk);
     if (start_done) fail("start over start: second start done");
     if (dut.u_fmt.o_busy) fail("start over start: format job after the start");
+    if (n_lost != lost0) fail("start over start: lost trie from the job of the first start");
     $display("start over start: three slots formatted once the second start is done");
     model_reset();
     cur_slot_tb   = 0;

@@ -1026,6 +1026,11 @@ written, so the newest committed checkpoint stays a recovery point, and no
 until the MRAM responses are in, and a start written before they fall is
 refused with ``BUSY``.
 
+A stop written while ``STATUS.STARTING`` is set abandons the start, and
+``START_DONE`` is not raised for it. In redo builds the MRAM writes of the
+start end by the rules above, so a superblock or free-list line of the start
+whose write was not yet issued is not written.
+
 7.3 Freeze
 ----------
 

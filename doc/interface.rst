@@ -337,7 +337,9 @@ resource.
        are logged in its ring segment and finish normally
    * - Error event during a rollback
      - Logged. A deeper undo policy abandons the running rollback and starts
-       the deeper one from the newest record. Any other policy lets the
+       the deeper one from the newest record, up to the cycle in which the
+       replay ends. One taken after that waits and is judged after the
+       release, against the intervals held then. Any other policy lets the
        rollback finish; a freeze is taken after it.
    * - Two error lines in one cycle
      - Both latched; served most severe class first, then lowest line

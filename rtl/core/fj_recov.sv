@@ -527,11 +527,12 @@ module fj_recov
         SQ_LAUNCH: sq_state_r <= SQ_RUN;
 
         SQ_RUN: begin
-          // A restore request taken with the last response still abandons
-          // the rollback, which has no truncation or release of its own yet
+          // A deeper or restore request taken with the last response still
+          // abandons the rollback, which has no truncation or release of its
+          // own yet
           if (deeper_pend_r || rs_pend_r) begin
             sq_state_r <= SQ_STOP;
-          end else if (rp_done && rs_switch && (rp_result == RES_OK)) begin
+          end else if (rp_done && (sq_deeper || (rs_switch && (rp_result == RES_OK)))) begin
             sq_state_r <= SQ_STOP;
           end else if (rp_done) begin
             after_setup_r <= 1'b0;
@@ -720,6 +721,11 @@ module fj_recov
   a_restore_not_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (sq_state_r == SQ_IDLE) |-> !rs_pend_r)
   else $error("fj_recov: restore request left behind by the sequencer");
+
+  a_deeper_not_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((sq_state_r == SQ_RELEASE) && !rel_rs_r) |-> !deeper_pend_r)
+  else $error("fj_recov: deeper request left behind by the sequencer");
 
   a_rb_done_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1726,6 +1726,65 @@ module tb_recov;
     end
   endtask
 
+  // A deeper UNDO request near the end of a replay is served, by an abandon
+  // and a deeper rollback while the replay runs or after the release once
+  // it has ended
+  int rb_deeper_at_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.rp_done && u_dut.rp_write_r && u_dut.sq_deeper) rb_deeper_at_done++;
+  end
+
+  task automatic deeper_at(input int offset, input string what);
+    ring_pos_t sp;
+    int ia;
+    reset_dut();
+    counts  = '{20, 20, 20, 20, 0, 0, 0, 0};
+    sp.page = 24'd3;
+    sp.slot = 6'd5;
+    build_history(4, sp, 32'd500);
+    policy[0] = {ACT_UNDO, 4'd3};
+    lat = 20;
+    backpressure = 1'b0;
+    step();
+    sw_rb(1);
+    repeat (offset) step();
+    pulse_lines(16'h0001, 2'd0);
+    wait_idle(40000);
+    ia = find_ev(EV_ROLLBACK_ABANDON, 0);
+    check(count_ev(EV_ERR_INTAKE) == 1, {what, ": request not logged"});
+    check(ev_n > 0 && ev_code[ev_n-1] == EV_ROLLBACK_DONE && ev_detail[ev_n-1] == 16'd3,
+          {what, ": depth 3 not served"});
+    if (ia >= 0) begin
+      check(ev_detail[ia] == 16'd1 && n_done == 1 && n_truncate == 1 && truncate_d == 3,
+            {what, ": abandon and deeper rollback"});
+    end else begin
+      check(n_done == 2 && n_truncate == 2 && truncate_d == 3, {what, ": rollback then deeper rollback"});
+    end
+    check_snapshot(3, what);
+    policy[0] = {ACT_IRQ, 4'd0};
+  endtask
+
+  task automatic test_deeper_at_end();
+    int t_end;
+    ring_pos_t sp;
+    reset_dut();
+    counts  = '{20, 20, 20, 20, 0, 0, 0, 0};
+    sp.page = 24'd3;
+    sp.slot = 6'd5;
+    build_history(4, sp, 32'd500);
+    lat = 20;
+    backpressure = 1'b0;
+    step();
+    sw_rb(1);
+    t_end = cycle;
+    wait_idle(40000);
+    t_end = done_cycle - t_end;
+    for (int off = t_end - 40; off < t_end + 4; off++)
+      deeper_at(off, $sformatf("UNDO 3 %0d cycles after a rollback of depth 1", off));
+    check(rb_deeper_at_done > 0, "no deeper request taken in the cycle of the replay's done");
+  endtask
+
   task automatic test_requests();
     int t_end;
     int n_ab;
@@ -1845,6 +1904,7 @@ module tb_recov;
     default_cfg();
     test_restore();
     test_requests();
+    test_deeper_at_end();
 
     $display("tb_recov: %0d cycles", cycle);
     if (errors == 0) $display("PASS: tb_recov REDO_EN=%0d", REDO_EN);

@@ -1718,10 +1718,12 @@ that fails its check during an undo rollback in a redo build logs
 3.6, and the restore with p = 0 follows before the quiesce is released.
 
 An error event during a restore is logged. A REDO request with a larger p
-abandons the restore and starts it again from the validate pass. Any other
-request waits for the restore to end. Waiting requests are merged into one,
-a REDO request before an UNDO request and then the larger value, which is
-served after the release. An UNDO request served then is refused with
+abandons the restore and starts it again from the validate pass. Once the
+restore engine has finished, after the second superblock write has
+completed or the restore has failed, a larger p no longer restarts it. Any
+other request waits for the restore to end. Waiting requests are merged
+into one, a REDO request before an UNDO request and then the larger value,
+which is served after the release. An UNDO request served then is refused with
 detail 1, because the restore has emptied the ring.
 
 10.13 Consolidation

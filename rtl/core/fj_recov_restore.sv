@@ -142,7 +142,10 @@ module fj_recov_restore
     end
   end
 
-  assign o_accepting   = (state_r == R_WAIT) || (state_r == R_RUN) || (state_r == R_ABANDON);
+  // A larger position is not taken with the done of the run it would
+  // restart, so the server keeps it for the release
+  assign o_accepting   = (state_r == R_WAIT) || (state_r == R_ABANDON) ||
+      ((state_r == R_RUN) && !(i_rs_done && !restart_r));
   assign o_position    = pos_r;
   assign o_end         = (state_r == R_END);
   assign o_ok          = ok_r;
@@ -186,6 +189,11 @@ module fj_recov_restore
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !((i_rp_aw_valid || i_rp_w_valid) && sel))
   else $error("fj_recov_restore: replay write during a restore");
+
+  a_deeper_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_deeper && o_accepting && (state_r != R_WAIT)) |=> restart_r)
+  else $error("fj_recov_restore: larger position taken and not restarted");
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rs_start && i_rs_busy))

@@ -565,11 +565,14 @@ module tb_recov;
         rs_phase = 1;
         rs_left = rs_len;
         rs_line_n = 0;
-      end else if (rs_abandon) begin
-        check(rs_phase == 1, "abandon with no restore running");
+      end else if (rs_abandon && rs_phase == 1) begin
         n_rs_abandon++;
         rs_phase = 2;
         rs_left = 7;
+      end else if (rs_abandon) begin
+        // The engine ignores an abandon once idle, which the registered
+        // abandon can reach in the cycle of the done
+        check(rs_done, "abandon with no restore running");
       end else if (rs_phase == 1) begin
         if (rs_left > 0) rs_left--;
         if (rs_left == 0 && rs_line_n == rs_lines && rs_wstate == 0) begin
@@ -1785,6 +1788,44 @@ module tb_recov;
     check(rb_deeper_at_done > 0, "no deeper request taken in the cycle of the replay's done");
   endtask
 
+  // A larger REDO position near the end of a restore is served, either by a
+  // restart or after the release, whichever side of the engine's done it is
+  // taken on
+  int rs_act_at_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rs_done && u_dut.u_server.sv_state_r == 2'd2) rs_act_at_done++;
+  end
+
+  task automatic larger_at(input int offset, input string what);
+    rs_history();
+    policy[1] = {ACT_REDO, 4'd3};
+    rs_sw(1);
+    while (n_rs_start == 0) step();
+    repeat (offset) step();
+    pulse_lines(16'h0002, 2'd1);
+    wait_idle(40000);
+    check(count_ev(EV_ERR_INTAKE) == 1, {what, ": request not logged"});
+    check(n_rs_start == 2 && rs_pos_log[0] == 1 && rs_pos_log[1] == 3,
+          $sformatf("%s: %0d restores started, position 3 not served", what, n_rs_start));
+    check(!restore && !active && !busy, {what, ": restore left pending"});
+    policy[1] = {ACT_IRQ, 4'd0};
+  endtask
+
+  task automatic test_larger_at_done();
+    int t_done;
+    rs_history();
+    rs_sw(1);
+    while (n_rs_start == 0) step();
+    t_done = cycle;
+    while (n_rs_done == 0) step();
+    t_done = cycle - t_done;
+    wait_idle(20000);
+    for (int off = t_done - 12; off < t_done + 3; off++)
+      larger_at(off, $sformatf("REDO 3 %0d cycles after the restore start", off));
+    check(rs_act_at_done > 0, "no REDO request taken in the cycle of the engine's done");
+  endtask
+
   task automatic test_requests();
     int t_end;
     int n_ab;
@@ -1905,6 +1946,7 @@ module tb_recov;
     test_restore();
     test_requests();
     test_deeper_at_end();
+    if (REDO_EN) test_larger_at_done();
 
     $display("tb_recov: %0d cycles", cycle);
     if (errors == 0) $display("PASS: tb_recov REDO_EN=%0d", REDO_EN);

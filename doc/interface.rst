@@ -1077,10 +1077,10 @@ interrupt.
        response on a trie write, or an uncorrectable error in the node cache
      - Trie lost: the current interval is aborted and a checkpoint that is
        also a redo boundary is forced (10.8). ``STATUS.TRACKING_LOST`` is
-       high until that boundary. Event ``TRIE_LOST``. An error response on
-       a write of a build slot format begun before the last start, or
-       before the formatting that follows a restore, loses nothing, because
-       every slot is formatted again
+       high until that boundary. Event ``TRIE_LOST``. An error on a trie
+       read or write issued before the last start, before the formatting
+       that follows a restore, or before the recovery of a lost trie (10.8)
+       loses nothing, because the trie it served is no longer in use
    * - Uncorrectable error in the write data buffer
      - That beat is written with no strobes and the write gets SLVERR
    * - Uncorrectable error in the filter

@@ -126,6 +126,7 @@ module fj_trie_cache
   logic                          req_short;
   logic                          req_blocked;
   logic                          wb_b_err;
+  logic         [  WB_SLOTS-1:0] wb_open;
   pa_t                           wb_b_err_addr;
   logic                          wb_rd_err;
   pa_t                           wb_rd_err_addr;
@@ -374,6 +375,7 @@ module fj_trie_cache
       .i_r_valid     (i_r_valid),
       .i_r           (i_r),
       .i_wr_busy     (i_wr_valid),
+      .i_drop        (i_inv_all),
       .o_land        (land_en),
       .o_land_idx    (land_idx),
       .o_land_last   (land_last),
@@ -594,6 +596,7 @@ module fj_trie_cache
       .i_b_valid         (i_b_valid),
       .i_b               (i_b),
       .o_idle            (o_wb_idle),
+      .o_open            (wb_open),
       .o_flush_busy      (o_flush_busy),
       .o_b_err           (wb_b_err),
       .o_b_err_addr      (wb_b_err_addr),
@@ -620,6 +623,19 @@ module fj_trie_cache
   // ---------------------------------------------------------------------------
   logic leaf_user_rd_r;
   logic int_user_rd_r;
+  logic wb_err;
+
+  // A write-back still open at a start or a recovery belongs to the trie
+  // that was dropped, so its error response loses nothing
+  logic [WB_SLOTS-1:0] wb_stale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wb_stale_r <= '0;
+    else if (i_inv_all) wb_stale_r <= wb_open;
+    else wb_stale_r <= wb_stale_r & wb_open;
+  end
+
+  assign wb_err = wb_b_err && !wb_stale_r[i_b.id[WB_W-1:0]] && !i_inv_all;
   assign leaf_cl_clear = cl_rd && !cl_int;
   assign int_cl_clear  = cl_rd && cl_int;
 
@@ -642,7 +658,7 @@ module fj_trie_cache
       if (fill_err) begin
         o_lost      <= 1'b1;
         o_lost_addr <= fill_err_addr;
-      end else if (wb_b_err) begin
+      end else if (wb_err) begin
         o_lost      <= 1'b1;
         o_lost_addr <= wb_b_err_addr;
       end else if (o_rsp_double) begin

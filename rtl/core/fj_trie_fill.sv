@@ -36,6 +36,7 @@ module fj_trie_fill
     input  mem_r_t i_r,
 
     input  logic               i_wr_busy,
+    input  logic               i_drop,
     output logic               o_land,
     output logic  [FILL_W-1:0] o_land_idx,
     output logic               o_land_last,
@@ -249,6 +250,22 @@ module fj_trie_fill
   end
 
   // ---------------------------------------------------------------------------
+  // Fills left by a start or a recovery
+  // ---------------------------------------------------------------------------
+  // A fill of the trie that was dropped still lands, but its errors no longer
+  // concern the trie in use
+  logic [FILL_SLOTS-1:0] stale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= '0;
+    end else begin
+      if (i_drop) stale_r <= fill_valid_r;
+      if (i_alloc) stale_r[free_idx] <= i_drop;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   assign o_land        = land_en;
@@ -260,7 +277,7 @@ module fj_trie_fill
   assign o_land_sector = land_head.sector;
   assign o_land_data   = land_head.data;
   assign o_busy        = |fill_valid_r;
-  assign o_err         = r_valid_r && !r_ok;
+  assign o_err         = r_valid_r && !r_ok && !stale_r[r_tag] && !i_drop;
   assign o_err_addr    = fill_addr_r[r_tag] + PA_W'({fill_rx_r[r_tag] - fill_first_r[r_tag], 4'h0});
 
   // ---------------------------------------------------------------------------

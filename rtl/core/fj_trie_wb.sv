@@ -71,6 +71,7 @@ module fj_trie_wb
     input  mem_b_t i_b,
 
     output logic o_idle,
+    output logic [WB_SLOTS-1:0] o_open,
     output logic o_flush_busy,
     output logic o_b_err,
     output pa_t  o_b_err_addr,
@@ -509,6 +510,7 @@ module fj_trie_wb
   // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------
+  assign o_open        = wb_valid;
   assign o_b_err       = i_b_valid && (i_b.resp != AXI_OKAY);
   assign o_b_err_addr  = wb_addr_r[i_b.id[WB_W-1:0]];
   assign o_rd_err      = cl_rd_pending_r && (cl_rd_int_r ? i_int_double : i_leaf_double);

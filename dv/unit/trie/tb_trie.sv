@@ -1510,6 +1510,44 @@ module tb_trie;
     prev_slot_tb  = 2;
   endtask
 
+  // A start while write-backs of the running trie wait for their B. The
+  // error response of such a write-back concerns the trie that the start
+  // drops, so no trie loss follows.
+  task automatic start_over_writeback();
+    longint t0;
+    longint lost0;
+    int unsigned lat0;
+    lat0    = lat_min;
+    lat_min = 300;
+    for (int i = 0; i < STREAM_PAGES; i++) push_op(DEC_WRITE, {STREAM_BASE + page_t'(i), 6'(i % 64)}, epoch);
+    t0 = cycle;
+    while ((q_head != q_tail || answered != issued) && cycle - t0 < 200_000) @(posedge clk);
+    if (dut.u_cache.o_wb_idle) fail("start over write-backs: no write-back open after the stream");
+    @(posedge clk);
+    start <= 1'b1;
+    berr_arm = 1;
+    lost0 = n_lost;
+    @(posedge clk);
+    start <= 1'b0;
+    lat_min = lat0;
+    t0 = cycle;
+    while (!start_done) begin
+      @(posedge clk);
+      if (cycle - t0 > 900_000) begin
+        $display("FAIL: start timeout after a start over write-backs");
+        $finish;
+      end
+    end
+    if (berr_arm) fail("start over write-backs: no write response after the start");
+    if (n_lost != lost0) fail("start over write-backs: lost trie from a write-back of the dropped trie");
+    for (int s = 0; s < 3; s++) check_formatted(s);
+    $display("start over write-backs: error response of an old write-back ignored");
+    model_reset();
+    cur_slot_tb   = 0;
+    spare_slot_tb = 1;
+    prev_slot_tb  = 2;
+  endtask
+
   task automatic random_ops(input int count);
     for (int i = 0; i < count; i++) begin
       int p;
@@ -1849,6 +1887,7 @@ module tb_trie;
     // the first one formats
     start_over_start();
     do_start();
+    start_over_writeback();
     for (int s = 0; s < 3; s++) check_formatted(s);
     $display("start: three slots formatted, %0d format beats", fmt_beats);
 

@@ -395,9 +395,12 @@ module fj_recov
   logic                 cnt_rollback_r;
   logic [    IRQ_W-1:0] irq_r;
 
+  // No request is taken in a setup cycle that refuses the rollback, so the
+  // server judges it after the release
   assign sq_accepting = (sq_state_r == SQ_QUIESCE) || (sq_state_r == SQ_DRAIN) ||
-      (sq_state_r == SQ_SETUP) || (sq_state_r == SQ_CROSS) || (sq_state_r == SQ_LAUNCH) || (sq_state_r == SQ_RUN) ||
-      (sq_state_r == SQ_STOP) || ((sq_state_r == SQ_EV1) && after_setup_r);
+      ((sq_state_r == SQ_SETUP) && (rs_pend_r || run_valid)) || (sq_state_r == SQ_CROSS) ||
+      (sq_state_r == SQ_LAUNCH) || (sq_state_r == SQ_RUN) || (sq_state_r == SQ_STOP) ||
+      ((sq_state_r == SQ_EV1) && after_setup_r);
   assign run_valid = (run_depth_r != '0) && (run_depth_r <= DEPTH_W'(RETAINED)) &&
       depth_ok_r[SEG_IDX_W'(run_depth_r-1'b1)];
   assign target = SEG_IDX_W'(run_depth_r - 1'b1);

@@ -1788,6 +1788,58 @@ module tb_recov;
     check(rb_deeper_at_done > 0, "no deeper request taken in the cycle of the replay's done");
   endtask
 
+  // A request taken in the setup cycle whose depth check refuses the running
+  // rollback is judged after the release. The check refuses here because the
+  // oldest interval leaves the ring during the drain, as a wrap drop does.
+  bit setup_hit;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_server.sv_state_r == 2'd2 && u_dut.sq_state_r == 4'd3 &&
+        !u_dut.run_valid) setup_hit = 1'b1;
+  end
+
+  task automatic setup_refuse_at(input int offset, output bit hit);
+    ring_pos_t sp;
+    int ir;
+    int idn;
+    reset_dut();
+    counts  = '{20, 20, 20, 20, 0, 0, 0, 0};
+    sp.page = 24'd3;
+    sp.slot = 6'd5;
+    build_history(4, sp, 32'd500);
+    policy[0] = {ACT_UNDO, 4'd2};
+    lat = 20;
+    backpressure = 1'b0;
+    setup_hit = 1'b0;
+    step();
+    sw_rb(4);
+    while (!active) step();
+    seg_count = 4'd3;
+    repeat (offset) step();
+    pulse_lines(16'h0001, 2'd0);
+    wait_idle(40000);
+    hit = setup_hit;
+    if (hit) begin
+      ir  = find_ev(EV_ROLLBACK_REFUSED, 0);
+      idn = find_ev(EV_ROLLBACK_DONE, 0);
+      check(ir >= 0 && idn > ir && ev_detail[idn] == 16'd2 && n_done == 2,
+            $sformatf("UNDO 2 in the refusing setup cycle, %0d cycles in: not served", offset));
+      check_snapshot(2, "UNDO 2 in the refusing setup cycle");
+    end
+    policy[0] = {ACT_IRQ, 4'd0};
+  endtask
+
+  task automatic test_setup_refuse();
+    int n_hit;
+    bit hit;
+    n_hit = 0;
+    for (int off = 0; off < 40; off++) begin
+      setup_refuse_at(off, hit);
+      if (hit) n_hit++;
+    end
+    check(n_hit > 0, "no request taken in the cycle of a refusing setup");
+  endtask
+
   // A larger REDO position near the end of a restore is served, either by a
   // restart or after the release, whichever side of the engine's done it is
   // taken on
@@ -1946,6 +1998,7 @@ module tb_recov;
     test_restore();
     test_requests();
     test_deeper_at_end();
+    test_setup_refuse();
     if (REDO_EN) test_larger_at_done();
 
     $display("tb_recov: %0d cycles", cycle);

@@ -1720,8 +1720,10 @@ that fails its check during an undo rollback in a redo build logs
 An error event during a restore is logged. A REDO request with a larger p
 abandons the restore and starts it again from the validate pass. Once the
 restore engine has finished, after the second superblock write has
-completed or the restore has failed, a larger p no longer restarts it. Any
-other request waits for the restore to end. Waiting requests are merged
+completed or the restore has failed, a larger p no longer restarts it. A
+larger p taken shortly before, whose abandon reaches the engine only after
+it has finished, waits as well, and the restore ends with the engine's
+result. Any other request waits for the restore to end. Waiting requests are merged
 into one, a REDO request before an UNDO request and then the larger value,
 which is served after the release. An UNDO request served then is refused with
 detail 1, because the restore has emptied the ring.

@@ -149,6 +149,7 @@ module fj_recov
   logic                    rs_raise;
   logic                    sq_start_rs;
   logic                    rs_end;
+  logic                    rs_requeue;
   logic                    rs_ok;
 
   logic                    seq_ev_req;
@@ -230,6 +231,7 @@ module fj_recov
       .i_rs_pend_pos  (rs_pos_r),
       .i_rs_accepting (rs_accepting),
       .i_rs_pos       (rs_pos),
+      .i_rs_requeue   (rs_requeue),
       .o_start        (sq_start),
       .o_deeper       (sq_deeper),
       .o_start_rs     (sq_start_rs),
@@ -327,6 +329,7 @@ module fj_recov
       .i_deeper_position(req_depth),
       .o_accepting      (rs_accepting),
       .o_position       (rs_pos),
+      .o_requeue        (rs_requeue),
       .o_end            (rs_end),
       .o_ok             (rs_ok),
       .i_mram_idle      (i_mram_idle),

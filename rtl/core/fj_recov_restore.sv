@@ -16,6 +16,7 @@ module fj_recov_restore
     input  logic [DEPTH_W-1:0] i_deeper_position,
     output logic               o_accepting,
     output logic [DEPTH_W-1:0] o_position,
+    output logic               o_requeue,
     output logic               o_end,
     output logic               o_ok,
 
@@ -74,12 +75,19 @@ module fj_recov_restore
   logic                    start_r;
   logic                    abandon_r;
   logic                    clear_r;
+  logic                    requeue_r;
+  logic                    rs_end;
 
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   // A restart waits until the abandoned run has drained, because the engine
-  // takes a start only while idle
+  // takes a start only while idle. A done ends the restore even with a
+  // restart pending, because the engine has then written its superblocks
+  // and the committer takes them. The larger position goes back to the
+  // server and is served after the release.
+  assign rs_end = i_rs_done && ((state_r == R_RUN) || (state_r == R_ABANDON));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= R_IDLE;
@@ -89,10 +97,17 @@ module fj_recov_restore
       start_r   <= 1'b0;
       abandon_r <= 1'b0;
       clear_r   <= 1'b0;
+      requeue_r <= 1'b0;
     end else begin
       start_r   <= 1'b0;
       abandon_r <= 1'b0;
       clear_r   <= 1'b0;
+      requeue_r <= rs_end && restart_r;
+
+      if (rs_end) begin
+        ok_r    <= i_rs_ok;
+        clear_r <= i_rs_ok;
+      end
 
       unique case (state_r)
         R_IDLE: begin
@@ -113,20 +128,22 @@ module fj_recov_restore
         end
 
         R_RUN: begin
-          if (i_rs_done && restart_r) begin
-            state_r <= R_WAIT;
+          if (i_rs_done && i_rs_ok) begin
+            state_r <= R_CLEAR;
           end else if (i_rs_done) begin
-            ok_r    <= i_rs_ok;
-            clear_r <= i_rs_ok;
-            if (i_rs_ok) state_r <= R_CLEAR;
-            else state_r <= R_END;
+            state_r <= R_END;
           end else if (restart_r && !start_r) begin
             abandon_r <= 1'b1;
             state_r   <= R_ABANDON;
           end
         end
 
-        R_ABANDON: if (!i_rs_busy && !abandon_r) state_r <= R_WAIT;
+        // The engine can finish before the abandon reaches it
+        R_ABANDON: begin
+          if (i_rs_done && i_rs_ok) state_r <= R_CLEAR;
+          else if (i_rs_done) state_r <= R_END;
+          else if (!i_rs_busy && !abandon_r) state_r <= R_WAIT;
+        end
 
         R_CLEAR: if (i_rs_clear_done) state_r <= R_END;
 
@@ -142,11 +159,12 @@ module fj_recov_restore
     end
   end
 
-  // A larger position is not taken with the done of the run it would
-  // restart, so the server keeps it for the release
-  assign o_accepting   = (state_r == R_WAIT) || (state_r == R_ABANDON) ||
-      ((state_r == R_RUN) && !(i_rs_done && !restart_r));
+  // A larger position is not taken with the done of a run, so the server
+  // keeps it for the release
+  assign o_accepting   = (state_r == R_WAIT) ||
+      (((state_r == R_RUN) || (state_r == R_ABANDON)) && !i_rs_done);
   assign o_position    = pos_r;
+  assign o_requeue     = requeue_r;
   assign o_end         = (state_r == R_END);
   assign o_ok          = ok_r;
   assign o_rs_start    = start_r;
@@ -194,6 +212,11 @@ module fj_recov_restore
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_deeper && o_accepting && (state_r != R_WAIT)) |=> restart_r)
   else $error("fj_recov_restore: larger position taken and not restarted");
+
+  a_done_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rs_done |=> ((state_r == R_CLEAR) || (state_r == R_END)))
+  else $error("fj_recov_restore: engine done not taken as the end of the restore");
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rs_start && i_rs_busy))

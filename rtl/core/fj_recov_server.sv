@@ -32,6 +32,7 @@ module fj_recov_server
     input logic [DEPTH_W-1:0] i_rs_pend_pos,
     input logic               i_rs_accepting,
     input logic [DEPTH_W-1:0] i_rs_pos,
+    input logic               i_rs_requeue,
 
     // Actions
     output logic               o_start,
@@ -153,6 +154,23 @@ module fj_recov_server
     return a.depth > b.depth;
   endfunction
 
+  // A larger position that the restore took too late to restart comes back
+  // to wait with the others
+  policy_t requeue_policy;
+  policy_t put_policy;
+  logic    put_valid;
+
+  always_comb begin
+    requeue_policy.action = ACT_REDO;
+    requeue_policy.depth  = i_rs_pos;
+    put_valid  = wait_put;
+    put_policy = sv_policy_r;
+    if (i_rs_requeue && (!wait_put || stronger(requeue_policy, sv_policy_r))) begin
+      put_valid  = 1'b1;
+      put_policy = requeue_policy;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sv_state_r    <= SV_IDLE;
@@ -177,9 +195,9 @@ module fj_recov_server
       end
 
       // One waiting request, the stronger one is kept
-      if (wait_put && (!wait_valid_r || stronger(sv_policy_r, wait_policy_r))) begin
+      if (put_valid && (!wait_valid_r || stronger(put_policy, wait_policy_r))) begin
         wait_valid_r  <= 1'b1;
-        wait_policy_r <= sv_policy_r;
+        wait_policy_r <= put_policy;
       end
 
       unique case (sv_state_r)
@@ -304,7 +322,7 @@ module fj_recov_server
   else $error("fj_recov_server: two requests served at once");
 
   a_wait_only_redo :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wait_put && !REDO_EN))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(put_valid && !REDO_EN))
   else $error("fj_recov_server: request parked in the undo-only build");
 `endif
 

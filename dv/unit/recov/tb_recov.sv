@@ -1844,9 +1844,23 @@ module tb_recov;
   // restart or after the release, whichever side of the engine's done it is
   // taken on
   int rs_act_at_done = 0;
+  int rs_restart_late = 0;
+  bit rs_done_seen;
 
+  // Once the engine is done, the committer runs on the superblocks it wrote,
+  // so the engine must not start again before the release
   always @(posedge clk) begin
-    if (rst_n && rs_done && u_dut.u_server.sv_state_r == 2'd2) rs_act_at_done++;
+    if (!rst_n) begin
+      rs_done_seen = 1'b0;
+    end else begin
+      if (rs_done && u_dut.u_server.sv_state_r == 2'd2) rs_act_at_done++;
+      if (rs_start && rs_done_seen) begin
+        check(1'b0, "restore engine started again after its done, before the release");
+        rs_restart_late++;
+      end
+      if (rs_done) rs_done_seen = 1'b1;
+      if (rb_done) rs_done_seen = 1'b0;
+    end
   end
 
   task automatic larger_at(input int offset, input string what);

@@ -337,7 +337,9 @@ resource.
        are logged in its ring segment and finish normally
    * - Error event during a rollback
      - Logged. A deeper undo policy abandons the running rollback and starts
-       the deeper one from the newest record. Any other policy lets the
+       the deeper one from the newest record, up to the cycle in which the
+       replay ends. One taken after that waits and is judged after the
+       release, against the intervals held then. Any other policy lets the
        rollback finish; a freeze is taken after it.
    * - Two error lines in one cycle
      - Both latched; served most severe class first, then lowest line
@@ -1026,6 +1028,11 @@ written, so the newest committed checkpoint stays a recovery point, and no
 until the MRAM responses are in, and a start written before they fall is
 refused with ``BUSY``.
 
+A stop written while ``STATUS.STARTING`` is set abandons the start, and
+``START_DONE`` is not raised for it. In redo builds the MRAM writes of the
+start end by the rules above, so a superblock or free-list line of the start
+whose write was not yet issued is not written.
+
 7.3 Freeze
 ----------
 
@@ -1074,7 +1081,10 @@ interrupt.
        response on a trie write, or an uncorrectable error in the node cache
      - Trie lost: the current interval is aborted and a checkpoint that is
        also a redo boundary is forced (10.8). ``STATUS.TRACKING_LOST`` is
-       high until that boundary. Event ``TRIE_LOST``
+       high until that boundary. Event ``TRIE_LOST``. An error on a trie
+       read or write issued before the last start, before the formatting
+       that follows a restore, or before the recovery of a lost trie (10.8)
+       loses nothing, because the trie it served is no longer in use
    * - Uncorrectable error in the write data buffer
      - That beat is written with no strobes and the write gets SLVERR
    * - Uncorrectable error in the filter
@@ -1731,10 +1741,14 @@ that fails its check during an undo rollback in a redo build logs
 3.6, and the restore with p = 0 follows before the quiesce is released.
 
 An error event during a restore is logged. A REDO request with a larger p
-abandons the restore and starts it again from the validate pass. Any other
-request waits for the restore to end. Waiting requests are merged into one,
-a REDO request before an UNDO request and then the larger value, which is
-served after the release. An UNDO request served then is refused with
+abandons the restore and starts it again from the validate pass. Once the
+restore engine has finished, after the second superblock write has
+completed or the restore has failed, a larger p no longer restarts it. A
+larger p taken shortly before, whose abandon reaches the engine only after
+it has finished, waits as well, and the restore ends with the engine's
+result. Any other request waits for the restore to end. Waiting requests are merged
+into one, a REDO request before an UNDO request and then the larger value,
+which is served after the release. An UNDO request served then is refused with
 detail 1, because the restore has emptied the ring.
 
 10.13 Consolidation

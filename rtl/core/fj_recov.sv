@@ -149,6 +149,7 @@ module fj_recov
   logic                    rs_raise;
   logic                    sq_start_rs;
   logic                    rs_end;
+  logic                    rs_requeue;
   logic                    rs_ok;
 
   logic                    seq_ev_req;
@@ -230,6 +231,7 @@ module fj_recov
       .i_rs_pend_pos  (rs_pos_r),
       .i_rs_accepting (rs_accepting),
       .i_rs_pos       (rs_pos),
+      .i_rs_requeue   (rs_requeue),
       .o_start        (sq_start),
       .o_deeper       (sq_deeper),
       .o_start_rs     (sq_start_rs),
@@ -327,6 +329,7 @@ module fj_recov
       .i_deeper_position(req_depth),
       .o_accepting      (rs_accepting),
       .o_position       (rs_pos),
+      .o_requeue        (rs_requeue),
       .o_end            (rs_end),
       .o_ok             (rs_ok),
       .i_mram_idle      (i_mram_idle),
@@ -395,9 +398,12 @@ module fj_recov
   logic                 cnt_rollback_r;
   logic [    IRQ_W-1:0] irq_r;
 
+  // No request is taken in a setup cycle that refuses the rollback, so the
+  // server judges it after the release
   assign sq_accepting = (sq_state_r == SQ_QUIESCE) || (sq_state_r == SQ_DRAIN) ||
-      (sq_state_r == SQ_SETUP) || (sq_state_r == SQ_CROSS) || (sq_state_r == SQ_LAUNCH) || (sq_state_r == SQ_RUN) ||
-      (sq_state_r == SQ_STOP) || ((sq_state_r == SQ_EV1) && after_setup_r);
+      ((sq_state_r == SQ_SETUP) && (rs_pend_r || run_valid)) || (sq_state_r == SQ_CROSS) ||
+      (sq_state_r == SQ_LAUNCH) || (sq_state_r == SQ_RUN) || (sq_state_r == SQ_STOP) ||
+      ((sq_state_r == SQ_EV1) && after_setup_r);
   assign run_valid = (run_depth_r != '0) && (run_depth_r <= DEPTH_W'(RETAINED)) &&
       depth_ok_r[SEG_IDX_W'(run_depth_r-1'b1)];
   assign target = SEG_IDX_W'(run_depth_r - 1'b1);
@@ -527,11 +533,12 @@ module fj_recov
         SQ_LAUNCH: sq_state_r <= SQ_RUN;
 
         SQ_RUN: begin
-          // A restore request taken with the last response still abandons
-          // the rollback, which has no truncation or release of its own yet
+          // A deeper or restore request taken with the last response still
+          // abandons the rollback, which has no truncation or release of its
+          // own yet
           if (deeper_pend_r || rs_pend_r) begin
             sq_state_r <= SQ_STOP;
-          end else if (rp_done && rs_switch && (rp_result == RES_OK)) begin
+          end else if (rp_done && (sq_deeper || (rs_switch && (rp_result == RES_OK)))) begin
             sq_state_r <= SQ_STOP;
           end else if (rp_done) begin
             after_setup_r <= 1'b0;
@@ -720,6 +727,11 @@ module fj_recov
   a_restore_not_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (sq_state_r == SQ_IDLE) |-> !rs_pend_r)
   else $error("fj_recov: restore request left behind by the sequencer");
+
+  a_deeper_not_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((sq_state_r == SQ_RELEASE) && !rel_rs_r) |-> !deeper_pend_r)
+  else $error("fj_recov: deeper request left behind by the sequencer");
 
   a_rb_done_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

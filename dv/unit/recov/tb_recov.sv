@@ -565,11 +565,14 @@ module tb_recov;
         rs_phase = 1;
         rs_left = rs_len;
         rs_line_n = 0;
-      end else if (rs_abandon) begin
-        check(rs_phase == 1, "abandon with no restore running");
+      end else if (rs_abandon && rs_phase == 1) begin
         n_rs_abandon++;
         rs_phase = 2;
         rs_left = 7;
+      end else if (rs_abandon) begin
+        // The engine ignores an abandon once idle, which the registered
+        // abandon can reach in the cycle of the done
+        check(rs_done, "abandon with no restore running");
       end else if (rs_phase == 1) begin
         if (rs_left > 0) rs_left--;
         if (rs_left == 0 && rs_line_n == rs_lines && rs_wstate == 0) begin
@@ -1726,6 +1729,169 @@ module tb_recov;
     end
   endtask
 
+  // A deeper UNDO request near the end of a replay is served, by an abandon
+  // and a deeper rollback while the replay runs or after the release once
+  // it has ended
+  int rb_deeper_at_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.rp_done && u_dut.rp_write_r && u_dut.sq_deeper) rb_deeper_at_done++;
+  end
+
+  task automatic deeper_at(input int offset, input string what);
+    ring_pos_t sp;
+    int ia;
+    reset_dut();
+    counts  = '{20, 20, 20, 20, 0, 0, 0, 0};
+    sp.page = 24'd3;
+    sp.slot = 6'd5;
+    build_history(4, sp, 32'd500);
+    policy[0] = {ACT_UNDO, 4'd3};
+    lat = 20;
+    backpressure = 1'b0;
+    step();
+    sw_rb(1);
+    repeat (offset) step();
+    pulse_lines(16'h0001, 2'd0);
+    wait_idle(40000);
+    ia = find_ev(EV_ROLLBACK_ABANDON, 0);
+    check(count_ev(EV_ERR_INTAKE) == 1, {what, ": request not logged"});
+    check(ev_n > 0 && ev_code[ev_n-1] == EV_ROLLBACK_DONE && ev_detail[ev_n-1] == 16'd3,
+          {what, ": depth 3 not served"});
+    if (ia >= 0) begin
+      check(ev_detail[ia] == 16'd1 && n_done == 1 && n_truncate == 1 && truncate_d == 3,
+            {what, ": abandon and deeper rollback"});
+    end else begin
+      check(n_done == 2 && n_truncate == 2 && truncate_d == 3, {what, ": rollback then deeper rollback"});
+    end
+    check_snapshot(3, what);
+    policy[0] = {ACT_IRQ, 4'd0};
+  endtask
+
+  task automatic test_deeper_at_end();
+    int t_end;
+    ring_pos_t sp;
+    reset_dut();
+    counts  = '{20, 20, 20, 20, 0, 0, 0, 0};
+    sp.page = 24'd3;
+    sp.slot = 6'd5;
+    build_history(4, sp, 32'd500);
+    lat = 20;
+    backpressure = 1'b0;
+    step();
+    sw_rb(1);
+    t_end = cycle;
+    wait_idle(40000);
+    t_end = done_cycle - t_end;
+    for (int off = t_end - 40; off < t_end + 4; off++)
+      deeper_at(off, $sformatf("UNDO 3 %0d cycles after a rollback of depth 1", off));
+    check(rb_deeper_at_done > 0, "no deeper request taken in the cycle of the replay's done");
+  endtask
+
+  // A request taken in the setup cycle whose depth check refuses the running
+  // rollback is judged after the release. The check refuses here because the
+  // oldest interval leaves the ring during the drain, as a wrap drop does.
+  bit setup_hit;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_server.sv_state_r == 2'd2 && u_dut.sq_state_r == 4'd3 &&
+        !u_dut.run_valid) setup_hit = 1'b1;
+  end
+
+  task automatic setup_refuse_at(input int offset, output bit hit);
+    ring_pos_t sp;
+    int ir;
+    int idn;
+    reset_dut();
+    counts  = '{20, 20, 20, 20, 0, 0, 0, 0};
+    sp.page = 24'd3;
+    sp.slot = 6'd5;
+    build_history(4, sp, 32'd500);
+    policy[0] = {ACT_UNDO, 4'd2};
+    lat = 20;
+    backpressure = 1'b0;
+    setup_hit = 1'b0;
+    step();
+    sw_rb(4);
+    while (!active) step();
+    seg_count = 4'd3;
+    repeat (offset) step();
+    pulse_lines(16'h0001, 2'd0);
+    wait_idle(40000);
+    hit = setup_hit;
+    if (hit) begin
+      ir  = find_ev(EV_ROLLBACK_REFUSED, 0);
+      idn = find_ev(EV_ROLLBACK_DONE, 0);
+      check(ir >= 0 && idn > ir && ev_detail[idn] == 16'd2 && n_done == 2,
+            $sformatf("UNDO 2 in the refusing setup cycle, %0d cycles in: not served", offset));
+      check_snapshot(2, "UNDO 2 in the refusing setup cycle");
+    end
+    policy[0] = {ACT_IRQ, 4'd0};
+  endtask
+
+  task automatic test_setup_refuse();
+    int n_hit;
+    bit hit;
+    n_hit = 0;
+    for (int off = 0; off < 40; off++) begin
+      setup_refuse_at(off, hit);
+      if (hit) n_hit++;
+    end
+    check(n_hit > 0, "no request taken in the cycle of a refusing setup");
+  endtask
+
+  // A larger REDO position near the end of a restore is served, either by a
+  // restart or after the release, whichever side of the engine's done it is
+  // taken on
+  int rs_act_at_done = 0;
+  int rs_restart_late = 0;
+  bit rs_done_seen;
+
+  // Once the engine is done, the committer runs on the superblocks it wrote,
+  // so the engine must not start again before the release
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rs_done_seen = 1'b0;
+    end else begin
+      if (rs_done && u_dut.u_server.sv_state_r == 2'd2) rs_act_at_done++;
+      if (rs_start && rs_done_seen) begin
+        check(1'b0, "restore engine started again after its done, before the release");
+        rs_restart_late++;
+      end
+      if (rs_done) rs_done_seen = 1'b1;
+      if (rb_done) rs_done_seen = 1'b0;
+    end
+  end
+
+  task automatic larger_at(input int offset, input string what);
+    rs_history();
+    policy[1] = {ACT_REDO, 4'd3};
+    rs_sw(1);
+    while (n_rs_start == 0) step();
+    repeat (offset) step();
+    pulse_lines(16'h0002, 2'd1);
+    wait_idle(40000);
+    check(count_ev(EV_ERR_INTAKE) == 1, {what, ": request not logged"});
+    check(n_rs_start == 2 && rs_pos_log[0] == 1 && rs_pos_log[1] == 3,
+          $sformatf("%s: %0d restores started, position 3 not served", what, n_rs_start));
+    check(!restore && !active && !busy, {what, ": restore left pending"});
+    policy[1] = {ACT_IRQ, 4'd0};
+  endtask
+
+  task automatic test_larger_at_done();
+    int t_done;
+    rs_history();
+    rs_sw(1);
+    while (n_rs_start == 0) step();
+    t_done = cycle;
+    while (n_rs_done == 0) step();
+    t_done = cycle - t_done;
+    wait_idle(20000);
+    for (int off = t_done - 12; off < t_done + 3; off++)
+      larger_at(off, $sformatf("REDO 3 %0d cycles after the restore start", off));
+    check(rs_act_at_done > 0, "no REDO request taken in the cycle of the engine's done");
+  endtask
+
   task automatic test_requests();
     int t_end;
     int n_ab;
@@ -1845,6 +2011,9 @@ module tb_recov;
     default_cfg();
     test_restore();
     test_requests();
+    test_deeper_at_end();
+    test_setup_refuse();
+    if (REDO_EN) test_larger_at_done();
 
     $display("tb_recov: %0d cycles", cycle);
     if (errors == 0) $display("PASS: tb_recov REDO_EN=%0d", REDO_EN);

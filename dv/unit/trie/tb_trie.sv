@@ -286,6 +286,7 @@ module tb_trie;
   int unsigned         ready_pct = 70;
   bit                  flip_arm = 0;
   bit                  rerr_arm = 0;
+  bit                  berr_arm = 0;
   longint              flip_addr = -1;
   longint              ar_beats = 0;
   longint              w_beats = 0;
@@ -502,7 +503,8 @@ module tb_trie;
         end
         b_valid <= 1'b1;
         b.id    <= wq_id[bq_head % MAX_BURSTS];
-        b.resp  <= AXI_OKAY;
+        b.resp  <= berr_arm ? AXI_SLVERR : AXI_OKAY;
+        berr_arm = 0;
         bq_head++;
       end
     end
@@ -576,6 +578,7 @@ module tb_trie;
   bit     model_gen_known = 0;
   bit     fwd_window = 0;
   bit     lost_q = 0;
+  longint n_lost = 0;
   longint lost_cycle = -1;
   int     skip_idx   [4096];
   int     n_skips = 0;
@@ -736,6 +739,7 @@ module tb_trie;
       if (trie_lost) begin
         lost_q     = 1;
         lost_cycle = cycle;
+        n_lost++;
       end
       if (start) lost_q = 0;
     end
@@ -1464,6 +1468,86 @@ module tb_trie;
     prev_slot_tb  = 2;
   endtask
 
+  // A second start while the first one formats slot 0. The job still
+  // running belongs to the first start, and its write error and its done
+  // must not count for the second one.
+  task automatic start_over_start();
+    longint t0;
+    longint lost0;
+    @(posedge clk);
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    t0 = cycle;
+    while (!(dut.u_fmt.o_busy && fmt_beats > 64) && cycle - t0 < 100_000) @(posedge clk);
+    if (!dut.u_fmt.o_busy) fail("start over start: first format not seen");
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    berr_arm = 1;
+    lost0 = n_lost;
+    t0 = cycle;
+    while (!start_done) begin
+      @(posedge clk);
+      if (cycle - t0 > 900_000) begin
+        $display("FAIL: start timeout after a start over a start");
+        $finish;
+      end
+    end
+    if (berr_arm) fail("start over start: no write response of the first job after the second start");
+    if (dut.u_fmt.o_busy) fail("start over start: start done while a slot is still formatted");
+    for (int s = 0; s < 3; s++) check_formatted(s);
+    @(posedge clk);
+    t0 = cycle;
+    while (cycle - t0 < 2_000 && !start_done && !dut.u_fmt.o_busy) @(posedge clk);
+    if (start_done) fail("start over start: second start done");
+    if (dut.u_fmt.o_busy) fail("start over start: format job after the start");
+    if (n_lost != lost0) fail("start over start: lost trie from the job of the first start");
+    $display("start over start: three slots formatted once the second start is done");
+    model_reset();
+    cur_slot_tb   = 0;
+    spare_slot_tb = 1;
+    prev_slot_tb  = 2;
+  endtask
+
+  // A start while write-backs of the running trie wait for their B. The
+  // error response of such a write-back concerns the trie that the start
+  // drops, so no trie loss follows.
+  task automatic start_over_writeback();
+    longint t0;
+    longint lost0;
+    int unsigned lat0;
+    lat0    = lat_min;
+    lat_min = 300;
+    for (int i = 0; i < STREAM_PAGES; i++) push_op(DEC_WRITE, {STREAM_BASE + page_t'(i), 6'(i % 64)}, epoch);
+    t0 = cycle;
+    while ((q_head != q_tail || answered != issued) && cycle - t0 < 200_000) @(posedge clk);
+    if (dut.u_cache.o_wb_idle) fail("start over write-backs: no write-back open after the stream");
+    @(posedge clk);
+    start <= 1'b1;
+    berr_arm = 1;
+    lost0 = n_lost;
+    @(posedge clk);
+    start <= 1'b0;
+    lat_min = lat0;
+    t0 = cycle;
+    while (!start_done) begin
+      @(posedge clk);
+      if (cycle - t0 > 900_000) begin
+        $display("FAIL: start timeout after a start over write-backs");
+        $finish;
+      end
+    end
+    if (berr_arm) fail("start over write-backs: no write response after the start");
+    if (n_lost != lost0) fail("start over write-backs: lost trie from a write-back of the dropped trie");
+    for (int s = 0; s < 3; s++) check_formatted(s);
+    $display("start over write-backs: error response of an old write-back ignored");
+    model_reset();
+    cur_slot_tb   = 0;
+    spare_slot_tb = 1;
+    prev_slot_tb  = 2;
+  endtask
+
   task automatic random_ops(input int count);
     for (int i = 0; i < count; i++) begin
       int p;
@@ -1799,8 +1883,11 @@ module tb_trie;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
-    // Start formats all three slots
+    // Start formats all three slots, also when a second start comes while
+    // the first one formats
+    start_over_start();
     do_start();
+    start_over_writeback();
     for (int s = 0; s < 3; s++) check_formatted(s);
     $display("start: three slots formatted, %0d format beats", fmt_beats);
 

@@ -339,6 +339,21 @@ The tests are listed below.
      - Class 1 event with UNDO depth 3 during a depth-1 rollback, class 0
        event with IRQ during a depth-2 rollback
      - ``ROLLBACK_ABANDON``, final depth, snapshot compare
+   * - deeper_undo_at_replay_end
+     - Five intervals held, 32 first writes in the newest, ``CMD.ROLLBACK``
+       of depth 1 and a class 1 event with policy UNDO of depth 3. A first
+       case without the event gives the cycles of ``ROLLBACK_DONE`` and of
+       the release after the first replay read. Then one case per cycle,
+       with the event seen from 40 cycles before ``ROLLBACK_DONE`` to 24
+       cycles after the release (full and undo-only builds)
+     - ``ERR_INTAKE`` with the policy, ``ERR_EVENT``, counters 5 and 10. The
+       request served under the same quiesce (one ``ROLLBACK_DONE`` of depth
+       3, and a ``ROLLBACK_ABANDON`` of depth 1 only without a
+       ``ROLLBACK_DONE`` of depth 1) or after the release (depth 1, then
+       depth 3). It is never refused, because at least four intervals are
+       held at every point of the rollback, and never lost. DRAM equal to the
+       snapshot at the start of the third newest interval, ``GIN``,
+       ``RETAINED``
    * - rollback_in_checkpoint
      - Four intervals, then ``CMD.CHECKPOINT`` with the acknowledge held
        by the L2 and ``CMD.ROLLBACK`` of depth 1 while its request is high,
@@ -407,6 +422,23 @@ The tests are listed below.
        stopped, 1 again once ``REDO_STATUS`` [11:6] reads zero
      - No record while stopped, DRAM contents, ``NOT_ENABLED``, new ``GIN``,
        ``RETAINED`` of 1, first record at the ring base, rollback
+   * - stop_while_starting
+     - ``CTRL.ENABLE`` = 0 written while ``STATUS.STARTING`` is set, every
+       3 cycles from 4 to 60 cycles after the access phase of the start and
+       at 14 steps over the rest of the start, each case from a stopped
+       engine whose build slots and MRAM the case before has used (full and
+       undo-only builds)
+     - The stop refused with ``BUSY``, its event and interrupt, and the
+       start carried on to ``START_DONE`` (section 4). A stop that is taken
+       is counted as a failure and then held to 7.2: no MRAM AW or AR from
+       the third cycle after its access phase, ``REDO_STATUS`` [11:6] never
+       zero with a burst open, no ``REDO_ABORT`` or ``REDO_COMMIT``,
+       ``CTRL`` and ``STATUS`` low, a new start refused only with ``BUSY``
+       while the busy bits are up, then ``STARTING``, ``START_DONE``, the
+       start checks of 10.4 and a higher ``GIN``. After every start the same
+       64 lines are written in its first interval, followed by a commit of
+       the capture (full build) or a depth-2 rollback (undo-only build), with
+       no ``TRIE_LOST``, the DRAM contents and the MRAM checks
    * - old_read_order
      - Logged line written again (W0) with its B held 200 cycles,
        checkpoint, then a first write of the new interval to the line
@@ -899,6 +931,22 @@ DRAM unchanged. The tests are listed below.
        a class 0 IRQ event during another restore
      - The deeper restore taken, then ``ERR_EVENT`` with the restore
        finished normally
+   * - deeper_redo_at_restore_end
+     - Chain of three commits, class 2 policy REDO of position 1 and
+       ``CMD.RESTORE`` of position 0. A first case without the event gives
+       the cycles of the B of the second restore superblock (the
+       ``RESTORE_DONE`` event), of the interrupt and of the release after
+       the AW of the first restore superblock. The event is then seen at
+       every cycle from 12 before to 6 after that B, at four points between,
+       and from 12 before the interrupt to 6 after the release. Each case
+       ends with a commit of new traffic
+     - ``ERR_INTAKE``, no refusal and no ``RESTORE_FAILED``. The newest
+       ``RESTORE_DONE`` with the prefix of position 1 and the sequence
+       number of the chosen superblock or of one written since, at most two
+       restores, protected lines equal to the point of position 1 and the
+       other lines unchanged, build slots formatted, ``RESTORE_STATUS``,
+       ``GEN`` after one or two releases, the newest superblock holding the
+       prefix, the MRAM checks
    * - undo_req_after_restore
      - Chain of two commits, class 2 policy UNDO of depth 1, MRAM latency 60.
        ``CMD.RESTORE`` of position 0 while enabled, and a class 2 event once

@@ -18,6 +18,7 @@ int     cw_sbw_done;
 bit     cw_irq_prev;
 bit     cw_arm;
 int     cw_next_depth;
+longint cw_lead;
 
 initial begin
   cw_ctrl_cycle = -1;
@@ -232,59 +233,55 @@ task automatic sw_stop_clean(input string what);
   wait_cycles(50);
 endtask
 
-// After a stop that was taken: port quiet from the third cycle (7.2), busy
-// bits up while a burst is open, then a start that must be taken once they fell
-task automatic sw_after_stop(input longint t_stop, input int late0, input string what, output longint s_before,
-                             output int w_before, output longint t_start);
+// After a stop that was taken: a new start at once, refused with BUSY only
+// while REDO_STATUS[11:6] is up, which it must be while an MRAM burst is open.
+// No MRAM AW or AR from the third cycle after the stop up to the new start (7.2).
+task automatic sw_after_stop(input int late0, input string what, output longint s_before, output int w_before,
+                             output longint t_start);
   logic [31:0] st, c, pe;
   int n, open_reads, open_before, tries;
   bit taken;
   open_reads = 0;
-  n = 0;
-  st = 0;
-  if (REDO_EN != 0) begin
-    do begin
-      open_before = mp_wr_open + mp_rd_open;
-      reg_read(R_REDO_STATUS, st);
-      if (st[11:6] == 0 && open_before > 0 && mp_wr_open + mp_rd_open > 0) open_reads++;
-      n++;
-    end while ((st[11:6] != 0 || mp_wr_open + mp_rd_open != 0) && n < 20000);
-    check(st[11:6] == 0 && mp_wr_open + mp_rd_open == 0, $sformatf(
-          "%s: REDO_STATUS %h and %0d MRAM bursts open long after the stop", what, st, mp_wr_open + mp_rd_open));
-    check(open_reads == 0, $sformatf("%s: REDO_STATUS[11:6] read 0 %0d times with an MRAM burst open", what,
-          open_reads));
-    wait_cycles(200);
-    check(sf_late == late0, $sformatf("%s: %0d MRAM bursts started from the third cycle after the stop", what,
-          sf_late - late0));
-    expect_no_event(EV_REDO_ABORT, what);
-    expect_no_event(EV_REDO_COMMIT, what);
-  end
-  reg_expect(R_CTRL, 0, 32'h1, {what, ": CTRL.ENABLE after the stop"});
-  reg_expect(R_STATUS, 0, 32'h0000_0003, {what, ": STATUS after the stop"});
   u_ref.stopped();
-  sf_armed = 0;
-  sf_stop = -1;
-
-  // Start again, refused with BUSY only while the busy bits are up
-  if (REDO_EN != 0) sw_mram_before(s_before, w_before);
   taken = 0;
   tries = 0;
+  s_before = 0;
+  w_before = 0;
   while (!taken && tries < 8) begin
+    open_before = mp_wr_open + mp_rd_open;
     reg_read(R_REDO_STATUS, st);
-    reg_write(R_PROG_ERR, 0);
+    if (REDO_EN != 0 && st[11:6] == 0 && open_before > 0 && mp_wr_open + mp_rd_open > 0) open_reads++;
     irq_clear_all();
     cw_marks_clear();
     cw_ctrl_write(32'd1, t_start);
     reg_read(R_CTRL, c);
-    reg_read(R_PROG_ERR, pe);
     taken = c[0];
-    if (!taken) begin
+    if (taken) begin
+      sf_armed = 0;
+      sf_stop = -1;
+      if (REDO_EN != 0) sw_mram_before(s_before, w_before);
+    end else begin
+      reg_read(R_PROG_ERR, pe);
       check(st[11:6] != 0 && pe[7:0] == PE_BUSY, $sformatf(
             "%s: start after the stop refused with PROG_ERR %0d, REDO_STATUS %h before it", what, pe[7:0], st));
-      wait_redo_quiet(100000, {what, ": busy bits"});
+      n = 0;
+      do begin
+        open_before = mp_wr_open + mp_rd_open;
+        reg_read(R_REDO_STATUS, st);
+        if (st[11:6] == 0 && open_before > 0 && mp_wr_open + mp_rd_open > 0) open_reads++;
+        n++;
+      end while (st[11:6] != 0 && n < 20000);
+      check(st[11:6] == 0, $sformatf("%s: REDO_STATUS %h long after the stop", what, st));
+      reg_expect(R_CTRL, 0, 32'h1, {what, ": CTRL.ENABLE after the stop"});
+      reg_expect(R_STATUS, 0, 32'h0000_0003, {what, ": STATUS after the stop"});
+      reg_write(R_PROG_ERR, 0);
     end
     tries++;
   end
+  check(sf_late == late0, $sformatf("%s: %0d MRAM bursts started from the third cycle after the stop", what,
+        sf_late - late0));
+  check(open_reads == 0, $sformatf("%s: REDO_STATUS[11:6] read 0 %0d times with an MRAM burst open", what,
+        open_reads));
   check(taken, {what, ": start after the stop never taken"});
   if (!taken) finish_test();
   reg_expect(R_STATUS, 32'h0000_0002, 32'h0000_0003, {what, ": STATUS.STARTING after the start"});
@@ -338,8 +335,10 @@ task automatic sw_case(input int delay, input string what);
   end else begin
     sw_taken++;
     check(!c[0], $sformatf("%s: stop answered with PROG_ERR %0d and CTRL.ENABLE %0d", what, pe[7:0], c[0]));
-    sw_after_stop(t_stop, late0, what, s_before, w_before, t_start);
+    sw_after_stop(late0, what, s_before, w_before, t_start);
     sw_wait_start(t_start, {what, ": start after the stop"}, took);
+    expect_no_event(EV_REDO_ABORT, what);
+    expect_no_event(EV_REDO_COMMIT, what);
     sw_adopt_start(gin0, 0, s_before, w_before, {what, ": start after the stop"});
   end
   if (errors != 0) return;
@@ -477,8 +476,15 @@ task automatic du_case(input int offset, input longint cal_done, input string wh
   check(cw_recov_ar >= 0, {what, ": no replay read"});
   if (cw_recov_ar < 0) finish_test();
   first_rd = cw_recov_ar;
+  cw_lead = first_rd - cw_cmd_cycle;
   if (offset >= 0) cw_pulse_at(first_rd + offset, DU_LINE, DU_CLASS);
   cw_settle(1500, 100000, what);
+  if (quiesce_req === 1'b1) begin
+    rs_log_read();
+    $display("%s: %0d ROLLBACK_DONE, %0d ROLLBACK_ABANDON, %0d ROLLBACK_REFUSED with the quiesce still up", what,
+             cw_count(EV_ROLLBACK_DONE, -1), cw_count(EV_ROLLBACK_ABANDON, -1), cw_count(EV_ROLLBACK_REFUSED, -1));
+    finish_test();
+  end
   cw_arm = 0;
   cw_next_depth = 0;
   done_at = cw_irq_rise >= 0 ? cw_irq_rise - first_rd : -1;
@@ -574,8 +580,8 @@ task automatic t_deeper_undo_at_replay_end();
 
   // Calibration
   du_case(-1, 0, "calibration", d0, r0);
-  $display("[%0d] deeper_undo_at_replay_end: rollback command accepted at %0d, first replay read %0d cycles later, ROLLBACK_DONE at +%0d, release at +%0d from that read",
-           cycle, cw_cmd_cycle, cw_recov_ar - cw_cmd_cycle, d0, r0);
+  $display("[%0d] deeper_undo_at_replay_end: first replay read %0d cycles after the rollback command, ROLLBACK_DONE at +%0d, release at +%0d from that read",
+           cycle, cw_lead, d0, r0);
   check(d0 > DU_BEFORE && r0 >= d0, $sformatf("calibration: ROLLBACK_DONE at +%0d, release at +%0d", d0, r0));
   if (errors != 0) return;
   lo = int'(d0) - DU_BEFORE;
@@ -661,8 +667,16 @@ task automatic dr_case(input int offset, input string what, output longint sb2_a
   check(cw_sb_aw >= 0, {what, ": no restore superblock"});
   if (cw_sb_aw < 0) finish_test();
   anchor = cw_sb_aw;
+  cw_lead = anchor - cw_cmd_cycle;
   if (offset >= 0) cw_pulse_at(anchor + offset, DR_LINE, DR_CLASS);
-  cw_settle(3000, RS_WAIT, what);
+  cw_settle(3000, 100000, what);
+  if (quiesce_req === 1'b1) begin
+    rs_log_read();
+    reg_read(R_STATUS, d);
+    $display("%s: %0d RESTORE_DONE, %0d ERR_INTAKE, STATUS %h with the quiesce still up", what,
+             rs_log_count(RS_EV_DONE), cw_count(EV_ERR_INTAKE, -1), d);
+    finish_test();
+  end
   cw_arm = 0;
   sb2_at = cw_sbb_n >= 2 ? cw_sbb[1] - anchor : -1;
   irq_at = cw_irq_rise >= 0 ? cw_irq_rise - anchor : -1;
@@ -704,11 +718,11 @@ task automatic dr_case(input int offset, input string what, output longint sb2_a
   for (int k = first; k < sbw_n; k++) if (36'(sbw_seq[k%MCK_SBLOG]) == 36'(seq)) seq_ok = 1;
   check(seq_ok, $sformatf("%s: RESTORE_DONE names sequence %0d", what, seq));
   outcome = "lost";
-  if (offset < 0) outcome = "no event";
-  else if (served && quiesces == 1) outcome = "served under the same quiesce";
+  if (served && quiesces == 1) outcome = "served under the same quiesce";
   else if (served) outcome = "served after the release";
-  $display("[%0d] %s: event seen %0d cycles from the first restore superblock, %s", cycle, what,
-           cw_err_seen - anchor, outcome);
+  if (offset >= 0)
+    $display("[%0d] %s: event seen %0d cycles from the first restore superblock, %s", cycle, what,
+             cw_err_seen - anchor, outcome);
 
   // Memory of the point served, the rest of the window unchanged
   bad = 0;
@@ -763,7 +777,7 @@ task automatic t_deeper_redo_at_restore_end();
   // Calibration
   dr_case(-1, "calibration", s0, i0, r0);
   $display("[%0d] deeper_redo_at_restore_end: first restore superblock AW %0d cycles after the command, second superblock B (RESTORE_DONE event) at +%0d, RESTORE_DONE interrupt at +%0d, release at +%0d from that AW",
-           cycle, cw_sb_aw - cw_cmd_cycle, s0, i0, r0);
+           cycle, cw_lead, s0, i0, r0);
   check(s0 > DR_BEFORE && i0 >= s0 && r0 >= i0, $sformatf(
         "calibration: superblock B at +%0d, interrupt at +%0d, release at +%0d", s0, i0, r0));
   if (errors != 0) return;

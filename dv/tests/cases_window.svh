@@ -233,11 +233,12 @@ task automatic sw_stop_clean(input string what);
   wait_cycles(50);
 endtask
 
-// After a stop that was taken: a new start at once, refused with BUSY only
-// while REDO_STATUS[11:6] is up, which it must be while an MRAM burst is open.
-// No MRAM AW or AR from the third cycle after the stop up to the new start (7.2).
-task automatic sw_after_stop(input int late0, input string what, output longint s_before, output int w_before,
-                             output longint t_start);
+// After a stop that was taken: a new start, at once or once the MRAM port is
+// quiet, refused with BUSY only while REDO_STATUS[11:6] is up, which it must
+// be while an MRAM burst is open. No MRAM AW or AR from the third cycle after
+// the stop up to the new start (7.2).
+task automatic sw_after_stop(input int late0, input bit settle, input string what, output longint s_before,
+                             output int w_before, output longint t_start);
   logic [31:0] st, c, pe;
   int n, open_reads, open_before, tries;
   bit taken;
@@ -247,6 +248,20 @@ task automatic sw_after_stop(input int late0, input string what, output longint 
   tries = 0;
   s_before = 0;
   w_before = 0;
+  if (settle) begin
+    n = 0;
+    do begin
+      open_before = mp_wr_open + mp_rd_open;
+      reg_read(R_REDO_STATUS, st);
+      if (st[11:6] == 0 && open_before > 0 && mp_wr_open + mp_rd_open > 0) open_reads++;
+      n++;
+    end while ((st[11:6] != 0 || mp_wr_open + mp_rd_open != 0) && n < 20000);
+    check(st[11:6] == 0 && mp_wr_open + mp_rd_open == 0, $sformatf(
+          "%s: REDO_STATUS %h and %0d MRAM bursts open long after the stop", what, st, mp_wr_open + mp_rd_open));
+    wait_cycles(200);
+    reg_expect(R_CTRL, 0, 32'h1, {what, ": CTRL.ENABLE after the stop"});
+    reg_expect(R_STATUS, 0, 32'h0000_0003, {what, ": STATUS after the stop"});
+  end
   while (!taken && tries < 8) begin
     open_before = mp_wr_open + mp_rd_open;
     reg_read(R_REDO_STATUS, st);
@@ -288,7 +303,7 @@ task automatic sw_after_stop(input int late0, input string what, output longint 
 endtask
 
 // One start with a stop written delay cycles after its access phase
-task automatic sw_case(input int delay, input string what);
+task automatic sw_case(input int delay, input bit settle, input string what);
   longint s_before, t_start, t_stop, took;
   int w_before, gin0, late0, actual;
   logic [31:0] g, pe, c, iq;
@@ -335,7 +350,7 @@ task automatic sw_case(input int delay, input string what);
   end else begin
     sw_taken++;
     check(!c[0], $sformatf("%s: stop answered with PROG_ERR %0d and CTRL.ENABLE %0d", what, pe[7:0], c[0]));
-    sw_after_stop(late0, what, s_before, w_before, t_start);
+    sw_after_stop(late0, settle, what, s_before, w_before, t_start);
     sw_wait_start(t_start, {what, ": start after the stop"}, took);
     expect_no_event(EV_REDO_ABORT, what);
     expect_no_event(EV_REDO_COMMIT, what);
@@ -348,7 +363,7 @@ endtask
 
 task automatic t_stop_while_starting();
   longint s_before, t_start, took;
-  int w_before, gin0, span, step, delay, e_loop;
+  int w_before, gin0, span, step, delay, e_loop, k;
   logic [31:0] g;
   sw_refused = 0;
   sw_taken = 0;
@@ -368,15 +383,19 @@ task automatic t_stop_while_starting();
   sw_stop_clean("first start");
   if (errors != 0) return;
 
-  // Every few cycles through the checks, then across the rest of the start
-  for (delay = 4; delay < SW_EARLY_END && delay < span; delay += SW_EARLY_STEP) begin
-    sw_case(delay, $sformatf("stop at +%0d", delay));
-    if (errors != 0) break;
+  // Every few cycles through the checks, then across the rest of the start.
+  // Every other case starts again only once the MRAM port is quiet.
+  k = 0;
+  for (delay = 4; delay < SW_EARLY_END && delay < span && errors == 0; delay += SW_EARLY_STEP) begin
+    sw_case(delay, k % 2, $sformatf("stop at +%0d, %s", delay, k % 2 ? "start when quiet" : "start at once"));
+    k++;
   end
   step = (span - SW_EARLY_END) / SW_LATE_STEPS;
   if (step < 1) step = 1;
-  for (delay = SW_EARLY_END; delay < span - 8 && errors == 0; delay += step)
-    sw_case(delay, $sformatf("stop at +%0d", delay));
+  for (delay = SW_EARLY_END; delay < span - 8 && errors == 0; delay += step) begin
+    sw_case(delay, k % 2, $sformatf("stop at +%0d, %s", delay, k % 2 ? "start when quiet" : "start at once"));
+    k++;
+  end
   $display("stop_while_starting: %0d stops refused, %0d taken, %0d after the start had finished", sw_refused,
            sw_taken, sw_finished);
   e_loop = errors;

@@ -433,9 +433,10 @@ The tests are listed below.
        is counted as a failure and then held to 7.2: no MRAM AW or AR from
        the third cycle after its access phase, ``REDO_STATUS`` [11:6] never
        zero with a burst open, no ``REDO_ABORT`` or ``REDO_COMMIT``,
-       ``CTRL`` and ``STATUS`` low, a new start refused only with ``BUSY``
-       while the busy bits are up, then ``STARTING``, ``START_DONE``, the
-       start checks of 10.4 and a higher ``GIN``. After every start the same
+       ``CTRL`` and ``STATUS`` low, a new start (written at once in every
+       other case, and once the MRAM port is quiet in the rest) refused only
+       with ``BUSY`` while the busy bits are up, then ``STARTING``,
+       ``START_DONE``, the start checks of 10.4 and a higher ``GIN``. After every start the same
        64 lines are written in its first interval, followed by a commit of
        the capture (full build) or a depth-2 rollback (undo-only build), with
        no ``TRIE_LOST``, the DRAM contents and the MRAM checks

@@ -938,8 +938,8 @@ DRAM unchanged. The tests are listed below.
        the cycles of the B of the second restore superblock (the
        ``RESTORE_DONE`` event), of the interrupt and of the release after
        the AW of the first restore superblock. The event is then seen at
-       every cycle from 12 before to 6 after that B, at four points between,
-       and from 12 before the interrupt to 6 after the release. Each case
+       every cycle from 8 before to 4 after that B, at two points between,
+       and from 8 before the interrupt to 4 after the release. Each case
        ends with a commit of new traffic
      - ``ERR_INTAKE``, no refusal and no ``RESTORE_FAILED``. The newest
        ``RESTORE_DONE`` with the prefix of position 1 and the sequence

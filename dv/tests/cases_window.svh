@@ -369,18 +369,22 @@ task automatic t_stop_while_starting();
   sw_taken = 0;
   sw_finished = 0;
 
-  // A start left alone gives the span of STATUS.STARTING
-  sw_program(s_before, w_before);
-  reg_read(R_GIN, g);
-  gin0 = int'(g);
-  cw_marks_clear();
-  cw_ctrl_write(32'd1, t_start);
-  sw_wait_start(t_start, "first start", took);
-  sw_adopt_start(gin0, 1, s_before, w_before, "first start");
-  span = int'(took);
-  $display("[%0d] stop_while_starting: START_DONE %0d cycles after the access phase of CTRL.ENABLE = 1", cycle, span);
-  sw_traffic_and_commit("first start");
-  sw_stop_clean("first start");
+  // Two starts left alone. The second gives the span of STATUS.STARTING,
+  // because the first after reset also formats slots that no case needs again.
+  for (int n = 0; n < 2 && errors == 0; n++) begin
+    sw_program(s_before, w_before);
+    reg_read(R_GIN, g);
+    gin0 = int'(g);
+    cw_marks_clear();
+    cw_ctrl_write(32'd1, t_start);
+    sw_wait_start(t_start, $sformatf("start %0d", n + 1), took);
+    sw_adopt_start(gin0, 1, s_before, w_before, $sformatf("start %0d", n + 1));
+    span = int'(took);
+    $display("[%0d] stop_while_starting: START_DONE %0d cycles after the access phase of CTRL.ENABLE = 1", cycle,
+             span);
+    sw_traffic_and_commit($sformatf("start %0d", n + 1));
+    sw_stop_clean($sformatf("start %0d", n + 1));
+  end
   if (errors != 0) return;
 
   // Every few cycles through the checks, then across the rest of the start.

@@ -631,6 +631,7 @@ localparam int DR_POS = 1;
 localparam int DR_BEFORE = 8;
 localparam int DR_AFTER = 4;
 localparam int DR_MIDDLE = 2;
+localparam int DR_PER_CHAIN = 8;
 
 int           dr_same;
 int           dr_after;
@@ -787,15 +788,28 @@ task automatic dr_case(input int offset, input string what, output longint sb2_a
   rs_resume(what);
 endtask
 
+// A new chain from a stopped engine. The model keeps the memory of the last
+// 32 redo boundaries only, and every case adds two or three generations, so
+// the chain is built again before its oldest boundary leaves the model.
+task automatic dr_chain();
+  if (u_ref.enabled) begin
+    wait_redo_quiet(200000, "stop before a new chain");
+    reg_write(R_CTRL, 32'd0);
+    u_ref.stopped();
+    wait_redo_quiet(200000, "stop before a new chain");
+  end
+  rs_chain(3, 96);
+  for (int c = 0; c < 4; c++) reg_write(R_POLICY0 + 12'(4 * c), 32'(ACT_LOG));
+  reg_write(R_POLICY0 + 12'(4 * DR_CLASS), 32'(ACT_REDO) | (32'(DR_POS) << 8));
+endtask
+
 task automatic t_deeper_redo_at_restore_end();
   longint sb2, irq_at, rel, s0, i0, r0;
   int lo, hi, k, mid;
   dr_same = 0;
   dr_after = 0;
   dr_lost = 0;
-  rs_chain(3, 96);
-  for (int c = 0; c < 4; c++) reg_write(R_POLICY0 + 12'(4 * c), 32'(ACT_LOG));
-  reg_write(R_POLICY0 + 12'(4 * DR_CLASS), 32'(ACT_REDO) | (32'(DR_POS) << 8));
+  dr_chain();
 
   // Calibration
   dr_case(-1, "calibration", s0, i0, r0);
@@ -808,12 +822,14 @@ task automatic t_deeper_redo_at_restore_end();
   // Around the event, a few points between, then around the interrupt and release
   k = 0;
   for (int o = int'(s0) - DR_BEFORE; o <= int'(s0) + DR_AFTER && errors < 20; o++) begin
+    if (k > 0 && k % DR_PER_CHAIN == 0) dr_chain();
     dr_case(o, $sformatf("offset %0d from the superblock B", o - int'(s0)), sb2, irq_at, rel);
     k++;
   end
   for (int m = 1; m <= DR_MIDDLE && errors < 20; m++) begin
     mid = int'(s0) + DR_AFTER + m * (int'(i0) - DR_BEFORE - int'(s0) - DR_AFTER) / (DR_MIDDLE + 1);
     if (mid <= int'(s0) + DR_AFTER || mid >= int'(i0) - DR_BEFORE) continue;
+    if (k > 0 && k % DR_PER_CHAIN == 0) dr_chain();
     dr_case(mid, $sformatf("offset %0d from the superblock B", mid - int'(s0)), sb2, irq_at, rel);
     k++;
   end
@@ -821,6 +837,7 @@ task automatic t_deeper_redo_at_restore_end();
   if (lo <= int'(s0) + DR_AFTER) lo = int'(s0) + DR_AFTER + 1;
   hi = int'(r0) + DR_AFTER;
   for (int o = lo; o <= hi && errors < 20; o++) begin
+    if (k > 0 && k % DR_PER_CHAIN == 0) dr_chain();
     dr_case(o, $sformatf("offset %0d from the interrupt", o - int'(i0)), sb2, irq_at, rel);
     if (irq_at >= 0 && irq_at != i0) $display("offset %0d: interrupt at +%0d, calibration +%0d", o - int'(i0), irq_at, i0);
     k++;

@@ -501,7 +501,7 @@ write while ``CTRL.ENABLE`` is 1 or the start is running is ignored and sets
      - [0] ENABLE. Writing 1 from 0 runs the checks and starts (3.1). It
        reads 1 while the checks run and falls when a check fails. Writing 0
        stops logging at once, discards the retained intervals, and is
-       refused with ``BUSY`` during a rollback
+       refused with ``BUSY`` during a rollback, a restore or a start
    * - 0x00C
      - CMD
      - WO
@@ -1027,11 +1027,6 @@ written, so the newest committed checkpoint stays a recovery point, and no
 ``REDO_ABORT`` is logged for the abandoned checkpoint. ``REDO_STATUS`` bits [11:6] stay high
 until the MRAM responses are in, and a start written before they fall is
 refused with ``BUSY``.
-
-A stop written while ``STATUS.STARTING`` is set abandons the start, and
-``START_DONE`` is not raised for it. In redo builds the MRAM writes of the
-start end by the rules above, so a superblock or free-list line of the start
-whose write was not yet issued is not written.
 
 7.3 Freeze
 ----------

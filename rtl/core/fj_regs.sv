@@ -30,7 +30,6 @@ module fj_regs
     output cfg_t                          o_cfg,
     output logic                          o_enable,
     output logic                          o_start,
-    output logic                          o_start_wait,
     input  logic                          i_start_done,
     input  logic                          i_start_fail,
     output logic                          o_sw_ckpt,
@@ -321,8 +320,6 @@ module fj_regs
       .o_start_restore (o_start_restore),
       .o_unfreeze      (o_unfreeze)
   );
-
-  assign o_start_wait = start_wait;
 
   // ===========================================================================
   // Error log

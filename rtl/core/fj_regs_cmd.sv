@@ -115,7 +115,7 @@ module fj_regs_cmd
     restore_check = 1'b0;
     if (i_write && i_rw_star && locked) begin
       apb_perr = PERR_CHANGE_ENABLED;
-    end else if (ctrl_off && locked && busy) begin
+    end else if (ctrl_off && locked && (busy || starting)) begin
       apb_perr = PERR_BUSY;
     end else if (ctrl_on && (en_state_r == EN_OFF) && i_redo_busy) begin
       apb_perr = PERR_BUSY;
@@ -197,7 +197,7 @@ module fj_regs_cmd
         default: en_state_r <= EN_OFF;
       endcase
       // Logging stops in the cycle of the i_write
-      if (ctrl_off && !(locked && busy)) en_state_r <= EN_OFF;
+      if (ctrl_off && !(locked && (busy || starting))) en_state_r <= EN_OFF;
     end
   end
 

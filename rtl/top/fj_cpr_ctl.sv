@@ -184,8 +184,6 @@ module fj_cpr_ctl
   // ===========================================================================
   // Configuration and control
   logic start;
-  logic start_wait;
-  logic start_live;
   logic start_done;
   logic start_done_sw;
   logic sw_ckpt;
@@ -267,7 +265,6 @@ module fj_cpr_ctl
       .o_cfg          (o_cfg),
       .o_enable       (o_enable),
       .o_start        (start),
-      .o_start_wait   (start_wait),
       .i_start_done   (start_done_sw),
       .i_start_fail   (i_start_fail),
       .o_sw_ckpt      (sw_ckpt),
@@ -465,10 +462,6 @@ module fj_cpr_ctl
 
   assign flt_start_done = flt_start_pend_r && !start_q && !i_filter_busy;
 
-  // A stop during the start abandons it, so its pending parts are dropped
-  // and a late done of one of them is not taken for a start done
-  assign start_live = start_wait || o_enable;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trie_start_pend_r <= 1'b0;
@@ -481,7 +474,7 @@ module fj_cpr_ctl
         trie_start_pend_r <= 1'b1;
         redo_start_pend_r <= o_redo_start;
         flt_start_pend_r  <= 1'b1;
-      end else if (i_start_fail || !start_live) begin
+      end else if (i_start_fail) begin
         trie_start_pend_r <= 1'b0;
         redo_start_pend_r <= 1'b0;
         flt_start_pend_r  <= 1'b0;
@@ -494,12 +487,13 @@ module fj_cpr_ctl
   end
 
   assign start_done = (trie_start_pend_r || redo_start_pend_r || flt_start_pend_r) &&
-      start_live && !i_start_fail && (!trie_start_pend_r || i_trie_start_done) &&
+      !i_start_fail && (!trie_start_pend_r || i_trie_start_done) &&
       (!redo_start_pend_r || i_redo_start_done) && (!flt_start_pend_r || flt_start_done);
 
   // The redo cluster runs from the start pulse, through the start, for as
   // long as the engine stays enabled.
-  assign o_redo_on = o_enable || start || start_wait;
+  assign o_redo_on = o_enable || start || trie_start_pend_r || redo_start_pend_r ||
+      flt_start_pend_r;
 
   // The filter is not cleared after a rollback: the next interval takes a
   // new number, so no older entry can hit, and a blocking clear would stall
@@ -634,15 +628,5 @@ module fj_cpr_ctl
     irq_set[IRQ_REDO_ABORT]       = recov_irq[IRQ_REDO_ABORT] || i_redo_irq_abort;
     irq_set[IRQ_POINT_LOST]       = recov_irq[IRQ_POINT_LOST] || i_redo_irq_point_lost;
   end
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-`ifdef FJ_ASSERT
-  a_start_pend_stopped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!start_live && !o_unit_start) |=> !(trie_start_pend_r || redo_start_pend_r || flt_start_pend_r))
-  else $error("fj_cpr_ctl: start parts pending after a stop");
-`endif
 
 endmodule

@@ -492,16 +492,17 @@ module tb_ctl;
   // ---------------------------------------------------------------------------
   // Stop during a start
   // ---------------------------------------------------------------------------
-  // CTRL.ENABLE = 0 written while the units still start abandons the start.
-  // The redo cluster is stopped as for any stop, and the late ends of the
-  // abandoned unit starts complete nothing.
+  // CTRL.ENABLE = 0 written while the units still start is refused with BUSY,
+  // and the start runs on with its own units. A stop after the start turns
+  // the redo cluster off.
   task automatic test_stop_in_start();
     int stop_cycle;
     int redo_on_after;
-    epoch_t epoch_stop;
+    epoch_t epoch_start;
 
     reset_dut();
     good_layout();
+    epoch_start = epoch;
     wr32(12'h008, 32'h1);
     while (n_unit_start == 0 && cycle < WATCHDOG) step();
     check(n_redo_start == 1, "no committer start with the unit start");
@@ -511,41 +512,35 @@ module tb_ctl;
     check(rd[1:0] == 2'b10, $sformatf("STATUS 0x%08h during the start", rd));
 
     wr32(12'h008, 32'h0);
-    stop_cycle = access_cycle;
-    epoch_stop = epoch;
-    redo_on_after = -1;
+    rd32(12'h014);
+    check(rd[7:0] == 8'd12, $sformatf("stop during the start: PROG_ERR %0d, expected BUSY", rd[7:0]));
+    rd32(12'h008);
+    check(rd[0], "CTRL.ENABLE cleared by a stop during the start");
     while (trie_left > 0 || redo_left > 0 || filter_busy) begin
-      if (redo_on && cycle >= stop_cycle + 2 && redo_on_after < 0) redo_on_after = cycle - stop_cycle;
-      step();
-    end
-    repeat (20) begin
-      if (redo_on && redo_on_after < 0) redo_on_after = cycle - stop_cycle;
-      step();
-    end
-    check(redo_on_after < 0,
-          $sformatf("redo cluster on %0d cycles after the stop written in the start", redo_on_after));
-    rd32(12'h010);
-    check(rd[1:0] == 2'b00, $sformatf("STATUS 0x%08h after the abandoned start", rd));
-    rd32(12'h020);
-    check(!rd[IRQ_START_DONE], "START_DONE from the abandoned start");
-    check(epoch == epoch_stop, "interval number moved by the abandoned start");
-    check(n_unit_start == 1 && n_redo_start == 1, "start pulse after the stop");
-
-    // A new start completes with its own units
-    wr32(12'h008, 32'h1);
-    while (n_unit_start == 1 && cycle < WATCHDOG) step();
-    check(n_redo_start == 2, "no committer start with the second start");
-    while (trie_left > 0 || redo_left > 0 || filter_busy) begin
-      check(redo_on, "redo cluster off during the second start");
+      check(redo_on, "redo cluster off during the start after the refused stop");
       step();
     end
     repeat (4) step();
     rd32(12'h010);
-    check(rd[1:0] == 2'b01, $sformatf("STATUS 0x%08h after the second start", rd));
+    check(rd[1:0] == 2'b01, $sformatf("STATUS 0x%08h after the start", rd));
     rd32(12'h020);
-    check(rd[IRQ_START_DONE], "no START_DONE after the second start");
+    check(rd[IRQ_START_DONE], "no START_DONE after the refused stop");
+    check(epoch != epoch_start, "interval number not moved by the start");
+    check(n_unit_start == 1 && n_redo_start == 1, "second start pulse");
     check(redo_on, "redo cluster off while enabled");
-    $display("stop in a start: redo cluster off from the stop, second start done");
+
+    // A stop after the start is taken
+    wr32(12'h008, 32'h0);
+    stop_cycle = access_cycle;
+    redo_on_after = -1;
+    repeat (20) begin
+      if (redo_on && cycle >= stop_cycle + 2 && redo_on_after < 0) redo_on_after = cycle - stop_cycle;
+      step();
+    end
+    check(redo_on_after < 0, $sformatf("redo cluster on %0d cycles after the stop", redo_on_after));
+    rd32(12'h010);
+    check(rd[1:0] == 2'b00, $sformatf("STATUS 0x%08h after the stop", rd));
+    $display("stop in a start: refused with BUSY, start done, later stop taken");
   endtask
 
   // ---------------------------------------------------------------------------

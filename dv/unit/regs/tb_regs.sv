@@ -480,7 +480,20 @@ module tb_regs;
     end
   endtask
 
+  // A stop during the start is refused with BUSY, so the start is completed
+  // before the stop
   task automatic stop_engine();
+    rd32(12'h010);
+    if (rd[1]) begin
+      wr32(12'h008, 32'h0);
+      rd32(12'h014);
+      check(rd[7:0] == 8'd12, $sformatf("stop during the start: PROG_ERR %0d, expected BUSY", rd[7:0]));
+      expect_rd(12'h008, 32'h1, "CTRL.ENABLE after the stop refused in the start");
+      start_done = 1'b1;
+      step();
+      start_done = 1'b0;
+      step();
+    end
     wr32(12'h008, 32'h0);
     wr32(12'h014, 32'h0);
   endtask

@@ -972,6 +972,21 @@ DRAM unchanged. The tests are listed below.
        free list. Then a merge superblock and at least two commits after it,
        ``SB_SEQ`` and ``GEN`` rising, no ``REDO_ABORT`` entry, count or
        interrupt, the MRAM checks and the DRAM window
+   * - apply_read_err
+     - Build without the consolidator, ``REDO_RATIO`` 1, four commits. The
+       reads of the pool line of entry 0 that holds a random line (seed 1),
+       or of a random leaf of entry 0 (seed 2, ``+APPLY_ERR_LEAF``), answer
+       SLVERR from before the fifth boundary until the apply of entry 0 has
+       ended. Then two commits with writes to other lines
+     - No ``REDO_ABORT`` entry, count or interrupt and no MRAM write error,
+       the marked superblock, ``BASE_APPLIED`` with the generation of entry
+       0, the superblock after the apply (base valid with that generation,
+       chain of 4, mark clear), ``REDO_STATUS`` and ``REDO_GEN``. The log
+       since the fifth boundary holds one ``REDO_COMMIT``, one
+       ``BASE_APPLIED`` and one ``POINT_LOST`` (1) with the line address
+       for each line under the source, counted by serial number where the
+       64 lines of a leaf overrun the log. Interrupt 17, every lost line in
+       the next checkpoint, the MRAM checks with the pool accounts strict
    * - mixed_random
      - 24 events drawn at random, each after a phase of random reads,
        writes, hints and same-line runs with random DRAM, MRAM and L2

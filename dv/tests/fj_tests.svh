@@ -566,3 +566,4 @@ end
 `include "cases_write.svh"
 `include "cases_redo.svh"
 `include "cases_return.svh"
+`include "cases_apply.svh"

@@ -34,6 +34,7 @@ bit          mck_check_older;
 int          mck_last_gen;
 int          mck_watch_seen;
 int          mck_lost_line;
+bit          mck_lost       [MCK_LINES];
 int          mck_bad_pool;
 // Chain entries corrupted on purpose, by generations {last, first}
 logic [31:0] mck_bad_ent    [2];
@@ -135,6 +136,11 @@ task automatic mck_fail(input string msg);
   if (mck_errors == 1) mck_first = msg;
   if (mck_errors <= 20) $display("[%0d] MRAM CHECK ERROR: %s", cycle, msg);
 endtask
+
+// Base line whose copy a failed apply source left without a valid tag
+function automatic bit mck_line_lost(input int j);
+  return j == mck_lost_line || mck_lost[j];
+endfunction
 
 // -----------------------------------------------------------------------------
 // Protected lines in the order of the base image
@@ -602,7 +608,7 @@ task automatic slot_check(input int s, output bit ok);
   end
   if (sb_bvalid[s]) begin
     for (int j = 0; j < mr_p; j++) begin
-      if (j == mck_lost_line) continue;
+      if (mck_line_lost(j)) continue;
       d = base_line(sb_barea[s], j);
       why = tag_check(d, mbeat(mr_tag_base + 30'((mr_pool_lines + sb_barea[s] * mr_p + j) * 16)),
                       prot_line(j), 0);
@@ -669,7 +675,7 @@ task automatic points_check(input int s, input bit newest_only, output int point
         if (bad <= 2) mck_fail($sformatf("slot %0d prefix %0d: line %h has no copy", s, i, prot_line(j)));
         continue;
       end
-      if (ck_src[j] == -1 && j == mck_lost_line) continue;
+      if (ck_src[j] == -1 && mck_line_lost(j)) continue;
       if (ck_src[j] >= 0 && tr_ptr[s][ck_src[j]][j] == mck_bad_pool) continue;
       got = ck_src[j] == -1 ? base_line(sb_barea[s], j) : pool_line(tr_ptr[s][ck_src[j]][j]);
       if (got !== want) begin
@@ -988,6 +994,7 @@ initial begin
   mck_last_gen = -1;
   mck_watch_seen = 0;
   mck_lost_line = -1;
+  for (int j = 0; j < MCK_LINES; j++) mck_lost[j] = 0;
   mck_bad_pool = -1;
   mck_bad_ent[0] = '1;
   mck_bad_ent[1] = '1;

@@ -985,8 +985,10 @@ DRAM unchanged. The tests are listed below.
        since the fifth boundary holds one ``REDO_COMMIT``, one
        ``BASE_APPLIED`` and one ``POINT_LOST`` (1) with the line address
        for each line under the source, counted by serial number where the
-       64 lines of a leaf overrun the log. Interrupt 17, every lost line in
-       the next checkpoint, the MRAM checks with the pool accounts strict
+       64 lines of a leaf overrun the log. Interrupt 17, the pool line of a
+       lost line back in the free list, or those below the leaf kept out of
+       it, every lost line in the next checkpoint, and the MRAM checks with
+       the pool accounts strict
    * - mixed_random
      - 24 events drawn at random, each after a phase of random reads,
        writes, hints and same-line runs with random DRAM, MRAM and L2
@@ -1004,7 +1006,14 @@ DRAM unchanged. The tests are listed below.
        entries that a restore dropped excepted). A forced checkpoint after an
        undo error, a new commit after a redo abort, the restore checks, and
        after a reset the lines without a write in flight unchanged and an
-       APB read and L2 write from the first cycle
+       APB read and L2 write from the first cycle. After an old-line read
+       error ``REDO_ABORT`` (1) is required when the line is valid in T(g)
+       and its first write comes before the copier starts, allowed while the
+       copier walks T(g) or where the model does not know the lines of T(g)
+       (a fold, rollback or restore in the last two generations, or a write
+       released unlogged), and refused when ``REDO_STATUS`` shows the
+       forwarding window closed, the line was logged since the boundary or
+       T(g) does not hold it
 
 Of the binding decisions of the same model, ``DEC_LINE_CRC`` is covered by
 redo_cr_src_check, ``DEC_FOLD_ALL`` by redo_lost_trie and ``DEC_LATE_FREE``
@@ -1638,6 +1647,19 @@ ring (10.12), so the five restores of the test run on the pool of the first
 start, and meeting the limit while a line is needed is exhaustion (10.6).
 The MRAM checker found no pool line leaked. The test now uses a pool of
 6P + 1 lines, and passes with seeds 1 to 6.
+
+After the amendments of 10.7 and 10.8 (an error response on a read of a
+base apply fails its line or node, and one on the old-line read of a
+forwarded line aborts the checkpoint with detail 1), apply_read_err and
+mixed_random were run on Verilator with ``-j 2``. mixed_random passes with
+seeds 1 to 4 of the full build. Seed 4 meets an abort that the test requires
+(event 14, the line in T(g) and the copier not started), and the other old-line
+read errors of the four seeds fell where the forwarding window was closed or
+where the test allows either outcome. apply_read_err ended the apply with
+``REDO_ABORT`` (1) at the first read error in both seeds on the apply engine
+before the amendment. With the engine of the amended 10.7 both seeds pass:
+one ``POINT_LOST`` (1) for the line, or 64 for the leaf, whose pool lines
+then stay out of the free list.
 
 After the amendments of 10.5, 10.6, 10.8 and 10.12 (superblocks stopped by
 three write errors are tried again at the next redo boundary, the lines of

@@ -111,6 +111,8 @@ module fj_ref_model
 
   int           pred_gin       [SNAP_LINES];
   int           pred_prev      [SNAP_LINES];
+  // Interval of the last write or hint decided on each line, logged or not
+  int           touch_gin      [SNAP_LINES];
   int           rec_pred       [       256];
 
   // Accepted L2 writes, for the DRAM monitor
@@ -254,6 +256,7 @@ module fj_ref_model
     for (int i = 0; i < SNAP_LINES; i++) begin
       pred_gin[i]  = -1;
       pred_prev[i] = -1;
+      touch_gin[i] = -1;
     end
     push_interval();
   endtask
@@ -381,7 +384,10 @@ module fj_ref_model
     for (int i = target; i < ret_n; i++) snap_used[ret_slot[i]] = 0;
     ret_n = target;
     rb_done++;
-    for (int i = 0; i < SNAP_LINES; i++) pred_gin[i] = -1;
+    for (int i = 0; i < SNAP_LINES; i++) begin
+      pred_gin[i]  = -1;
+      touch_gin[i] = -1;
+    end
     advance();
   endtask
 
@@ -389,6 +395,7 @@ module fj_ref_model
   task automatic note_logged(input logic [35:0] a);
     int li, total;
     li = line_index(a);
+    if (enabled) touch_gin[li] = cur_gin;
     if (!enabled || ret_n == 0 || ret_aborted[ret_n-1]) return;
     if (pred_gin[li] == cur_gin) return;
     pred_prev[li] = pred_gin[li];

@@ -8,6 +8,7 @@ localparam int AR_LEAF_LINES = 64;
 // Protected lines whose apply source cannot be read, and those logged
 bit ar_lost [MCK_LINES];
 bit ar_seen [MCK_LINES];
+int ar_ptr  [MCK_LINES];
 
 // Writes to lines the apply did not lose, then a boundary and its commit
 task automatic ar_commit(input int lines, input string what);
@@ -137,9 +138,14 @@ task automatic t_apply_read_err();
   end
   lost = 0;
   for (int k = 0; k < mr_p; k++) begin
+    ar_ptr[k] = tr_ptr[sb_cur][0][k];
     mck_lost[k] = ar_lost[k];
     if (ar_lost[k]) lost++;
   end
+
+  // Step 3 returns no pointer below a leaf it cannot read (10.7)
+  if (leaf)
+    for (int k = 0; k < mr_p; k++) if (ar_lost[k]) fr_lost[ar_ptr[k]] = 1;
   check(lost == (leaf ? AR_LEAF_LINES : 1), $sformatf("%s: %0d lines under the source", name, lost));
   $display("[%0d] %s: reads of %h to %h fail, %0d lines lost", cycle, name, lo, hi, lost);
   u_mram.add_err_range(0, -1, 36'(lo), 36'(hi), 0, 32'h7FFF_FFFF, 0);
@@ -189,6 +195,13 @@ task automatic t_apply_read_err();
         "%s: superblock after the apply: base %0b generation %0d chain %0d mark %0b", name, sb_bvalid[sb_cur],
         sb_bgen[sb_cur], sb_len[sb_cur], sb_mark[sb_cur]));
   expect_redo_regs({name, ": after the apply"});
+
+  // Pool lines of the lost lines: returned from a readable leaf, kept from an unreadable one
+  n = 0;
+  for (int k = 0; k < mr_p; k++)
+  if (ar_lost[k] && fr_free[ar_ptr[k]] != (leaf ? 0 : 1)) n++;
+  check(n == 0, $sformatf("%s: %0d pool lines of lost lines %0s the free list", name, n,
+        leaf ? "back in" : "missing from"));
 
   // POINT_LOST (1) for every lost line and no other entry (10.7, 6.5). The
   // leaf case logs more entries than the log holds, so the serial numbers

@@ -38,9 +38,10 @@ int          mx_exp_src   [MX_EXP];
 int          mx_exp_class [MX_EXP];
 longint      mx_exp_addr  [MX_EXP];
 
-// Entries that may appear at most once, and interrupt bits
+// Entries that may appear at most once, or must appear once in any order, and interrupt bits
 int          mx_opt_code;
 int          mx_opt_detail;
+bit          mx_opt_need;
 bit          mx_opt_other;
 logic [31:0] mx_irq_want;
 logic [31:0] mx_irq_may;
@@ -48,6 +49,12 @@ int          mx_drop0;
 int          mx_over0;
 int          mx_recov0;
 int          mx_cnt6;
+
+// Tries whose valid lines the model knows: the full capture of the start,
+// and every generation from mx_clean_from on, which had no fold, rollback or
+// restore in it or the one before
+int          mx_full_gen;
+int          mx_clean_from;
 
 // Lines with an L2 write open at a reset
 bit          mx_busy      [DATA_LINES];
@@ -76,6 +83,7 @@ task automatic mx_expect_clear();
   mx_exp_n = 0;
   mx_opt_code = -1;
   mx_opt_detail = -1;
+  mx_opt_need = 0;
   mx_opt_other = 0;
   mx_irq_want = 0;
   mx_irq_may = 0;
@@ -129,6 +137,8 @@ task automatic mx_audit(input string what);
                      d0[31:16], d0[11:8], d0[13:12], a));
     end
   end
+  if (mx_opt_need && opt == 0)
+    fail($sformatf("%s: log entry code %0h detail %0d missing", what, mx_opt_code, mx_opt_detail));
   if (k < mx_exp_n)
     fail($sformatf("%s: log entry code %0h detail %0d source %0d class %0d address %h missing (%0d of %0d found)",
                    what, mx_exp_code[k], mx_exp_detail[k], mx_exp_src[k], mx_exp_class[k], mx_exp_addr[k], k,
@@ -300,6 +310,8 @@ task automatic mx_start(input string what);
     mck_check_older = 1;
     guard_refresh();
   end
+  mx_full_gen = mck_last_gen;
+  mx_clean_from = mck_last_gen + 1;
   for (int i = 0; i < MCK_POOL; i++) mx_out[i] = 0;
   mx_point = 0;
   mx_counts_clear();
@@ -471,6 +483,8 @@ task automatic mx_intake(input string what);
       n++;
     end
     check(u_ref.rb_done != rb0, $sformatf("%s: rollback of depth %0d did not finish", what, depth));
+    wait_gen_told(what);
+    mx_clean_from = mck_last_gen + 2;
     mx_rollbacks++;
     mx_irq_want[IRQ_ROLLBACK_DONE] = 1;
     // A crossing rollback aborts the checkpoint in progress, or drops the
@@ -489,10 +503,78 @@ task automatic mx_intake(input string what);
   end
 endtask
 
+// Whether a first write to x now is forwarded into the checkpoint of T(g), so
+// that an error on its old-line read aborts it with detail 1 (10.8): 0 never,
+// 1 always, 2 either, because the copier may claim the line first or the
+// model does not know whether T(g) holds it
+localparam int MX_FWD_NEVER = 0;
+localparam int MX_FWD_ALWAYS = 1;
+localparam int MX_FWD_EITHER = 2;
+
+task automatic mx_fwd_class(input logic [35:0] x, input string what, output int cls, output string why);
+  logic [31:0] rs, st;
+  int g, li, gin0, gin1;
+  bit copying, known, valid;
+  cls = MX_FWD_NEVER;
+  why = "no redo";
+  if (REDO_EN == 0) return;
+  wait_gen_told(what);
+  reg_read(R_REDO_STATUS, rs);
+  reg_read(R_STATUS, st);
+  why = "forwarding window closed";
+  if (!rs[6]) return;
+  cls = MX_FWD_EITHER;
+  why = "no boundary snapshot";
+  g = mck_last_gen - 1;
+  li = u_ref.line_index(x);
+  if (!u_ref.has_bsnap(mck_last_gen)) return;
+  gin1 = u_ref.bsnap_gin[mck_last_gen%u_ref.BSNAPS];
+
+  // A line logged since the boundary was forwarded or claimed then. One
+  // written unlogged in an aborted interval may have been.
+  cls = MX_FWD_NEVER;
+  why = "line logged since the boundary";
+  if (u_ref.pred_gin[li] >= gin1) return;
+  cls = MX_FWD_EITHER;
+  why = "rollback, restore or fold since the boundary";
+  if (mck_last_gen < mx_clean_from) return;
+  why = "line written unlogged since the boundary";
+  if (u_ref.touch_gin[li] >= gin1) return;
+
+  // Valid lines of T(g): those logged in g, and those written unlogged in g
+  // unknown
+  known = 0;
+  valid = 0;
+  if (g == mx_full_gen) begin
+    known = 1;
+    valid = 1;
+  end else if (u_ref.has_bsnap(g)) begin
+    gin0 = u_ref.bsnap_gin[g%u_ref.BSNAPS];
+    valid = u_ref.pred_gin[li] >= gin0;
+    known = valid || (g >= mx_clean_from && u_ref.touch_gin[li] < gin0);
+  end
+  copying = rs[7] || int'(st[22:16]) >= u_ref.cfg_ratio / 2;
+  if (!known) begin
+    cls = MX_FWD_EITHER;
+    why = !u_ref.has_bsnap(g) ? "no snapshot of the boundary into g" : g < mx_clean_from ?
+        "fold, rollback or restore before T(g) was built" : "line written unlogged in g";
+  end else if (!valid) begin
+    cls = MX_FWD_NEVER;
+    why = "line not in T(g)";
+  end else if (copying) begin
+    cls = MX_FWD_EITHER;
+    why = "line in T(g), copier started";
+  end else begin
+    cls = MX_FWD_ALWAYS;
+    why = "line in T(g), copier not started";
+  end
+endtask
+
 // Error response on the old-line read of a first write, or on a record write
 task automatic mx_dram_err(input bit on_write, input string what);
-  int j, prior, errs, n, rec;
+  int j, prior, errs, n, rec, fwd;
   logic [35:0] x, line;
+  string why;
   l2_idle();
   wait_cycles(600);
   mx_room();
@@ -500,6 +582,9 @@ task automatic mx_dram_err(input bit on_write, input string what);
   for (int t = 0; t < 32 && u_ref.pred_gin[u_ref.line_index(mx_prot(j))] == u_ref.cur_gin; t++) j = urand(mr_p);
   x = mx_prot(j);
   check(u_ref.pred_gin[u_ref.line_index(x)] != u_ref.cur_gin, {what, ": no line left unlogged in the interval"});
+  fwd = MX_FWD_NEVER;
+  why = "record write";
+  if (!on_write) mx_fwd_class(x, what, fwd, why);
   if (on_write) u_dram.add_err(1, 1, 36'd0, 1, 1);
   else u_dram.add_err(0, 1, x, 0, 1);
   prior = u_ref.advances;
@@ -521,10 +606,20 @@ task automatic mx_dram_err(input bit on_write, input string what);
     check(rec >= 0, $sformatf("%s: no record seen at %h", what, u_dram.err_last_addr));
     if (rec >= 0) line = {u_mon.h_line[rec%u_mon.HIST], 6'd0};
   end
-  $display("[%0d] %s: error response for line %h", cycle, what, line);
+  $display("[%0d] %s: error response for line %h, checkpoint abort %0s (%s)", cycle, what, line,
+           fwd == MX_FWD_ALWAYS ? "expected" : fwd == MX_FWD_EITHER ? "allowed" : "not allowed", why);
   wait_advance(prior, {what, ": forced checkpoint"});
   mx_expect(EV_UNDO_AXI_ERR, on_write ? 1 : 0, -1, -1, longint'(line));
   mx_irq_want[IRQ_INTERVAL_ABORTED] = 1;
+
+  // A forwarded line's read error aborts the checkpoint, which folds T(g)
+  if (fwd != MX_FWD_NEVER) begin
+    mx_opt_code = EV_REDO_ABORT;
+    mx_opt_detail = RA_MRAM;
+    mx_opt_need = fwd == MX_FWD_ALWAYS;
+    if (fwd == MX_FWD_ALWAYS) mx_irq_want[IRQ_REDO_ABORT] = 1;
+    mx_clean_from = mck_last_gen + 2;
+  end
 endtask
 
 // Error response on a pool-line write of the checkpoint in progress, then a
@@ -549,6 +644,7 @@ task automatic mx_pool_err(input string what);
   if (u_mram.n_err_resp == errs) return;
   $display("[%0d] %s: pool write error after %0d skipped", cycle, what, skip);
   wait_counter(CNT_REDO_ABORTS, aborts + 1, 200000, what);
+  mx_clean_from = mck_last_gen + 2;
   mx_expect(EV_REDO_ABORT, RA_MRAM, -1, -1, 0);
   mx_irq_want[IRQ_REDO_ABORT] = 1;
   mx_commit({what, ": next checkpoint"});
@@ -576,6 +672,7 @@ endtask
 task automatic mx_restore(input string what);
   int p, lines;
   bit ok;
+  logic [31:0] g;
   mx_program();
   p = urand(4) == 0 ? 1 : 0;
   rs_prepare(p, 0, what);
@@ -600,6 +697,9 @@ task automatic mx_restore(input string what);
   mx_counts_clear();
   mx_cnt6 = lines;
   mx_point = 1;
+  reg_read(R_GEN, g);
+  mx_full_gen = -1;
+  mx_clean_from = int'(g[15:0]) + 2;
 
   // The audit sees the restore's own entries once more, and the start's interrupt
   mx_expect_clear();

@@ -554,6 +554,7 @@ task automatic rs_adopt();
   for (int i = 0; i < SNAP_LINES; i++) begin
     u_ref.pred_gin[i]  = -1;
     u_ref.pred_prev[i] = -1;
+    u_ref.touch_gin[i] = -1;
   end
   u_ref.push_interval();
   u_ref.gen_told(1);

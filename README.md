@@ -136,14 +136,13 @@ Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`
 
 | Issue | Reason |
 |---|---|
-| Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except `redo_first_write_copier`, which is known-fail with its first failure and misses its rate (below), `mixed_random` seed 4 and its undo-only seed 1, and both lines of `apply_read_err`, known-fail for the issues below (seeds 1 to 3 of the full build pass). |
+| Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except `redo_first_write_copier`, which is known-fail with its first failure and misses its rate (below), the undo-only seed 1 of `mixed_random`, and both lines of `apply_read_err`, known-fail for the issues below (seeds 1 to 4 of the full build pass). |
 | First writes on a new page while the copier runs | 13.86 cycles per line, 14.18 from the first AW, against 12 (`redo_first_write_copier`), after the interceptor's W beat was registered (13.53 and 14.21 before), and 13.08 and 13.48 while the copier still read T(n)'s leaves itself. The copier now takes its lines from walker scans of each leaf, so each leaf is read from DRAM once, and it copies faster (`redo_copier_rate`), but the first writes of the new-page phase still wait for their forward decisions while it runs. A copy of a sparse trie is slower, because every leaf costs a scan of 32 sectors (23.70 cycles per line at 5 % of lines valid against 17.08, unit test `copier`). |
 | Walker figures | First writes during a flood of folds take 5.12 cycles per op against 4.27 without the flood. Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals, and the Icarus run with redo takes about 40 minutes of the unit-test phase on a loaded machine. |
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |
 | Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
 | Pool lines after a restore | After a restore the committer returns the lines of the entries beyond the chosen prefix (section 10.12 of the specification), but not those under a node that fails its checks. A stop (`CTRL.ENABLE` = 0) or another restore that comes before the committer has written the superblocks of that return leaves the lines not yet returned out of the free list until the next start. |
 | Read error in a base apply | An error response on an MRAM read of a source pool line or of a leaf of entry 0 during a base apply ends the apply with `REDO_ABORT` detail 1 and no `BASE_APPLIED`, and the marked superblock stays current (`apply_read_err`, both seeds). Section 10.7 folds a source line that fails its check and goes on, and stops the redo path only for an MRAM write error. |
-| Redo abort without an MRAM error | `REDO_ABORT` with detail 1 (error response on an MRAM write of the checkpoint) is logged although no MRAM response was an error, after an old-line read error (`mixed_random` seed 4, and before the interceptor's W beat was registered also seeds 1 and 3, which now draw other timings and pass). Section 10.8 lists no such cause. |
 | Redo checkpoints under saturating writes | In `trie_loss_deadlock` (full build), while the L2 keeps 16 writes outstanding with the next AW waiting, no checkpoint commits (none within 600,000 cycles of the trie loss). The slot formatter and the copier run as background traffic in the gaps of the write path, and redo boundaries wait for a formatted slot. The test asks for the commit once the traffic stops, because the specification gives no bound. |
 | Undo request at the end of a replay | An UNDO request taken in the last replay cycle of a rollback, or in the setup cycle whose second depth check refuses it, is neither served nor refused. This was found by reading the recovery sequencer and is not covered by a test. |
 | Rollback status after the command | `STATUS.ROLLBACK` shows the recovery sequencer at work and reads 0 for the few cycles in which an accepted `CMD.ROLLBACK` is on its way to it. Commands written in those cycles are refused with `BUSY` (`cmd_after_rollback`), but software that polls `STATUS.ROLLBACK` at once can miss the start. |

@@ -567,3 +567,4 @@ end
 `include "cases_redo.svh"
 `include "cases_return.svh"
 `include "cases_window.svh"
+`include "cases_apply.svh"

@@ -1653,7 +1653,8 @@ CRC matches and whose level, prefix and generation agree with its place in
 the trie and the entry (generation from the entry's first to its last), every
 child number is below the entry's node count, and every valid leaf entry
 points to a pool line whose tag passes (CRC, line address equal to the
-entry's line, pointer equal to p). If the base image is valid, the tag of
+entry's line, pointer equal to p). A node or tag whose read gets an error
+response fails. If the base image is valid, the tag of
 every base line of the area in use must pass as well, or the superblock
 gives no recovery point. The valid prefix of a superblock ends before its
 first entry that fails. In each superblock the recovery point that p selects

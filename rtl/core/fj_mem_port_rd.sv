@@ -188,6 +188,46 @@ module fj_mem_port_rd
   assign bg_first = (share_after >= SHARE_DUE);
 
   // ---------------------------------------------------------------------------
+  // Background age
+  // ---------------------------------------------------------------------------
+  // A client's age counts the cycles in which it offers a background AR and
+  // restarts when any AR of the client is taken. A read of B beats is due
+  // once the age reaches BG_BEAT_AGE x max(B, 2), and it is then taken as
+  // write-path traffic for that burst, beat limit or not. Background reads
+  // therefore take at most one beat in BG_BEAT_AGE cycles of a write path
+  // that never pauses. The due flag is registered, and the request it was
+  // set for stays on offer until it is taken.
+  localparam int unsigned BG_BEAT_AGE = 16;
+  localparam int unsigned RD_AGE_MAX = 256 * BG_BEAT_AGE;
+  localparam int unsigned RD_AGE_W = $clog2(RD_AGE_MAX + 1);
+  localparam int unsigned BEAT_AGE_LSB = $clog2(BG_BEAT_AGE);
+
+  logic [N_CLIENTS-1:0] ar_due_r;
+
+  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_bg_age
+    logic [RD_AGE_W-1:0] age_r;
+    logic [RD_AGE_W-1:0] age_next;
+    logic [         8:0] due_beats;
+    logic                due_r;
+
+    assign age_next = o_c_ar_ready[c] ? '0 :
+        (ar_bg_req[c] && age_r != RD_AGE_W'(RD_AGE_MAX)) ? age_r + 1'b1 : age_r;
+    assign due_beats = (i_c_ar[c].len == '0) ? 9'd2 : {1'b0, i_c_ar[c].len} + 9'd1;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        age_r <= '0;
+        due_r <= 1'b0;
+      end else begin
+        age_r <= age_next;
+        due_r <= ar_bg_req[c] && !o_c_ar_ready[c] && (age_next[RD_AGE_W-1:BEAT_AGE_LSB] >= due_beats);
+      end
+    end
+
+    assign ar_due_r[c] = due_r;
+  end
+
+  // ---------------------------------------------------------------------------
   // Next AR client
   // ---------------------------------------------------------------------------
   // Counts are taken as they will be once the AR on the master is taken,
@@ -206,17 +246,23 @@ module fj_mem_port_rd
     assign ar_bg_fit[c] = ar_bg_req[c] && (!wp_active || (total <= {1'b0, BG_READ_BEATS}));
   end
 
-  // The request on the master is not a candidate, its next one may be
+  // The request on the master is not a candidate, its next one may be. A due
+  // background read goes first.
+  logic [N_CLIENTS-1:0] ar_due_cand;
+
   always_comb begin
     logic [N_CLIENTS-1:0] wp_cand;
     logic [N_CLIENTS-1:0] bg_cand;
-    wp_cand = ar_wp_req;
-    bg_cand = ar_bg_fit;
+    wp_cand     = ar_wp_req;
+    bg_cand     = ar_bg_fit;
+    ar_due_cand = ar_bg_req & ar_due_r;
     if (o_m_arvalid) begin
-      wp_cand[ar_sel_r] = 1'b0;
-      bg_cand[ar_sel_r] = 1'b0;
+      wp_cand[ar_sel_r]     = 1'b0;
+      bg_cand[ar_sel_r]     = 1'b0;
+      ar_due_cand[ar_sel_r] = 1'b0;
     end
-    if (bg_first && bg_cand != '0) ar_cand = bg_cand;
+    if (ar_due_cand != '0) ar_cand = ar_due_cand;
+    else if (bg_first && bg_cand != '0) ar_cand = bg_cand;
     else if (wp_cand != '0) ar_cand = wp_cand;
     else ar_cand = bg_cand;
   end
@@ -279,20 +325,23 @@ module fj_mem_port_rd
   // which the select was made.
   logic ar_shown_r;
   logic wp_active_r;
+  logic ar_due_sel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_shown_r  <= 1'b0;
-      wp_active_r <= 1'b0;
+      ar_shown_r   <= 1'b0;
+      wp_active_r  <= 1'b0;
+      ar_due_sel_r <= 1'b0;
     end else begin
       ar_shown_r  <= ar_lock;
       wp_active_r <= wp_active;
+      if (!ar_lock) ar_due_sel_r <= (ar_due_cand != '0);
     end
   end
 
   a_bg_ar_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_m_arvalid && ar_sel_bg && !ar_shown_r && wp_active_r) |->
+      (o_m_arvalid && ar_sel_bg && !ar_shown_r && wp_active_r && !ar_due_sel_r) |->
       ({1'b0, bg_out_r} + (CNT_W + 1)'(ar_sel_beats) <= {1'b0, BG_READ_BEATS}))
   else $error("fj_mem_port: background AR over the beat limit");
 
@@ -305,6 +354,26 @@ module fj_mem_port_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ar_take |-> ({1'b0, ar_sel_bg ? bg_out_r : wp_out_r} + (CNT_W + 1)'(ar_sel_beats) <= {1'b0, CNT_MAX}))
   else $error("fj_mem_port: read beat count overflow");
+
+  // Background wait, not counted while the master AR is stalled
+  localparam int unsigned BG_WAIT_SLACK = 8;
+
+  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_bg_wait
+    logic [12:0] wait_r;
+    logic [12:0] wait_max;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || o_c_ar_ready[c]) wait_r <= '0;
+      else if (ar_bg_req[c] && !ar_lock && wait_r != '1) wait_r <= wait_r + 1'b1;
+    end
+
+    assign wait_max = 13'(BG_BEAT_AGE) * ((i_c_ar[c].len == '0) ? 13'd2 : 13'(i_c_ar[c].len) + 13'd1) +
+        13'(BG_WAIT_SLACK);
+
+    a_bg_ar_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !ar_bg_req[c] || wait_r <= wait_max)
+    else $error("fj_mem_port: client %0d background AR waited over %0d cycles", c, wait_max);
+  end
 
   for (genvar c = 0; c < N_CLIENTS; c++) begin : g_client_checks
     a_client_ar_class_held :

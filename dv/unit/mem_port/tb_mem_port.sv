@@ -17,6 +17,9 @@ module tb_mem_port;
   localparam int unsigned BG_READ_BEATS = 8;
   localparam int unsigned SHARE_WP_BEATS = 10;
   localparam int unsigned SHARE_BG_BEATS = 2;
+  localparam int unsigned BG_AGE = 32;
+  localparam int unsigned BG_BEAT_AGE = 16;
+  localparam int unsigned BG_WAIT_MAX = BG_AGE + 8;
 
   logic clk;
   logic rst_n;
@@ -563,6 +566,10 @@ module tb_mem_port;
   int   mon_bg_ar;
   int   mon_bg_ar_limited;
   int   mon_hold_low;
+  int   mon_aw_age       [NC];
+  int   mon_ar_age       [NC];
+  int   mon_bg_aw_due;
+  int   mon_bg_ar_due;
 
   // Share phase figures
   logic share_on;
@@ -584,22 +591,31 @@ module tb_mem_port;
       mon_bg_out    = 0;
       mon_wp_out    = 0;
       mon_hold_low  = 0;
+      for (int k = 0; k < NC; k++) begin
+        mon_aw_age[k] = 0;
+        mon_ar_age[k] = 0;
+      end
     end else begin
       int          c;
       logic        bg;
       logic        bg_wait;
       int unsigned beats;
 
-      // Background AW starts
+      // Background AW starts. A background AW offered in BG_AGE cycles since
+      // its client's last AW was taken is due and may start at any time.
       if (m_awvalid && !mon_aw_shown) begin
         c = int'(m_awid[M_ID_W-1-:SRC_W]);
         if (c_aw_bg[c]) begin
-          check(!mon_hold && !mon_hold2, "background AW started under the hold");
-          check(!mon_wp_aw, "background AW started while a write-path AW waited");
-          // The slave matches W to AW only while the client models run. No
-          // write data may still be owed, so the burst can send W at once.
-          check(stop_clients[0] || (s_aw_id.size() == 0 && s_w_data.size() == 0),
-                "background AW started with write data still owed");
+          if (mon_aw_age[c] > int'(BG_AGE)) begin
+            mon_bg_aw_due++;
+          end else begin
+            check(!mon_hold && !mon_hold2, "background AW started under the hold");
+            check(!mon_wp_aw, "background AW started while a write-path AW waited");
+            // The slave matches W to AW only while the client models run. No
+            // write data may still be owed, so the burst can send W at once.
+            check(stop_clients[0] || (s_aw_id.size() == 0 && s_w_data.size() == 0),
+                  "background AW started with write data still owed");
+          end
           check(m_awlen <= 8'd1, "background AW longer than two beats");
           mon_bg_aw++;
           if (mon_hold_low <= 3) mon_bg_aw_quick++;
@@ -609,8 +625,11 @@ module tb_mem_port;
       // Background AR starts
       beats = 32'(m_arlen) + 1;
       if (m_arvalid && !mon_ar_shown && rd_class(m_arid)) begin
+        c = int'(m_arid[M_ID_W-1-:SRC_W]);
         mon_bg_ar++;
-        if (mon_wp_active) begin
+        if (mon_ar_age[c] > int'(BG_BEAT_AGE * ((beats < 2) ? 2 : beats))) begin
+          mon_bg_ar_due++;
+        end else if (mon_wp_active) begin
           check(mon_bg_out + int'(beats) <= BG_READ_BEATS, $sformatf(
                 "background AR of %0d beats with %0d outstanding behind write-path reads",
                 beats,
@@ -635,6 +654,12 @@ module tb_mem_port;
       end
 
       // State of this cycle for the next
+      for (int k = 0; k < NC; k++) begin
+        if (c_aw_ready[k]) mon_aw_age[k] = 0;
+        else if (c_aw_valid[k] && c_aw_bg[k]) mon_aw_age[k]++;
+        if (c_ar_ready[k]) mon_ar_age[k] = 0;
+        else if (c_ar_valid[k] && c_ar_bg[k]) mon_ar_age[k]++;
+      end
       mon_aw_shown  = m_awvalid && !m_awready;
       mon_ar_shown  = m_arvalid && !m_arready;
       mon_hold2     = mon_hold;
@@ -845,6 +870,180 @@ module tb_mem_port;
     end
   endtask
 
+  // Under a hold that never falls, clients 0 and 1 keep a write-path AW up in
+  // every cycle and client 2 offers two-beat background bursts back to back.
+  // Each background burst is due after BG_AGE cycles and must then go within
+  // BG_WAIT_MAX, and background takes at most two of every BG_AGE W beats.
+  localparam int unsigned AGE_RUN = 3000;
+
+  // Per-client state of the two age cases
+  int   age_beat    [NC];
+  int   age_sent    [NC];
+  int   age_w_beats [NC];
+  int   age_owed    [NC];
+  logic age_aw_done [NC];
+  logic age_w_done  [NC];
+  int   age_waits   [4];
+
+  task automatic test_bg_aw_age();
+    int offered;
+    int bg_takes;
+    int wait_min;
+    int wait_max;
+    bg_aw_hold = 1'b1;
+    for (int c = 0; c < 3; c++) begin
+      age_beat[c]    = 0;
+      age_sent[c]    = 0;
+      age_w_beats[c] = 0;
+    end
+    bg_takes = 0;
+    wait_min = AGE_RUN;
+    wait_max = 0;
+    offered  = 0;
+    @(negedge clk);
+    for (int n = 0; n < AGE_RUN; n++) begin
+      for (int c = 0; c < 3; c++) begin
+        c_aw_valid[c] = 1'b1;
+        c_aw_bg[c]    = (c == 2);
+        c_aw[c]       = {WIN_BASE, 8'((age_sent[c] * 4) % 252), 4'h0, (c == 2) ? 8'd1 : 8'd3, 6'(age_sent[c] % 64)};
+        c_w_valid[c]  = 1'b1;
+        c_w[c]        = {128'(c * 65536 + age_beat[c]), 16'hFFFF, age_beat[c] == ((c == 2) ? 1 : 3)};
+      end
+      #1;
+      for (int c = 0; c < 3; c++) begin
+        age_aw_done[c] = c_aw_ready[c];
+        age_w_done[c]  = c_w_ready[c];
+      end
+      if (age_aw_done[2]) begin
+        bg_takes++;
+        if (offered < wait_min) wait_min = offered;
+        if (offered > wait_max) wait_max = offered;
+      end
+      @(negedge clk);
+      offered = age_aw_done[2] ? 0 : offered + 1;
+      for (int c = 0; c < 3; c++) begin
+        if (age_aw_done[c]) age_sent[c]++;
+        if (age_w_done[c]) begin
+          age_w_beats[c]++;
+          age_beat[c] = (age_beat[c] == ((c == 2) ? 1 : 3)) ? 0 : age_beat[c] + 1;
+        end
+      end
+    end
+
+    // Each AW on offer stays until taken, then the data of every burst taken
+    // is sent, with the hold low
+    bg_aw_hold = 1'b0;
+    for (int c = 0; c < 3; c++) age_owed[c] = age_sent[c] * ((c == 2) ? 2 : 4) - age_w_beats[c];
+    while (age_owed[0] + age_owed[1] + age_owed[2] > 0 || c_aw_valid[2:0] != '0) begin
+      for (int c = 0; c < 3; c++) begin
+        c_w_valid[c] = (age_owed[c] > 0) || c_aw_valid[c];
+        c_w[c]       = {128'(c * 65536 + age_beat[c]), 16'hFFFF, age_beat[c] == ((c == 2) ? 1 : 3)};
+      end
+      #1;
+      for (int c = 0; c < 3; c++) begin
+        age_aw_done[c] = c_aw_valid[c] && c_aw_ready[c];
+        age_w_done[c]  = c_w_ready[c];
+      end
+      @(negedge clk);
+      for (int c = 0; c < 3; c++) begin
+        if (age_aw_done[c]) begin
+          c_aw_valid[c] = 1'b0;
+          age_owed[c] += (c == 2) ? 2 : 4;
+        end
+        if (age_w_done[c]) begin
+          age_owed[c]--;
+          age_beat[c] = (age_beat[c] == ((c == 2) ? 1 : 3)) ? 0 : age_beat[c] + 1;
+        end
+      end
+    end
+    for (int c = 0; c < 3; c++) begin
+      c_w_valid[c] = 1'b0;
+      c_aw_bg[c]   = 1'b0;
+    end
+    repeat (4) @(negedge clk);
+
+    $display("mem_port age: %0d background bursts in %0d cycles under the hold, wait %0d to %0d cycles, W beats %0d, %0d and %0d",
+             bg_takes, AGE_RUN, wait_min, wait_max, age_w_beats[0], age_w_beats[1], age_w_beats[2]);
+    check(bg_takes >= AGE_RUN / BG_WAIT_MAX, $sformatf(
+          "%0d background bursts in %0d cycles under the hold", bg_takes, AGE_RUN));
+    check(wait_min >= BG_AGE && wait_max <= BG_WAIT_MAX, $sformatf(
+          "background burst waited %0d to %0d cycles under the hold", wait_min, wait_max));
+    check(age_w_beats[2] * BG_AGE <= 2 * AGE_RUN, $sformatf(
+          "background took %0d W beats in %0d cycles", age_w_beats[2], AGE_RUN));
+    check(age_w_beats[0] + age_w_beats[1] + age_w_beats[2] >= AGE_RUN - AGE_RUN / BG_AGE, $sformatf(
+          "W channel idle for %0d of %0d cycles", AGE_RUN - age_w_beats[0] - age_w_beats[1] - age_w_beats[2],
+          AGE_RUN));
+  endtask
+
+  // Clients 0 and 1 keep write-path reads waiting and outstanding, so a
+  // background read of 32 beats never fits the beat limit. It goes once due,
+  // after BG_BEAT_AGE cycles per beat.
+  task automatic test_bg_ar_age();
+    int n_waits;
+    int offered;
+    int wait_min;
+    int wait_max;
+    int bg_beats;
+    int all_beats;
+    for (int c = 0; c < NC; c++) age_sent[c] = 0;
+    n_waits   = 0;
+    offered   = 0;
+    bg_beats  = 0;
+    all_beats = 0;
+    @(negedge clk);
+    while (n_waits < 4) begin
+      for (int c = 0; c < 2; c++) begin
+        c_ar_valid[c] = 1'b1;
+        c_ar_bg[c]    = 1'b0;
+        c_ar[c]       = {24'h00_0600 + 24'(c), 8'((age_sent[c] * 4) % 252), 4'h0, 8'd3, 6'(age_sent[c] % 32)};
+      end
+      c_ar_valid[3] = 1'b1;
+      c_ar_bg[3]    = 1'b1;
+      c_ar[3]       = {24'h00_0700, 8'h00, 4'h0, 8'd31, 6'(32 + age_sent[3] % 32)};
+      #1;
+      for (int c = 0; c < NC; c++) age_aw_done[c] = c_ar_ready[c];
+      if (m_arvalid && m_arready) all_beats += int'(m_arlen) + 1;
+      if (age_aw_done[3]) begin
+        age_waits[n_waits] = offered;
+        n_waits++;
+        bg_beats += 32;
+      end
+      check(offered <= 32 * BG_BEAT_AGE + 8, $sformatf(
+            "background read of 32 beats waiting for %0d cycles", offered));
+      @(negedge clk);
+      offered = age_aw_done[3] ? 0 : offered + 1;
+      for (int c = 0; c < NC; c++) if (age_aw_done[c]) age_sent[c]++;
+      if (offered > 32 * BG_BEAT_AGE + 8) break;
+    end
+    // Requests on offer stay until taken
+    c_ar_valid[3] = 1'b0;
+    c_ar_bg[3]    = 1'b0;
+    while (c_ar_valid != '0) begin
+      #1;
+      for (int c = 0; c < NC; c++) age_aw_done[c] = c_ar_ready[c];
+      @(negedge clk);
+      for (int c = 0; c < NC; c++) if (age_aw_done[c]) c_ar_valid[c] = 1'b0;
+    end
+    while (s_ar_id.size() > 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+
+    wait_min = 32 * BG_BEAT_AGE * 2;
+    wait_max = 0;
+    for (int i = 0; i < n_waits; i++) begin
+      if (age_waits[i] < wait_min) wait_min = age_waits[i];
+      if (age_waits[i] > wait_max) wait_max = age_waits[i];
+    end
+    $display("mem_port read age: waits of %0d to %0d cycles for 32 beats, %0d of %0d read beats background",
+             wait_min, wait_max, bg_beats, all_beats);
+    check(n_waits == 4, "background read of 32 beats not taken");
+    for (int i = 0; i < n_waits; i++) begin
+      check(age_waits[i] >= 32 * BG_BEAT_AGE && age_waits[i] <= 32 * BG_BEAT_AGE + 8, $sformatf(
+            "background read of 32 beats taken after %0d cycles", age_waits[i]));
+    end
+    check(bg_beats * BG_BEAT_AGE <= all_beats + 32 * BG_BEAT_AGE, $sformatf(
+          "background took %0d of %0d read beats", bg_beats, all_beats));
+  endtask
+
   // Client 0 reaches the master in the cycle it asks, with no register stage
   task automatic test_client0_direct();
     @(negedge clk);
@@ -1033,6 +1232,8 @@ module tb_mem_port;
     mon_bg_aw_quick = 0;
     mon_bg_ar = 0;
     mon_bg_ar_limited = 0;
+    mon_bg_aw_due = 0;
+    mon_bg_ar_due = 0;
     guard_en = 4'b0100;
     guard_win = '0;
     guard_win[2][1].base = WIN_BASE;
@@ -1080,8 +1281,8 @@ module tb_mem_port;
           mon_bg_aw_quick,
           mon_bg_ar_limited
           ));
-    $display("mem_port: %0d writes, %0d blocked, %0d reads, %0d background AW, %0d background AR",
-             writes_done, guard_hits, NC * NR, mon_bg_aw, mon_bg_ar);
+    $display("mem_port: %0d writes, %0d blocked, %0d reads, %0d background AW, %0d background AR, %0d and %0d of them due by age",
+             writes_done, guard_hits, NC * NR, mon_bg_aw, mon_bg_ar, mon_bg_aw_due, mon_bg_ar_due);
 
     // Read share, then the select timing with the slave always ready
     hold_on      = 1'b0;
@@ -1097,6 +1298,8 @@ module tb_mem_port;
     test_bg_ar_staged();
     test_bg_aw_hold();
     test_bg_aw_replace();
+    test_bg_aw_age();
+    test_bg_ar_age();
 
     // Client 0 direct path, slave stalled so nothing completes
     ready_rate = 0;

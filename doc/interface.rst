@@ -221,6 +221,10 @@ one interval at a time while the next build slot is still being formatted
 and, in redo builds, while the checkpoint of the previous trie is not
 committed or a fold or base apply runs (section 10). An advance that would
 take the stamp past 127 waits instead until the redo boundary can be taken.
+L2 traffic can lengthen formatting and the checkpoint but never stops them,
+because the DRAM port serves every background request within the bounds of
+section 9 (10.1). While the boundary is postponed by fewer than
+128 - ``REDO_RATIO`` intervals, the advances keep ``UNDO_PERIOD``.
 A redo boundary is also forced at the next advance after a redo abort, and
 after a lost trie at the first advance that the postponement allows. Until
 then the interval stays aborted and ``STATUS.TRACKING_LOST`` stays high.
@@ -1107,6 +1111,35 @@ at a fixed latency and random backpressure off.
      - Lines restored per cycle during replay, at a fixed DRAM latency of
        10 cycles (test ``rollback_basic``)
 
+The write targets hold while no background request waits at the DRAM port.
+Background traffic is the slot formatter, the walker write-backs that no
+walk waits for, and the DRAM reads of the redo copier and committer. It uses
+the cycles that the write path leaves free. A background request that has
+waited long enough is taken as write-path traffic for one burst, and its
+wait then starts again. The bounds below hold for any legal L2 traffic.
+Cycles in which the DRAM holds ``AWREADY``, ``WREADY`` or ``ARREADY`` low
+are not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Background request
+     - Taken as write-path traffic after
+     - Longest wait
+     - Largest share of its channel
+   * - Write burst of at most 2 beats (formatter or write-back)
+     - 32 cycles
+     - 40 cycles
+     - 2 W beats in 32 cycles
+   * - Read of B beats
+     - 16 x max(B, 2) cycles
+     - 16 x max(B, 2) + 8 cycles
+     - 1 R beat in 16 cycles
+
+The formatter and the write-backs wait separately, so while both wait the
+write channel gives them at most 4 beats in 32 cycles (12.5 %). A write that
+meets such a burst at the DRAM port waits for its 2 beats.
+
 10 Redo checkpoints
 ===================
 
@@ -1143,6 +1176,13 @@ line at the boundary into g+1, and no other pool line carries that line in
 that checkpoint. A line written again in g+1 before being copied or
 forwarded is forwarded with its old contents, so the copier never copies a
 line that has changed since the boundary.
+
+A slot retired at a redo boundary is formatted once the walker's
+write-backs to it have landed. Every formatter burst then goes within the
+bound of section 9, so a slot is formatted within 5,120 x
+``META_SLOT_PAGES`` cycles under any L2 traffic, and a boundary postponed
+only for that format is taken at the first advance after it. The DRAM reads
+of the copier and the committer have the bounds of section 9 as well.
 
 The chain in the newest superblock is the base image followed by up to four
 committed checkpoints, oldest first. When a commit makes it five, the oldest

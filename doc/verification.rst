@@ -444,9 +444,12 @@ The tests are listed below.
        the undo-only build (seeds 1 and 2, full and undo-only builds)
      - Forced boundary, ``TRIE_LOST``, ``TRACKING_LOST``, records and L2
        responses in each of four 5,000-cycle windows after every loss and,
-       in the full build, in ten more of 10,000 cycles. Every request
-       answered once the traffic stops, then a commit in the full build, no
-       ``QUIESCE_TIMEOUT``, DRAM contents
+       in the full build, in ten more of 10,000 cycles. In the full build,
+       while the traffic goes on, the commit of the capture and the commit
+       of the next generation, each within its bound from sections 9 and
+       10.1 of the interface specification counted from the forced
+       boundary. Every request answered once the traffic stops, then a
+       commit in the full build, no ``QUIESCE_TIMEOUT``, DRAM contents
 
 The undo-only part (``REDO_EN`` = 0) is a second build of the testbench. It
 runs rollback_basic, record_corrupt, policy_redo_refused, hint_bound and

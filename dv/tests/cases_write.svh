@@ -102,6 +102,14 @@ endtask
 // trie_loss_deadlock
 // -----------------------------------------------------------------------------
 localparam int LOSS_LINES = 4096;
+// Bounds under L2 traffic from the interface specification, sections 9 and
+// 10.1. A checkpoint copies at most every protected line with one background
+// read of 4 beats, each issued within 16 x 4 + 8 cycles, and the committer's
+// node reads take 60,000 cycles at most. The boundary after the capture
+// waits for a slot format of 5,120 cycles a page and for the next advance.
+localparam int LOSS_CKPT_MAX = LOSS_LINES * (16 * 4 + 8) + 60000;
+localparam int LOSS_UNDO_PERIOD = 20000;
+localparam int LOSS_RATIO = 4;
 
 bit loss_watch;
 int loss_reads_seen;
@@ -109,6 +117,7 @@ int loss_marked;
 bit loss_traffic_stop;
 bit loss_traffic_done;
 int loss_commits;
+longint loss_boundary_cycle;
 
 initial begin
   loss_watch = 0;
@@ -180,6 +189,7 @@ task automatic loss_step(input string what);
   end
   check(u_ref.advances != adv0, {what, ": no forced checkpoint after the loss"});
   if (u_ref.advances == adv0) finish_test();
+  loss_boundary_cycle = cycle;
   wait_cycles(20);
   reg_read(R_GEN, g1);
   check(g1[15:0] != g0[15:0], $sformatf("%s: GEN %0d after the forced checkpoint, %0d before", what, g1[15:0],
@@ -202,9 +212,9 @@ task automatic t_trie_loss_deadlock();
   prog_ring(RING_BASE, 64);
   meta_need(nodes, slot);
   prog_meta(META_BASE, slot, nodes);
-  reg_write(R_UNDO_PERIOD, 32'd20000);
+  reg_write(R_UNDO_PERIOD, 32'(LOSS_UNDO_PERIOD));
   reg_write(R_QUIESCE_TIMEOUT, 32'd30000);
-  prog_ratio(4);
+  prog_ratio(LOSS_RATIO);
   prog_mram_sized(3 * LOSS_LINES + 1, 0, 0);
   reg_write(R_IRQ_ENABLE, IRQ_ALL);
   enable_engine();
@@ -229,6 +239,29 @@ task automatic t_trie_loss_deadlock();
   // Logging goes on under the full build's capture and checkpoint work
   if (REDO_EN != 0)
     for (int k = 0; k < 10; k++) loss_progress(10000, $sformatf("%0d cycles after the loss", 20000 + 10000 * k));
+
+  // The capture after the loss commits while the traffic goes on, and so
+  // does the checkpoint of the next generation, whose boundary needs a slot
+  // formatted under that traffic
+  if (REDO_EN != 0) begin
+    longint limit;
+    limit = 0;
+    for (int k = 1; k <= 2; k++) begin
+      limit += LOSS_CKPT_MAX + (k == 2 ? 5120 * slot + (LOSS_RATIO + 1) * LOSS_UNDO_PERIOD : 0);
+      cnt_read(CNT_COMMITS, commits);
+      while (commits < loss_commits + k && cycle - loss_boundary_cycle < limit) begin
+        wait_cycles(256);
+        cnt_read(CNT_COMMITS, commits);
+      end
+      $display("trie_loss_deadlock: commit %0d after the loss %0d cycles after the forced boundary (bound %0d), %0d L2 requests open",
+               k, cycle - loss_boundary_cycle, limit, u_l2.n_out);
+      check(commits >= loss_commits + k, $sformatf(
+            "commit %0d after the loss missing %0d cycles after the forced boundary under L2 traffic", k,
+            cycle - loss_boundary_cycle));
+      check(u_l2.n_out >= 16, $sformatf("%0d L2 requests open at commit %0d", u_l2.n_out, k));
+      if (commits < loss_commits + k) break;
+    end
+  end
 
   // Traffic stops and every request is answered
   loss_traffic_stop = 1;

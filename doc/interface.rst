@@ -1126,7 +1126,7 @@ are not counted.
    * - Background request
      - Taken as write-path traffic after
      - Longest wait
-     - Largest share of its channel
+     - Share taken as write-path traffic
    * - Write burst of at most 2 beats (formatter or write-back)
      - 32 cycles
      - 40 cycles
@@ -1138,7 +1138,10 @@ are not counted.
 
 The formatter and the write-backs wait separately, so while both wait the
 write channel gives them at most 4 beats in 32 cycles (12.5 %). A write that
-meets such a burst at the DRAM port waits for its 2 beats.
+meets such a burst at the DRAM port waits for its 2 beats. The copier and
+the committer share one read share. Besides it, background reads that leave
+at most 8 background beats outstanding receive 2 of every 12 read beats
+while reads of both kinds wait.
 
 10 Redo checkpoints
 ===================
@@ -1181,8 +1184,10 @@ A slot retired at a redo boundary is formatted once the walker's
 write-backs to it have landed. Every formatter burst then goes within the
 bound of section 9, so a slot is formatted within 5,120 x
 ``META_SLOT_PAGES`` cycles under any L2 traffic, and a boundary postponed
-only for that format is taken at the first advance after it. The DRAM reads
-of the copier and the committer have the bounds of section 9 as well.
+only for that format is taken at the first advance after it. Each DRAM
+read of the checkpoint waits at most its bound of section 9, which is 72
+cycles for a line that the copier reads, 520 for a leaf and 1,032 for each
+of the two reads of an interior node that the committer makes.
 
 The chain in the newest superblock is the base image followed by up to four
 committed checkpoints, oldest first. When a commit makes it five, the oldest

@@ -71,7 +71,6 @@ module fj_trie
     output mem_a_t o_dram_aw,
     output logic   o_dram_aw_bg,
     input  logic   i_dram_aw_sel,
-    input  logic   i_dram_bg_hold,
     output logic   o_dram_w_valid,
     input  logic   i_dram_w_ready,
     output mem_w_t o_dram_w,
@@ -157,6 +156,7 @@ module fj_trie
   logic                         fmt_err;
   pa_t                          fmt_err_addr;
   logic                         fmt_hold;
+  logic                         fmt_urgent;
 
   // Write channels of the two writers
   logic                         wb_aw_valid;
@@ -369,9 +369,9 @@ module fj_trie
       .o_ecc_uncorr   (o_ecc_uncorr)
   );
 
-  // Fills and write-backs go ahead of formatting, and so does an L2 write on
-  // its way to DRAM, which the port would serve first in any case.
-  assign fmt_hold = o_dram_ar_valid || wb_aw_valid || i_dram_bg_hold;
+  // Fills and write-backs go ahead of formatting until a burst is urgent. The
+  // port keeps background bursts out of the way of L2 writes itself.
+  assign fmt_hold = o_dram_ar_valid || wb_aw_valid;
 
   fj_trie_fmt u_fmt (
       .i_clk       (i_clk),
@@ -382,6 +382,7 @@ module fj_trie
       .i_int_nodes (fmt_int_nodes),
       .i_hold      (fmt_hold),
       .i_wb_idle   (wb_idle),
+      .o_urgent    (fmt_urgent),
       .o_busy      (fmt_busy),
       .o_done      (fmt_done),
       .o_err       (fmt_err),
@@ -408,7 +409,8 @@ module fj_trie
   // writer of the AW on offer sends W along with it, because the port starts
   // a background burst only with W empty and counts on it being gone within
   // two cycles. A burst whose last beat leaves before its AW is taken is not
-  // queued, and early_done_r stops the next one from following early.
+  // queued, and early_done_r stops the next one from following early. An
+  // urgent formatter burst goes ahead of write-backs as write-path traffic.
   typedef enum logic [1:0] {
     WR_NONE,
     WR_WB,
@@ -436,6 +438,7 @@ module fj_trie
   always_comb begin
     if (aw_held) aw_sel = aw_offer_r;
     else if (!w_queue_ready) aw_sel = WR_NONE;
+    else if (fmt_aw_valid && fmt_urgent) aw_sel = WR_FMT;
     else if (wb_aw_valid) aw_sel = WR_WB;
     else if (fmt_aw_valid) aw_sel = WR_FMT;
     else aw_sel = WR_NONE;
@@ -446,7 +449,8 @@ module fj_trie
   assign wb_aw_ready = (aw_sel == WR_WB) && i_dram_aw_ready;
   assign fmt_aw_ready = (aw_sel == WR_FMT) && i_dram_aw_ready;
   assign aw_take = o_dram_aw_valid && i_dram_aw_ready;
-  assign o_dram_aw_bg = aw_held ? aw_offer_bg_r : ((aw_sel == WR_FMT) || (aw_sel == WR_WB && wb_aw_bg));
+  assign o_dram_aw_bg = aw_held ? aw_offer_bg_r :
+      ((aw_sel == WR_FMT && !fmt_urgent) || (aw_sel == WR_WB && wb_aw_bg));
 
   // Only the head of the queue is used
   /* verilator lint_off PINCONNECTEMPTY */
@@ -525,6 +529,12 @@ module fj_trie
       !(aw_hold_r && (i_dram_aw_sel || !aw_bg_r)) ||
       (o_dram_aw_valid && o_dram_aw == aw_prev_r && o_dram_aw_bg == aw_bg_r))
   else $error("fj_trie: AW changed while stalled");
+
+  a_fmt_urgent_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (fmt_urgent && fmt_aw_valid && w_queue_ready && !(aw_held && aw_offer_r != WR_FMT)) |->
+      (aw_sel == WR_FMT && (!o_dram_aw_bg || i_dram_aw_sel)))
+  else $error("fj_trie: urgent formatter burst not offered as write-path traffic");
 
   a_pclaim_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

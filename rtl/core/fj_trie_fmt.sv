@@ -15,6 +15,7 @@ module fj_trie_fmt
     input  node_t        i_int_nodes,
     input  logic         i_hold,
     input  logic         i_wb_idle,
+    output logic         o_urgent,
     output logic         o_busy,
     output logic         o_done,
     output logic         o_err,
@@ -120,13 +121,38 @@ module fj_trie_fmt
   // The next one may be raised in the cycle the last is taken.
   logic [31:0] bursts_after;
   logic [ 1:0] owed_after;
+  logic        raise_ok;
   logic        raise;
 
   assign bursts_after = bursts_left_r - 32'(aw_take);
   assign owed_after   = owed_r - 2'(w_last_take);
-  assign raise = state_r == F_RUN && (!aw_up_r || aw_take) && bursts_after != '0 && !i_hold &&
+  assign raise_ok = state_r == F_RUN && (!aw_up_r || aw_take) && bursts_after != '0 &&
       (owed_after == '0 || (owed_after == 2'd1 && i_wb_idle)) &&
       (open_r + OPEN_W'(aw_take) < OPEN_W'(MAX_OPEN)) && burst_q_ready;
+  assign raise = raise_ok && (!i_hold || o_urgent);
+
+  // ---------------------------------------------------------------------------
+  // Burst age
+  // ---------------------------------------------------------------------------
+  // The age counts the cycles in which a burst is held back, by the hold or
+  // with its AW up and not taken, and restarts when an AW is taken. At
+  // FMT_AGE the burst is urgent: the hold no longer applies, and the trie
+  // offers it to the port as write-path traffic until it is taken.
+  localparam int unsigned FMT_AGE = 32;
+  localparam int unsigned AGE_W = $clog2(FMT_AGE + 1);
+
+  logic [AGE_W-1:0] age_r;
+  logic             held;
+
+  assign held = (aw_up_r && !aw_take) || (raise_ok && !raise);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) age_r <= '0;
+    else if (aw_take || state_r != F_RUN) age_r <= '0;
+    else if (held && age_r != AGE_W'(FMT_AGE)) age_r <= age_r + 1'b1;
+  end
+
+  assign o_urgent = (age_r == AGE_W'(FMT_AGE));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) aw_up_r <= 1'b0;

@@ -482,7 +482,6 @@ module fj_cpr_write
       .o_dram_aw         (d_aw[DSRC_TRIE]),
       .o_dram_aw_bg      (trie_aw_bg),
       .i_dram_aw_sel     (d_aw_sel[DSRC_TRIE]),
-      .i_dram_bg_hold    (d_bg_hold),
       .o_dram_w_valid    (d_w_valid[DSRC_TRIE]),
       .i_dram_w_ready    (d_w_ready[DSRC_TRIE]),
       .o_dram_w          (d_w[DSRC_TRIE]),

@@ -18,6 +18,9 @@ module tb_trie;
   // ---------------------------------------------------------------------------
   localparam int unsigned META_PAGE = 24'h000400;
   localparam int unsigned SLOT_PAGES = 64;
+  localparam int unsigned FMT_AGE = 32;
+  localparam int unsigned FMT_WAIT_MAX = FMT_AGE + 8;
+  localparam int unsigned FMT_HOLD_RUN = 12_000;
   localparam int unsigned INT_NODES = 32;
   localparam int unsigned SLOT_BEATS = SLOT_PAGES * 256;
   localparam int unsigned META_BEATS = 3 * SLOT_BEATS;
@@ -227,7 +230,6 @@ module tb_trie;
       .o_dram_aw         (aw),
       .o_dram_aw_bg      (aw_bg),
       .i_dram_aw_sel     (aw_sel),
-      .i_dram_bg_hold    (bg_hold),
       .o_dram_w_valid    (w_valid),
       .i_dram_w_ready    (w_ready),
       .o_dram_w          (w),
@@ -290,6 +292,9 @@ module tb_trie;
   longint              ar_beats = 0;
   longint              w_beats = 0;
   longint              fmt_beats = 0;
+  longint              fmt_last_aw = 0;
+  longint              fmt_aws = 0;
+  longint              fmt_gap_max = 0;
 
   // Reads in flight, answered in order
   longint              rq_addr         [MAX_BURSTS];
@@ -435,7 +440,16 @@ module tb_trie;
       // must use the ID of that write.
       if (aw_valid && aw_ready) begin
         addr = longint'(aw.addr);
-        if (aw.id[IID_W-1:IID_W-2] == fj_trie_pkg::IID_FMT && !aw_bg) fail("formatter AW not background");
+        // A formatter burst goes as write-path traffic only once it has waited
+        // FMT_AGE cycles
+        if (aw.id[IID_W-1:IID_W-2] == fj_trie_pkg::IID_FMT) begin
+          if (!aw_bg && cycle - fmt_last_aw < FMT_AGE)
+            fail($sformatf("formatter AW taken as write-path traffic %0d cycles after the last",
+                           cycle - fmt_last_aw));
+          if (cycle - fmt_last_aw > fmt_gap_max) fmt_gap_max = cycle - fmt_last_aw;
+          fmt_last_aw = cycle;
+          fmt_aws++;
+        end
         if (aw_bg && aw.len > 1) fail($sformatf("background burst of %0d beats", aw.len + 1));
         for (int i = 0; i <= int'(aw.len); i++) begin
           if (in_meta(addr) && pend_writes[addr_beat(addr)+i] != 0 &&
@@ -1930,6 +1944,47 @@ module tb_trie;
       end
       bg_hold_force = 0;
       wait_drain();
+    end
+
+    // -------------------------------------------------------------------------
+    // Formatter under a hold that never falls
+    // -------------------------------------------------------------------------
+    // A slot is formatted while the hold stays high, so the port stand-in
+    // selects no background AW, and first writes to new pages keep fills and
+    // write-backs going. Every formatter burst must go within FMT_WAIT_MAX
+    // cycles of the last as write-path traffic, and formatting must take at
+    // most two of every FMT_AGE write beats.
+    begin
+      longint t0;
+      longint aws0;
+      longint beats0;
+      int     saved_ready;
+      saved_ready = ready_pct;
+      ready_pct   = 100;
+      new_generation();
+      bg_hold_force = 1;
+      t0 = cycle;
+      while (fmt_last_aw < t0 && cycle - t0 < 10_000) @(posedge clk);
+      if (fmt_last_aw < t0) fail("no formatter AW after a new generation");
+      t0          = cycle;
+      aws0        = fmt_aws;
+      beats0      = fmt_beats;
+      fmt_gap_max = 0;
+      for (int i = 0; i < STREAM_PAGES; i++) push_op(DEC_WRITE, {STREAM_BASE + page_t'(i), 6'((i + 17) % 64)}, epoch);
+      while (cycle - t0 < FMT_HOLD_RUN && !slot_ready) @(posedge clk);
+      $display("formatter under the hold: %0d bursts in %0d cycles, longest gap %0d cycles, %0d format beats",
+               fmt_aws - aws0, cycle - t0, fmt_gap_max, fmt_beats - beats0);
+      if (fmt_gap_max > FMT_WAIT_MAX)
+        fail($sformatf("formatter burst waited %0d cycles under the hold", fmt_gap_max));
+      if ((fmt_beats - beats0) * FMT_AGE > 2 * (cycle - t0) + 2 * FMT_AGE)
+        fail($sformatf("formatter took %0d write beats in %0d cycles under the hold",
+                       fmt_beats - beats0, cycle - t0));
+      if ((fmt_aws - aws0) * FMT_WAIT_MAX < cycle - t0)
+        fail($sformatf("%0d formatter bursts in %0d cycles under the hold", fmt_aws - aws0, cycle - t0));
+      bg_hold_force = 0;
+      ready_pct     = saved_ready;
+      wait_drain();
+      if (answered != issued) fail("first writes under the hold not answered");
     end
 
     // -------------------------------------------------------------------------

@@ -396,7 +396,10 @@ cycles, and background must take at most 1 of every 16 read beats.
 
 The proof ``dv/formal/mem_port.sby`` (bounded, depth 10) carries the same
 background rules with a per-client class fixed at reset, a free hold and a
-slave assumed to return R only for reads in flight. Its clients hold every
+slave assumed to return R only for reads in flight. It models the background
+age and exempts due starts, but a depth of 10 does not reach a due request,
+which only the random Verilator twin of the proof and the unit testbench
+exercise. Its clients hold every
 request until taken, so the withdrawal of a background AW is covered by the
 unit testbench only.
 

@@ -11,6 +11,7 @@ set unit_budgets {
     o_mram_w_valid           out 7.81
     o_ret_ptr                out 6.94
     o_ret_valid              out 6.86
+    i_entry                  in  7.81
     i_fold_ready             in  7.81
     i_mram_ar_ready          in  2.72
     i_mram_aw_ready          in  3.31
@@ -19,19 +20,22 @@ set unit_budgets {
     i_mram_r_valid           in  2.60
     i_mram_w_ready           in  6.37
     i_ret_ready              in  3.72
-    i_rst_n                  in  4.58
+    i_return_only            in  2.60
+    i_rst_n                  in  6.56
   }
   fj_commit {
     o_alloc_exhausted        out 7.81
     o_alloc_reset            out 7.81
     o_alloc_valid            out 7.81
+    o_apply_entry            out 2.60
+    o_apply_return_only      out 7.81
     o_cjob_valid             out 7.81
     o_dram_ar_valid          out 7.81
     o_fold                   out 7.81
     o_fold_valid             out 7.81
     o_hold_job               out 7.75
-    o_idle                   out 7.36
-    o_mram_ar                out 7.13
+    o_idle                   out 7.24
+    o_mram_ar                out 7.37
     o_mram_ar_valid          out 7.81
     o_mram_aw                out 6.47
     o_mram_aw_valid          out 7.81
@@ -42,7 +46,7 @@ set unit_budgets {
     o_ret_ready              out 7.44
     i_alloc_take             in  7.81
     i_cjob_ready             in  2.60
-    i_clear                  in  2.60
+    i_clear                  in  4.24
     i_dram_ar_ready          in  7.81
     i_dram_r_valid           in  4.04
     i_enable                 in  2.60
@@ -55,8 +59,8 @@ set unit_budgets {
     i_mram_r_valid           in  2.60
     i_mram_w_ready           in  3.24
     i_prev_flushed           in  2.60
-    i_resume                 in  5.21
-    i_resume_ring            in  3.91
+    i_resume                 in  5.30
+    i_resume_ring            in  3.47
     i_ret_ptr                in  3.86
     i_ret_valid              in  3.81
     i_start                  in  2.60
@@ -78,7 +82,7 @@ set unit_budgets {
     i_mram_w_ready           in  3.95
     i_pclaim_ready           in  7.17
     i_ret_ready              in  3.47
-    i_rst_n                  in  4.95
+    i_rst_n                  in  7.09
     i_scan_ready             in  7.81
   }
   fj_filter {
@@ -96,11 +100,11 @@ set unit_budgets {
     o_claim_ready            out 7.81
     o_dec                    out 4.57
     o_dec_valid              out 4.57
-    o_dram_ar                out 3.62
+    o_dram_ar                out 3.91
     o_dram_ar_valid          out 7.81
     o_dram_aw                out 3.27
-    o_dram_aw_valid          out 7.64
-    o_dram_w_valid           out 4.13
+    o_dram_aw_valid          out 7.76
+    o_dram_w_valid           out 4.33
     o_line_free              out 7.81
     i_block                  in  2.60
     i_claim_valid            in  3.13
@@ -114,25 +118,27 @@ set unit_budgets {
   }
   fj_mem_port {
     o_c_ar_ready             out 7.81
-    o_c_aw_ready             out 7.25
+    o_c_aw_ready             out 7.50
+    o_c_aw_sel               out 7.81
     o_c_b                    out 7.81
     o_c_b_valid              out 7.81
     o_c_r_valid              out 7.81
     o_c_w_ready              out 7.81
-    i_bg_aw_hold             in  6.72
-    i_c_ar                   in  6.79
-    i_c_ar_bg                in  5.98
-    i_c_ar_valid             in  5.21
+    i_bg_aw_hold             in  6.51
+    i_c_ar                   in  6.51
+    i_c_ar_bg                in  5.70
+    i_c_ar_valid             in  5.04
     i_c_aw                   in  7.15
-    i_c_aw_bg                in  3.26
-    i_c_aw_valid             in  4.05
-    i_c_w                    in  4.97
-    i_c_w_valid              in  6.28
+    i_c_aw_bg                in  3.67
+    i_c_aw_valid             in  3.91
+    i_c_w                    in  5.41
+    i_c_w_valid              in  6.09
     i_guard_win              in  2.60
   }
   fj_recov {
     o_active                 out 7.81
     o_block                  out 7.81
+    o_busy                   out 7.81
     o_claim_hold             out 7.81
     o_cnt_restored           out 7.64
     o_dram_aw                out 7.81
@@ -151,7 +157,8 @@ set unit_budgets {
     i_dram_r_valid           in  7.81
     i_dram_w_ready           in  6.03
     i_enable                 in  2.60
-    i_mram_idle              in  3.79
+    i_mram_idle              in  5.86
+    i_prev_gin               in  2.60
     i_rb_cross_done          in  7.68
     i_rs_busy                in  2.60
     i_rs_clear_done          in  6.70
@@ -167,6 +174,7 @@ set unit_budgets {
     i_ev_valid               in  2.60
     i_irq_set                in  5.95
     i_quiesce_req            in  2.60
+    i_recov_busy             in  2.60
     i_redo_busy              in  2.60
     i_redo_gen               in  3.84
     i_redo_status            in  3.84
@@ -182,7 +190,7 @@ set unit_budgets {
     o_mram_aw_valid          out 7.81
     o_mram_w                 out 7.81
     o_mram_w_valid           out 7.81
-    o_tail_words             out 6.51
+    o_tail_words             out 6.94
     i_dram_aw_ready          in  2.60
     i_dram_b                 in  2.60
     i_dram_b_valid           in  2.60
@@ -206,11 +214,11 @@ set unit_budgets {
   fj_trie {
     o_alloc_take             out 2.60
     o_dram_ar_valid          out 7.81
-    o_dram_aw                out 5.21
-    o_dram_aw_bg             out 7.16
+    o_dram_aw                out 5.05
+    o_dram_aw_bg             out 6.75
     o_dram_aw_valid          out 6.88
-    o_dram_w                 out 5.45
-    o_dram_w_valid           out 5.54
+    o_dram_w                 out 5.01
+    o_dram_w_valid           out 5.11
     o_fold_ready             out 2.60
     o_idle                   out 2.60
     o_log_valid              out 7.81
@@ -224,12 +232,12 @@ set unit_budgets {
     i_alloc_exhausted        in  2.60
     i_alloc_valid            in  2.60
     i_dram_ar_ready          in  4.81
-    i_dram_aw_ready          in  3.65
+    i_dram_aw_ready          in  2.92
+    i_dram_aw_sel            in  2.60
     i_dram_b                 in  2.60
     i_dram_b_valid           in  2.60
-    i_dram_bg_hold           in  7.81
     i_dram_r_valid           in  4.17
-    i_dram_w_ready           in  4.58
+    i_dram_w_ready           in  3.70
     i_enable                 in  2.60
     i_fold                   in  2.60
     i_fold_valid             in  2.60
@@ -252,10 +260,10 @@ set unit_budgets {
     i_line_free              in  2.60
     i_log_valid              in  5.21
     i_miss_valid             in  7.81
-    i_mram_aw_ready          in  5.61
+    i_mram_aw_ready          in  4.86
     i_mram_b                 in  2.60
     i_mram_b_valid           in  6.51
-    i_mram_w_ready           in  5.21
+    i_mram_w_ready           in  4.77
     i_start                  in  2.60
     i_start_epoch            in  2.60
   }

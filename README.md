@@ -143,7 +143,6 @@ Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`
 | Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
 | Pool lines after a restore | After a restore the committer returns the lines of the entries beyond the chosen prefix (section 10.12 of the specification), but not those under a node that fails its checks. A stop (`CTRL.ENABLE` = 0) or another restore that comes before the committer has written the superblocks of that return leaves the lines not yet returned out of the free list until the next start. |
 | Redo abort without an MRAM error | `REDO_ABORT` with detail 1 (error response on an MRAM write of the checkpoint) is logged although no MRAM response was an error, after an old-line read error (`mixed_random` seed 4, and before the interceptor's W beat was registered also seeds 1 and 3, which now draw other timings and pass). Section 10.8 lists no such cause. |
-| Redo checkpoints under saturating writes | In `trie_loss_deadlock` (full build), while the L2 keeps 16 writes outstanding with the next AW waiting, no checkpoint commits (none within 600,000 cycles of the trie loss). The slot formatter and the copier run as background traffic in the gaps of the write path, and redo boundaries wait for a formatted slot. The test asks for the commit once the traffic stops, because the specification gives no bound. |
 | Undo request at the end of a replay | An UNDO request taken in the last replay cycle of a rollback, or in the setup cycle whose second depth check refuses it, is neither served nor refused. This was found by reading the recovery sequencer and is not covered by a test. |
 | Rollback status after the command | `STATUS.ROLLBACK` shows the recovery sequencer at work and reads 0 for the few cycles in which an accepted `CMD.ROLLBACK` is on its way to it. Commands written in those cycles are refused with `BUSY` (`cmd_after_rollback`), but software that polls `STATUS.ROLLBACK` at once can miss the start. |
 | Committer after a failed restore | After a restore that fails with the engine enabled, the committer resumes from the newest superblock (`restore_failed_enabled`). Lines returned after that superblock was written, and a release list still pending when the restore began, stay out of the free list until the next start. The case of a newest superblock whose write got an error response has not been analysed. |

@@ -707,6 +707,21 @@ source 3 with ID bit 5 set to a protected line.
      - At most 4 cycles per line (DRAM AW to AW) in every stream that meets
        walker writes, printed as a figure, no records, the capture
        committed, DRAM contents
+   * - redo_write_stream
+     - One region of 64 pages, ``UNDO_PERIOD`` 2,000 and ``REDO_RATIO`` 2.
+       Once the start's capture has committed with the L2 idle, the L2
+       keeps full-line writes queued for 300,000 cycles, so that an AW is
+       on offer in every cycle outside the quiesce handshakes. Seed 1 writes
+       16 lines in turn at DRAM and MRAM latency 20. Seed 2
+       (``+STREAM_FIRST``) writes a new line every time at DRAM latency 40
+     - AWVALID high outside the handshakes, every quiesce request
+       ``UNDO_PERIOD`` after the previous advance and every advance within
+       8 cycles of its acknowledge. GIN, STAMP and GEN after each advance,
+       STAMP below 127, redo commits and boundaries within the bound of
+       the slot format time, the accepted write rate within the background
+       share (printed as a figure), every B response OKAY, no
+       ``REDO_ABORT``, one ``REDO_COMMIT`` entry per commit. After the
+       stream a commit, DRAM contents and the MRAM checks
    * - redo_corrupt_sample
      - Pool of 6P + 1 lines. Chain of three commits, then nine restores,
        each after one fault: a single bit, then bursts of 2 to 32 bits
@@ -1024,6 +1039,12 @@ when a target is missed. The targets and their measurement are given below.
      - redo_fast_path_bg
      - As fast_path, while the copier runs and while a slot is formatted
      - 2 cycles, 4 cycles per line
+   * - Write stream with the redo path running
+     - redo_write_stream
+     - Cycles outside the quiesce handshakes divided by the writes accepted
+       over the stream
+     - 4 cycles per logged write and 12 per first write, each divided by
+       the share of the DRAM channels left to the write path
    * - Copier
      - redo_copier_rate
      - First source-1 MRAM AW to the last source-1 B, divided by the pool

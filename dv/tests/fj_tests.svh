@@ -565,3 +565,4 @@ end
 `endif
 `include "cases_write.svh"
 `include "cases_redo.svh"
+`include "cases_stream.svh"

@@ -13,8 +13,10 @@ localparam longint STREAM_CYCLES = 300000;
 localparam int     STREAM_POLL = 32;
 localparam int     STREAM_ADVANCE_SLACK = 8;
 
-// Slot format time per page, background shares of the DRAM channels, and
-// the write path's own figures
+// Slot format time per page (10.1), background shares of the DRAM channels
+// and the write path's own figures (9). The specification gives no time for
+// a checkpoint once its slot is formatted, so STREAM_COMMIT_MARGIN covers the
+// copy and the commit of the small tries of this test.
 localparam int     STREAM_FORMAT_PAGE = 5120;
 localparam int     STREAM_COMMIT_MARGIN = 4000;
 localparam real    STREAM_SHARE_WRITE = 4.0 / 32.0;

@@ -710,10 +710,10 @@ source 3 with ID bit 5 set to a protected line.
    * - redo_write_stream
      - One region of 64 pages, ``UNDO_PERIOD`` 2,000 and ``REDO_RATIO`` 2.
        Once the start's capture has committed with the L2 idle, the L2
-       keeps full-line writes queued for 300,000 cycles, so that an AW is
-       on offer in every cycle outside the quiesce handshakes. Seed 1 writes
-       16 lines in turn at DRAM and MRAM latency 20. Seed 2
-       (``+STREAM_FIRST``) writes a new line every time at DRAM latency 40
+       keeps full-line writes to 16 lines in turn queued for 300,000
+       cycles, so that an AW is on offer in every cycle outside the quiesce
+       handshakes. DRAM and MRAM latency 20. Seed 1 takes one line in every
+       fourth page, seed 2 random lines (seeds 1 and 2)
      - AWVALID high outside the handshakes, every quiesce request
        ``UNDO_PERIOD`` after the previous advance and every advance within
        8 cycles of its acknowledge. GIN, STAMP and GEN after each advance,

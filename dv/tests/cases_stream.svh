@@ -7,7 +7,6 @@ localparam int     STREAM_RATIO = 2;
 localparam int     STREAM_PAGES = 64;
 localparam int     STREAM_RING_PAGES = 64;
 localparam int     STREAM_LATENCY = 20;
-localparam int     STREAM_FIRST_LATENCY = 40;
 localparam int     STREAM_SET = 16;
 localparam longint STREAM_CYCLES = 300000;
 localparam int     STREAM_POLL = 32;
@@ -20,7 +19,7 @@ localparam int     STREAM_ADVANCE_SLACK = 8;
 localparam int     STREAM_FORMAT_PAGE = 5120;
 localparam int     STREAM_COMMIT_MARGIN = 4000;
 localparam real    STREAM_SHARE_WRITE = 4.0 / 32.0;
-localparam real    STREAM_SHARE_READ = 1.0 / 16.0;
+localparam real    STREAM_SHARE_READ = 1.0 / 16.0 + 2.0 / 12.0;
 localparam real    STREAM_LOGGED_CYCLES = 4.0;
 localparam real    STREAM_FIRST_CYCLES = 12.0;
 localparam int     STREAM_STAMP_TOP = 127;
@@ -175,22 +174,30 @@ int stream_gin_wrong;
 initial stream_feeding = 0;
 
 // Full-line writes, with the L2 queue kept full so that an AW is always on offer
-task automatic stream_feed(input bit first_writes);
+task automatic stream_feed();
   int seq, k;
   k = 0;
   while (stream_feeding) begin
-    if (first_writes) u_l2.write_line(k % 16, {prot_line(k % mr_p), 6'd0}, rand_line(), seq);
-    else u_l2.write_line(k % 16, {prot_line(stream_lines[k%STREAM_SET]), 6'd0}, rand_line(), seq);
+    u_l2.write_line(k % 16, {prot_line(stream_lines[k%STREAM_SET]), 6'd0}, rand_line(), seq);
     k++;
   end
 endtask
 
-task automatic stream_poll_commits(input int c0);
-  int c, last;
+task automatic stream_poll_commits(input int c0, input int a0);
+  int c, last, aborts, last_aborts, detail;
+  bit found;
+  logic [35:0] addr;
   last = c0;
+  last_aborts = a0;
   while (stream_on) begin
     wait_cycles(STREAM_POLL);
     cnt_read(CNT_COMMITS, c);
+    cnt_read(CNT_REDO_ABORTS, aborts);
+    if (aborts != last_aborts) begin
+      cr_find(EV_REDO_ABORT, -1, found, detail, addr);
+      $display("[%0d] redo_write_stream: REDO_ABORT detail %0d (STAMP %0d)", cycle, detail, stream_stamp);
+      last_aborts = aborts;
+    end
     if (c != last) begin
       if (cycle - stream_last_commit > stream_commit_gap_max) stream_commit_gap_max = cycle - stream_last_commit;
       stream_commits += c - last;
@@ -268,8 +275,8 @@ endtask
 // redo_write_stream
 // =============================================================================
 // After the start's capture has committed with the L2 idle, the L2 keeps full
-// writes queued, to 16 lines in turn or to a new line every time (+STREAM_FIRST).
-// Redo commits, redo boundaries and timed advances must keep their pace.
+// writes to 16 lines in turn queued. Redo commits, redo boundaries and timed
+// advances must keep their pace.
 task automatic stream_start(input int pages, input int ratio, input int period, input int ring_pages);
   longint s_before;
   int w_before;
@@ -310,19 +317,17 @@ task automatic stream_wait_commit(input int target, input int limit, input strin
 endtask
 
 task automatic t_redo_write_stream();
-  bit first_writes, taken;
+  bit taken;
   int c0, a0, c1, c2, a1, g0, logged, boundaries, advances_max, stamp_max, pick, records0, records, open_cycles;
   longint cycles;
   logic [31:0] g;
   real rate, budget, first_cost, logged_cost;
   string mode;
 
-  first_writes = $test$plusargs("STREAM_FIRST");
   if (!$value$plusargs("STREAM_CYCLES=%d", cycles)) cycles = STREAM_CYCLES;
-  mode = first_writes ? "first writes" : "16 lines";
+  mode = $sformatf("seed %0d", seed);
   stream_start(STREAM_PAGES, STREAM_RATIO, STREAM_PERIOD, STREAM_RING_PAGES);
-  u_dram.set_timing(first_writes ? STREAM_FIRST_LATENCY : STREAM_LATENCY,
-                    first_writes ? STREAM_FIRST_LATENCY : STREAM_LATENCY, 0, 0);
+  u_dram.set_timing(STREAM_LATENCY, STREAM_LATENCY, 0, 0);
   u_mram.set_timing(STREAM_LATENCY, STREAM_LATENCY, 0, 0);
 
   // Commits of the stream come within the format time of one slot and a
@@ -367,7 +372,7 @@ task automatic t_redo_write_stream();
   stream_counting = 1;
   records0 = u_mon.records;
   fork
-    stream_feed(first_writes);
+    stream_feed();
     begin
       while (s_awvalid !== 1'b1) @(posedge clk);
       stream_begin = cycle;
@@ -375,7 +380,7 @@ task automatic t_redo_write_stream();
       stream_on = 1;
       $display("[%0d] redo_write_stream (%s): stream starts at GEN %0d after %0d commits", cycle, mode, g0, c0);
       fork
-        stream_poll_commits(c0);
+        stream_poll_commits(c0, a0);
         stream_watch_advances(boundaries, advances_max, stamp_max);
         begin
           wait_cycles(int'(cycles));

@@ -1658,6 +1658,29 @@ mutants`` 54 of 57 rows killed, 2 waived and 1 proved equivalent. Every line
 of the write-path, control and reset cases and of the redo checkpoint, commit
 and restore cases passed, and mixed_random seeds 1 to 3 passed.
 
+With background writes escalated only while a redo boundary, a start or a
+restore waits (section 9 of the interface specification), these lines were
+run on Verilator with ``dv/run_tests.py --sim verilator -j 2`` and pass:
+fast_path, stream_latency, redo_fast_path_bg (2 cycles added, 4.00 cycles
+per line while the copier runs and while a slot is formatted),
+redo_fast_path_wb (3.94 cycles per line over the 57 of 60 streams that
+meet walker writes), first_write_seq (10.02 and 10.30), first_write_page
+(11.14 and 11.63), redo_first_write_seq (10.02 and 10.36),
+redo_first_write_page (10.99 and 11.33), redo_copier_rate (7.11),
+redo_write_stream seeds 1 and 2, trie_loss_deadlock seeds 1 and 2 in both
+builds, redo_boundary, redo_intervals, redo_start_twice, redo_lost_trie and
+restore_position. redo_write_stream commits at most 36,010 and 35,704
+cycles apart (bound 45,840), takes a boundary at most 16 advances after the
+last (STAMP at most 16) and accepts a write every 4.53 and 4.52 cycles
+(budget 5.08). trie_loss_deadlock commits 155,011 and about 275,500 cycles
+after the forced boundary (bounds 354,912 and 849,248). The unit tests
+sched and mem_port (Verilator and Icarus) and trie (Verilator, with and
+without redo) pass. The trie formats a slot under a lasting hold with
+formatter AWs at most 18 cycles apart and 1,335 and 1,407 format beats in
+12,000 cycles, and its window measures 6.79 cycles per first write (7.12 to
+the last forward). ``make lint``, ``make elab`` and ``make formal`` pass.
+The Icarus lines of the trie unit test were not run.
+
 7 Cases for recovery from MRAM
 ==============================
 

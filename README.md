@@ -54,7 +54,7 @@ in the known issues.
 | Undo rollback with every record checked, error intake with per-class policy | Built |
 | APB4 registers, programming checks, error log, counters, interrupts, C header | Built |
 | SECDED on every internal RAM over 4,096 bits, with background scrubbing | Built |
-| Region guard on every engine write; DRAM port serves the write path first, limits background reads and writes and takes a background request that has waited as write-path traffic for one burst | Built |
+| Region guard on every engine write; DRAM port serves the write path first, limits background reads and writes, and takes a background read that has waited, or a background write that a redo boundary, start or restore waits for, as write-path traffic for one burst | Built |
 | Trie walker with eight pipelined previous-trie claims kept in arrival order per page, burst fills of a claimed leaf, forward lookup in parallel with the current-trie walk, folds and a recoverable lost trie | Built |
 | Forwarding window, redo copier (lines from walker leaf scans, line read at the interceptor grant, eight claims), MRAM free-list manager, metadata committer (post-order node copy, superblocks, drain on stop), base apply engine | Built and connected |
 | Consolidator (merge of two tries into a free arena, newer pointer wins, lost lines folded back), started by the committer after each commit, ratios in `CONSOL_RATIO` | Built and connected in the full build |
@@ -101,8 +101,8 @@ random backpressure off, except where a unit test is named.
 | Added write latency, line already logged | at most 2 cycles | 2 cycles | `fast_path`, `stream_latency` |
 | Logged-write throughput | one line every 4 cycles | 4.00 cycles per line | `fast_path` |
 | Fast path with the copier running | 2 cycles, one line every 4 cycles | 2 cycles, 4.00 cycles per line | `redo_fast_path_bg` |
-| Fast path while a build slot is formatted | 2 cycles, one line every 4 cycles | 2 cycles (2.00 on average, 2 at worst), 4.20 cycles per line (missed) | `redo_fast_path_bg` |
-| Fast path while the walker writes trie metadata | one line every 4 cycles | 4.11 cycles per line over the 28 of 34 streams with walker writes (missed) | `redo_fast_path_wb` |
+| Fast path while a build slot is formatted | 2 cycles, one line every 4 cycles | 2 cycles (2.00 on average, 2 at worst), 4.00 cycles per line | `redo_fast_path_bg` |
+| Fast path while the walker writes trie metadata | one line every 4 cycles | 3.94 cycles per line over the 57 of 60 streams with walker writes | `redo_fast_path_wb` |
 | First writes, sequential lines, DRAM latency 40, 512 lines | one line every 12 cycles | 10.02 in steady state, 10.30 from the first AW | `first_write_seq` |
 | First writes, a new page per write, DRAM latency 40, 512 lines | one line every 12 cycles | 11.14 in steady state, 11.63 from the first AW | `first_write_page` |
 | First writes inside the forwarding window, sequential | one line every 12 cycles | 10.02 in steady state, 10.36 from the first AW | `redo_first_write_seq` |
@@ -114,7 +114,7 @@ random backpressure off, except where a unit test is named.
 | Undo replay, undo-only build, DRAM latency 10 | one line every 10 cycles | 10.54 cycles per line (missed) | `rollback_basic` (undo-only) |
 | Redo copy at the top level, L2 idle, DRAM and MRAM latency 40 | one line every 8 cycles | 7.11 cycles per line | `redo_copier_rate` |
 | Redo copy, 8 claims, DRAM and MRAM latency 40 | one line every 8 cycles | 6.37 to 6.42 cycles per line; 8.75 to 8.82 with claim grants 0 to 40 cycles late | unit test `copier`, Verilator |
-| Walker inside the forwarding window | 8 cycles per first write (unit budget) | 6.65 on Verilator (7.02 to the last forward), 6.78 on Icarus (7.16) | unit test `trie` |
+| Walker inside the forwarding window | 8 cycles per first write (unit budget) | 6.79 on Verilator (7.12 to the last forward), 6.78 on Icarus (7.16) | unit test `trie` |
 | Trie claims, 8 in flight | a claim every 4 cycles | 2.17 cycles per claim on a resident leaf, 3.26 on leaves that are not resident | unit test `trie` |
 | Restore apply pass, MRAM and DRAM latency 40 | several MRAM reads outstanding | 6.40 to 6.49 cycles per line (base and trie), 6.60 to 6.73 (trie only) | unit test `restore`, Verilator, three seeds |
 | Consolidator merge, MRAM latency 40 | background | 6.72 to 6.75 cycles per line | unit test `consol` |
@@ -136,7 +136,7 @@ Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`
 
 | Issue | Reason |
 |---|---|
-| Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except `redo_first_write_copier`, which is known-fail with its first failure and misses its rate (below), `redo_fast_path_bg` and `redo_fast_path_wb`, known-fail for the background share (below), and `mixed_random` seed 4 and its undo-only seed 1, known-fail for the issues below (seeds 1 to 3 of the full build pass). |
+| Top-level tests that fail | Every redo and restore line of `dv/tests.list` passes except `redo_first_write_copier`, which is known-fail with its first failure and misses its rate (below), and `mixed_random` seed 4 and its undo-only seed 1, known-fail for the issues below (seeds 1 to 3 of the full build pass). |
 | First writes on a new page while the copier runs | 13.86 cycles per line, 14.18 from the first AW, against 12 (`redo_first_write_copier`), after the interceptor's W beat was registered (13.53 and 14.21 before), and 13.08 and 13.48 while the copier still read T(n)'s leaves itself. The copier now takes its lines from walker scans of each leaf, so each leaf is read from DRAM once, and it copies faster (`redo_copier_rate`), but the first writes of the new-page phase still wait for their forward decisions while it runs. A copy of a sparse trie is slower, because every leaf costs a scan of 32 sectors (23.70 cycles per line at 5 % of lines valid against 17.08, unit test `copier`). |
 | Walker figures | First writes during a flood of folds take 5.18 cycles per op against 4.41 without the flood (unit test `trie`, Verilator). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals, and the Icarus run with redo takes about 40 minutes of the unit-test phase on a loaded machine. |
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |
@@ -147,7 +147,7 @@ Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`
 | Rollback status after the command | `STATUS.ROLLBACK` shows the recovery sequencer at work and reads 0 for the few cycles in which an accepted `CMD.ROLLBACK` is on its way to it. Commands written in those cycles are refused with `BUSY` (`cmd_after_rollback`), but software that polls `STATUS.ROLLBACK` at once can miss the start. |
 | Committer after a failed restore | After a restore that fails with the engine enabled, the committer resumes from the newest superblock (`restore_failed_enabled`). Lines returned after that superblock was written, and a release list still pending when the restore began, stay out of the free list until the next start. The case of a newest superblock whose write got an error response has not been analysed. |
 | Long background DRAM reads | A background DRAM read of more than 8 beats, such as a committer leaf read, waits for a cycle with no write-path read waiting or outstanding, or until it is due after 16 cycles a beat (section 9 of the specification), and meanwhile it holds the recovery client against recovery reads. No test holds such a read during a rollback. |
-| Fast path while background requests wait | Under a saturating stream of logged writes a waiting background burst is taken as write-path traffic after 32 cycles, so the stream gives up its share (section 9 of the specification): 4.20 cycles per line while a slot is formatted (`redo_fast_path_bg`) and 4.11 while the walker writes the trie back (`redo_fast_path_wb`), against one line every 4 cycles. Both lines are known-fail with these figures. With no background request waiting the fast path keeps 4.00 cycles per line and 2 added cycles (`fast_path`, `stream_latency`). |
+| Fast path while a redo boundary waits | While a redo boundary is postponed, and while a start or restore formats the build slots, background writes take up to 2 of every 16 W beats from a saturating write stream (section 9 of the specification), so the fast path is then slower than one line every 4 cycles. `redo_write_stream` measures 4.53 and 4.52 cycles per accepted write over streams that include first writes, with each boundary postponed for up to 14 intervals, and no test measures the fast path alone during such a wait. At other times background writes take only free cycles (`redo_fast_path_bg`, `redo_fast_path_wb`). |
 | Wrap drops in the undo-only build | After an aborted interval, `CKPT_DROPPED` entries come at other points than the reference model's wrap drops (`mixed_random` undo-only seed 1). It is not yet decided whether the model or the design departs from section 8. |
 | Open combinational path through the top | `make ports` shows `o_dram_ar_valid` of the committer reaching its own `i_dram_ar_ready` through the read grants of the redo and write clusters, 46 RTL cells deep with the cones in the committer. The DRAM port no longer passes a client AR valid or class to its ready, but each grant still selects the ready from the valids. AXI4 lets a ready depend on its valid, so this is not a loop, but the path has not been timed as a whole. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 at a fixed DRAM latency of 10 cycles (`rollback_basic`) after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |

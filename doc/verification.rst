@@ -1668,9 +1668,13 @@ meet walker writes), first_write_seq (10.02 and 10.30), first_write_page
 (11.14 and 11.63), redo_first_write_seq (10.02 and 10.36),
 redo_first_write_page (10.99 and 11.33), redo_copier_rate (7.11),
 redo_write_stream seeds 1 and 2, trie_loss_deadlock seeds 1 and 2 in both
-builds, redo_boundary, redo_intervals, redo_start_twice, redo_lost_trie and
-restore_position. redo_write_stream commits at most 36,010 and 35,704
-cycles apart (bound 45,840), takes a boundary at most 16 advances after the
+builds, redo_boundary, redo_intervals, redo_start_twice, redo_lost_trie,
+restore_position, trie_corrupt, redo_wb_reorder seeds 1 to 4,
+redo_first_write_capture (new page 11.08 and 11.36), redo_abort_forward
+seeds 1 and 2, redo_exhaustion in the full and no-consolidator builds,
+redo_stop in the no-consolidator build, redo_commit_in_stop and smoke.
+redo_write_stream commits at most 36,010 and 35,704 cycles apart (bound
+45,840), takes a boundary at most 16 advances after the
 last (STAMP at most 16) and accepts a write every 4.53 and 4.52 cycles
 (budget 5.08). trie_loss_deadlock commits 155,011 and about 275,500 cycles
 after the forced boundary (bounds 354,912 and 849,248). The unit tests

@@ -108,7 +108,7 @@ random backpressure off, except where a unit test is named.
 | First writes inside the forwarding window, sequential | one line every 12 cycles | 10.02 in steady state, 10.36 from the first AW | `redo_first_write_seq` |
 | First writes inside the forwarding window, a new page per write | one line every 12 cycles | 10.99 in steady state, 11.33 from the first AW | `redo_first_write_page` |
 | First writes while the copier runs | one line every 12 cycles | sequential 10.18 and 10.52, new page 13.56 and 13.88 (missed) | `redo_first_write_copier` |
-| First writes during the start's full capture | one line every 12 cycles | sequential 10.02 and 10.30, new page 11.07 and 11.35 | `redo_first_write_capture` |
+| First writes during the start's full capture | one line every 12 cycles | sequential 10.02 and 10.30, new page 11.08 and 11.36 | `redo_first_write_capture` |
 | First ownership hint after a start, and under load, DRAM latency 40 | at most 440 cycles to its record | 60 cycles alone, 74 under load | `hint_bound` |
 | Undo replay, full build, DRAM latency 10 | one line every 10 cycles | 5.33 cycles per line | `rollback_basic` |
 | Undo replay, undo-only build, DRAM latency 10 | one line every 10 cycles | 10.54 cycles per line (missed) | `rollback_basic` (undo-only) |

@@ -103,8 +103,8 @@ set unit_budgets {
     o_dram_ar                out 3.91
     o_dram_ar_valid          out 7.81
     o_dram_aw                out 3.27
-    o_dram_aw_valid          out 7.76
-    o_dram_w_valid           out 4.33
+    o_dram_aw_valid          out 7.64
+    o_dram_w_valid           out 4.13
     o_line_free              out 7.81
     i_block                  in  2.60
     i_claim_valid            in  3.13
@@ -118,21 +118,21 @@ set unit_budgets {
   }
   fj_mem_port {
     o_c_ar_ready             out 7.81
-    o_c_aw_ready             out 7.50
+    o_c_aw_ready             out 7.25
     o_c_aw_sel               out 7.81
     o_c_b                    out 7.81
     o_c_b_valid              out 7.81
     o_c_r_valid              out 7.81
     o_c_w_ready              out 7.81
-    i_bg_aw_hold             in  6.51
+    i_bg_aw_hold             in  6.72
     i_c_ar                   in  6.51
     i_c_ar_bg                in  5.70
     i_c_ar_valid             in  5.04
     i_c_aw                   in  7.15
-    i_c_aw_bg                in  3.67
-    i_c_aw_valid             in  3.91
-    i_c_w                    in  5.41
-    i_c_w_valid              in  6.09
+    i_c_aw_bg                in  4.17
+    i_c_aw_valid             in  4.05
+    i_c_w                    in  5.90
+    i_c_w_valid              in  6.28
     i_guard_win              in  2.60
   }
   fj_recov {
@@ -214,11 +214,11 @@ set unit_budgets {
   fj_trie {
     o_alloc_take             out 2.60
     o_dram_ar_valid          out 7.81
-    o_dram_aw                out 5.05
-    o_dram_aw_bg             out 6.75
-    o_dram_aw_valid          out 6.88
-    o_dram_w                 out 5.01
-    o_dram_w_valid           out 5.11
+    o_dram_aw                out 4.76
+    o_dram_aw_bg             out 6.25
+    o_dram_aw_valid          out 6.49
+    o_dram_w                 out 4.52
+    o_dram_w_valid           out 4.65
     o_fold_ready             out 2.60
     o_idle                   out 2.60
     o_log_valid              out 7.81
@@ -232,12 +232,12 @@ set unit_budgets {
     i_alloc_exhausted        in  2.60
     i_alloc_valid            in  2.60
     i_dram_ar_ready          in  4.81
-    i_dram_aw_ready          in  2.92
+    i_dram_aw_ready          in  3.65
     i_dram_aw_sel            in  2.60
     i_dram_b                 in  2.60
     i_dram_b_valid           in  2.60
     i_dram_r_valid           in  4.17
-    i_dram_w_ready           in  3.70
+    i_dram_w_ready           in  4.41
     i_enable                 in  2.60
     i_fold                   in  2.60
     i_fold_valid             in  2.60

@@ -477,9 +477,12 @@ The tests are listed below.
        the undo-only build (seeds 1 and 2, full and undo-only builds)
      - Forced boundary, ``TRIE_LOST``, ``TRACKING_LOST``, records and L2
        responses in each of four 5,000-cycle windows after every loss and,
-       in the full build, in ten more of 10,000 cycles. Every request
-       answered once the traffic stops, then a commit in the full build, no
-       ``QUIESCE_TIMEOUT``, DRAM contents
+       in the full build, in ten more of 10,000 cycles. In the full build,
+       while the traffic goes on, the commit of the capture and the commit
+       of the next generation, each within its bound from sections 9 and
+       10.1 of the interface specification counted from the forced
+       boundary. Every request answered once the traffic stops, then a
+       commit in the full build, no ``QUIESCE_TIMEOUT``, DRAM contents
 
 The undo-only part (``REDO_EN`` = 0) is a second build of the testbench. It
 runs rollback_basic, record_corrupt, policy_redo_refused, hint_bound and
@@ -740,6 +743,21 @@ source 3 with ID bit 5 set to a protected line.
      - At most 4 cycles per line (DRAM AW to AW) in every stream that meets
        walker writes, printed as a figure, no records, the capture
        committed, DRAM contents
+   * - redo_write_stream
+     - One region of 64 pages, ``UNDO_PERIOD`` 2,000 and ``REDO_RATIO`` 2.
+       Once the start's capture has committed with the L2 idle, the L2
+       keeps full-line writes to 16 lines in turn queued for 300,000
+       cycles, so that an AW is on offer in every cycle outside the quiesce
+       handshakes. DRAM and MRAM latency 20. Seed 1 takes one line in every
+       fourth page, seed 2 random lines (seeds 1 and 2)
+     - AWVALID high outside the handshakes, every quiesce request
+       ``UNDO_PERIOD`` after the previous advance and every advance within
+       8 cycles of its acknowledge. GIN, STAMP and GEN after each advance,
+       STAMP below 127, redo commits and boundaries within the bound of
+       the slot format time, the accepted write rate within the background
+       share (printed as a figure), every B response OKAY, no
+       ``REDO_ABORT``, one ``REDO_COMMIT`` entry per commit. After the
+       stream a commit, DRAM contents and the MRAM checks
    * - redo_corrupt_sample
      - Pool of 6P + 1 lines. Chain of three commits, then nine restores,
        each after one fault: a single bit, then bursts of 2 to 32 bits
@@ -1109,6 +1127,12 @@ when a target is missed. The targets and their measurement are given below.
      - redo_fast_path_bg
      - As fast_path, while the copier runs and while a slot is formatted
      - 2 cycles, 4 cycles per line
+   * - Write stream with the redo path running
+     - redo_write_stream
+     - Cycles outside the quiesce handshakes divided by the writes accepted
+       over the stream
+     - 4 cycles per logged write and 12 per first write, each divided by
+       the share of the DRAM channels left to the write path
    * - Copier
      - redo_copier_rate
      - First source-1 MRAM AW to the last source-1 B, divided by the pool
@@ -1731,6 +1755,33 @@ forward) and was then taken off the known-fail list. ``make coverage`` gave
 mutants`` 54 of 57 rows killed, 2 waived and 1 proved equivalent. Every line
 of the write-path, control and reset cases and of the redo checkpoint, commit
 and restore cases passed, and mixed_random seeds 1 to 3 passed.
+
+With background writes escalated only while a redo boundary, a start or a
+restore waits (section 9 of the interface specification), these lines were
+run on Verilator with ``dv/run_tests.py --sim verilator -j 2`` and pass:
+fast_path, stream_latency, redo_fast_path_bg (2 cycles added, 4.00 cycles
+per line while the copier runs and while a slot is formatted),
+redo_fast_path_wb (3.94 cycles per line over the 57 of 60 streams that
+meet walker writes), first_write_seq (10.02 and 10.30), first_write_page
+(11.14 and 11.63), redo_first_write_seq (10.02 and 10.36),
+redo_first_write_page (10.99 and 11.33), redo_copier_rate (7.11),
+redo_write_stream seeds 1 and 2, trie_loss_deadlock seeds 1 and 2 in both
+builds, redo_boundary, redo_intervals, redo_start_twice, redo_lost_trie,
+restore_position, trie_corrupt, redo_wb_reorder seeds 1 to 4,
+redo_first_write_capture (new page 11.08 and 11.36), redo_abort_forward
+seeds 1 and 2, redo_exhaustion in the full and no-consolidator builds,
+redo_stop in the no-consolidator build, redo_commit_in_stop and smoke.
+redo_write_stream commits at most 36,010 and 35,704 cycles apart (bound
+45,840), takes a boundary at most 16 advances after the
+last (STAMP at most 16) and accepts a write every 4.53 and 4.52 cycles
+(budget 5.08). trie_loss_deadlock commits 155,011 and about 275,500 cycles
+after the forced boundary (bounds 354,912 and 849,248). The unit tests
+sched and mem_port (Verilator and Icarus) and trie (Verilator, with and
+without redo) pass. The trie formats a slot under a lasting hold with
+formatter AWs at most 18 cycles apart and 1,335 and 1,407 format beats in
+12,000 cycles, and its window measures 6.79 cycles per first write (7.12 to
+the last forward). ``make lint``, ``make elab`` and ``make formal`` pass.
+The Icarus lines of the trie unit test were not run.
 
 7 Cases for recovery from MRAM
 ==============================

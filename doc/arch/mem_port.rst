@@ -13,7 +13,10 @@ Memory Master Port
 port uses ``ADDR_W`` = 36 and the MRAM port ``ADDR_W`` = 30. Every request
 belongs to the write path or to the background. AW and AR serve the write
 path first, round robin among its clients, and background requests take what
-is left within the limits of section 3. The master ID is ``{client, iid}``,
+is left within the limits of section 3. A background read that has waited
+too long is taken as write-path traffic for one burst (section 3.3). A
+client that must escalate a background write offers it as write-path
+traffic itself. The master ID is ``{client, iid}``,
 with the client index in the top ``SRC_W`` (2) bits and the client's own
 6-bit ID below, so ``M_ID_W`` is 8. Every burst is INCR with 16-byte beats
 (``AWSIZE`` = ``ARSIZE`` = 3'd4).
@@ -108,8 +111,9 @@ section 3.2 (``aw_bg_ok_r``). The select is updated as follows:
   selected in the same order, the current client last,
 * with nothing eligible, the select returns to client 0.
 
-``ar_sel_r`` is chosen in the same way without a guard, and after a take
-with nothing else eligible it returns to client 0. The request being taken on
+``ar_sel_r`` is chosen in the same way without a guard, a due background
+read first, and after a take with nothing else eligible it returns to
+client 0. The request being taken on
 the master is no candidate. The AR select is open, and the selected client
 ready, only for a client selected with its own request (``ar_picked_r``) or
 for a write-path request of client 0 at rest. The ready of clients 1 to 3 is
@@ -217,7 +221,8 @@ requires. The hold reaches only the select registers, so there is no
 combinational path from ``i_bg_aw_hold`` to the master. A background client
 must send the first beat of a burst with its AW and the second in the next
 cycle. Background bursts can then follow each other every two cycles while
-the L2 is quiet. Under a saturated write channel, background writes wait.
+the L2 is quiet. Under a saturated write channel, background writes wait
+until their client offers them as write-path traffic.
 
 On the DRAM port the hold is the OR of the slave AW valid and the DRAM AW and
 W valids of the interceptor. The background writers are the slot formatter
@@ -228,6 +233,28 @@ AW presented in cycle *s* saw the hold low in *s* - 1 and *s* - 2, so every L2
 write taken at the slave before *s* has already passed its DRAM AW. An L2
 AW taken at the slave in *s* or later sends its first DRAM W beat in *s* + 2
 at the earliest, after the two background beats of *s* and *s* + 1.
+
+3.3 Background Read Age
+-----------------------
+
+Every client has an age on the read channel. It counts the cycles in which
+the client offers a background AR and restarts when any AR of the client is
+taken. A read of B beats is due once the age reaches 16 x max(B, 2) cycles
+(``BG_BEAT_AGE`` per beat), and a due read is selected ahead of the write
+path and without the read limit of section 3.1. Once it is taken the age
+starts again, so background reads take at most 1 R beat in 16 cycles from a
+write path that never pauses, and a read waits at most 16 x max(B, 2) + 8
+cycles, not counting cycles in which the master AR is stalled. The age is a
+register, the due compare is registered as well, and neither reaches a
+client ready or a master output except through the select registers. On the
+DRAM port the only background read client is the redo source (copier and
+committer), whose reads the checkpoint in progress always waits for.
+
+The write channel has no age. Its only background client on the DRAM port
+is the trie, which knows when a redo boundary, a start or a restore waits
+for its bursts and then offers them as write-path traffic (trie
+architecture, section on the slot formatter). A background AW is therefore
+taken only in the free cycles of section 3.2.
 
 4 Region Guard
 ==============
@@ -288,13 +315,21 @@ The concurrent assertions, compiled with ``FJ_ASSERT``, are listed below.
    * - ``a_bg_aw_len``
      - No client background AW longer than two beats
    * - ``a_bg_aw_hold``
-     - A background AW starts only with the hold low in the two cycles before
+     - A background AW starts only with the hold low in the two cycles
+       before
    * - ``a_bg_aw_alone``
      - A background AW starts only with no write-path AW asking in the cycle
        before and with the W-order FIFO empty
+   * - ``a_wp_aw_bound``
+     - A client write-path AW waits at most 8 cycles, not counting cycles
+       with the master AW stalled or the W-order FIFO full
    * - ``a_bg_ar_limit``
-     - A background AR started while write-path reads waited or were
-       outstanding leaves at most 8 background beats outstanding
+     - A background AR that is not due, started while write-path reads
+       waited or were outstanding, leaves at most 8 background beats
+       outstanding
+   * - ``a_bg_ar_bound``
+     - A background AR of B beats waits at most 16 x max(B, 2) + 8 cycles,
+       not counting cycles with the master AR stalled
    * - ``a_read_count``, ``a_read_count_room``
      - Every R beat has a read of its class outstanding, and no count
        overflows
@@ -316,7 +351,9 @@ half of the reads of clients 0 and 3 are background, and the hold toggles in
 runs of about eight cycles. A monitor counts the beats in flight per class
 from the master handshakes and checks every background start against the
 hold of the two cycles before, the write-path AWs, write data still owed
-(none is allowed), the two-beat limit and the read limit.
+(none is allowed), the two-beat limit and the read limit. A background
+read whose client has offered background reads for more than the due age
+since its last take is counted as due and is exempt from the read limit.
 
 A share phase then runs write-path reads of four beats on clients 0 and 1
 against one-beat background reads on client 3, with the slave taking few
@@ -332,11 +369,23 @@ and a background AW under the hold that its client replaces with a
 write-path AW, which must go out in the next cycle while the withdrawn AW
 never reaches the master.
 
+Two directed cases cover the background classes under lasting load. In the
+first, the hold stays high for 3,000 cycles while clients 0 and 1 keep
+four-beat write-path AWs up in every cycle and client 2 offers a two-beat
+background burst. No background burst may start and at most 8 cycles may
+pass without a W beat. Once the hold falls the burst on offer must go. In
+the second, clients 0 and 1 keep four-beat write-path
+reads waiting and outstanding while client 3 offers background reads of 32
+beats, which never fit the read limit. Each must be taken after 512 to 520
+cycles, and background must take at most 1 of every 16 read beats.
+
 The proof ``dv/formal/mem_port.sby`` (bounded, depth 10) carries the same
 background rules with a per-client class fixed at reset, a free hold and a
-slave assumed to return R only for reads in flight. Its clients hold every
-request until taken, so the withdrawal of a background AW is covered by the
-unit testbench only.
+slave assumed to return R only for reads in flight. It models the read age
+and exempts due reads from the read limit, but a depth of 10 does not reach
+a due read, which only the random Verilator twin of the proof and the unit
+testbench exercise. Its clients hold every request until taken, so the
+withdrawal of a background AW is covered by the unit testbench only.
 
 8 Timing
 ========

@@ -439,6 +439,26 @@ module fj_mem_port_fv
   assign bg_ar_start = m_arvalid && m_ar_bg && !ar_stall_r;
   assign ar_beats = CNT_W'(m_arlen) + 1'b1;
 
+  // Background read age of each client as the port defines it: cycles with
+  // a background request up since the client's last handshake. A start whose
+  // client is past its due age may ignore the read limit.
+  localparam int unsigned BG_BEAT_AGE = 16;
+  localparam int unsigned AGE_W = 13;
+
+  logic [N_CLIENTS-1:0][AGE_W-1:0] ar_age_r;
+  logic                            ar_start_due;
+  logic [            AGE_W-1:0]    ar_due_age;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < N_CLIENTS; c++) begin
+      if (!i_rst_n || c_ar_fire[c]) ar_age_r[c] <= '0;
+      else if (c_ar_valid[c] && ar_bg_r[c] && ar_age_r[c] != '1) ar_age_r[c] <= ar_age_r[c] + 1'b1;
+    end
+  end
+
+  assign ar_due_age   = AGE_W'(BG_BEAT_AGE) * ((ar_beats < 2) ? AGE_W'(2) : AGE_W'(ar_beats));
+  assign ar_start_due = ar_age_r[m_arid[M_ID_W-1-:SRC_W]] > ar_due_age;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       legal_r          <= 1'b1;
@@ -499,7 +519,7 @@ module fj_mem_port_fv
   // A background read started behind write-path reads keeps at most
   // BG_READ_BEATS background beats outstanding
   a_bg_ar_limit :
-  assert property (@(posedge i_clk) !i_rst_n || !legal_r || !(bg_ar_start && wp_active_prev_r) ||
+  assert property (@(posedge i_clk) !i_rst_n || !legal_r || !(bg_ar_start && wp_active_prev_r) || ar_start_due ||
       ({1'b0, bg_out_r} + {1'b0, ar_beats} <= (CNT_W + 1)'(BG_READ_BEATS)));
 
   // One handshake per client channel and cycle, each matched on the master
@@ -669,7 +689,7 @@ module fj_mem_port_fv
 
   a_bg_ar_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (legal_r && bg_ar_start && wp_active_prev_r) |->
+      (legal_r && bg_ar_start && wp_active_prev_r && !ar_start_due) |->
       ({1'b0, bg_out_r} + {1'b0, ar_beats} <= (CNT_W + 1)'(BG_READ_BEATS)))
   else $error("fj_mem_port_fv: background AR over the beat limit");
 `endif

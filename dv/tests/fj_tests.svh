@@ -568,3 +568,4 @@ end
 `include "cases_return.svh"
 `include "cases_window.svh"
 `include "cases_apply.svh"
+`include "cases_stream.svh"

@@ -405,6 +405,7 @@ module fj_mem_port_wr
   else $error("fj_mem_port: W order FIFO overflow");
 
   localparam logic [7:0] BG_AW_LEN = 8'd1;
+  localparam int unsigned WP_WAIT_MAX = 8;
 
   // Traffic classes. Helper registers hold the state of the cycle before, in
   // which the select was made.
@@ -430,6 +431,26 @@ module fj_mem_port_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_m_awvalid && aw_sel_bg && !aw_shown_r) |-> (!aw_wp_asked_r && !head_valid))
   else $error("fj_mem_port: background AW started behind write-path traffic");
+
+  // Wait of a client's write-path AW. Cycles in which the master AW is
+  // stalled or the W order is full are not counted, because no AW can be
+  // taken in them.
+  logic aw_stalled;
+
+  assign aw_stalled = (o_m_awvalid && !i_m_awready) || !w_order_room;
+
+  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_aw_wait
+    logic [7:0] wait_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || o_c_aw_ready[c] || !aw_wp_req[c]) wait_r <= '0;
+      else if (!aw_stalled && wait_r != '1) wait_r <= wait_r + 1'b1;
+    end
+
+    a_wp_aw_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r <= 8'(WP_WAIT_MAX))
+    else $error("fj_mem_port: client %0d write-path AW waited over %0d cycles", c, WP_WAIT_MAX);
+  end
 
   for (genvar c = 0; c < N_CLIENTS; c++) begin : g_client_checks
     a_bg_aw_len :

@@ -15,6 +15,8 @@ module fj_trie_fmt
     input  node_t        i_int_nodes,
     input  logic         i_hold,
     input  logic         i_wb_idle,
+    input  logic         i_urgent,
+    output logic         o_wait,
     output logic         o_busy,
     output logic         o_done,
     output logic         o_err,
@@ -120,13 +122,27 @@ module fj_trie_fmt
   // The next one may be raised in the cycle the last is taken.
   logic [31:0] bursts_after;
   logic [ 1:0] owed_after;
+  logic        raise_ok;
   logic        raise;
 
   assign bursts_after = bursts_left_r - 32'(aw_take);
   assign owed_after   = owed_r - 2'(w_last_take);
-  assign raise = state_r == F_RUN && (!aw_up_r || aw_take) && bursts_after != '0 && !i_hold &&
+  assign raise_ok = state_r == F_RUN && (!aw_up_r || aw_take) && bursts_after != '0 &&
       (owed_after == '0 || (owed_after == 2'd1 && i_wb_idle)) &&
       (open_r + OPEN_W'(aw_take) < OPEN_W'(MAX_OPEN)) && burst_q_ready;
+  assign raise = raise_ok && (!i_hold || i_urgent);
+
+  // A burst up, or held back in the cycle before, for the escalation in the
+  // trie. The flag is registered to keep the port ready out of the urgent
+  // input. An urgent burst ignores the hold.
+  logic held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) held_r <= 1'b0;
+    else held_r <= raise_ok && !raise;
+  end
+
+  assign o_wait = (state_r == F_RUN) && (aw_up_r || held_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) aw_up_r <= 1'b0;

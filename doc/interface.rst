@@ -221,10 +221,12 @@ one interval at a time while the next build slot is still being formatted
 and, in redo builds, while the checkpoint of the previous trie is not
 committed or a fold or base apply runs (section 10). An advance that would
 take the stamp past 127 waits instead until the redo boundary can be taken.
-L2 traffic can lengthen formatting and the checkpoint but never stops them,
-because the DRAM port serves every background request within the bounds of
-section 9 (10.1). While the boundary is postponed by fewer than
-128 - ``REDO_RATIO`` intervals, the advances keep ``UNDO_PERIOD``.
+L2 traffic can lengthen formatting and the checkpoint but never stops them.
+From the first advance that postpones the boundary, or that waits for it,
+until the boundary is taken, the background writes that it waits for are
+served within the bounds of section 9 (10.1). While the boundary is
+postponed by fewer than 128 - ``REDO_RATIO`` intervals, the advances keep
+``UNDO_PERIOD``.
 A redo boundary is also forced at the next advance after a redo abort, and
 after a lost trie at the first advance that the postponement allows. Until
 then the interval stays aborted and ``STATUS.TRACKING_LOST`` stays high.
@@ -1111,14 +1113,18 @@ at a fixed latency and random backpressure off.
      - Lines restored per cycle during replay, at a fixed DRAM latency of
        10 cycles (test ``rollback_basic``)
 
-The write targets hold while no background request waits at the DRAM port.
 Background traffic is the slot formatter, the walker write-backs that no
 walk waits for, and the DRAM reads of the redo copier and committer. It uses
-the cycles that the write path leaves free. A background request that has
-waited long enough is taken as write-path traffic for one burst, and its
-wait then starts again. The bounds below hold for any legal L2 traffic.
-Cycles in which the DRAM holds ``AWREADY``, ``WREADY`` or ``ARREADY`` low
-are not counted.
+the cycles that the write path leaves free. Background writes are waited for
+only while a redo boundary is postponed (section 3.5) and while a start or a
+restore formats the build slots. In those periods a background write burst
+that has waited long enough is taken as write-path traffic, and the wait
+then starts again. At all other times background writes take only free
+cycles and cost the write path nothing. Background reads are always waited
+for by the checkpoint in progress, so a read that has waited long enough is
+taken as write-path traffic at any time. The bounds below hold for any legal
+L2 traffic. Cycles in which the DRAM holds ``AWREADY``, ``WREADY`` or
+``ARREADY`` low are not counted.
 
 .. list-table::
    :header-rows: 1
@@ -1127,21 +1133,22 @@ are not counted.
      - Taken as write-path traffic after
      - Longest wait
      - Share taken as write-path traffic
-   * - Write burst of at most 2 beats (formatter or write-back)
-     - 32 cycles
-     - 40 cycles
-     - 2 W beats in 32 cycles
+   * - Write burst of at most 2 beats (formatter or write-back), while a
+       redo boundary, a start or a restore waits
+     - 16 cycles
+     - 28 cycles
+     - 2 W beats in 16 cycles
    * - Read of B beats
      - 16 x max(B, 2) cycles
      - 16 x max(B, 2) + 8 cycles
      - 1 R beat in 16 cycles
 
-The formatter and the write-backs wait separately, so while both wait the
-write channel gives them at most 4 beats in 32 cycles (12.5 %). A write that
-meets such a burst at the DRAM port waits for its 2 beats. The copier and
-the committer share one read share. Besides it, background reads that leave
-at most 8 background beats outstanding receive 2 of every 12 read beats
-while reads of both kinds wait.
+The formatter and the write-backs share one wait, and a formatter burst goes
+first, so together they take at most 2 W beats in 16 cycles (12.5 %). A
+write that meets such a burst at the DRAM port waits for its 2 beats. The
+copier and the committer share one read share. Besides it, background reads
+that leave at most 8 background beats outstanding receive 2 of every 12
+read beats while reads of both kinds wait.
 
 10 Redo checkpoints
 ===================
@@ -1181,13 +1188,15 @@ forwarded is forwarded with its old contents, so the copier never copies a
 line that has changed since the boundary.
 
 A slot retired at a redo boundary is formatted once the walker's
-write-backs to it have landed. Every formatter burst then goes within the
-bound of section 9, so a slot is formatted within 5,120 x
-``META_SLOT_PAGES`` cycles under any L2 traffic, and a boundary postponed
-only for that format is taken at the first advance after it. Each DRAM
-read of the checkpoint waits at most its bound of section 9, which is 72
-cycles for a line that the copier reads, 520 for a leaf and 1,032 for each
-of the two reads of an interior node that the committer makes.
+write-backs have landed, in cycles that the write path leaves free. While
+the next redo boundary is postponed, every write-back and formatter burst
+goes within the bound of section 9, so the slot is formatted within 3,584 x
+``META_SLOT_PAGES`` cycles of the first postponement under any L2 traffic,
+after the write-backs then open have landed. A boundary postponed only for
+that format is taken at the first advance after it. Each DRAM read of the
+checkpoint waits at most its bound of section 9, which is 72 cycles for a
+line that the copier reads, 520 for a leaf and 1,032 for each of the two
+reads of an interior node that the committer makes.
 
 The chain in the newest superblock is the base image followed by up to four
 committed checkpoints, oldest first. When a commit makes it five, the oldest

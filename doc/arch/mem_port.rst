@@ -13,8 +13,10 @@ Memory Master Port
 port uses ``ADDR_W`` = 36 and the MRAM port ``ADDR_W`` = 30. Every request
 belongs to the write path or to the background. AW and AR serve the write
 path first, round robin among its clients, and background requests take what
-is left within the limits of section 3. A background request that has waited
-too long is taken as write-path traffic for one burst (section 3.3). The master ID is ``{client, iid}``,
+is left within the limits of section 3. A background read that has waited
+too long is taken as write-path traffic for one burst (section 3.3). A
+client that must escalate a background write offers it as write-path
+traffic itself. The master ID is ``{client, iid}``,
 with the client index in the top ``SRC_W`` (2) bits and the client's own
 6-bit ID below, so ``M_ID_W`` is 8. Every burst is INCR with 16-byte beats
 (``AWSIZE`` = ``ARSIZE`` = 3'd4).
@@ -103,8 +105,6 @@ section 3.2 (``aw_bg_ok_r``). The select is updated as follows:
   so the master valid and payload stay stable,
 * while the selected client still asks with a write-path AW and is not
   taken, the select stays and its guard result is registered again,
-* otherwise a client whose background AW is due (section 3.3) is selected,
-  unless its AW is the one being taken,
 * otherwise the next client after the current one in round-robin order with
   a write-path AW is selected with its guard result,
 * with no write-path AW asking, a background AW that passes the check is
@@ -222,7 +222,7 @@ combinational path from ``i_bg_aw_hold`` to the master. A background client
 must send the first beat of a burst with its AW and the second in the next
 cycle. Background bursts can then follow each other every two cycles while
 the L2 is quiet. Under a saturated write channel, background writes wait
-until they are due (section 3.3).
+until their client offers them as write-path traffic.
 
 On the DRAM port the hold is the OR of the slave AW valid and the DRAM AW and
 W valids of the interceptor. The background writers are the slot formatter
@@ -234,41 +234,27 @@ write taken at the slave before *s* has already passed its DRAM AW. An L2
 AW taken at the slave in *s* or later sends its first DRAM W beat in *s* + 2
 at the earliest, after the two background beats of *s* and *s* + 1.
 
-3.3 Background Age
-------------------
+3.3 Background Read Age
+-----------------------
 
-Every client has an age on each channel. It counts the cycles in which the
-client offers a background request and restarts when any request of the
-client is taken. A withdrawn background AW keeps its age, so a client that
-swaps requests does not lose it. A background request is due at the age
-given below, and a due request is selected ahead of the write path, without
-the hold, the W-order condition of section 3.2 or the read limit of section
-3.1. Once it is taken the age starts again, so background takes at most one
-burst per age period from a write path that never pauses. The ages are
-registers, the due compare of a read is registered as well, and neither
-reaches a client ready or a master output except through the select
-registers.
+Every client has an age on the read channel. It counts the cycles in which
+the client offers a background AR and restarts when any AR of the client is
+taken. A read of B beats is due once the age reaches 16 x max(B, 2) cycles
+(``BG_BEAT_AGE`` per beat), and a due read is selected ahead of the write
+path and without the read limit of section 3.1. Once it is taken the age
+starts again, so background reads take at most 1 R beat in 16 cycles from a
+write path that never pauses, and a read waits at most 16 x max(B, 2) + 8
+cycles, not counting cycles in which the master AR is stalled. The age is a
+register, the due compare is registered as well, and neither reaches a
+client ready or a master output except through the select registers. On the
+DRAM port the only background read client is the redo source (copier and
+committer), whose reads the checkpoint in progress always waits for.
 
-.. list-table:: Background age
-   :header-rows: 1
-
-   * - Channel
-     - Due at
-     - Longest wait
-     - Largest share
-   * - AW (bursts of at most 2 beats)
-     - 32 cycles (``BG_AGE``)
-     - 40 cycles
-     - 2 W beats in 32 cycles
-   * - AR, B beats
-     - 16 x max(B, 2) cycles (``BG_BEAT_AGE`` per beat)
-     - 16 x max(B, 2) + 8 cycles
-     - 1 R beat in 16 cycles
-
-The longest wait does not count cycles in which the master AW or AR is
-stalled or the W-order FIFO is full. With several clients due at once they
-are served round robin, and each waits for the bursts of the others. On the
-DRAM port each channel has a single background client.
+The write channel has no age. Its only background client on the DRAM port
+is the trie, which knows when a redo boundary, a start or a restore waits
+for its bursts and then offers them as write-path traffic (trie
+architecture, section on the slot formatter). A background AW is therefore
+taken only in the free cycles of section 3.2.
 
 4 Region Guard
 ==============
@@ -329,14 +315,14 @@ The concurrent assertions, compiled with ``FJ_ASSERT``, are listed below.
    * - ``a_bg_aw_len``
      - No client background AW longer than two beats
    * - ``a_bg_aw_hold``
-     - A background AW that is not due starts only with the hold low in the
-       two cycles before
+     - A background AW starts only with the hold low in the two cycles
+       before
    * - ``a_bg_aw_alone``
-     - A background AW that is not due starts only with no write-path AW
-       asking in the cycle before and with the W-order FIFO empty
-   * - ``a_aw_bound``
-     - A client AW of either class waits at most 40 cycles, not counting
-       cycles with the master AW stalled or the W-order FIFO full
+     - A background AW starts only with no write-path AW asking in the cycle
+       before and with the W-order FIFO empty
+   * - ``a_wp_aw_bound``
+     - A client write-path AW waits at most 8 cycles, not counting cycles
+       with the master AW stalled or the W-order FIFO full
    * - ``a_bg_ar_limit``
      - A background AR that is not due, started while write-path reads
        waited or were outstanding, leaves at most 8 background beats
@@ -365,10 +351,9 @@ half of the reads of clients 0 and 3 are background, and the hold toggles in
 runs of about eight cycles. A monitor counts the beats in flight per class
 from the master handshakes and checks every background start against the
 hold of the two cycles before, the write-path AWs, write data still owed
-(none is allowed), the two-beat limit and the read limit. A start whose
-client has offered background requests for more than the due age since its
-last take is counted as due and is exempt from all but the two-beat
-limit.
+(none is allowed), the two-beat limit and the read limit. A background
+read whose client has offered background reads for more than the due age
+since its last take is counted as due and is exempt from the read limit.
 
 A share phase then runs write-path reads of four beats on clients 0 and 1
 against one-beat background reads on client 3, with the slave taking few
@@ -384,24 +369,23 @@ and a background AW under the hold that its client replaces with a
 write-path AW, which must go out in the next cycle while the withdrawn AW
 never reaches the master.
 
-Two directed cases show the background age. In the first, the hold stays
-high for 3,000 cycles while clients 0 and 1 keep four-beat write-path AWs up
-in every cycle and client 2 offers two-beat background bursts back to back.
-Each background burst must wait between 32 and 40 cycles, background must
-take at most 2 of every 32 W beats, and at most one cycle in 32 may pass
-without a W beat. In the second, clients 0 and 1 keep four-beat write-path
+Two directed cases cover the background classes under lasting load. In the
+first, the hold stays high for 3,000 cycles while clients 0 and 1 keep
+four-beat write-path AWs up in every cycle and client 2 offers a two-beat
+background burst. No background burst may start and at most 8 cycles may
+pass without a W beat. Once the hold falls the burst on offer must go. In
+the second, clients 0 and 1 keep four-beat write-path
 reads waiting and outstanding while client 3 offers background reads of 32
 beats, which never fit the read limit. Each must be taken after 512 to 520
 cycles, and background must take at most 1 of every 16 read beats.
 
 The proof ``dv/formal/mem_port.sby`` (bounded, depth 10) carries the same
 background rules with a per-client class fixed at reset, a free hold and a
-slave assumed to return R only for reads in flight. It models the background
-age and exempts due starts, but a depth of 10 does not reach a due request,
-which only the random Verilator twin of the proof and the unit testbench
-exercise. Its clients hold every
-request until taken, so the withdrawal of a background AW is covered by the
-unit testbench only.
+slave assumed to return R only for reads in flight. It models the read age
+and exempts due reads from the read limit, but a depth of 10 does not reach
+a due read, which only the random Verilator twin of the proof and the unit
+testbench exercise. Its clients hold every request until taken, so the
+withdrawal of a background AW is covered by the unit testbench only.
 
 8 Timing
 ========

@@ -67,6 +67,12 @@ is postponed one undo interval at a time while the stamp keeps counting. At
 stamp 127 no checkpoint starts, from the period or from a request, until the
 boundary is allowed, so the undo interval is lengthened instead.
 
+``o_boundary_wait`` is a register that rises with the first advance that
+postpones a due boundary, or with the first cycle in which a wanted
+checkpoint is held back for the boundary, and falls with the boundary, a
+start, the advance after a restart or the engine turned off. The trie
+escalates its background writes while it is high.
+
 A pulse on ``i_force_redo`` (redo abort) or ``i_force_lost`` (lost trie)
 makes the boundary due at the next advance. Until that boundary is taken, a
 checkpoint starts only while the boundary is allowed, so the advance after an
@@ -138,6 +144,9 @@ The scheduler has the ports below, besides ``i_clk`` and ``i_rst_n``.
    * - ``o_redo_boundary``
      - out
      - New generation, with ``o_advance``
+   * - ``o_boundary_wait``
+     - out
+     - A due redo boundary waits to be allowed
    * - ``o_timeout``
      - out
      - One pulse per request not acknowledged in time
@@ -215,7 +224,9 @@ The module carries the concurrent assertions below under ``FJ_ASSERT``.
 
 The unit testbench (``dv/unit/sched``) runs an L2 model with a programmable
 acknowledge delay and compares every cycle's epoch and every boundary pulse
-with a reference epoch kept in the testbench. The directed cases and their
+with a reference epoch kept in the testbench. At every advance it also
+checks ``o_boundary_wait`` against the reference, high exactly when a due
+boundary was not taken. The directed cases and their
 results are listed below, with a period of 60 cycles and a timeout of 50.
 
 .. list-table:: Unit test cases

@@ -258,6 +258,9 @@ The handshake rules are given in the table below.
      - Four-entry queue in decision order. Marks take the same queue.
    * - ``o_slot_ready``
      - High while a formatted spare slot exists.
+   * - ``i_boundary_wait``
+     - Level from the scheduler. While it is high, and from ``i_start`` to
+       ``o_start_done``, background writes are escalated (section 4).
    * - ``o_prev_synced``
      - Registered level. High when no sector of the previous slot is dirty
        in the cache and no write-back of it is open.
@@ -396,21 +399,33 @@ dropped at the swap.
 The formatter writes every sector of a slot with payload zero and its CRC,
 the interior pool first and then the leaf pool, in two-beat bursts on 32-byte
 boundaries. These are background writes on the DRAM port, which fits each
-one between L2 writes and takes one as write-path traffic after 32 cycles of
-waiting. The formatter starts only when no write-back is outstanding. It
-raises no burst while a fill or a write-back is waiting. A raised burst that
-the port has not selected gives way to a write-back (section 5), so a
-formatter burst held back by L2 traffic does not delay a walk. The
-formatter also counts the cycles in which a burst is held back, by a fill,
-a write-back or the port, and at 32 (``FMT_AGE``) the burst is urgent. An
-urgent burst is raised whatever waits, goes ahead of the write-backs and is
-offered as write-path traffic until taken, so a formatter burst waits at
-most 40 cycles for a port that can take a write-path AW. While
-write-backs are in flight it raises the next AW only once the data of the
+one between L2 writes. The formatter starts only when no write-back is
+outstanding. It raises no burst while a fill or a write-back is waiting. A
+raised burst that the port has not selected gives way to a write-back
+(section 5), so a formatter burst held back by L2 traffic does not delay a
+walk. While write-backs are in flight it raises the next AW only once the data of the
 last burst has gone, so that a write-back can take the channel between
 bursts. Otherwise it raises the next AW with the data of one burst still
 owed, even in the cycle the last AW is taken, so that bursts can follow each
 other every two cycles. Up to 16 bursts are open, all on one ID.
+
+Background bursts are escalated while they are wanted, that is while the
+scheduler reports a postponed redo boundary (``i_boundary_wait``) and from
+a start or restore (``i_start``) until ``o_start_done``. The trie then
+counts the cycles in which a formatter burst is held back, by a fill, a
+write-back or the port, or a background write-back waits, and at 16
+(``ESC_AGE``) one burst is escalated. An escalated formatter burst is raised
+whatever waits, goes ahead of the write-backs and is offered to the port as
+write-path traffic until taken. With no formatter burst waiting, the
+background write-back on offer is escalated instead. An escalated take, and
+any take of the waiting writer, restarts the count, so escalated bursts are
+at least 16 cycles apart (2 W beats in 16 cycles) and a formatter burst
+waits at most 28 cycles for a port that serves a write-path AW within 8.
+Write-path bursts of the write-back engine restart nothing. Without a want
+the count is held at zero and background bursts take only the free cycles
+of the port. Every flag in the escalation is a register, and the formatter
+reports a held burst from the cycle after, so the port readies do not reach
+the urgent input of the formatter.
 
 5 Node Cache
 ============
@@ -493,8 +508,10 @@ they turn write-path, so that these walks are slowed by the L2 and never
 stopped. The wait ends when the pool has a victim frame again, or with the
 next write-back AW for an overlapping fill.
 
-The port itself takes a background write-back after 32 cycles of waiting,
-whatever the L2 does, so a flush completes under any traffic.
+While a redo boundary, a start or a restore waits, background write-backs
+are escalated as in section 4, so the flush of the previous trie that the
+commit waits for, and the write-backs that a formatter waits for before it
+starts, complete under any traffic.
 
 A burst scanned as background is at most two sectors long, and its AW is
 marked background only while the write path does not wait on the cleaner.
@@ -502,7 +519,7 @@ A write-path AW on offer is held until the port takes it, as is any AW
 while the port selects the trie (``i_dram_aw_sel``). A background AW that
 the port has not selected may be replaced, so a write-back whose class
 rises goes out as write-path traffic, and a waiting write-back is offered
-ahead of a waiting formatter burst that is not urgent.
+ahead of a waiting formatter burst that is not escalated.
 
 The write channel is shared with the formatter through a queue of AW owners,
 so the next AW can go while the data of the last burst is still being sent.
@@ -557,9 +574,9 @@ beat per cycle, takes write data offered with an AW ahead of the address
 handshake, makes written data visible at the B response and flags a
 fill that covers a sector with a write still open, or that is not one sector
 or the rest of one leaf. It also flags a write to a sector that has a write
-open on another ID, a formatter AW taken as write-path traffic within 32
-cycles of the last formatter AW, and a background burst of more than two
-beats. In front of it a stand-in for the
+open on another ID, a formatter AW taken as write-path traffic within 16
+cycles of the last formatter AW or with no start and no boundary wait
+raised by the testbench, and a background burst of more than two beats. In front of it a stand-in for the
 DRAM port selects a background AW only after two cycles with the hold low
 and takes it from the next cycle on, and holds the select while a selected
 AW waits. The hold runs high and low at random in a third of the random
@@ -605,10 +622,11 @@ is raised in the one cycle in which the hold is low, so the stand-in does
 not select it, and the hold then stays high while 128 first writes to new
 pages need leaf frames that only write-backs can free. Every operation must
 be answered within 100,000 cycles. In a second directed case the hold stays
-high for 12,000 cycles of a slot format with the stand-in always ready,
-while 128 first writes to new pages keep fills and write-backs going. The
-formatter AWs must follow each other within 40 cycles, formatting must take
-at most two of every 32 write beats, and every operation must be answered. Lost tries are made in the current
+high for 12,000 cycles of a slot format with the boundary wait raised and
+the stand-in always ready, while 128 first writes to new pages keep fills
+and write-backs going. The formatter AWs must follow each other within 24
+cycles, formatting must take at most two of every 16 write beats, and every
+operation must be answered. Lost tries are made in the current
 slot and in the previous slot by a corrupted fill, by an uncorrectable node
 cache word and by a fill error response, each followed by the recovery mark,
 a check of the roles and normal operation.

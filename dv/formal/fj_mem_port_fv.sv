@@ -439,31 +439,24 @@ module fj_mem_port_fv
   assign bg_ar_start = m_arvalid && m_ar_bg && !ar_stall_r;
   assign ar_beats = CNT_W'(m_arlen) + 1'b1;
 
-  // Background age of each client as the port defines it: cycles with a
-  // background request up since the client's last handshake. A start whose
-  // client is past its due age may ignore the hold, the write path and the
-  // read limit.
-  localparam int unsigned BG_AGE = 32;
+  // Background read age of each client as the port defines it: cycles with
+  // a background request up since the client's last handshake. A start whose
+  // client is past its due age may ignore the read limit.
   localparam int unsigned BG_BEAT_AGE = 16;
   localparam int unsigned AGE_W = 13;
 
-  logic [N_CLIENTS-1:0][AGE_W-1:0] aw_age_r;
   logic [N_CLIENTS-1:0][AGE_W-1:0] ar_age_r;
-  logic                            aw_start_due;
   logic                            ar_start_due;
   logic [            AGE_W-1:0]    ar_due_age;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < N_CLIENTS; c++) begin
-      if (!i_rst_n || c_aw_fire[c]) aw_age_r[c] <= '0;
-      else if (c_aw_valid[c] && aw_bg_r[c] && aw_age_r[c] != '1) aw_age_r[c] <= aw_age_r[c] + 1'b1;
       if (!i_rst_n || c_ar_fire[c]) ar_age_r[c] <= '0;
       else if (c_ar_valid[c] && ar_bg_r[c] && ar_age_r[c] != '1) ar_age_r[c] <= ar_age_r[c] + 1'b1;
     end
   end
 
   assign ar_due_age   = AGE_W'(BG_BEAT_AGE) * ((ar_beats < 2) ? AGE_W'(2) : AGE_W'(ar_beats));
-  assign aw_start_due = aw_age_r[m_awid[M_ID_W-1-:SRC_W]] > AGE_W'(BG_AGE);
   assign ar_start_due = ar_age_r[m_arid[M_ID_W-1-:SRC_W]] > ar_due_age;
 
   always_ff @(posedge i_clk) begin
@@ -514,13 +507,12 @@ module fj_mem_port_fv
     if (i_rst_n) assume (r_legal);
   end
 
-  // Background writes that are not due start with the hold low in the two
-  // cycles before, with no write-path AW waiting and with no write data owed
+  // Background writes start with the hold low in the two cycles before, with
+  // no write-path AW waiting and with no write data owed
   a_bg_aw_hold :
-  assert property (@(posedge i_clk) !i_rst_n || !bg_aw_start || aw_start_due || (!hold_prev_r && !hold_prev2_r));
+  assert property (@(posedge i_clk) !i_rst_n || !bg_aw_start || (!hold_prev_r && !hold_prev2_r));
   a_bg_aw_alone :
-  assert property (@(posedge i_clk) !i_rst_n || !bg_aw_start || aw_start_due ||
-      (!wp_aw_prev_r && lead_r == 0 && !burst_open_r));
+  assert property (@(posedge i_clk) !i_rst_n || !bg_aw_start || (!wp_aw_prev_r && lead_r == 0 && !burst_open_r));
   a_bg_aw_len :
   assert property (@(posedge i_clk) !i_rst_n || !(m_awvalid && m_aw_bg) || (m_awlen <= 8'd1));
 
@@ -683,13 +675,12 @@ module fj_mem_port_fv
   else $error("fj_mem_port_fv: R routed to the wrong client");
 
   a_bg_aw_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (bg_aw_start && !aw_start_due) |-> (!hold_prev_r && !hold_prev2_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bg_aw_start |-> (!hold_prev_r && !hold_prev2_r))
   else $error("fj_mem_port_fv: background AW started under the hold");
 
   a_bg_aw_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (bg_aw_start && !aw_start_due) |-> (!wp_aw_prev_r && lead_r == 0 && !burst_open_r))
+      bg_aw_start |-> (!wp_aw_prev_r && lead_r == 0 && !burst_open_r))
   else $error("fj_mem_port_fv: background AW started behind write-path traffic");
 
   a_bg_aw_len :

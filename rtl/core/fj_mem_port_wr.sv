@@ -116,7 +116,7 @@ module fj_mem_port_wr
   // registered, and a presented AW is held until the master takes it, even if
   // the windows change. Write-path AWs go first. A background AW is chosen only
   // while no write-path AW asks, W is empty by the next cycle, and the hold was
-  // low in this cycle and the one before, or once it is due by age (below).
+  // low in this cycle and the one before.
   logic                   aw_sel_valid;
   logic                   aw_sel_bg;
   logic                   aw_checked_r;
@@ -132,8 +132,6 @@ module fj_mem_port_wr
   logic   [    SRC_W-1:0] aw_pick;
   logic                   aw_pick_bg;
   logic                   aw_bg_allow;
-  logic   [N_CLIENTS-1:0] aw_bg_due;
-  logic   [N_CLIENTS-1:0] aw_due_cand;
   logic                   aw_class_ok;
   logic                   aw_guarded;
   logic                   aw_go;
@@ -190,18 +188,11 @@ module fj_mem_port_wr
   assign aw_wp_req = i_c_aw_valid & ~i_c_aw_bg;
   assign aw_bg_req = i_c_aw_valid & i_c_aw_bg;
 
-  // A due background AW goes ahead of the write path, unless it is the one
-  // on the master already
   always_comb begin
-    aw_due_cand = aw_bg_due;
-    if (aw_go) aw_due_cand[aw_sel_r] = 1'b0;
     aw_cand = aw_wp_req;
     aw_cand[aw_sel_r] = 1'b0;
     aw_pick_bg = 1'b0;
-    if (aw_due_cand != '0) begin
-      aw_cand    = aw_due_cand;
-      aw_pick_bg = 1'b1;
-    end else if (aw_cand == '0 && aw_bg_allow) begin
+    if (aw_cand == '0 && aw_bg_allow) begin
       aw_cand    = aw_bg_req;
       aw_pick_bg = 1'b1;
     end
@@ -254,30 +245,6 @@ module fj_mem_port_wr
       aw_shown_r <= aw_lock;
       bg_hold_r  <= i_bg_aw_hold;
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Background age
-  // ---------------------------------------------------------------------------
-  // A client's age counts the cycles in which it offers a background AW and
-  // restarts when any AW of the client is taken. A withdrawn request keeps
-  // its age, so a client that swaps requests cannot reset it. At BG_AGE the
-  // background AW is due and is taken as write-path traffic for one burst,
-  // which holds background writes to two beats in BG_AGE cycles of a write
-  // path that never pauses.
-  localparam int unsigned BG_AGE = 32;
-  localparam int unsigned AGE_W = $clog2(BG_AGE + 1);
-
-  for (genvar c = 0; c < N_CLIENTS; c++) begin : g_bg_age
-    logic [AGE_W-1:0] age_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) age_r <= '0;
-      else if (o_c_aw_ready[c]) age_r <= '0;
-      else if (aw_bg_req[c] && age_r != AGE_W'(BG_AGE)) age_r <= age_r + 1'b1;
-    end
-
-    assign aw_bg_due[c] = aw_bg_req[c] && (age_r == AGE_W'(BG_AGE));
   end
 
   // ---------------------------------------------------------------------------
@@ -438,39 +405,36 @@ module fj_mem_port_wr
   else $error("fj_mem_port: W order FIFO overflow");
 
   localparam logic [7:0] BG_AW_LEN = 8'd1;
-  localparam int unsigned BG_WAIT_MAX = BG_AGE + 8;
+  localparam int unsigned WP_WAIT_MAX = 8;
 
   // Traffic classes. Helper registers hold the state of the cycle before, in
   // which the select was made.
   logic aw_wp_asked_r;
   logic bg_hold_q_r;
-  logic aw_due_sel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_wp_asked_r <= 1'b0;
       bg_hold_q_r   <= 1'b0;
-      aw_due_sel_r  <= 1'b0;
     end else begin
       aw_wp_asked_r <= (aw_wp_req != '0);
       bg_hold_q_r   <= bg_hold_r;
-      if (!aw_lock) aw_due_sel_r <= (aw_due_cand != '0) && !aw_stay;
     end
   end
 
   a_bg_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_m_awvalid && aw_sel_bg && !aw_shown_r && !aw_due_sel_r) |-> (!bg_hold_r && !bg_hold_q_r))
+      (o_m_awvalid && aw_sel_bg && !aw_shown_r) |-> (!bg_hold_r && !bg_hold_q_r))
   else $error("fj_mem_port: background AW started under the hold");
 
   a_bg_aw_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_m_awvalid && aw_sel_bg && !aw_shown_r && !aw_due_sel_r) |-> (!aw_wp_asked_r && !head_valid))
+      (o_m_awvalid && aw_sel_bg && !aw_shown_r) |-> (!aw_wp_asked_r && !head_valid))
   else $error("fj_mem_port: background AW started behind write-path traffic");
 
-  // Wait of a client's AWs of either class since its last one was taken.
-  // Cycles in which the master AW is stalled or the W order is full are not
-  // counted, because no AW can be taken in them.
+  // Wait of a client's write-path AW. Cycles in which the master AW is
+  // stalled or the W order is full are not counted, because no AW can be
+  // taken in them.
   logic aw_stalled;
 
   assign aw_stalled = (o_m_awvalid && !i_m_awready) || !w_order_room;
@@ -479,13 +443,13 @@ module fj_mem_port_wr
     logic [7:0] wait_r;
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || o_c_aw_ready[c]) wait_r <= '0;
-      else if (i_c_aw_valid[c] && !aw_stalled && wait_r != '1) wait_r <= wait_r + 1'b1;
+      if (!i_rst_n || o_c_aw_ready[c] || !aw_wp_req[c]) wait_r <= '0;
+      else if (!aw_stalled && wait_r != '1) wait_r <= wait_r + 1'b1;
     end
 
-    a_aw_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r <= 8'(BG_WAIT_MAX))
-    else $error("fj_mem_port: client %0d AW waited over %0d cycles", c, BG_WAIT_MAX);
+    a_wp_aw_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r <= 8'(WP_WAIT_MAX))
+    else $error("fj_mem_port: client %0d write-path AW waited over %0d cycles", c, WP_WAIT_MAX);
   end
 
   for (genvar c = 0; c < N_CLIENTS; c++) begin : g_client_checks

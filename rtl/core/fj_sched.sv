@@ -39,6 +39,7 @@ module fj_sched
     input  logic i_restart,
     input  gen_t i_restart_gen,
     output logic o_redo_boundary,
+    output logic o_boundary_wait,
     output logic o_mid,
     output logic o_overrun,
 
@@ -74,6 +75,7 @@ module fj_sched
   logic          force_redo_r;
   logic          lost_r;
   logic          restart_r;
+  logic          boundary_wait_r;
   gen_t          restart_gen_r;
   gen_t          restart_base;
   logic          mid_r;
@@ -248,6 +250,7 @@ module fj_sched
       force_redo_r    <= 1'b0;
       lost_r          <= 1'b0;
       restart_r       <= 1'b0;
+      boundary_wait_r <= 1'b0;
       restart_gen_r   <= '0;
       mid_r           <= 1'b0;
       overrun_r       <= 1'b0;
@@ -277,6 +280,15 @@ module fj_sched
       end else begin
         if (i_force_redo) force_redo_r <= 1'b1;
         if (i_force_lost) lost_r <= 1'b1;
+      end
+
+      // Boundary waiting, from the first advance that postpones it, or the
+      // first advance held back for it, until it is taken
+      if (i_start || boundary_nxt || restart_adv || !running) begin
+        boundary_wait_r <= 1'b0;
+      end else if (((do_ckpt_adv || do_rb_adv) && boundary_due && !boundary_ok) ||
+                   (ckpt_want && !ckpt_allowed)) begin
+        boundary_wait_r <= 1'b1;
       end
 
       // A restore starts the units again, so its release advance opens the
@@ -328,6 +340,7 @@ module fj_sched
   assign o_epoch         = epoch_r;
   assign o_advance       = advance_r;
   assign o_redo_boundary = boundary_r;
+  assign o_boundary_wait = boundary_wait_r;
   assign o_mid           = mid_r;
   assign o_overrun       = overrun_r;
   assign o_quiesce_req   = (state_r != S_IDLE) && (state_r != S_DROP);

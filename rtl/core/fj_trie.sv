@@ -16,6 +16,7 @@ module fj_trie
     input  logic i_start,
     output logic o_start_done,
     output logic o_slot_ready,
+    input  logic i_boundary_wait,
 
     input  logic     i_op_valid,
     output logic     o_op_ready,
@@ -156,7 +157,9 @@ module fj_trie
   logic                         fmt_err;
   pa_t                          fmt_err_addr;
   logic                         fmt_hold;
+  logic                         fmt_wait;
   logic                         fmt_urgent;
+  logic                         wb_esc;
 
   // Write channels of the two writers
   logic                         wb_aw_valid;
@@ -382,7 +385,8 @@ module fj_trie
       .i_int_nodes (fmt_int_nodes),
       .i_hold      (fmt_hold),
       .i_wb_idle   (wb_idle),
-      .o_urgent    (fmt_urgent),
+      .i_urgent    (fmt_urgent),
+      .o_wait      (fmt_wait),
       .o_busy      (fmt_busy),
       .o_done      (fmt_done),
       .o_err       (fmt_err),
@@ -410,7 +414,8 @@ module fj_trie
   // a background burst only with W empty and counts on it being gone within
   // two cycles. A burst whose last beat leaves before its AW is taken is not
   // queued, and early_done_r stops the next one from following early. An
-  // urgent formatter burst goes ahead of write-backs as write-path traffic.
+  // escalated burst goes as write-path traffic, and an urgent formatter burst
+  // goes ahead of write-backs.
   typedef enum logic [1:0] {
     WR_NONE,
     WR_WB,
@@ -450,7 +455,7 @@ module fj_trie
   assign fmt_aw_ready = (aw_sel == WR_FMT) && i_dram_aw_ready;
   assign aw_take = o_dram_aw_valid && i_dram_aw_ready;
   assign o_dram_aw_bg = aw_held ? aw_offer_bg_r :
-      ((aw_sel == WR_FMT && !fmt_urgent) || (aw_sel == WR_WB && wb_aw_bg));
+      ((aw_sel == WR_FMT && !fmt_urgent) || (aw_sel == WR_WB && wb_aw_bg && !wb_esc));
 
   // Only the head of the queue is used
   /* verilator lint_off PINCONNECTEMPTY */
@@ -503,6 +508,61 @@ module fj_trie
     else if (early_last) early_done_r <= 1'b1;
   end
 
+  // ---------------------------------------------------------------------------
+  // Background escalation
+  // ---------------------------------------------------------------------------
+  // Background bursts are wanted while a redo boundary waits at the scheduler
+  // and while a start or restore formats the slots. The age then counts the
+  // cycles in which a background burst waits, and at ESC_AGE one burst is
+  // offered to the port as write-path traffic, a formatter burst first. Any
+  // escalated take, and any take of the waiting writer, restarts the age, so
+  // escalated bursts are at least ESC_AGE cycles apart. Write-path bursts of
+  // the write-back engine restart nothing.
+  localparam int unsigned ESC_AGE = 16;
+  localparam int unsigned ESC_AGE_W = $clog2(ESC_AGE + 1);
+
+  logic                 start_fmt_r;
+  logic                 bg_want;
+  logic                 wb_wait;
+  logic                 bg_wait;
+  logic                 offer_esc;
+  logic                 offer_esc_r;
+  logic                 esc_take;
+  logic                 wait_take;
+  logic [ESC_AGE_W-1:0] esc_age_r;
+  logic                 esc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) start_fmt_r <= 1'b0;
+    else if (i_start) start_fmt_r <= 1'b1;
+    else if (o_start_done) start_fmt_r <= 1'b0;
+  end
+
+  assign bg_want   = i_boundary_wait || start_fmt_r;
+  assign wb_wait   = wb_aw_valid && wb_aw_bg;
+  assign bg_wait   = fmt_wait || wb_wait;
+  assign esc_take  = aw_take && offer_esc;
+  assign wait_take = (fmt_aw_valid && fmt_aw_ready) || (wb_aw_valid && wb_aw_ready && wb_aw_bg && !fmt_wait);
+
+  // An offer keeps its escalation while the port holds it
+  assign offer_esc = aw_held ? offer_esc_r :
+      (!o_dram_aw_bg && ((aw_sel == WR_FMT) || (aw_sel == WR_WB && wb_aw_bg)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) offer_esc_r <= 1'b0;
+    else offer_esc_r <= offer_esc;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) esc_age_r <= '0;
+    else if (!bg_want || esc_take || wait_take) esc_age_r <= '0;
+    else if (bg_wait && esc_age_r != ESC_AGE_W'(ESC_AGE)) esc_age_r <= esc_age_r + 1'b1;
+  end
+
+  assign esc        = bg_want && (esc_age_r == ESC_AGE_W'(ESC_AGE));
+  assign fmt_urgent = esc && fmt_wait;
+  assign wb_esc     = esc && !fmt_wait;
+
   assign wb_b_valid  = i_dram_b_valid && (i_dram_b.id[IID_W-1:IID_W-2] != IID_FMT);
   assign fmt_b_valid = i_dram_b_valid && (i_dram_b.id[IID_W-1:IID_W-2] == IID_FMT);
 
@@ -535,6 +595,30 @@ module fj_trie
       (fmt_urgent && fmt_aw_valid && w_queue_ready && !(aw_held && aw_offer_r != WR_FMT)) |->
       (aw_sel == WR_FMT && (!o_dram_aw_bg || i_dram_aw_sel)))
   else $error("fj_trie: urgent formatter burst not offered as write-path traffic");
+
+  a_wb_esc_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wb_esc && wb_aw_valid && w_queue_ready && !aw_held) |-> (aw_sel == WR_WB && !o_dram_aw_bg))
+  else $error("fj_trie: escalated write-back not offered as write-path traffic");
+
+  // Background bursts go as write-path traffic only once escalated
+  a_esc_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_dram_aw_valid && !o_dram_aw_bg && !aw_held && ((aw_sel == WR_FMT) || wb_aw_bg)) |-> esc)
+  else $error("fj_trie: background burst offered as write-path traffic with no escalation");
+
+  // Escalated takes at least ESC_AGE cycles apart
+  logic [ESC_AGE_W-1:0] esc_since_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) esc_since_r <= ESC_AGE_W'(ESC_AGE);
+    else if (esc_take) esc_since_r <= '0;
+    else if (esc_since_r != ESC_AGE_W'(ESC_AGE)) esc_since_r <= esc_since_r + 1'b1;
+  end
+
+  a_esc_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) esc_take |-> (esc_since_r == ESC_AGE_W'(ESC_AGE)))
+  else $error("fj_trie: escalated bursts less than %0d cycles apart", ESC_AGE);
 
   a_pclaim_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

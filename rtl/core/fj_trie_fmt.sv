@@ -15,7 +15,8 @@ module fj_trie_fmt
     input  node_t        i_int_nodes,
     input  logic         i_hold,
     input  logic         i_wb_idle,
-    output logic         o_urgent,
+    input  logic         i_urgent,
+    output logic         o_wait,
     output logic         o_busy,
     output logic         o_done,
     output logic         o_err,
@@ -129,30 +130,19 @@ module fj_trie_fmt
   assign raise_ok = state_r == F_RUN && (!aw_up_r || aw_take) && bursts_after != '0 &&
       (owed_after == '0 || (owed_after == 2'd1 && i_wb_idle)) &&
       (open_r + OPEN_W'(aw_take) < OPEN_W'(MAX_OPEN)) && burst_q_ready;
-  assign raise = raise_ok && (!i_hold || o_urgent);
+  assign raise = raise_ok && (!i_hold || i_urgent);
 
-  // ---------------------------------------------------------------------------
-  // Burst age
-  // ---------------------------------------------------------------------------
-  // The age counts the cycles in which a burst is held back, by the hold or
-  // with its AW up and not taken, and restarts when an AW is taken. At
-  // FMT_AGE the burst is urgent: the hold no longer applies, and the trie
-  // offers it to the port as write-path traffic until it is taken.
-  localparam int unsigned FMT_AGE = 32;
-  localparam int unsigned AGE_W = $clog2(FMT_AGE + 1);
-
-  logic [AGE_W-1:0] age_r;
-  logic             held;
-
-  assign held = (aw_up_r && !aw_take) || (raise_ok && !raise);
+  // A burst up, or held back in the cycle before, for the escalation in the
+  // trie. The flag is registered to keep the port ready out of the urgent
+  // input. An urgent burst ignores the hold.
+  logic held_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) age_r <= '0;
-    else if (aw_take || state_r != F_RUN) age_r <= '0;
-    else if (held && age_r != AGE_W'(FMT_AGE)) age_r <= age_r + 1'b1;
+    if (!i_rst_n) held_r <= 1'b0;
+    else held_r <= raise_ok && !raise;
   end
 
-  assign o_urgent = (age_r == AGE_W'(FMT_AGE));
+  assign o_wait = (state_r == F_RUN) && (aw_up_r || held_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) aw_up_r <= 1'b0;

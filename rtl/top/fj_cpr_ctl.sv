@@ -44,6 +44,7 @@ module fj_cpr_ctl
     // Scheduler
     output gen_t   o_epoch_gen,
     output logic   o_redo_boundary,
+    output logic   o_boundary_wait,
     output epoch_t o_epoch,
     output logic   o_advance,
 
@@ -332,6 +333,7 @@ module fj_cpr_ctl
       .i_restart      (rs_clear_go),
       .i_restart_gen  (i_rs_gen),
       .o_redo_boundary(o_redo_boundary),
+      .o_boundary_wait(o_boundary_wait),
       .o_mid          (o_sched_mid),
       .o_overrun      (o_sched_overrun),
       .o_timeout      (sched_timeout),

@@ -254,6 +254,7 @@ module fj_cpr_undo
   // Trie
   logic trie_start_done;
   logic slot_ready;
+  logic boundary_wait;
   logic mark_pend;
   pa_t lost_addr;
   logic trie_idle;
@@ -342,6 +343,7 @@ module fj_cpr_undo
       .o_scrub_tick         (scrub_tick),
       .o_epoch_gen          (o_epoch_gen),
       .o_redo_boundary      (o_redo_boundary),
+      .o_boundary_wait      (boundary_wait),
       .o_epoch              (epoch),
       .o_advance            (advance),
       .i_trie_lost          (o_trie_lost),
@@ -520,6 +522,7 @@ module fj_cpr_undo
       .i_unit_start        (unit_start),
       .i_scrub_tick        (scrub_tick),
       .i_redo_boundary     (o_redo_boundary),
+      .i_boundary_wait     (boundary_wait),
       .i_epoch             (epoch),
       .i_advance           (advance),
       .i_pclaim_valid      (i_pclaim_valid),

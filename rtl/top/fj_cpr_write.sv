@@ -87,6 +87,7 @@ module fj_cpr_write
 
     // Scheduler
     input logic   i_redo_boundary,
+    input logic   i_boundary_wait,
     input epoch_t i_epoch,
     input logic   i_advance,
 
@@ -435,6 +436,7 @@ module fj_cpr_write
       .i_start           (i_unit_start),
       .o_start_done      (o_trie_start_done),
       .o_slot_ready      (o_slot_ready),
+      .i_boundary_wait   (i_boundary_wait),
       .i_op_valid        (miss_valid),
       .o_op_ready        (miss_ready),
       .i_op              (miss),

@@ -17,9 +17,7 @@ module tb_mem_port;
   localparam int unsigned BG_READ_BEATS = 8;
   localparam int unsigned SHARE_WP_BEATS = 10;
   localparam int unsigned SHARE_BG_BEATS = 2;
-  localparam int unsigned BG_AGE = 32;
   localparam int unsigned BG_BEAT_AGE = 16;
-  localparam int unsigned BG_WAIT_MAX = BG_AGE + 8;
 
   logic clk;
   logic rst_n;
@@ -566,9 +564,7 @@ module tb_mem_port;
   int   mon_bg_ar;
   int   mon_bg_ar_limited;
   int   mon_hold_low;
-  int   mon_aw_age       [NC];
   int   mon_ar_age       [NC];
-  int   mon_bg_aw_due;
   int   mon_bg_ar_due;
 
   // Share phase figures
@@ -591,31 +587,23 @@ module tb_mem_port;
       mon_bg_out    = 0;
       mon_wp_out    = 0;
       mon_hold_low  = 0;
-      for (int k = 0; k < NC; k++) begin
-        mon_aw_age[k] = 0;
-        mon_ar_age[k] = 0;
-      end
+      for (int k = 0; k < NC; k++) mon_ar_age[k] = 0;
     end else begin
       int          c;
       logic        bg;
       logic        bg_wait;
       int unsigned beats;
 
-      // Background AW starts. A background AW offered in BG_AGE cycles since
-      // its client's last AW was taken is due and may start at any time.
+      // Background AW starts
       if (m_awvalid && !mon_aw_shown) begin
         c = int'(m_awid[M_ID_W-1-:SRC_W]);
         if (c_aw_bg[c]) begin
-          if (mon_aw_age[c] > int'(BG_AGE)) begin
-            mon_bg_aw_due++;
-          end else begin
-            check(!mon_hold && !mon_hold2, "background AW started under the hold");
-            check(!mon_wp_aw, "background AW started while a write-path AW waited");
-            // The slave matches W to AW only while the client models run. No
-            // write data may still be owed, so the burst can send W at once.
-            check(stop_clients[0] || (s_aw_id.size() == 0 && s_w_data.size() == 0),
-                  "background AW started with write data still owed");
-          end
+          check(!mon_hold && !mon_hold2, "background AW started under the hold");
+          check(!mon_wp_aw, "background AW started while a write-path AW waited");
+          // The slave matches W to AW only while the client models run. No
+          // write data may still be owed, so the burst can send W at once.
+          check(stop_clients[0] || (s_aw_id.size() == 0 && s_w_data.size() == 0),
+                "background AW started with write data still owed");
           check(m_awlen <= 8'd1, "background AW longer than two beats");
           mon_bg_aw++;
           if (mon_hold_low <= 3) mon_bg_aw_quick++;
@@ -655,8 +643,6 @@ module tb_mem_port;
 
       // State of this cycle for the next
       for (int k = 0; k < NC; k++) begin
-        if (c_aw_ready[k]) mon_aw_age[k] = 0;
-        else if (c_aw_valid[k] && c_aw_bg[k]) mon_aw_age[k]++;
         if (c_ar_ready[k]) mon_ar_age[k] = 0;
         else if (c_ar_valid[k] && c_ar_bg[k]) mon_ar_age[k]++;
       end
@@ -872,8 +858,8 @@ module tb_mem_port;
 
   // Under a hold that never falls, clients 0 and 1 keep a write-path AW up in
   // every cycle and client 2 offers two-beat background bursts back to back.
-  // Each background burst is due after BG_AGE cycles and must then go within
-  // BG_WAIT_MAX, and background takes at most two of every BG_AGE W beats.
+  // The port has no write age, so no background burst may go and the write
+  // path keeps every W beat. Once the hold falls the burst on offer goes.
   localparam int unsigned AGE_RUN = 3000;
 
   // Per-client state of the two age cases
@@ -885,11 +871,8 @@ module tb_mem_port;
   logic age_w_done  [NC];
   int   age_waits   [4];
 
-  task automatic test_bg_aw_age();
-    int offered;
+  task automatic test_bg_aw_starved();
     int bg_takes;
-    int wait_min;
-    int wait_max;
     bg_aw_hold = 1'b1;
     for (int c = 0; c < 3; c++) begin
       age_beat[c]    = 0;
@@ -897,9 +880,6 @@ module tb_mem_port;
       age_w_beats[c] = 0;
     end
     bg_takes = 0;
-    wait_min = AGE_RUN;
-    wait_max = 0;
-    offered  = 0;
     @(negedge clk);
     for (int n = 0; n < AGE_RUN; n++) begin
       for (int c = 0; c < 3; c++) begin
@@ -914,13 +894,8 @@ module tb_mem_port;
         age_aw_done[c] = c_aw_ready[c];
         age_w_done[c]  = c_w_ready[c];
       end
-      if (age_aw_done[2]) begin
-        bg_takes++;
-        if (offered < wait_min) wait_min = offered;
-        if (offered > wait_max) wait_max = offered;
-      end
+      if (age_aw_done[2]) bg_takes++;
       @(negedge clk);
-      offered = age_aw_done[2] ? 0 : offered + 1;
       for (int c = 0; c < 3; c++) begin
         if (age_aw_done[c]) age_sent[c]++;
         if (age_w_done[c]) begin
@@ -962,17 +937,12 @@ module tb_mem_port;
     end
     repeat (4) @(negedge clk);
 
-    $display("mem_port age: %0d background bursts in %0d cycles under the hold, wait %0d to %0d cycles, W beats %0d, %0d and %0d",
-             bg_takes, AGE_RUN, wait_min, wait_max, age_w_beats[0], age_w_beats[1], age_w_beats[2]);
-    check(bg_takes >= AGE_RUN / BG_WAIT_MAX, $sformatf(
-          "%0d background bursts in %0d cycles under the hold", bg_takes, AGE_RUN));
-    check(wait_min >= BG_AGE && wait_max <= BG_WAIT_MAX, $sformatf(
-          "background burst waited %0d to %0d cycles under the hold", wait_min, wait_max));
-    check(age_w_beats[2] * BG_AGE <= 2 * AGE_RUN, $sformatf(
-          "background took %0d W beats in %0d cycles", age_w_beats[2], AGE_RUN));
-    check(age_w_beats[0] + age_w_beats[1] + age_w_beats[2] >= AGE_RUN - AGE_RUN / BG_AGE, $sformatf(
-          "W channel idle for %0d of %0d cycles", AGE_RUN - age_w_beats[0] - age_w_beats[1] - age_w_beats[2],
-          AGE_RUN));
+    $display("mem_port background under a lasting hold: %0d background bursts in %0d cycles, W beats %0d, %0d and %0d",
+             bg_takes, AGE_RUN, age_w_beats[0], age_w_beats[1], age_w_beats[2]);
+    check(bg_takes == 0 && age_w_beats[2] == 0, $sformatf(
+          "%0d background bursts and %0d W beats in %0d cycles under the hold", bg_takes, age_w_beats[2], AGE_RUN));
+    check(age_w_beats[0] + age_w_beats[1] >= AGE_RUN - 8, $sformatf(
+          "W channel idle for %0d of %0d cycles", AGE_RUN - age_w_beats[0] - age_w_beats[1], AGE_RUN));
   endtask
 
   // Clients 0 and 1 keep write-path reads waiting and outstanding, so a
@@ -1232,7 +1202,6 @@ module tb_mem_port;
     mon_bg_aw_quick = 0;
     mon_bg_ar = 0;
     mon_bg_ar_limited = 0;
-    mon_bg_aw_due = 0;
     mon_bg_ar_due = 0;
     guard_en = 4'b0100;
     guard_win = '0;
@@ -1281,8 +1250,8 @@ module tb_mem_port;
           mon_bg_aw_quick,
           mon_bg_ar_limited
           ));
-    $display("mem_port: %0d writes, %0d blocked, %0d reads, %0d background AW, %0d background AR, %0d and %0d of them due by age",
-             writes_done, guard_hits, NC * NR, mon_bg_aw, mon_bg_ar, mon_bg_aw_due, mon_bg_ar_due);
+    $display("mem_port: %0d writes, %0d blocked, %0d reads, %0d background AW, %0d background AR, %0d AR due by age",
+             writes_done, guard_hits, NC * NR, mon_bg_aw, mon_bg_ar, mon_bg_ar_due);
 
     // Read share, then the select timing with the slave always ready
     hold_on      = 1'b0;
@@ -1298,7 +1267,7 @@ module tb_mem_port;
     test_bg_ar_staged();
     test_bg_aw_hold();
     test_bg_aw_replace();
-    test_bg_aw_age();
+    test_bg_aw_starved();
     test_bg_ar_age();
 
     // Client 0 direct path, slave stalled so nothing completes

@@ -77,6 +77,7 @@ module tb_sched;
   logic   mid;
   logic   overrun;
   logic   boundary;
+  logic   boundary_wait;
   logic   timeout;
   logic   quiescing;
   logic   mark_pend;
@@ -108,6 +109,7 @@ module tb_sched;
       .i_restart      (restart),
       .i_restart_gen  (restart_gen),
       .o_redo_boundary(boundary),
+      .o_boundary_wait(boundary_wait),
       .o_mid          (mid),
       .o_overrun      (overrun),
       .o_timeout      (timeout),
@@ -193,6 +195,7 @@ module tb_sched;
   int     timeout_cycle;
   int     req_rises;
   int     rb_rises;
+  int     waits_seen;
 
   always @(posedge clk) begin
     logic due;
@@ -262,6 +265,11 @@ module tb_sched;
         if (mid != mid_due) fail("o_mid differs from the reference");
         if (mid_due) mids = mids + 1;
         if (boundary != (new_gen && !restart_adv)) fail("redo boundary pulse differs from the reference");
+        // A postponed boundary is flagged as waiting until it is taken
+        if (boundary_wait != (due && !new_gen && !restart_adv))
+          fail($sformatf("boundary wait %0d at an advance with due %0d, new generation %0d", boundary_wait, due,
+                         new_gen));
+        if (boundary_wait) waits_seen = waits_seen + 1;
         if (!qreq || !qack) fail("advance outside an acknowledged quiesce");
         last_adv = cyc;
         advances = advances + 1;
@@ -411,6 +419,7 @@ module tb_sched;
     timeout_cycle       = 0;
     req_rises           = 0;
     rb_rises            = 0;
+    waits_seen          = 0;
     falls               = 0;
     fall_rollback       = 0;
     rise_cycle          = 0;
@@ -795,8 +804,9 @@ module tb_sched;
     cfg.redo_ratio  <= 7'd3;
     wait_quiet();
 
-    $display("advances %0d (checkpoint %0d, rollback %0d), boundaries %0d, timeouts %0d, mids %0d, overruns %0d",
-             advances, ck_advances, rb_advances, boundaries, timeouts, mids, overruns);
+    $display("advances %0d (checkpoint %0d, rollback %0d), boundaries %0d, timeouts %0d, mids %0d, overruns %0d, %0d advances with the boundary waiting",
+             advances, ck_advances, rb_advances, boundaries, timeouts, mids, overruns, waits_seen);
+    if (waits_seen == 0) fail("no advance met a waiting boundary");
     if (errors == 0) begin
       $display("PASS: tb_sched");
       $finish;

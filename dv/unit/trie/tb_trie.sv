@@ -18,7 +18,7 @@ module tb_trie;
   // ---------------------------------------------------------------------------
   localparam int unsigned META_PAGE = 24'h000400;
   localparam int unsigned SLOT_PAGES = 64;
-  localparam int unsigned FMT_AGE = 32;
+  localparam int unsigned FMT_AGE = 16;
   localparam int unsigned FMT_WAIT_MAX = FMT_AGE + 8;
   localparam int unsigned FMT_HOLD_RUN = 12_000;
   localparam int unsigned INT_NODES = 32;
@@ -106,6 +106,7 @@ module tb_trie;
   logic       start;
   logic       start_done;
   logic       slot_ready;
+  logic       boundary_wait = 1'b0;
   logic       op_valid;
   logic       op_ready;
   dec_req_t   op;
@@ -183,6 +184,7 @@ module tb_trie;
       .i_start           (start),
       .o_start_done      (start_done),
       .o_slot_ready      (slot_ready),
+      .i_boundary_wait   (boundary_wait),
       .i_op_valid        (op_valid),
       .o_op_ready        (op_ready),
       .i_op              (op),
@@ -341,6 +343,20 @@ module tb_trie;
     end
   end
 
+  // Formatting is wanted from a start to its end, and while the testbench
+  // raises the boundary wait. An AW offered while it was wanted stays on
+  // offer until taken.
+  logic starting = 1'b0;
+  logic offer_wanted = 1'b0;
+  logic fmt_wanted;
+
+  assign fmt_wanted = starting || boundary_wait || offer_wanted;
+
+  always @(posedge clk) begin
+    if (start_done) starting <= 1'b0;
+    offer_wanted <= aw_valid && !aw_ready && fmt_wanted;
+  end
+
   // Port stand-in. A background AW is taken only while the hold is low or
   // once the port has selected it, and the select follows an AW that was
   // offered and not taken, as at the DRAM port.
@@ -440,12 +456,14 @@ module tb_trie;
       // must use the ID of that write.
       if (aw_valid && aw_ready) begin
         addr = longint'(aw.addr);
-        // A formatter burst goes as write-path traffic only once it has waited
+        // A formatter burst goes as write-path traffic only while it is
+        // wanted, by a waiting boundary or a start, and once it has waited
         // FMT_AGE cycles
         if (aw.id[IID_W-1:IID_W-2] == fj_trie_pkg::IID_FMT) begin
           if (!aw_bg && cycle - fmt_last_aw < FMT_AGE)
             fail($sformatf("formatter AW taken as write-path traffic %0d cycles after the last",
                            cycle - fmt_last_aw));
+          if (!aw_bg && !fmt_wanted) fail("formatter AW taken as write-path traffic with no boundary or start waiting");
           if (cycle - fmt_last_aw > fmt_gap_max) fmt_gap_max = cycle - fmt_last_aw;
           fmt_last_aw = cycle;
           fmt_aws++;
@@ -1461,7 +1479,8 @@ module tb_trie;
   task automatic do_start();
     longint t0;
     @(posedge clk);
-    start <= 1'b1;
+    starting <= 1'b1;
+    start    <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
     t0 = cycle;
@@ -1963,6 +1982,7 @@ module tb_trie;
       ready_pct   = 100;
       new_generation();
       bg_hold_force = 1;
+      boundary_wait = 1'b1;
       t0 = cycle;
       while (fmt_last_aw < t0 && cycle - t0 < 10_000) @(posedge clk);
       if (fmt_last_aw < t0) fail("no formatter AW after a new generation");
@@ -1982,6 +2002,7 @@ module tb_trie;
       if ((fmt_aws - aws0) * FMT_WAIT_MAX < cycle - t0)
         fail($sformatf("%0d formatter bursts in %0d cycles under the hold", fmt_aws - aws0, cycle - t0));
       bg_hold_force = 0;
+      boundary_wait = 1'b0;
       ready_pct     = saved_ready;
       wait_drain();
       if (answered != issued) fail("first writes under the hold not answered");

@@ -16,9 +16,9 @@ localparam int     STREAM_ADVANCE_SLACK = 8;
 // and the write path's own figures (9). The specification gives no time for
 // a checkpoint once its slot is formatted, so STREAM_COMMIT_MARGIN covers the
 // copy and the commit of the small tries of this test.
-localparam int     STREAM_FORMAT_PAGE = 5120;
+localparam int     STREAM_FORMAT_PAGE = 3584;
 localparam int     STREAM_COMMIT_MARGIN = 4000;
-localparam real    STREAM_SHARE_WRITE = 4.0 / 32.0;
+localparam real    STREAM_SHARE_WRITE = 2.0 / 16.0;
 localparam real    STREAM_SHARE_READ = 1.0 / 16.0 + 2.0 / 12.0;
 localparam real    STREAM_LOGGED_CYCLES = 4.0;
 localparam real    STREAM_FIRST_CYCLES = 12.0;

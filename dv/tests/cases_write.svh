@@ -105,8 +105,9 @@ localparam int LOSS_LINES = 4096;
 // Bounds under L2 traffic from the interface specification, sections 9 and
 // 10.1. A checkpoint copies at most every protected line with one background
 // read of 4 beats, each issued within 16 x 4 + 8 cycles, and the committer's
-// node reads take 60,000 cycles at most. The boundary after the capture
-// waits for a slot format of 5,120 cycles a page and for the next advance.
+// node reads take 60,000 cycles at most. The boundary after the capture is
+// postponed from LOSS_RATIO advances on, and then waits for a slot format of
+// 3,584 cycles a page and for the next advance.
 localparam int LOSS_CKPT_MAX = LOSS_LINES * (16 * 4 + 8) + 60000;
 localparam int LOSS_UNDO_PERIOD = 20000;
 localparam int LOSS_RATIO = 4;
@@ -247,7 +248,7 @@ task automatic t_trie_loss_deadlock();
     longint limit;
     limit = 0;
     for (int k = 1; k <= 2; k++) begin
-      limit += LOSS_CKPT_MAX + (k == 2 ? 5120 * slot + (LOSS_RATIO + 1) * LOSS_UNDO_PERIOD : 0);
+      limit += LOSS_CKPT_MAX + (k == 2 ? 3584 * slot + (LOSS_RATIO + 1) * LOSS_UNDO_PERIOD : 0);
       cnt_read(CNT_COMMITS, commits);
       while (commits < loss_commits + k && cycle - loss_boundary_cycle < limit) begin
         wait_cycles(256);

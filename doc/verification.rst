@@ -713,18 +713,25 @@ source 3 with ID bit 5 set to a protected line.
    * - redo_write_stream
      - One region of 64 pages, ``UNDO_PERIOD`` 2,000 and ``REDO_RATIO`` 2.
        Once the start's capture has committed with the L2 idle, the L2
-       keeps full-line writes to 16 lines in turn queued for 300,000
-       cycles, so that an AW is on offer in every cycle outside the quiesce
-       handshakes. DRAM and MRAM latency 20. Seed 1 takes one line in every
-       fourth page, seed 2 random lines (seeds 1 and 2)
+       keeps full-line writes queued for 300,000 cycles, so that an AW is
+       on offer in every cycle outside the quiesce handshakes. Seeds 1 and
+       2 write 16 lines in turn at DRAM and MRAM latency 20, one line in
+       every fourth page for seed 1 and random lines for seed 2. Seed 3
+       (``+STREAM_FIRST``) writes 384 lines in turn, a new page for each
+       write, at DRAM latency 40, so that every write is a first write.
+       The default pool of 3P + 1 lines leaves no room for exhaustion with
+       tries of that size
      - AWVALID high outside the handshakes, every quiesce request
        ``UNDO_PERIOD`` after the previous advance and every advance within
        8 cycles of its acknowledge. GIN, STAMP and GEN after each advance,
-       STAMP below 127, redo commits and boundaries within the bound of
-       the slot format time, the accepted write rate within the background
-       share (printed as a figure), every B response OKAY, no
-       ``REDO_ABORT``, one ``REDO_COMMIT`` entry per commit. After the
-       stream a commit, DRAM contents and the MRAM checks
+       STAMP below 127. Redo commits at most the slot format bound, three
+       periods and the read bounds of 10.1 for a trie of the whole set
+       apart, with a test allowance of 4,000 cycles, and boundaries within
+       that time and one more period. The accepted write rate within the
+       background share (printed as a figure), every B response OKAY, no
+       ``REDO_ABORT``, one ``REDO_COMMIT`` entry per commit, and for seed
+       3 one record per write. After the stream a commit, DRAM contents
+       and the MRAM checks
    * - redo_corrupt_sample
      - Pool of 6P + 1 lines. Chain of three commits, then nine restores,
        each after one fault: a single bit, then bursts of 2 to 32 bits
@@ -1657,6 +1664,15 @@ forward) and was then taken off the known-fail list. ``make coverage`` gave
 mutants`` 54 of 57 rows killed, 2 waived and 1 proved equivalent. Every line
 of the write-path, control and reset cases and of the redo checkpoint, commit
 and restore cases passed, and mixed_random seeds 1 to 3 passed.
+
+redo_write_stream was run on Verilator with seeds 1 to 3 in the full build,
+and with seed 3 also in the build without the consolidator, and every run
+passed. In the stream of first writes (seed 3) the 148 advances kept
+``UNDO_PERIOD``, commits came at most 49,221 cycles apart against the bound
+of 112,960, ``STATUS.STAMP`` reached 16 (23 without the consolidator), and
+the write path accepted one write every 12.06 cycles (11.81) against a
+budget of 18.58. Seeds 1 and 2 kept their commits at most 36,010 cycles
+apart against about 60,000.
 
 7 Cases for recovery from MRAM
 ==============================

@@ -7,15 +7,18 @@ localparam int     STREAM_RATIO = 2;
 localparam int     STREAM_PAGES = 64;
 localparam int     STREAM_RING_PAGES = 64;
 localparam int     STREAM_LATENCY = 20;
+localparam int     STREAM_FIRST_LATENCY = 40;
 localparam int     STREAM_SET = 16;
+localparam int     STREAM_FIRST_SET = 384;
 localparam longint STREAM_CYCLES = 300000;
 localparam int     STREAM_POLL = 32;
 localparam int     STREAM_ADVANCE_SLACK = 8;
 
 // Slot format time per page (10.1), background shares of the DRAM channels
-// and the write path's own figures (9). The specification gives no time for
-// a checkpoint once its slot is formatted, so STREAM_COMMIT_MARGIN covers the
-// copy and the commit of the small tries of this test.
+// and the write path's own figures (9). The specification bounds the wait of
+// each checkpoint read but gives no time for the rest of a checkpoint (memory
+// latencies, MRAM writes, the consolidation steps a commit waits for) or for
+// the quiesce handshakes. STREAM_COMMIT_MARGIN is a test allowance for these.
 localparam int     STREAM_FORMAT_PAGE = 3584;
 localparam int     STREAM_COMMIT_MARGIN = 4000;
 localparam real    STREAM_SHARE_WRITE = 2.0 / 16.0;
@@ -26,6 +29,11 @@ localparam int     STREAM_STAMP_TOP = 127;
 
 longint stream_commit_gap;
 int     stream_boundary_advances;
+
+// Longest wait of a background read of the given beats (9)
+function automatic int stream_read_wait(input int beats);
+  return 16 * (beats > 2 ? beats : 2) + 8;
+endfunction
 
 // -----------------------------------------------------------------------------
 // Stream monitor
@@ -166,7 +174,8 @@ end
 // Stream processes
 // -----------------------------------------------------------------------------
 bit stream_feeding;
-int stream_lines[STREAM_SET];
+int stream_lines[STREAM_FIRST_SET];
+int stream_set;
 int stream_late_boundary;
 int stream_stamp_wrong;
 int stream_gin_wrong;
@@ -178,7 +187,7 @@ task automatic stream_feed();
   int seq, k;
   k = 0;
   while (stream_feeding) begin
-    u_l2.write_line(k % 16, {prot_line(stream_lines[k%STREAM_SET]), 6'd0}, rand_line(), seq);
+    u_l2.write_line(k % 16, {prot_line(stream_lines[k%stream_set]), 6'd0}, rand_line(), seq);
     k++;
   end
 endtask
@@ -275,7 +284,8 @@ endtask
 // redo_write_stream
 // =============================================================================
 // After the start's capture has committed with the L2 idle, the L2 keeps full
-// writes to 16 lines in turn queued. Redo commits, redo boundaries and timed
+// writes queued, to 16 lines in turn or, with +STREAM_FIRST, each to a new
+// page over a set of 384 lines. Redo commits, redo boundaries and timed
 // advances must keep their pace.
 task automatic stream_start(input int pages, input int ratio, input int period, input int ring_pages);
   longint s_before;
@@ -317,36 +327,76 @@ task automatic stream_wait_commit(input int target, input int limit, input strin
 endtask
 
 task automatic t_redo_write_stream();
-  bit taken;
+  bit taken, first_writes;
   int c0, a0, c1, c2, a1, g0, logged, boundaries, advances_max, stamp_max, pick, records0, records, open_cycles;
+  int set, leaves, nodes, latency;
+  bit new_leaf, new_mid, new_top;
+  logic [29:0] line, other;
   longint cycles;
   logic [31:0] g;
   real rate, budget, first_cost, logged_cost;
   string mode;
 
   if (!$value$plusargs("STREAM_CYCLES=%d", cycles)) cycles = STREAM_CYCLES;
-  mode = $sformatf("seed %0d", seed);
+  first_writes = $test$plusargs("STREAM_FIRST");
+  mode = first_writes ? $sformatf("first writes, seed %0d", seed) : $sformatf("seed %0d", seed);
+  latency = first_writes ? STREAM_FIRST_LATENCY : STREAM_LATENCY;
   stream_start(STREAM_PAGES, STREAM_RATIO, STREAM_PERIOD, STREAM_RING_PAGES);
-  u_dram.set_timing(STREAM_LATENCY, STREAM_LATENCY, 0, 0);
+  u_dram.set_timing(latency, latency, 0, 0);
   u_mram.set_timing(STREAM_LATENCY, STREAM_LATENCY, 0, 0);
 
-  // Commits of the stream come within the format time of one slot and a
-  // redo interval, and boundaries within that time and one more period
-  stream_commit_gap = longint'(STREAM_FORMAT_PAGE) * u_ref.cfg_slot_pages + (STREAM_RATIO + 1) * STREAM_PERIOD +
-      STREAM_COMMIT_MARGIN;
-  stream_boundary_advances = int'((stream_commit_gap + STREAM_PERIOD - 1) / STREAM_PERIOD) + 1;
-  $display("redo_write_stream (%s): %0d slot pages, commits at most %0d cycles apart, boundaries at most %0d advances apart",
-           mode, u_ref.cfg_slot_pages, stream_commit_gap, stream_boundary_advances);
-
-  // Distinct lines, in every fourth page for seed 1
-  for (int i = 0; i < STREAM_SET; i++) begin
+  // Distinct lines: one in every fourth page for seed 1, random for other
+  // seeds, and for first writes the first lines of every page, a new page
+  // for each write
+  set = first_writes ? STREAM_FIRST_SET : STREAM_SET;
+  stream_set = set;
+  for (int i = 0; i < set; i++) begin
     do begin
-      pick = seed == 1 ? i * 64 * (STREAM_PAGES / STREAM_SET) + i : urand(mr_p);
+      if (first_writes) pick = (i % STREAM_PAGES) * 64 + i / STREAM_PAGES;
+      else pick = seed == 1 ? i * 64 * (STREAM_PAGES / STREAM_SET) + i : urand(mr_p);
       taken = 0;
       for (int k = 0; k < i; k++) if (stream_lines[k] == pick) taken = 1;
     end while (taken);
     stream_lines[i] = pick;
   end
+
+  // Nodes of a trie that holds every line of the set (5.2)
+  leaves = 0;
+  nodes = 1;
+  for (int i = 0; i < set; i++) begin
+    line = prot_line(stream_lines[i]);
+    new_leaf = 1;
+    new_mid = 1;
+    new_top = 1;
+    for (int k = 0; k < i; k++) begin
+      other = prot_line(stream_lines[k]);
+      if (other[29:6] == line[29:6]) new_leaf = 0;
+      if (other[29:14] == line[29:14]) new_mid = 0;
+      if (other[29:22] == line[29:22]) new_top = 0;
+    end
+    leaves += int'(new_leaf);
+    nodes += int'(new_mid) + int'(new_top);
+  end
+
+  // Pool lines held at once are at most the capture's P, five more chain
+  // entries, the checkpoint in progress and two superblock steps of returns
+  // behind the limit, each of these within the set (10.6, 10.13). The pool
+  // holds them all, so that no exhaustion can occur.
+  check(mr_pool_lines - 1 >= mr_p + 8 * set, $sformatf("pool of %0d lines for P %0d and a set of %0d lines",
+        mr_pool_lines, mr_p, set));
+
+  // A boundary is due REDO_RATIO advances after the last one, its slot is
+  // formatted within the bound from then, and it comes with the next advance.
+  // The copy starts one advance later, and every read of the checkpoint waits
+  // at most its bound: each line, each leaf once and each interior node twice.
+  stream_commit_gap = longint'(STREAM_FORMAT_PAGE) * u_ref.cfg_slot_pages + (STREAM_RATIO + 1) * STREAM_PERIOD +
+      set * stream_read_wait(4) + leaves * stream_read_wait(32) + nodes * 2 * stream_read_wait(64) +
+      STREAM_COMMIT_MARGIN;
+  stream_boundary_advances = int'((stream_commit_gap + STREAM_PERIOD - 1) / STREAM_PERIOD) + 1;
+  $display("redo_write_stream (%s): %0d lines in %0d leaves and %0d interior nodes, %0d slot pages, DRAM latency %0d",
+           mode, set, leaves, nodes, u_ref.cfg_slot_pages, latency);
+  $display("redo_write_stream (%s): commits at most %0d cycles apart, boundaries at most %0d advances apart",
+           mode, stream_commit_gap, stream_boundary_advances);
 
   // Capture of the start committed with the L2 idle
   stream_wait_commit(1, 400000, "capture of the start");
@@ -444,6 +494,13 @@ task automatic t_redo_write_stream();
   check(stream_b == stream_aw + stream_aw_drain, $sformatf("%0d B responses for %0d writes", stream_b,
         stream_aw + stream_aw_drain));
   check(stream_b_bad == 0, $sformatf("%0d write responses not OKAY", stream_b_bad));
+
+  // A first write puts a five-beat record and four data beats on W (5.1.1),
+  // so 384 writes span more than one interval and each write of the set is
+  // the first to its line in its interval
+  if (first_writes)
+    check(u_mon.records - records0 == stream_aw + stream_aw_drain, $sformatf(
+          "%0d records for %0d writes, each a first write", u_mon.records - records0, stream_aw + stream_aw_drain));
   cnt_read(CNT_COMMITS, c1);
   stream_wait_commit(c1 + 1, int'(stream_commit_gap) * 2, "commit after the stream");
   wait_redo_quiet(400000, "after the stream");

@@ -1144,8 +1144,9 @@ L2 traffic. Cycles in which the DRAM holds ``AWREADY``, ``WREADY`` or
      - 1 R beat in 16 cycles
 
 The formatter and the write-backs share one wait, and a formatter burst goes
-first, so together they take at most 2 W beats in 16 cycles (12.5 %). A
-write that meets such a burst at the DRAM port waits for its 2 beats. The
+first, so together they take at most 2 W beats in 16 cycles (12.5 %). The
+longest wait of a write-back counts only the cycles in which no formatter
+burst waits. A write that meets such a burst at the DRAM port waits for its 2 beats. The
 copier and the committer share one read share. Besides it, background reads
 that leave at most 8 background beats outstanding receive 2 of every 12
 read beats while reads of both kinds wait.
@@ -1187,13 +1188,13 @@ that checkpoint. A line written again in g+1 before being copied or
 forwarded is forwarded with its old contents, so the copier never copies a
 line that has changed since the boundary.
 
-A slot retired at a redo boundary is formatted once the walker's
-write-backs have landed, in cycles that the write path leaves free. While
-the next redo boundary is postponed, every write-back and formatter burst
-goes within the bound of section 9, so the slot is formatted within 3,584 x
-``META_SLOT_PAGES`` cycles of the first postponement under any L2 traffic,
-after the write-backs then open have landed. A boundary postponed only for
-that format is taken at the first advance after it. Each DRAM read of the
+A slot retired at a redo boundary is formatted once no walker write-back
+is open, in cycles that the write path leaves free. While the next redo
+boundary is postponed, every write-back and formatter burst goes within
+the bounds of section 9, so the slot is formatted within 3,584 x
+``META_SLOT_PAGES`` cycles of the later of the first postponement and the
+last write-back landing, under any L2 traffic. A boundary postponed only
+for that format is taken at the first advance after it. Each DRAM read of the
 checkpoint waits at most its bound of section 9, which is 72 cycles for a
 line that the copier reads, 520 for a leaf and 1,032 for each of the two
 reads of an interior node that the committer makes.

@@ -1665,14 +1665,42 @@ mutants`` 54 of 57 rows killed, 2 waived and 1 proved equivalent. Every line
 of the write-path, control and reset cases and of the redo checkpoint, commit
 and restore cases passed, and mixed_random seeds 1 to 3 passed.
 
+With background writes escalated only while a redo boundary, a start or a
+restore waits (section 9 of the interface specification), these lines were
+run on Verilator with ``dv/run_tests.py --sim verilator -j 2`` and pass:
+fast_path, stream_latency, redo_fast_path_bg (2 cycles added, 4.00 cycles
+per line while the copier runs and while a slot is formatted),
+redo_fast_path_wb (3.94 cycles per line over the 57 of 60 streams that
+meet walker writes), first_write_seq (10.02 and 10.30), first_write_page
+(11.14 and 11.63), redo_first_write_seq (10.02 and 10.36),
+redo_first_write_page (10.99 and 11.33), redo_copier_rate (7.11),
+redo_write_stream seeds 1 and 2, trie_loss_deadlock seeds 1 and 2 in both
+builds, redo_boundary, redo_intervals, redo_start_twice, redo_lost_trie,
+restore_position, trie_corrupt, redo_wb_reorder seeds 1 to 4,
+redo_first_write_capture (new page 11.08 and 11.36), redo_abort_forward
+seeds 1 and 2, redo_exhaustion in the full and no-consolidator builds,
+redo_stop in the no-consolidator build, redo_commit_in_stop and smoke.
+redo_write_stream commits at most 36,010 and 35,704 cycles apart (bound
+45,840), takes a boundary at most 16 advances after the
+last (STAMP at most 16) and accepts a write every 4.53 and 4.52 cycles
+(budget 5.08). trie_loss_deadlock commits 155,011 and about 275,500 cycles
+after the forced boundary (bounds 354,912 and 849,248). The unit tests
+sched and mem_port (Verilator and Icarus) and trie (Verilator, with and
+without redo) pass. The trie formats a slot under a lasting hold with
+formatter AWs at most 18 cycles apart and 1,335 and 1,407 format beats in
+12,000 cycles, and its window measures 6.79 cycles per first write (7.12 to
+the last forward). ``make lint``, ``make elab`` and ``make formal`` pass.
+The Icarus lines of the trie unit test were not run.
+
+With the read bounds of 10.1 added to its commit-gap bound,
 redo_write_stream was run on Verilator with seeds 1 to 3 in the full build,
 and with seed 3 also in the build without the consolidator, and every run
 passed. In the stream of first writes (seed 3) the 148 advances kept
 ``UNDO_PERIOD``, commits came at most 49,221 cycles apart against the bound
 of 112,960, ``STATUS.STAMP`` reached 16 (23 without the consolidator), and
 the write path accepted one write every 12.06 cycles (11.81) against a
-budget of 18.58. Seeds 1 and 2 kept their commits at most 36,010 cycles
-apart against about 60,000.
+budget of 18.58. Seeds 1 and 2 kept their commits at most 36,010 and
+35,704 cycles apart against 61,504 and 59,944.
 
 7 Cases for recovery from MRAM
 ==============================

@@ -386,7 +386,8 @@ task automatic t_redo_write_stream();
         mr_pool_lines, mr_p, set));
 
   // A boundary is due REDO_RATIO advances after the last one, its slot is
-  // formatted within the bound from then, and it comes with the next advance.
+  // formatted within the bound from then once the write-backs open at that
+  // point have landed, and it comes with the next advance.
   // The copy starts one advance later, and every read of the checkpoint waits
   // at most its bound: each line, each leaf once and each interior node twice.
   stream_commit_gap = longint'(STREAM_FORMAT_PAGE) * u_ref.cfg_slot_pages + (STREAM_RATIO + 1) * STREAM_PERIOD +

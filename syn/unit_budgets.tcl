@@ -16,7 +16,7 @@ set unit_budgets {
     i_mram_ar_ready          in  2.72
     i_mram_aw_ready          in  3.31
     i_mram_b                 in  2.60
-    i_mram_b_valid           in  4.34
+    i_mram_b_valid           in  4.74
     i_mram_r_valid           in  2.60
     i_mram_w_ready           in  6.37
     i_ret_ready              in  3.72

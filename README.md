@@ -148,6 +148,7 @@ Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`
 | Long background DRAM reads | A background DRAM read of more than 8 beats, such as a committer leaf read, waits for a cycle with no write-path read waiting or outstanding, or until it is due after 16 cycles a beat (section 9 of the specification), and meanwhile it holds the recovery client against recovery reads. No test holds such a read during a rollback. |
 | Fast path while a redo boundary waits | While a redo boundary is postponed, and while a start or restore formats the build slots, background writes take up to 2 of every 16 W beats from a saturating write stream (section 9 of the specification), so the fast path is then slower than one line every 4 cycles. `redo_write_stream` measures 4.53 and 4.52 cycles per accepted write over streams that include first writes, with each boundary postponed for up to 14 intervals, and no test measures the fast path alone during such a wait. At other times background writes take only free cycles (`redo_fast_path_bg`, `redo_fast_path_wb`). |
 | Wrap drops in the undo-only build | After an aborted interval, `CKPT_DROPPED` entries come at other points than the reference model's wrap drops (`mixed_random` undo-only seed 1). It is not yet decided whether the model or the design departs from section 8. |
+| Reset of the redo units from logic | The clear that ends a stop or a restore in the redo cluster resets its units through `unit_rst_n`, which is the clock-domain reset combined with a decision that waits for every request of the cluster to be gone. `make ports` follows that decision back 25 RTL cells to the copier's MRAM AR valid, so the synchronous reset of those units is driven from unit outputs in the same cycle. It has not been timed (see the timing row) and has not been registered, because a request raised in the cycle after the decision would then be cut off by the reset. |
 | Open combinational path through the top | `make ports` shows `o_dram_ar_valid` of the committer reaching its own `i_dram_ar_ready` through the read grants of the redo and write clusters, 46 RTL cells deep with the cones in the committer. The DRAM port no longer passes a client AR valid or class to its ready, but each grant still selects the ready from the valids. AXI4 lets a ready depend on its valid, so this is not a loop, but the path has not been timed as a whole. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 at a fixed DRAM latency of 10 cycles (`rollback_basic`) after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
 | Timing at 96 MHz not closed | Layout figures of this release (`make pnr-<unit>`, section 5.1 of `doc/synthesis.rst`), setup at the slow and fast corners and hold at the fast corner: `fj_sched` routed with no router DRC violation, setup +1.131 ns slow and +1.976 ns fast, hold +0.186 ns. `fj_freelist` misses: its detailed route did not finish in the time given, so it has no routed net or DRC figure, and after global route it meets setup (+0.347 ns slow, +2.713 ns fast) and hold (+0.199 ns). `fj_mem_port` misses: its global route ended with congestion after timing repair, so it is not routed, and after clock tree synthesis setup fails at -4.416 ns slow and -3.815 ns fast (173 and 78 endpoints, worst from `i_c_ar_bg` to `o_c_ar_ready`, whose port budgets alone exceed the period), with hold at +0.199 ns. Not run, so with no routed, hold or fast-corner figure: `fj_trie`, `fj_undo_wr`, `fj_recov`, `fj_regs`, `fj_copier`, `fj_icpt`, `fj_filter`, `fj_commit`, `fj_apply` and `fj_restore`. Their only figures are slow-corner setup after placement with the earlier flow (section 5.2), where most of them fail. `make synth` has not been run since it loads the fast corner and times the reset as data, so the whole block has no hold figure and the distribution of `i_rst_n` to the units is not timed. Signals between units that are registered at neither end have split budgets in the SDC, and logic of the top or a cluster module between two units is covered only by `make synth` (`make ports`, section 3.1 of `doc/synthesis.rst`). |

@@ -1788,6 +1788,17 @@ without redo) pass. The trie formats a slot under a lasting hold with
 formatter AWs at most 18 cycles apart and 1,335 and 1,407 format beats in
 12,000 cycles, and its window measures 6.79 cycles per first write (7.12 to
 the last forward). ``make lint``, ``make elab`` and ``make formal`` pass.
+
+A clean clone of main at 0634663 ran ``bash .ci/run`` with an empty HOME on
+8 cores and exited 0 in 2,935 s. ``make test`` gave 182 passed, 0 failed and
+3 known-fail lines (redo_first_write_copier, rollback_basic and mixed_random
+seed 1 in the undo-only build). Every line of the restore return, window,
+base apply and write stream cases passed, and mixed_random seeds 1 to 4 of
+the full build passed. redo_write_stream committed at most 36,010, 35,704 and
+49,221 cycles apart against bounds of 61,504, 59,944 and 112,960, with STAMP
+at most 16. ``make coverage`` gave 97.6 % of lines, 96.2 % of branch arms and
+37 of 37 cover points, and ``make mutants`` 54 of 57 rows killed, 2 waived
+and 1 proved equivalent.
 The Icarus lines of the trie unit test were not run.
 
 With the read bounds of 10.1 added to its commit-gap bound,

@@ -1059,9 +1059,12 @@ interrupt.
        start or earlier unavailable, a checkpoint is forced. Writes continue
        and are released unlogged. After a read error the record's position
        and sequence number stay unused. A record write error aborts the
-       interval that is current when its B response arrives, which can be
-       the one after the record's own, and no depth then reaches the
-       record's interval. Event ``UNDO_AXI_ERR``, for the first error of
+       interval in which the undo-log writer is when its B response
+       arrives. That is the record's own interval until the writer has
+       taken every record decided before the advance, and the next one
+       after that. An error in an interval already aborted aborts nothing
+       more. Either way no depth then reaches the record's interval.
+       Event ``UNDO_AXI_ERR``, for the first error of
        an interval only. A read error on a line that is being forwarded also
        aborts the redo checkpoint in progress (10.8)
    * - Error response on an old-line read whose data is discarded (the line

@@ -203,6 +203,7 @@ module fj_apply
       .i_cfg           (i_cfg),
       .i_start         (walk_start),
       .i_entry         (entry_r),
+      .i_read_marked   (state_r == A_RETURN),
       .o_desc_valid    (walk_desc_valid),
       .i_desc_ready    (walk_desc_ready),
       .o_desc          (walk_desc),

@@ -12,6 +12,7 @@ module fj_apply_walk
     input cfg_t       i_cfg,
     input logic       i_start,
     input chain_ent_t i_entry,
+    input logic       i_read_marked,
 
     // Page descriptors
     output logic       o_desc_valid,
@@ -236,6 +237,7 @@ module fj_apply_walk
   // Node check once the body and header are in
   logic       ld_complete;
   logic       ld_ok;
+  logic       ld_crc_ok;
   crc_t       ld_crc_final;
   logic [1:0] ld_level_code;
   logic [5:0] ld_last_beat;
@@ -253,7 +255,12 @@ module fj_apply_walk
     endcase
   end
 
-  assign ld_ok = !ld_err_r && (ld_crc_final == ld_hdr_r.crc) && (ld_hdr_r.level == ld_level_code) &&
+  // A marked root has its CRC inverted. It passes in the return pass only, so
+  // the copy pass folds its lines and its pointers still go back to the pool.
+  assign ld_crc_ok = (ld_crc_final == ld_hdr_r.crc) ||
+      (i_read_marked && (ld_kind_r == LD_ROOT) && (ld_crc_final == ~ld_hdr_r.crc));
+
+  assign ld_ok = !ld_err_r && ld_crc_ok && (ld_hdr_r.level == ld_level_code) &&
       (ld_hdr_r.prefix == ld_prefix_r) && (ld_hdr_r.node == ld_node_r) &&
       (ld_hdr_r.gen == i_entry.last_gen);
 

@@ -144,12 +144,14 @@ module fj_consol
   cline_t               a_line;
   logic                 a_end;
   logic                 a_bad;
+  logic                 a_marked;
   logic                 a_init;
   logic                 b_valid;
   logic                 b_ready;
   cline_t               b_line;
   logic                 b_end;
   logic                 b_bad;
+  logic                 b_marked;
   logic                 b_init;
   logic                 chk_end;
   logic                 res_valid;
@@ -163,49 +165,51 @@ module fj_consol
   node_t                leaf_count;
 
   fj_consol_rd u_rd_a (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (run_start),
-      .i_map       (map_a_r),
-      .i_int_count (entry_a_r.ints),
-      .i_leaf_count(entry_a_r.leaves),
-      .i_gen       (entry_a_r.last_gen),
-      .i_pool_lines(i_cfg.mram_pool_lines),
-      .i_id        (4'(CID_READ_A)),
-      .o_end       (a_end),
-      .o_int_bad   (a_bad),
-      .o_init_done (a_init),
-      .o_line_valid(a_valid),
-      .i_line_ready(a_ready),
-      .o_line      (a_line),
-      .o_ar_valid  (ar_valid[0]),
-      .i_ar_ready  (ar_ready[0]),
-      .o_ar        (ar[0]),
-      .i_r_valid   (r_valid[0]),
-      .i_r         (i_mram_r)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (run_start),
+      .i_map        (map_a_r),
+      .i_int_count  (entry_a_r.ints),
+      .i_leaf_count (entry_a_r.leaves),
+      .i_gen        (entry_a_r.last_gen),
+      .i_pool_lines (i_cfg.mram_pool_lines),
+      .i_id         (4'(CID_READ_A)),
+      .o_end        (a_end),
+      .o_int_bad    (a_bad),
+      .o_root_marked(a_marked),
+      .o_init_done  (a_init),
+      .o_line_valid (a_valid),
+      .i_line_ready (a_ready),
+      .o_line       (a_line),
+      .o_ar_valid   (ar_valid[0]),
+      .i_ar_ready   (ar_ready[0]),
+      .o_ar         (ar[0]),
+      .i_r_valid    (r_valid[0]),
+      .i_r          (i_mram_r)
   );
 
   fj_consol_rd u_rd_b (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (run_start),
-      .i_map       (map_b_r),
-      .i_int_count (entry_b_r.ints),
-      .i_leaf_count(entry_b_r.leaves),
-      .i_gen       (entry_b_r.last_gen),
-      .i_pool_lines(i_cfg.mram_pool_lines),
-      .i_id        (4'(CID_READ_B)),
-      .o_end       (b_end),
-      .o_int_bad   (b_bad),
-      .o_init_done (b_init),
-      .o_line_valid(b_valid),
-      .i_line_ready(b_ready),
-      .o_line      (b_line),
-      .o_ar_valid  (ar_valid[1]),
-      .i_ar_ready  (ar_ready[1]),
-      .o_ar        (ar[1]),
-      .i_r_valid   (r_valid[1]),
-      .i_r         (i_mram_r)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (run_start),
+      .i_map        (map_b_r),
+      .i_int_count  (entry_b_r.ints),
+      .i_leaf_count (entry_b_r.leaves),
+      .i_gen        (entry_b_r.last_gen),
+      .i_pool_lines (i_cfg.mram_pool_lines),
+      .i_id         (4'(CID_READ_B)),
+      .o_end        (b_end),
+      .o_int_bad    (b_bad),
+      .o_root_marked(b_marked),
+      .o_init_done  (b_init),
+      .o_line_valid (b_valid),
+      .i_line_ready (b_ready),
+      .o_line       (b_line),
+      .o_ar_valid   (ar_valid[1]),
+      .i_ar_ready   (ar_ready[1]),
+      .o_ar         (ar[1]),
+      .i_r_valid    (r_valid[1]),
+      .i_r          (i_mram_r)
   );
 
   fj_consol_chk u_chk (
@@ -241,8 +245,9 @@ module fj_consol
       .i_r         (i_mram_r)
   );
 
-  // A failed node of B, or of A under a B that does not replace every line
-  assign poison = b_bad || (a_bad && !entry_b_r.full);
+  // A failed node or marked root of B, or of A under a B that does not
+  // replace every line
+  assign poison = b_bad || b_marked || ((a_bad || a_marked) && !entry_b_r.full);
 
   fj_consol_wr u_wr (
       .i_clk       (i_clk),

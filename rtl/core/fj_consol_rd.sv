@@ -21,6 +21,7 @@ module fj_consol_rd
     input  logic       [3:0] i_id,
     output logic             o_end,
     output logic             o_int_bad,
+    output logic             o_root_marked,
     output logic             o_init_done,
 
     // Lines
@@ -60,6 +61,7 @@ module fj_consol_rd
   page_t   [INT_DEPTHS-1:0]        prefix_r;
   logic                            root_due_r;
   logic                            int_bad_r;
+  logic                            root_marked_r;
 
   logic    [ LEAF_BUFS-1:0]        leaf_full_r;
   logic    [ LEAF_BUFS-1:0]        leaf_ok_r;
@@ -253,6 +255,9 @@ module fj_consol_rd
   node_hdr_t                   hdr;
   crc_t                        hdr_crc;
   logic                        hdr_ok;
+  logic                        hdr_fields_ok;
+  logic                        hdr_root;
+  logic                        hdr_marked;
   logic      [            1:0] want_level;
   pair_t                       r_pair;
   node_t     [            3:0] r_child;
@@ -289,9 +294,13 @@ module fj_consol_rd
   assign want_level = flight_head.leaf ? LVL_LEAF : 2'(3 - flight_head.depth);
   assign hdr = node_hdr_t'(i_r.data);
   assign hdr_crc = crc32c_beat(crc_r, {32'd0, i_r.data[95:0]}) ^ CRC_XOROUT;
-  assign hdr_ok = !bad_r && (i_r.resp == AXI_OKAY) && (hdr_crc == hdr.crc) &&
-      (hdr.level == want_level) && (hdr.prefix == flight_head.prefix) &&
-      (hdr.node == flight_head.node) && (hdr.gen == i_gen);
+  assign hdr_fields_ok = !bad_r && (i_r.resp == AXI_OKAY) && (hdr.level == want_level) &&
+      (hdr.prefix == flight_head.prefix) && (hdr.node == flight_head.node) && (hdr.gen == i_gen);
+
+  // A marked root, CRC inverted, is read below as if it passed
+  assign hdr_root = !flight_head.leaf && (flight_head.depth == 2'd0);
+  assign hdr_marked = hdr_root && (hdr_crc == ~hdr.crc);
+  assign hdr_ok = hdr_fields_ok && ((hdr_crc == hdr.crc) || hdr_marked);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -329,23 +338,25 @@ module fj_consol_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r     <= 1'b0;
-      busy_r       <= '0;
-      pend_r       <= '0;
-      root_due_r   <= 1'b0;
-      int_bad_r    <= 1'b0;
-      leaf_full_r  <= '0;
-      leaf_alloc_r <= '0;
-      leaf_used_r  <= '0;
+      active_r      <= 1'b0;
+      busy_r        <= '0;
+      pend_r        <= '0;
+      root_due_r    <= 1'b0;
+      int_bad_r     <= 1'b0;
+      root_marked_r <= 1'b0;
+      leaf_full_r   <= '0;
+      leaf_alloc_r  <= '0;
+      leaf_used_r   <= '0;
     end else if (i_start) begin
-      active_r     <= 1'b1;
-      busy_r       <= '0;
-      pend_r       <= 3'b001;
-      root_due_r   <= 1'b1;
-      int_bad_r    <= 1'b0;
-      leaf_full_r  <= '0;
-      leaf_alloc_r <= '0;
-      leaf_used_r  <= '0;
+      active_r      <= 1'b1;
+      busy_r        <= '0;
+      pend_r        <= 3'b001;
+      root_due_r    <= 1'b1;
+      int_bad_r     <= 1'b0;
+      root_marked_r <= 1'b0;
+      leaf_full_r   <= '0;
+      leaf_alloc_r  <= '0;
+      leaf_used_r   <= '0;
     end else begin
       if (flight_push) root_due_r <= 1'b0;
 
@@ -368,6 +379,7 @@ module fj_consol_rd
           busy_r[flight_head.depth]   <= (mask_acc_r != '0);
           rem_r[flight_head.depth]    <= mask_acc_r;
           prefix_r[flight_head.depth] <= flight_head.prefix;
+          root_marked_r               <= root_marked_r || hdr_marked;
         end else begin
           int_bad_r <= 1'b1;
         end
@@ -386,7 +398,8 @@ module fj_consol_rd
     end
   end
 
-  assign o_int_bad = int_bad_r;
+  assign o_int_bad     = int_bad_r;
+  assign o_root_marked = root_marked_r;
 
   // ---------------------------------------------------------------------------
   // Line output: valid entries of the head leaf, or every line of a bad leaf

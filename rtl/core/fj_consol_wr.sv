@@ -440,8 +440,13 @@ module fj_consol_wr
     hdr.node   = cur_node_r;
     hdr.gen    = i_gen;
     hdr_crc    = crc32c_beat(node_crc_r, hdr) ^ CRC_XOROUT;
-    // A root over a failed input node carries a wrong CRC on purpose
-    if (!cur_leaf_r && (cur_depth_r == 2'd0) && (i_poison || ram_bad_r)) hdr_crc = ~hdr_crc;
+    // The root is marked by an inverted CRC over an unknown input range. After
+    // an uncorrectable error in these buffers the nodes below may hold wrong
+    // pointers, so bit 0 is flipped instead and no reader trusts the root.
+    if (!cur_leaf_r && (cur_depth_r == 2'd0)) begin
+      if (ram_bad_r) hdr_crc = hdr_crc ^ 32'd1;
+      else if (i_poison) hdr_crc = ~hdr_crc;
+    end
     hdr.crc = hdr_crc;
   end
 

@@ -20,6 +20,11 @@ module tb_apply;
   localparam ma_t TAG_BASE = 30'h0014_0000;
   localparam int WATCHDOG = 3_000_000;
 
+  // Root header CRC as written
+  localparam int ROOT_GOOD = 0;
+  localparam int ROOT_MARKED = 1;
+  localparam int ROOT_CORRUPT = 2;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and random numbers
   // ---------------------------------------------------------------------------
@@ -222,6 +227,7 @@ module tb_apply;
   bit           int_rerr_ret [MAX_INT];
   bit           leaf_rerr_ret[MAX_LEAF];
   int           gen;
+  int           root_crc;
   bit           exp_node_bad;
   bit           exp_mram_err;
 
@@ -387,6 +393,9 @@ module tb_apply;
       // A bad interior node carries another generation under a valid CRC
       hdr[79:64] = int_bad[n] ? 16'(gen ^ 32'h0100) : 16'(gen);
       hdr[127:96] = crc_beat(c, hdr) ^ 32'hFFFF_FFFF;
+      // Marked root: CRC inverted. Corrupted root: CRC with bit 0 flipped.
+      if (n == 0 && root_crc == ROOT_MARKED) hdr[127:96] = ~hdr[127:96];
+      if (n == 0 && root_crc == ROOT_CORRUPT) hdr[96] = ~hdr[96];
       u_mram.poke(arena_addr() + ma_t'(SLOT_PAGES * 4096 + n * 16), hdr);
     end
     for (int n = 1; n < n_leaf; n++) begin
@@ -458,7 +467,7 @@ module tb_apply;
     bit lf_rerr;
     status = 1;
     lf = 0;
-    if (int_bad[0]) begin
+    if (int_bad[0] || root_crc == ROOT_CORRUPT || (root_crc == ROOT_MARKED && !ret_walk)) begin
       status = 2;
       return;
     end
@@ -720,6 +729,9 @@ module tb_apply;
     for (int k = 0; k < MAX_LEAF; k++) leaf_rerr[k] = 1'b0;
     for (int k = 0; k < MAX_INT; k++) int_rerr_ret[k] = 1'b0;
     for (int k = 0; k < MAX_LEAF; k++) leaf_rerr_ret[k] = 1'b0;
+    root_crc = ROOT_GOOD;
+    if (fault == 7 || fault == 8) root_crc = ROOT_MARKED;
+    if (fault == 9 || fault == 10) root_crc = ROOT_CORRUPT;
     exp_mram_err = 1'b0;
     u_mram.clear_errors();
     build_trie(pct, 10);
@@ -733,6 +745,13 @@ module tb_apply;
       if (int_ent[0][8'h00] != 0 && int_ent[int_ent[0][8'h00]][8'h21] != 0)
         int_bad[int_ent[int_ent[0][8'h00]][8'h21]] = 1'b1;
       int_ent[0][8'h3F] = n_int + 3;
+    end
+    if (fault == 8) begin
+      // Below the marked root, the level 2 node over pages 0x2100 and 0x2101
+      // of another generation
+      if (int_ent[0][8'h00] != 0 && int_ent[int_ent[0][8'h00]][8'h21] != 0)
+        int_bad[int_ent[int_ent[0][8'h00]][8'h21]] = 1'b1;
+      else fail("no level 2 node over page 0x2100");
     end
     write_arena();
     write_sources(area, with_base);
@@ -864,7 +883,7 @@ module tb_apply;
         exp_bad[j] = 1'b1;
       end
     end
-    run_apply(name, area, with_base, pct == 100, fault == 5);
+    run_apply(name, area, with_base, pct == 100, fault == 5 || fault == 8 || fault == 10);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -895,6 +914,7 @@ module tb_apply;
     ecc_armed = 1'b0;
     ecc_pending = 1'b0;
     ecc_done = 1'b0;
+    root_crc = ROOT_GOOD;
     set_regions(0);
 
     rst_n = 1'b0;
@@ -912,6 +932,10 @@ module tb_apply;
     scenario("return only, read errors", 0, 50, 1'b1, 5);
     scenario("clean after a return-only run", 0, 40, 1'b1, 0);
     scenario("buffer ECC", 0, 50, 1'b1, 4);
+    scenario("marked root", 0, 50, 1'b1, 7);
+    scenario("return only, marked root", 0, 50, 1'b1, 8);
+    scenario("corrupted root", 0, 50, 1'b1, 9);
+    scenario("return only, corrupted root", 0, 50, 1'b1, 10);
 
     if (!quick) begin
       // Throughput at a fixed MRAM latency of 40 with no backpressure

@@ -25,6 +25,11 @@ module tb_consol;
   localparam int S_MARK = 2;
   localparam int S_RANGE = 3;
 
+  // Root header CRC: as computed, inverted (marked), or with bit 0 flipped
+  localparam int ROOT_GOOD = 0;
+  localparam int ROOT_MARKED = 1;
+  localparam int ROOT_CORRUPT = 2;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and random numbers
   // ---------------------------------------------------------------------------
@@ -227,6 +232,7 @@ module tb_consol;
   int                            tag_bad        [         2] [LINES];
   bit                            leaf_bad       [         2] [SLOTS];
   int                            bad_l2         [         2];
+  int                            root_crc_of    [         2];
   bit                            ptr_used       [POOL_LINES];
   int                            arena_of       [         2];
   gen_t                          first_of       [         2];
@@ -243,6 +249,14 @@ module tb_consol;
   bit                            exp_lost       [     LINES];
   int                            exp_ret        [POOL_LINES];
   bit                            exp_poison;
+  int                            exp_root_crc;
+
+  // Double error injected into the writer's leaf buffer
+  bit                            wr_ecc_armed;
+  bit                            wr_ecc_pending;
+  bit                            wr_ecc_done;
+  int                            wr_ecc_skip;
+  int                            wr_ecc_addr;
 
   // Observed
   int                            got_ret        [POOL_LINES];
@@ -493,6 +507,10 @@ module tb_consol;
     end
     for (int k = 0; k < 64; k++) wn_pl[k] = pl[k];
     write_node(int_addr(a, 0), int_hdr_addr(a, 0), 1, 0, 64, 3, 0, last_of[t], 1'b0);
+    tg = u_mram.peek(int_hdr_addr(a, 0));
+    if (root_crc_of[t] == ROOT_MARKED) tg[127:96] = ~tg[127:96];
+    if (root_crc_of[t] == ROOT_CORRUPT) tg[96] = ~tg[96];
+    u_mram.poke(int_hdr_addr(a, 0), tg);
   endtask
 
   // First slot of a level 2 node among the used ones
@@ -509,6 +527,7 @@ module tb_consol;
   function automatic int seen(int t, int i);
     int s;
     s = i / 64;
+    if (root_crc_of[t] == ROOT_CORRUPT) return 0;
     if (bad_l2[t] == slot_l2(s) && slot_used(t, s)) return 0;
     if ((leaf_bad[t][s] || bad_leaf_rd[t][s]) && slot_used(t, s)) return 3;
     case (st[t][i])
@@ -551,9 +570,16 @@ module tb_consol;
         default: ;
       endcase
     end
-    exp_poison = (bad_l2[1] >= 0 && l2_used(1, bad_l2[1])) ||
-        (bad_l2[0] >= 0 && l2_used(0, bad_l2[0]) && !full_of[1]);
+    exp_poison = side_unknown(1) || (side_unknown(0) && !full_of[1]);
+    if (wr_ecc_armed) exp_root_crc = ROOT_CORRUPT;
+    else if (exp_poison) exp_root_crc = ROOT_MARKED;
+    else exp_root_crc = ROOT_GOOD;
   endtask
+
+  // A failed interior node, or a root that is marked or fails
+  function automatic bit side_unknown(int t);
+    return (bad_l2[t] >= 0 && l2_used(t, bad_l2[t])) || (root_crc_of[t] != ROOT_GOOD);
+  endfunction
 
   function automatic bit l2_used(int t, int l2);
     for (int s = 0; s < SLOTS; s++) if (slot_l2(s) == l2 && slot_used(t, s)) return 1'b1;
@@ -603,6 +629,28 @@ module tb_consol;
   end
 
   // ---------------------------------------------------------------------------
+  // Double error in the writer's leaf buffer
+  // ---------------------------------------------------------------------------
+  // The first two check bits of one stored word (50 data bits) are flipped
+  // right after it is written. The data stay intact, so every result line is
+  // as expected, and only the root CRC and the node-bad flag show the error.
+  always @(negedge clk) begin
+    if (wr_ecc_pending) begin
+      u_dut.u_wr.u_leaf_ram.flip_bit(6'(wr_ecc_addr), 6'd50);
+      u_dut.u_wr.u_leaf_ram.flip_bit(6'(wr_ecc_addr), 6'd51);
+      wr_ecc_pending = 1'b0;
+      wr_ecc_done    = 1'b1;
+    end else if (wr_ecc_armed && !wr_ecc_done && u_dut.u_wr.leaf_wr_en) begin
+      if (wr_ecc_skip == 0) begin
+        wr_ecc_addr    = int'(u_dut.u_wr.leaf_wr_addr);
+        wr_ecc_pending = 1'b1;
+      end else begin
+        wr_ecc_skip--;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Result decode, independent of the RTL
   // ---------------------------------------------------------------------------
   int dec_kind[LINES];
@@ -616,7 +664,7 @@ module tb_consol;
 
   task automatic read_node(input string name, input ma_t a, input ma_t ha, input int pool,
                            input int n, input int beats, input int lvl, input int prefix,
-                           input bit poisoned);
+                           input int root_crc);
     logic [127:0] v;
     logic [127:0] hdr;
     logic [ 31:0] c;
@@ -632,8 +680,18 @@ module tb_consol;
     end
     hdr = u_mram.peek(ha);
     c   = crc_beat(c, {32'd0, hdr[95:0]}) ^ 32'hFFFF_FFFF;
-    if (poisoned) c = ~c;
-    if (hdr[127:96] != c) fail($sformatf("%s: node %0d pool %0d header CRC", name, n, pool));
+    case (root_crc)
+      ROOT_MARKED: begin
+        if (hdr[127:96] != ~c) fail($sformatf("%s: root CRC %h is not marked", name, hdr[127:96]));
+      end
+      ROOT_CORRUPT: begin
+        if (hdr[127:96] == c || hdr[127:96] == ~c)
+          fail($sformatf("%s: root CRC %h is correct or marked", name, hdr[127:96]));
+      end
+      default: begin
+        if (hdr[127:96] != c) fail($sformatf("%s: node %0d pool %0d header CRC", name, n, pool));
+      end
+    endcase
     if (hdr[1:0] != 2'(lvl) || hdr[31:8] != 24'(prefix) || hdr[55:32] != 24'(n) ||
         hdr[79:64] != last_of[1] || hdr[7:2] != 0 || hdr[63:56] != 0 || hdr[95:80] != 0) begin
       fail($sformatf("%s: node %0d pool %0d header fields %h", name, n, pool, hdr));
@@ -659,7 +717,8 @@ module tb_consol;
     dec_leaves = 0;
     dec_ints = 1;
     dec_leaf_next = 1;
-    read_node(name, int_addr(arena_out, 0), int_hdr_addr(arena_out, 0), 1, 0, 64, 3, 0, exp_poison);
+    read_node(name, int_addr(arena_out, 0), int_hdr_addr(arena_out, 0), 1, 0, 64, 3, 0,
+              exp_root_crc);
     for (int k = 0; k < 64; k++) root[k] = rn_pl[k];
     for (int x = 0; x < 256; x++) begin
       c1 = int'(root[x/4][24*(x%4)+:24]);
@@ -671,7 +730,7 @@ module tb_consol;
       dec_ints++;
       if (int_hdr_order[c1] > int_hdr_order[0]) fail($sformatf("%s: root before a child", name));
       read_node(name, int_addr(arena_out, c1), int_hdr_addr(arena_out, c1), 1, c1, 64, 2, x << 16,
-                1'b0);
+                ROOT_GOOD);
       for (int k = 0; k < 64; k++) n1[k] = rn_pl[k];
       for (int y = 0; y < 256; y++) begin
         c2 = int'(n1[y/4][24*(y%4)+:24]);
@@ -683,7 +742,7 @@ module tb_consol;
         dec_ints++;
         if (int_hdr_order[c2] > int_hdr_order[c1]) fail($sformatf("%s: parent before child", name));
         read_node(name, int_addr(arena_out, c2), int_hdr_addr(arena_out, c2), 1, c2, 64, 1,
-                  (x << 16) | (y << 8), 1'b0);
+                  (x << 16) | (y << 8), ROOT_GOOD);
         for (int k = 0; k < 64; k++) n2[k] = rn_pl[k];
         for (int z = 0; z < 256; z++) begin
           cl = int'(n2[z/4][24*(z%4)+:24]);
@@ -699,7 +758,7 @@ module tb_consol;
           if (leaf_hdr_order[cl] > int_hdr_order[c2])
             fail($sformatf("%s: parent before leaf", name));
           read_node(name, leaf_addr(arena_out, cl), leaf_hdr_addr(arena_out, cl), 0, cl, 32, 0,
-                    page, 1'b0);
+                    page, ROOT_GOOD);
           for (int k = 0; k < 64; k++) lf[k] = rn_pl[k];
           slot = -1;
           for (int s = 0; s < SLOTS; s++) if (page_of[s] == page) slot = s;
@@ -754,8 +813,9 @@ module tb_consol;
         leaf_bad[t][s] = 1'b0;
         bad_leaf_rd[t][s] = 1'b0;
       end
-      bad_l2[t]  = -1;
-      full_of[t] = 1'b0;
+      bad_l2[t]      = -1;
+      full_of[t]     = 1'b0;
+      root_crc_of[t] = ROOT_GOOD;
     end
     for (int p = 0; p < POOL_LINES; p++) ptr_used[p] = 1'b0;
     arena_of[0] = int'(rnd() % 8);
@@ -828,8 +888,10 @@ module tb_consol;
       $display("%s: error flag seen after %0d cycles", name, last_cycles);
       return;
     end
-    if (node_bad != exp_poison)
-      fail($sformatf("%s: node-bad flag %0b, expected %0b", name, node_bad, exp_poison));
+    if (node_bad != (exp_poison || wr_ecc_armed))
+      fail($sformatf("%s: node-bad flag %0b, expected %0b", name, node_bad,
+                     exp_poison || wr_ecc_armed));
+    if (wr_ecc_armed && !wr_ecc_done) fail($sformatf("%s: buffer error was not injected", name));
     if (!result.valid || result.level != CKLVL_MINUTE || result.arena != arena_out ||
         result.full != (full_of[0] | full_of[1]) || result.first_gen != first_of[0] ||
         result.last_gen != last_of[1] || result.rsvd0 != 0 || result.rsvd1 != 0) begin
@@ -895,8 +957,56 @@ module tb_consol;
     if (n_lost != li || n_fold != li) begin
       fail($sformatf("%s: %0d lost and %0d folds, expected %0d", name, n_lost, n_fold, li));
     end
-    $display("%s: %0d lines, %0d returns, %0d lost, poison %0b, %0d cycles", name, nl, n_ret, li,
-             exp_poison, last_cycles);
+    $display("%s: %0d lines, %0d returns, %0d lost, poison %0b, root CRC %0d, %0d cycles", name,
+             nl, n_ret, li, exp_poison, exp_root_crc, last_cycles);
+  endtask
+
+  // The result of the last merge becomes trie A of a new merge with a fresh
+  // trie B, and is read as it was written. Pool pointers stay taken, so B
+  // shares none with A.
+  task automatic merge_again(input string name, input int a_root);
+    int i;
+    arena_of[0]    = int'(arena_out);
+    last_of[0]     = last_of[1];
+    ints_of[0]     = int'(result.ints);
+    leaves_of[0]   = int'(result.leaves);
+    full_of[0]     = result.full;
+    root_crc_of[0] = a_root;
+    for (int k = 0; k < LINES; k++) begin
+      st[0][k]     = (dec_kind[k] == 1) ? S_VALID : (dec_kind[k] == 2) ? S_MARK : S_NONE;
+      ptr_of[0][k] = dec_ptr[k];
+      tag_bad[0][k] = 0;
+      bad_line_rd[0][k] = 1'b0;
+      st[1][k] = S_NONE;
+      ptr_of[1][k] = 0;
+      tag_bad[1][k] = 0;
+      bad_line_rd[1][k] = 1'b0;
+    end
+    for (int q = 0; q < SLOTS; q++) begin
+      leaf_bad[0][q] = 1'b0;
+      leaf_bad[1][q] = 1'b0;
+      bad_leaf_rd[0][q] = 1'b0;
+      bad_leaf_rd[1][q] = 1'b0;
+    end
+    bad_l2[0] = -1;
+    bad_l2[1] = -1;
+    full_of[1] = 1'b0;
+    root_crc_of[1] = ROOT_GOOD;
+    do arena_of[1] = int'(rnd() % 8); while (arena_of[1] == arena_of[0]);
+    first_of[1] = last_of[0] + 16'd1 + 16'(rnd() % 3);
+    last_of[1]  = first_of[1] + 16'(rnd() % 30);
+    fill_trie(1, 40, 30, 0, 0);
+    for (int k = 0; k < 60; k++) begin
+      i = any_line(0, S_VALID);
+      if (i >= 0 && st[1][i] == S_NONE) begin
+        st[1][i] = S_VALID;
+        ptr_of[1][i] = take_ptr();
+      end
+    end
+    write_trie(1);
+    u_mram.clear_errors();
+    wr_ecc_armed = 1'b0;
+    run_merge(name, 1'b0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -973,6 +1083,17 @@ module tb_consol;
         s = any_slot(1);
         if (s >= 0) bad_l2[1] = slot_l2(s);
       end
+      // A marked root in A, B not full, then B full
+      12, 13: begin
+        root_crc_of[0] = ROOT_MARKED;
+        full_of[1] = (kind == 13);
+      end
+      // A marked root in B, with a failing leaf below it
+      14: begin
+        root_crc_of[1] = ROOT_MARKED;
+        s = any_slot(1);
+        if (s >= 0) leaf_bad[1][s] = 1'b1;
+      end
       default: ;
     endcase
     write_trie(0);
@@ -994,7 +1115,12 @@ module tb_consol;
       end
       default: ;
     endcase
+    wr_ecc_armed   = (kind == 15);
+    wr_ecc_pending = 1'b0;
+    wr_ecc_done    = 1'b0;
+    wr_ecc_skip    = int'(rnd() % 20);
     run_merge(name, kind == 11);
+    wr_ecc_armed = 1'b0;
   endtask
 
   // Leaf number that write_trie gave slot s
@@ -1020,6 +1146,9 @@ module tb_consol;
     errors = 0;
     cyc = 0;
     start = 1'b0;
+    wr_ecc_armed = 1'b0;
+    wr_ecc_pending = 1'b0;
+    wr_ecc_done = 1'b0;
     fold_ready_pct = 70;
     ret_ready_pct = 70;
     cfg = '0;
@@ -1047,6 +1176,12 @@ module tb_consol;
       scenario("empty_a", 8);
       scenario("read_err", 10);
       scenario("write_err", 11);
+      scenario("marked_a", 12);
+      merge_again("marked_a, merged again", ROOT_MARKED);
+      scenario("marked_a_full", 13);
+      scenario("marked_b", 14);
+      scenario("wr_ecc", 15);
+      merge_again("wr_ecc, merged again", ROOT_CORRUPT);
       for (int k = 0; k < 4; k++) scenario($sformatf("random_%0d", k), int'(rnd() % 7));
       // Rate at a fixed latency of 40 with no backpressure
       u_mram.lat_min = 40;

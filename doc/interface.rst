@@ -1509,8 +1509,11 @@ the next checkpoint takes it again, event ``POINT_LOST`` (detail 1, line
 address) is logged, and the apply goes on. An error response on the read of
 a source line or of a node of entry 0 counts as a failed check, so every
 line below a failed node is folded as well, and step 3, which reads the
-nodes again, returns no pointer below a node that fails there. The chain is
-never such that the base image is not valid and entry 0 is not full.
+nodes again, returns no pointer below a node that fails there. Step 2 treats
+a marked root (10.13.1) as a failed node, while step 3 reads below it, so
+the lines of such an entry are folded and its pointers are returned. The
+chain is never such that the base image is not valid and entry 0 is not
+full.
 
 An error response on an MRAM write during an apply leaves the marked
 superblock current and stops the redo path until the next start (event
@@ -1754,10 +1757,11 @@ the chosen superblock beyond the chosen prefix, including those that failed
 the validate pass. When the restore has ended, the committer walks each of
 these entries, oldest first, and returns at the tail the pool line of every
 valid leaf entry. Pointers that are 0 or lie outside the pool, and those
-under a node that fails the checks of 10.13.1, are not returned. The
-committer then writes a superblock with the restored chain and the new tail
-to both slots, with sequence numbers S + 3 and S + 4 (10.5), and logs no
-event for them. These two superblocks have the apply mark clear. The returned
+under a node that fails the checks of 10.13.1, are not returned. A marked
+root (10.13.1) does not fail here, so the pointers below it are returned.
+The committer then writes a superblock with the restored chain and the new
+tail to both slots, with sequence numbers S + 3 and S + 4 (10.5), and logs
+no event for them. These two superblocks have the apply mark clear. The returned
 lines are allocatable from then on, and the arenas of those entries are free.
 With no entry beyond the prefix nothing is returned and these two superblocks
 are not written. An apply whose mark the restore kept is run again from step 1
@@ -1911,12 +1915,30 @@ source line. A lost mark taken over from an input is not reported again.
 
 An interior node that fails leaves its whole range unknown on that side.
 Unless the node is in A and B is full, the root header of the result is
-written with its CRC inverted, so the merged entry gives no recovery point
-and a base apply of it folds every line. The committer then logs
-``POINT_LOST`` (detail 3, address 0) and runs a full capture, whose
-checkpoint is full and replaces the lost range when it is merged over the
-entry. Pointers under a failed node, and pointers outside the pool, are not
-returned.
+written with its CRC inverted. Such a root is called a marked root. Its
+stored CRC is the bitwise inverse of the CRC computed over the node and its
+header, and its level, prefix, node number and generation are those of a
+root that passes. A marked root fails the validate pass of a restore (10.12)
+and step 2 of a base apply (10.7), so the merged entry gives no recovery
+point and a base apply of it folds every line. The readers that return or
+keep pointers read the trie below a marked root as if the root passed, with
+every other check unchanged. These readers are step 3 of a base apply, the
+returns after a restore (10.12) and a merge that takes the entry as A or B.
+In a merge, an input with a marked root counts as an input with a failed
+node, so the result root is marked unless the marked input is A and B is
+full. Whenever the result root is marked, the committer logs ``POINT_LOST``
+(detail 3, address 0) and runs a full capture, whose checkpoint is full and
+replaces the lost range when it is merged over the entry. Pointers under a
+failed node, and pointers outside the pool, are not returned.
+
+A merge whose own node buffers had an uncorrectable ECC error may have
+written wrong pointers. Its root header is written with bit 0 of the correct
+CRC inverted, which is neither the correct nor the marked value, so every
+reader finds the root failed and returns nothing under it. The committer
+logs ``POINT_LOST`` (detail 3) and runs a full capture as for a marked
+result. Only a failed node or a marked root of an input gives a marked
+result. A random corruption of a root header yields the marked value with a
+probability of 2^-32, the same as for the correct value.
 
 10.13.2 Errors and power loss
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

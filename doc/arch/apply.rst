@@ -135,7 +135,8 @@ not checked again, because the header CRC covers every byte of the node.
    * - Check
      - Rule
    * - Header CRC
-     - Matches the CRC over the node bytes and the header
+     - Matches the CRC over the node bytes and the header. In the return
+       pass the root also passes with the inverse of that CRC (marked root)
    * - Level
      - 3 root, 2 level 1, 1 level 2, 0 leaf
    * - Prefix
@@ -204,15 +205,21 @@ cycle when ready. Leaves that fail their checks, and entries with a pointer
 out of range, are not returned, so their pool lines are lost rather than
 returned twice. The return pass reads every node again and checks it as in
 section 3, so a node that failed in the copy pass only, after a transient
-read error, has its lines folded and its pointers returned. After an error
-response on a write of the copy pass the return pass is skipped and
+read error, has its lines folded and its pointers returned. A marked root
+(10.13.1 of the interface specification) is handled the same way. The copy
+pass counts it as a failed node and folds every line, and the return pass
+accepts it and returns the pointers below it. The walker takes the inverted
+CRC only for the root and only while the engine is in its return pass. After
+an error response on a write of the copy pass the return pass is skipped and
 ``o_done`` carries ``o_mram_err``.
 
 A run started with ``i_return_only`` writes nothing and goes from the setup
 straight to the return pass. The committer uses it to release the entries
 that a restore dropped from its chain. A node read with an error response
 fails there like any other node, so its pointers are not returned, and the
-run ends with ``o_mram_err`` and ``o_node_bad`` low.
+run ends with ``o_mram_err`` and ``o_node_bad`` low. A marked root passes
+in this run as well. A root whose CRC is neither correct nor inverted fails
+in both passes, so nothing under it is returned.
 
 6 Assertions
 ============
@@ -288,11 +295,24 @@ return ready are random at 70 %, and the MRAM model has a random latency of
        returned once except those below the two nodes, and no error status
    * - Clean after a return-only run
      - As the clean case, run right after the return-only run
+   * - Buffer ECC
+     - A double error in the line RAM on one good line, which is folded and
+       whose destination tag carries the inverted CRC
+   * - Marked root
+     - A root with its CRC inverted: every line folded, ``o_node_bad`` high
+       and every valid pointer returned once
+   * - Return only, marked root
+     - A return-only run over a marked root with a level 2 node of another
+       generation below it: every valid pointer returned once except those
+       below that node
+   * - Corrupted root, return only, corrupted root
+     - A root CRC with bit 0 flipped, in a full apply and in a return-only
+       run: every line folded in the first, and no pointer returned in either
    * - Throughput
      - One region of 32 pages, half the lines in the trie, MRAM latency 40,
        no backpressure
 
-The ECC paths of the node and line RAMs are not exercised. The results of
+The ECC path of the node RAMs is not exercised. The results of
 ``dv/unit/apply/run.sh`` are given below. The throughput case runs on Verilator
 only.
 
@@ -307,8 +327,8 @@ only.
    * - Verilator 5.052
      - 1 to 3
      - Pass
-     - 6.02 to 6.10 cycles per line
-     - 7.53 to 7.61 cycles per line
+     - 6.10 to 6.16 cycles per line
+     - 7.61 to 7.67 cycles per line
    * - Icarus Verilog 13
      - 1
      - Pass

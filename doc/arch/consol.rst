@@ -93,8 +93,9 @@ The unit has the ports below, besides ``i_clk`` and ``i_rst_n``.
      - Status with ``o_done``: a write had an error response
    * - ``o_node_bad``
      - out
-     - Status with ``o_done``: the root header was written with its CRC
-       inverted (10.13.1)
+     - Status with ``o_done``: the root header was written marked (CRC
+       inverted), or with bit 0 of its CRC flipped after a buffer error
+       (10.13.1)
    * - ``o_fold_valid``, ``i_fold_ready``, ``o_fold``
      - out, in, out
      - One fold per lost line, with one mask bit set
@@ -165,6 +166,12 @@ An interior node that fails is skipped with its subtree and raises
 for the child being read, and one on a leaf buffer read makes the line
 unknown.
 
+A root whose stored CRC is the inverse of the computed one, with every other
+check passing, is a marked root. The reader walks below it as below a root
+that passes and raises ``o_root_marked``. The merge then treats the input as
+one with a failed node, so the result root is marked when the marked input
+is B, or is A and B is not full.
+
 4 Merge and line checks
 =======================
 
@@ -210,9 +217,12 @@ payload and the position word, then the running node CRC and the W queue.
 The header follows with the level, prefix, node number and B's last
 generation, and its CRC closes the node CRC. The body AW is queued with the
 first beat and the header AW with the header, and W beats leave only once
-their AW has been accepted. The root header CRC is inverted when
-``o_node_bad`` is to be set, which includes an uncorrectable ECC error in
-the writer's own RAMs.
+their AW has been accepted. The root header CRC is inverted when an input
+has a failed node or a marked root under the rule above. After an
+uncorrectable ECC error in the writer's own RAMs the written nodes may hold
+wrong pointers, so bit 0 of the root CRC is flipped instead. That root is
+neither correct nor marked, and no reader trusts anything below it. Either
+case sets ``o_node_bad``.
 
 6 Budgets
 =========
@@ -307,6 +317,21 @@ and ready at 70 %, and the fold and return ports are ready at 70 %.
      - Error responses on a pool line read and on a leaf read
    * - ``write_err``
      - Error response on a node write
+   * - ``marked_a``, ``marked_a_full``
+     - A marked root in A, with B not full and full. A is read below its
+       root, and the result is marked only in the first case
+   * - ``marked_a, merged again``
+     - The marked result of ``marked_a`` merged as A with a new B, read
+       below its root
+   * - ``marked_b``
+     - A marked root in B with a failing leaf below it
+   * - ``wr_ecc``
+     - A double error in two check bits of one word of the writer's leaf
+       buffer. The lines are intact, the root CRC is neither correct nor
+       inverted, and ``o_node_bad`` is set
+   * - ``wr_ecc, merged again``
+     - The result of ``wr_ecc`` merged as A with a new B. No line of A is
+       read and none of its pointers is returned
    * - ``random_0`` to ``random_3``
      - Random choices of the cases above
    * - ``rate``
@@ -331,7 +356,7 @@ merge needs fewer line checks rather than a deeper pipeline. The results of
    * - Verilator 5.052
      - 1 to 3
      - Pass
-     - 6.72 to 6.75 cycles per line
+     - 6.74 to 6.75 cycles per line
    * - Icarus Verilog 13
      - 1 (four fault cases)
      - Pass

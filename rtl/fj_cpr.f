@@ -63,6 +63,7 @@ rtl/core/fj_commit_sb.sv
 rtl/core/fj_commit_node_wr.sv
 rtl/core/fj_commit_node.sv
 rtl/core/fj_commit_chain.sv
+rtl/core/fj_commit_exh.sv
 rtl/core/fj_commit_step.sv
 rtl/core/fj_commit_meta.sv
 rtl/core/fj_commit_ctl.sv

@@ -206,6 +206,7 @@ module fj_commit
   logic                      abort_trig;
   rabort_e                   abort_cause;
   logic                      exh_more;
+  sb_use_e                   exh_use;
   logic                      job_running;
   logic                      sb_step;
 
@@ -302,6 +303,7 @@ module fj_commit
       .i_abort_trig     (abort_trig),
       .i_abort_cause    (abort_cause),
       .i_exh_more       (exh_more),
+      .i_exh_use        (exh_use),
       .i_rb_cross       (i_rb_cross),
       .o_rb_cross_done  (o_rb_cross_done),
       .i_rb_done        (i_rb_done),
@@ -379,9 +381,6 @@ module fj_commit
       .o_redo_gen      (o_redo_gen),
       .o_sb_seq        (o_sb_seq),
       .o_sb_slot       (sb_slot),
-      .i_exh_loop      (ctl_view.exh_loop),
-      .i_free_places   (fl_free_places),
-      .o_exh_more      (exh_more),
       .o_committed_head(committed_head),
       .o_limit         (limit),
       .o_arena_found   (arena_found),
@@ -397,6 +396,27 @@ module fj_commit
       .o_step_a        (step_a),
       .o_step_b        (step_b),
       .o_step_level    (step_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Exhaustion recovery
+  // ---------------------------------------------------------------------------
+  fj_commit_exh u_exh (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_enable     (i_enable),
+      .i_clear      (i_clear),
+      .i_take       (i_alloc_take && o_alloc_valid),
+      .i_head_reset (fl_head_reset),
+      .i_head_load  (resume || fl_format),
+      .i_head_commit(img_load && (sb_use == SB_COMMIT)),
+      .i_limit      (limit),
+      .i_tail       (fl_tail),
+      .i_loop       (ctl_view.exh_loop),
+      .i_chain_len  (eng.len),
+      .o_more       (exh_more),
+      .o_use        (exh_use)
   );
 
   // A release runs the apply engine's return pass alone on a dropped entry
@@ -474,7 +494,8 @@ module fj_commit
         (!ctl_view.halted && ctl_view.cons_pend) || ((ctl_view.sb_use == SB_STEP) && sb_step);
     o_redo_status[RST_APPLYING] = (ctl_view.state == C_APPLY) ||
         (!ctl_view.halted && !ctl_view.sb_stop && ctl_view.apply_pend) ||
-        (((ctl_view.sb_use == SB_MARK) || (ctl_view.sb_use == SB_FINAL)) && sb_step);
+        (((ctl_view.sb_use == SB_MARK) || (ctl_view.sb_use == SB_FINAL)) && sb_step) ||
+        (ctl_view.exh_loop && (ctl_view.sb_use == SB_RELEASE) && sb_step);
     o_redo_status[RST_FOLDING] = (job_running &&
         ((ctl_view.job_mode == JOB_FOLD) || (ctl_view.job_mode == JOB_FOLD_FREE))) ||
         (!ctl_view.halted && ctl_view.fold_pend);

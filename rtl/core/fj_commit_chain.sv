@@ -46,9 +46,6 @@ module fj_commit_chain
     output logic         [      31:0] o_redo_gen,
     output logic         [      63:0] o_sb_seq,
     output logic                      o_sb_slot,
-    input  logic                      i_exh_loop,
-    input  logic         [      31:0] i_free_places,
-    output logic                      o_exh_more,
     output fpos_t                     o_committed_head,
     output fpos_t                     o_limit,
     output logic                      o_arena_found,
@@ -104,11 +101,10 @@ module fj_commit_chain
   end
 
   // ---------------------------------------------------------------------------
-  // Status and exhaustion loop
+  // Status
   // ---------------------------------------------------------------------------
   logic        sb_slot_r;
   logic [63:0] sb_seq_r;
-  logic [31:0] prot_lines_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,18 +119,9 @@ module fj_commit_chain
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    prot_lines_r <= {
-      (26'(i_cfg.region[0].pages) + 26'(i_cfg.region[1].pages) +
-                      26'(i_cfg.region[2].pages) + 26'(i_cfg.region[3].pages)),
-      6'd0
-    };
-  end
-
   assign o_sb_slot  = sb_slot_r;
   assign o_sb_seq   = sb_seq_r;
   assign o_redo_gen = {eng_r.base_gen, (eng_r.len == '0) ? 16'd0 : o_top_gen};
-  assign o_exh_more = i_exh_loop && (eng_r.len != '0) && (i_free_places < prot_lines_r);
 
   // ---------------------------------------------------------------------------
   // Arena allocation

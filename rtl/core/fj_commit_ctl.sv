@@ -75,6 +75,7 @@ module fj_commit_ctl
     input logic    i_abort_trig,
     input rabort_e i_abort_cause,
     input logic    i_exh_more,
+    input sb_use_e i_exh_use,
 
     // Rollback across a redo boundary
     input  logic i_rb_cross,
@@ -406,7 +407,7 @@ module fj_commit_ctl
                        (apply_pend_r || (i_exh_more && !fold_pend_r && !cap_pend_r))) begin
             apply_pend_r <= 1'b0;
             exh_apply_r  <= !apply_pend_r;
-            sb_use_r     <= SB_MARK;
+            sb_use_r     <= sb_use_e'(apply_pend_r ? SB_MARK : i_exh_use);
             ctl_r        <= C_FLUSH;
           end else if (cap_pend_r && !fold_wait_rb_r && !i_trie_lost_level) begin
             // A lost trie drops folds until the mark of the new generation

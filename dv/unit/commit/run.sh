@@ -23,6 +23,7 @@ src=(
   "$root/rtl/core/fj_commit_node_wr.sv"
   "$root/rtl/core/fj_commit_node.sv"
   "$root/rtl/core/fj_commit_chain.sv"
+  "$root/rtl/core/fj_commit_exh.sv"
   "$root/rtl/core/fj_commit_cons.sv"
   "$root/rtl/core/fj_commit_step.sv"
   "$root/rtl/core/fj_commit_meta.sv"

@@ -181,6 +181,7 @@ module tb_commit #(
   mptr_t             alloc_ptr;
   logic              alloc_exhausted;
   logic              alloc_take;
+  logic              alloc_reset;
   logic              cjob_valid;
   logic              cjob_ready;
   copy_job_t         cjob;
@@ -276,6 +277,7 @@ module tb_commit #(
       .o_alloc_ptr       (alloc_ptr),
       .o_alloc_exhausted (alloc_exhausted),
       .i_alloc_take      (alloc_take),
+      .o_alloc_reset     (alloc_reset),
       .o_cjob_valid      (cjob_valid),
       .i_cjob_ready      (cjob_ready),
       .o_cjob            (cjob),
@@ -728,11 +730,14 @@ module tb_commit #(
   longint          sb_last_seq;
   int              sb_last_slot;
   logic            sb_last_err;
+  logic   [127:0]  sb_prev          [16];
+  logic            sb_prev_valid;
   logic            sb_expect_first;
   longint          sb_first_seq;
   logic            good_valid       [2];
   longint          good_seq         [2];
   logic     [31:0] good_tail        [2];
+  int              good_tail_pos    [2];
   int              good_arenas      [2] [$];
   int              sb_writes;
   int              sb_commits;
@@ -759,6 +764,71 @@ module tb_commit #(
     int line;
     line = k / RING_PTRS;
     return {1'((line / ring_lines) % 2), 27'(line % ring_lines), 4'(k % RING_PTRS)};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Spoiled ring lines and the exhaustion recovery
+  // ---------------------------------------------------------------------------
+  int ring_bad   [int];
+  int took;
+  int rec_used;
+  int rec_limit;
+  int rec_usable;
+  int rec_need;
+  int exh_need;
+
+  // The allocator skips a ring line that fails its CRC whole
+  function automatic logic place_bad(int k);
+    return ring_bad.exists((k / RING_PTRS) % ring_lines);
+  endfunction
+
+  function automatic int next_good(int k);
+    while (place_bad(k)) k = (k / RING_PTRS + 1) * RING_PTRS;
+    return k;
+  endfunction
+
+  function automatic int usable_places(int from, int to);
+    int n;
+    n = 0;
+    for (int k = from; k < to; k++) if (!place_bad(k)) n++;
+    return n;
+  endfunction
+
+  // A bit flip in word 0 fails the line CRC
+  task automatic spoil_ring(int first, int count);
+    for (int k = first; k < first + count; k++) begin
+      longint a;
+      a = (longint'(ring_base) + 64 * longint'(k % ring_lines)) >> 4;
+      mram[a] = mram[a] ^ 128'h1;
+      ring_bad[k % ring_lines] = 1;
+    end
+  endtask
+
+  function automatic int limit_pos();
+    if (!(good_valid[0] && good_valid[1])) return tail_pos;
+    return (good_seq[0] < good_seq[1]) ? good_tail_pos[0] : good_tail_pos[1];
+  endfunction
+
+  function automatic int entry_lines(int id);
+    int n;
+    n = 0;
+    foreach (tr_ptr[id][j]) if (tr_ptr[id][j] != 0) n++;
+    return n;
+  endfunction
+
+  // Applies that the chain model needs before usable places reach P
+  function automatic int applies_needed(int usable);
+    int n;
+    n = 0;
+    while (n < exp_chain.size() && usable < protected_lines) begin
+      usable += entry_lines(exp_chain[n].id);
+      n++;
+    end
+    return n;
+  endfunction
+
+  function automatic logic apply_needed();
+    return exp_chain.size() != 0 && rec_used + tail_pos - rec_limit < protected_lines;
   endfunction
 
   function automatic ent_rec_t decode_ent(logic [127:0] b);
@@ -1046,6 +1116,7 @@ module tb_commit #(
     int             base_gen;
     logic   [ 31:0] limit;
     logic           older;
+    logic           second_copy;
     string          kind;
     logic           is_step;
     int             keep;
@@ -1101,9 +1172,14 @@ module tb_commit #(
       end
     end
 
-    // Free list
+    // Free list. The copy of a superblock in the other slot is the same
+    // image, so it keeps the limit of the first copy.
     older = (good_seq[0] < good_seq[1]) ? 1'b0 : 1'b1;
     limit = (good_valid[0] && good_valid[1]) ? good_tail[older] : place_fpos(tail_pos);
+    second_copy = sb_prev_valid && !sb_last_err && (slot != sb_last_slot) &&
+        (img[1][63:0] == sb_prev[1][63:0]) && (img[1][127:96] == sb_prev[1][127:96]);
+    for (int k = 2; k < 15; k++) if (img[k] != sb_prev[k]) second_copy = 1'b0;
+    if (second_copy) limit = sb_prev[1][95:64];
     if (img[1][63:32] != place_fpos(tail_pos))
       fail($sformatf("superblock tail %h, expected %h", img[1][63:32], place_fpos(tail_pos)));
     if (img[1][95:64] != limit)
@@ -1144,6 +1220,7 @@ module tb_commit #(
       exp_chain.push_back(exp_commit);
       exp_commit_valid = 1'b0;
       committed_pos = alloc_pos;
+      took = 0;
       check_arena(e.gen, e.arena);
       arena_b_cyc.delete();
       perf_beats += copy_beats;
@@ -1165,6 +1242,10 @@ module tb_commit #(
       end else if (mark && !exp_mark) begin
         kind = "mark";
         exp_mark = 1'b1;
+        if (!(CONSOL ? (cons_pend && model_kind(keep, drop) == 6) : exp_chain.size() == 5) &&
+            !apply_needed())
+          fail($sformatf("recovery apply with %0d usable places of %0d", rec_used + tail_pos - rec_limit,
+                         protected_lines));
         if (img[4][5:3] != 3'd0) fail("apply mark on an entry other than 0");
       end else if (len == exp_chain.size() - 1 && exp_mark) begin
         kind = "final";
@@ -1199,6 +1280,7 @@ module tb_commit #(
       good_valid[slot] = 1'b1;
       good_seq[slot]   = seq;
       good_tail[slot]  = img[1][63:32];
+      good_tail_pos[slot] = tail_pos;
       good_arenas[slot].delete();
       for (int i = 0; i < len; i++) good_arenas[slot].push_back(int'(img[5+i][6:4]));
     end else begin
@@ -1207,6 +1289,8 @@ module tb_commit #(
     sb_last_seq  = seq;
     sb_last_slot = slot;
     sb_last_err  = (resp != AXI_OKAY);
+    sb_prev      = img;
+    sb_prev_valid = 1'b1;
   endtask
 
   // Newest valid superblock in MRAM, decoded here
@@ -1265,6 +1349,12 @@ module tb_commit #(
           alloc_pos = committed_pos;
           exp_commit_valid = 1'b0;
         end
+        if (ev.code == EV_REDO_ABORT && ev.detail == 16'd2) begin
+          exh_need += rec_need;
+          if (rec_used != rec_usable)
+            fail($sformatf("exhaustion after %0d pointers, %0d usable places before the limit",
+                           rec_used, rec_usable));
+        end
       end
       n_irq_commit <= n_irq_commit + int'(irq_commit);
       n_irq_abort  <= n_irq_abort + int'(irq_abort);
@@ -1279,6 +1369,17 @@ module tb_commit #(
   always @(posedge clk) begin
     #1;
     ev_ready = (urand(0, 2) != 0);
+  end
+
+  // Every head reset gives back the pointers taken since the committed head
+  always @(posedge clk) begin
+    if (rst_n && alloc_reset) begin
+      rec_used   = took;
+      rec_limit  = limit_pos();
+      rec_usable = usable_places(committed_pos, rec_limit);
+      rec_need   = applies_needed(rec_used + tail_pos - rec_limit);
+      took       = 0;
+    end
   end
 
   // Folds of lost lines, checked against the lines of the POINT_LOST events
@@ -1473,6 +1574,7 @@ module tb_commit #(
              ));
       // A capture, or a fold that turned into one, makes the current trie full
       if (job.mode == JOB_CAPTURE) full_set[cur_gen] = 1;
+      if ((job.mode == JOB_FOLD || job.mode == JOB_FOLD_FREE) && full_set.exists(g)) full_set[cur_gen] = 1;
       case (job.mode)
         JOB_COPY: begin
           foreach (tr_lines[g][i]) begin
@@ -1499,7 +1601,8 @@ module tb_commit #(
               @(posedge clk);
               #1;
               alloc_take = 1'b0;
-              alloc_pos++;
+              alloc_pos = next_good(alloc_pos) + 1;
+              took++;
               set_pointer(g, j, p);
               if (abort_seen) st = COPY_ABORTED;
             end
@@ -1710,6 +1813,7 @@ module tb_commit #(
     int len;
     sb_first_seq = current_seq(len) + 1;
     sb_expect_first = 1'b1;
+    sb_prev_valid = 1'b0;
     exp_chain.delete();
     exp_secs = 0;
     exp_mins = 0;
@@ -1727,6 +1831,7 @@ module tb_commit #(
     good_arenas[1].delete();
     alloc_pos = 0;
     committed_pos = 0;
+    took = 0;
     tail_pos = pool_lines - 1;
     enable = 1'b1;
     start = 1'b1;
@@ -1792,14 +1897,17 @@ module tb_commit #(
     exp_commit_valid = 1'b0;
     alloc_pos = hist_alloc[n];
     committed_pos = hist_alloc[n];
+    took = 0;
     tail_pos = hist_tail[n];
     sb_last_seq = seq + 2;
     sb_last_slot = 1 - s;
     sb_last_err = 1'b0;
+    sb_prev_valid = 1'b0;
     for (int w = 0; w < 2; w++) begin
       good_valid[w] = 1'b1;
       good_seq[w] = (w == s) ? seq + 1 : seq + 2;
       good_tail[w] = img[128+32+:32];
+      good_tail_pos[w] = hist_tail[n];
       good_arenas[w].delete();
       for (int i = 0; i < exp_chain.size(); i++) good_arenas[w].push_back(exp_chain[i].arena);
     end
@@ -1878,6 +1986,19 @@ module tb_commit #(
     overrun = 1'b1;
     step();
     overrun = 1'b0;
+  endtask
+
+  // After an exhaustion recovery: the applies that the model needs, no more,
+  // and every returned line published in both slots
+  task automatic check_recovery();
+    if (count_ev(EV_POINT_LOST, 2) != exh_need)
+      fail($sformatf("%0d recovery applies, expected %0d", count_ev(EV_POINT_LOST, 2), exh_need));
+    if (apply_needed()) fail("recovery ended with fewer than P usable places and a chain to apply");
+    if (limit_pos() != tail_pos)
+      fail($sformatf("limit at place %0d after the recovery, tail at %0d", limit_pos(), tail_pos));
+    if (free_places != 32'(tail_pos - committed_pos))
+      fail($sformatf("FREE_PLACES %0d after the recovery, expected %0d", free_places,
+                     tail_pos - committed_pos));
   endtask
 
   task automatic run_normal(int gens, int lines);
@@ -1973,6 +2094,12 @@ module tb_commit #(
     sync_gap = 0;
     fwd_done_q = 1'b0;
     errors = 0;
+    took = 0;
+    rec_used = 0;
+    rec_limit = 0;
+    rec_usable = 0;
+    rec_need = 0;
+    exh_need = 0;
     status_check = (test == "status");
     no_fold_run = (test == "status");
     status_cycles = 0;
@@ -2056,8 +2183,62 @@ module tb_commit #(
         if (n_irq_point == 0) fail("no point-lost interrupt");
         if (exp_chain.size() != 0 && free_places < protected_lines)
           fail("apply loop stopped early");
+        check_recovery();
         alloc_pos = committed_pos;
         run_normal(2, 20);
+      end
+
+      // Ring lines that fail their CRC between the committed head and the
+      // limit: the allocator finds fewer than P lines although the places
+      // reach P, so the recovery applies and then publishes the returns
+      "exhaust_bad": begin
+        boundary(100, 1'b1);
+        wait_settled();
+        boundary(100, 1'b1);
+        wait_settled();
+        boundary(250, 1'b1);
+        wait_settled();
+        spoil_ring(alloc_pos / RING_PTRS + 6, 14);
+        boundary(20, 1'b1);
+        wait_settled();
+        expect_ev(EV_REDO_ABORT, 2, 1);
+        expect_ev(EV_RING_LINE_BAD, -1, 14);
+        if (exh_need == 0) fail("recovery that needs no apply");
+        check_recovery();
+        alloc_pos = committed_pos;
+        run_normal(2, 20);
+        if (sb_commits != 5) fail($sformatf("%0d commits, expected 5", sb_commits));
+      end
+
+      // The only chain entry is dropped by a rollback and the superblock that
+      // publishes its lines fails three times. The next checkpoint exhausts
+      // the pool with an empty chain, and the recovery publishes the lines.
+      "exhaust_empty": begin
+        int tail_before;
+        boundary(150, 1'b1);
+        wait_settled();
+        rb_cross = 1'b1;
+        step();
+        rb_cross = 1'b0;
+        while (!rb_cross_done) step();
+        if (exp_chain.size() != 0) fail("chain not empty after the drop");
+        tail_before = tail_pos;
+        err_sb_writes = 3;
+        rb_done = 1'b1;
+        step();
+        rb_done = 1'b0;
+        wait_settled();
+        if (tail_pos == tail_before || limit_pos() == tail_pos)
+          fail("no returned line beyond the limit before the exhaustion");
+        spoil_ring(alloc_pos / RING_PTRS + 6, 36);
+        boundary(20, 1'b1);
+        wait_settled();
+        expect_ev(EV_REDO_ABORT, 2, 1);
+        expect_ev(EV_REDO_ABORT, 7, 3);
+        check_recovery();
+        alloc_pos = committed_pos;
+        run_normal(1, 20);
+        if (sb_commits != 2) fail($sformatf("%0d commits, expected 2", sb_commits));
       end
 
       // Overrun during the copy
@@ -2515,6 +2696,7 @@ module tb_commit #(
         expect_ev(EV_POINT_LOST, 2, 1);
         if (exp_chain.size() != 0 && free_places < protected_lines)
           fail("apply loop stopped early on the resumed chain");
+        check_recovery();
         alloc_pos = committed_pos;
         commits = sb_commits;
         run_normal(2, 20);

@@ -1221,6 +1221,7 @@ module tb_commit #(
       exp_commit_valid = 1'b0;
       committed_pos = alloc_pos;
       took = 0;
+      drop_ok = 1'b1;
       check_arena(e.gen, e.arena);
       arena_b_cyc.delete();
       perf_beats += copy_beats;
@@ -1371,8 +1372,18 @@ module tb_commit #(
     ev_ready = (urand(0, 2) != 0);
   end
 
+  // The previous slot may be dropped only once its checkpoint has ended in a
+  // commit or an abort. A later drop would take the trie of the next boundary.
+  logic drop_ok;
+
+  always @(posedge clk) begin
+    if (rst_n && redo_boundary) drop_ok = 1'b0;
+    if (rst_n && prev_drop && !drop_ok) fail("previous slot dropped after the next boundary");
+  end
+
   // Every head reset gives back the pointers taken since the committed head
   always @(posedge clk) begin
+    if (rst_n && alloc_reset) drop_ok = 1'b1;
     if (rst_n && alloc_reset) begin
       rec_used   = took;
       rec_limit  = limit_pos();
@@ -2094,6 +2105,7 @@ module tb_commit #(
     sync_gap = 0;
     fwd_done_q = 1'b0;
     errors = 0;
+    drop_ok = 1'b1;
     took = 0;
     rec_used = 0;
     rec_limit = 0;
@@ -2200,13 +2212,15 @@ module tb_commit #(
         wait_settled();
         spoil_ring(alloc_pos / RING_PTRS + 6, 14);
         boundary(20, 1'b1);
+        while (count_ev(EV_REDO_ABORT, 2) == 0) step();
+        boundary(20, 1'b1);
         wait_settled();
         expect_ev(EV_REDO_ABORT, 2, 1);
         expect_ev(EV_RING_LINE_BAD, -1, 14);
         if (exh_need == 0) fail("recovery that needs no apply");
         check_recovery();
         alloc_pos = committed_pos;
-        run_normal(2, 20);
+        run_normal(1, 20);
         if (sb_commits != 5) fail($sformatf("%0d commits, expected 5", sb_commits));
       end
 

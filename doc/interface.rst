@@ -1486,6 +1486,14 @@ superblock records is the position after the last pointer taken for a
 committed checkpoint, and an aborted checkpoint returns the head to it,
 which returns every line taken for it.
 
+A checkpoint aborted for exhaustion has had every ring line read from the
+committed head up to the limit, so the count U of pointers taken for it is
+the number of usable places before that limit, L0. Ring lines skipped whole
+are not among them. The usable places of the recovery that follows (10.8)
+are U plus every place from L0 to the current tail. Lines returned at the
+tail, including those returned before the abort that still lie beyond the
+limit, count as usable at once, because the recovery publishes them.
+
 10.7 Base apply
 ---------------
 
@@ -1550,11 +1558,7 @@ none afterwards. A copier claim still open at that point fails.
      - 
    * - 2
      - Free-list exhaustion
-     - After the fold, entry 0 is applied (10.7) and removed, one at a time,
-       while the chain is not empty and fewer than P places lie between
-       head and limit. Each apply logs ``POINT_LOST`` (detail 2). While
-       superblocks are stopped (10.5) the applies wait for the next redo
-       boundary
+     - Exhaustion recovery (below)
    * - 3
      - A sector CRC, pointer or node-count check failed during commit
      - The fold is a full capture
@@ -1571,6 +1575,25 @@ none afterwards. A copier claim still open at that point fails.
    * - 7
      - Error response on a superblock write
      - 10.5; no fold
+
+The exhaustion recovery runs after the fold of an abort with detail 2, in
+the steps below. The usable places are counted as in 10.6.
+
+1. While the chain is not empty and fewer than P usable places lie before
+   the tail, entry 0 is applied (10.7) and removed. Each such apply logs
+   ``POINT_LOST`` (detail 2).
+2. If the tail then lies beyond the limit, one superblock with the
+   unchanged chain and the current tail is written to both slots. Both
+   copies are the same apart from the sequence number. The limit moves to
+   the tail, so the returned lines can be taken without waiting for a
+   commit.
+
+The next redo boundary waits until both steps are done. While superblocks
+are stopped after write errors (10.5), the recovery instead waits for the
+next redo boundary and does not hold it. When the chain runs empty before P
+usable places are reached, the recovery ends after step 2. The next
+checkpoint can then be aborted for exhaustion again, and its recovery counts
+afresh.
 
 A forwarded line whose old-line read gets an error response cannot reach
 the pool line that its write took, so the checkpoint is aborted with detail

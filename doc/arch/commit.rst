@@ -51,7 +51,9 @@ The cluster is split into the modules below.
        one MRAM client, DRAM read ID
    * - ``fj_commit_chain``
      - Chain state, slot records, limit and arena choice, consolidation step,
-       superblock image, sequence and exhaustion status, release list
+       superblock image, sequence status, release list
+   * - ``fj_commit_exh``
+     - Usable places and next step of the exhaustion recovery
    * - ``fj_commit_cons``
      - Step dispatch, consolidator (``fj_consol``, own datasheet) and the
        merges of its returns and lost lines
@@ -153,13 +155,13 @@ A retry that completes publishes the commit as the first write would have.
 After three consecutive errors no further write is issued until the next
 commit or the next redo boundary. A drop, a consolidation step or a release
 requested meanwhile takes effect in the engine chain without a write. A
-pending apply, including an hour apply and each pass of the exhaustion
-loop, is not started, because its mark superblock was not written, and it
-does not hold the boundary. At the boundary the mark superblock is tried
-again, so a full chain or an exhausted pool gets its applies, and the limit
-moves, once MRAM writes succeed again. When the chain holds five entries the
-COPY job waits until the apply has removed entry 0. The chain state is taken
-as written in every case.
+pending apply, including an hour apply, and every step of the exhaustion
+recovery are not started, because their superblocks would not be written,
+and they do not hold the boundary. At the boundary the mark superblock is
+tried again, so a full chain or an exhausted pool gets its applies, and the
+limit moves, once MRAM writes succeed again. When the chain holds five
+entries the COPY job waits until the apply has removed entry 0. The chain
+state is taken as written in every case.
 
 A superblock write that is in flight when ``i_stop`` rises completes, and
 its response is still taken, also in the cycle of ``i_clear``: a commit logs
@@ -168,9 +170,11 @@ its response is still taken, also in the cycle of ``i_clear``: a commit logs
 the clear resets the chain. The rest of the controller stays frozen until
 ``i_clear``.
 
-The start, the drop of a committed trie and the release after a restore
-write the image twice, once to each slot. A start write with an error
-response is not retried and fails the start.
+The start, the drop of a committed trie, the release after a restore and the
+publish step of the exhaustion recovery write the image twice, once to each
+slot. Both copies hold the same image apart from the sequence number, so the
+second copy records the limit that was in force at the first. A start write
+with an error response is not retried and fails the start.
 
 1.3 Limit and arenas
 --------------------
@@ -186,8 +190,8 @@ engine chain names it, and a commit takes the lowest free arena.
 1.4 Base apply
 --------------
 
-A commit that makes the chain five entries long, and each pass of the
-exhaustion loop, runs the sequence below:
+A commit that makes the chain five entries long, and each apply of the
+exhaustion recovery (section 3.1), runs the sequence below:
 
 1. The mark superblock (apply mark on entry 0) is written.
 2. ``o_apply_start`` is pulsed with entry 0, the base valid flag and the
@@ -344,7 +348,9 @@ hold the new tail, so the returned lines are allocatable at once. A mark
 carried by the restored chain is written again by the apply at the next
 redo boundary. The release holds the next copy but not the redo boundary,
 and ``o_idle`` is low while it is pending. The same superblock, with the
-chain after the drop, follows the FOLD_FREE of a dropped trie (section 3).
+chain after the drop, follows the FOLD_FREE of a dropped trie (section 3),
+and publishes the returned lines at the end of an exhaustion recovery
+(section 3.1).
 
 2 Ports
 =======
@@ -485,7 +491,7 @@ and logs ``REDO_ABORT``. The follow-up of each cause is given below.
      - FOLD of T(g), ``o_force_redo``
    * - 2
      - Copier or forward exhaustion, or no free arena
-     - FOLD, ``o_force_redo``, then the exhaustion loop
+     - FOLD, ``o_force_redo``, then the exhaustion recovery
    * - 3
      - Sector CRC, pointer or count check of the node mover, or
        ``NODE_BAD`` from the COPY job
@@ -499,11 +505,6 @@ and logs ``REDO_ABORT``. The follow-up of each cause is given below.
    * - 6
      - ``i_trie_lost``
      - No fold
-
-The exhaustion loop applies entry 0 while the chain is not empty and
-``o_free_places`` is below P, and each pass logs ``POINT_LOST`` (detail 2).
-Note that the limit moves only after the superblock following a final
-superblock, so the loop can apply one entry more than needed.
 
 Every ``i_rb_cross`` is held pending until it is answered by
 ``o_rb_cross_done``. A rollback that meets a checkpoint in progress is
@@ -530,7 +531,8 @@ trie was the only full one.
 The busy bits [11:6] of the status word are high whenever the controller
 holds the next boundary. Committing covers the time from the end of the copy
 to the commit superblock, the consolidation steps and a pending step, and a
-pending capture, fold or apply shows the bit of its job. A halted controller
+pending capture, fold or apply shows the bit of its job. The publish
+superblock of the exhaustion recovery shows applying. A halted controller
 shows no pending job.
 
 An apply whose engine reports an MRAM error leaves the marked superblock
@@ -541,6 +543,68 @@ the line and reports it as ``RING_LINE_BAD``. The controller then halts: it logs
 writes no further superblock, keeps the forwarding window closed and starts
 no checkpoint until the next start. The returned pointers of entry 0 are
 never published, so no referenced line is handed out again.
+
+3.1 Exhaustion recovery
+-----------------------
+
+``fj_commit_exh`` counts the pointers taken from the allocator since the
+committed head was last set. The count restarts at every head reset, at a
+format or a resume, and at the image load of a commit superblock, which
+makes the head of that moment the committed head. Every head reset latches
+the count as U and the limit as L0. Only the latch of an exhaustion abort is
+used, because the allocator met the limit before that abort and U is then
+the number of usable places before L0. The registers are listed below.
+
+.. list-table:: fj_commit_exh registers
+   :header-rows: 1
+
+   * - Register
+     - Content
+   * - ``taken_r``
+     - Pointers taken since the committed head was set
+   * - ``used_r``, ``limit0_r``
+     - U and L0, latched at each head reset
+   * - ``usable_r``
+     - U plus the places from L0 to the free-list tail, each cycle
+   * - ``prot_lines_r``
+     - P
+
+Places are counted in ring order with the lap bit, over 15 x 64 x
+``MRAM_RING_PAGES`` places per lap. The tail includes the places of a partly
+filled tail ring line, which the flush ahead of every superblock writes to
+MRAM. While the exhaustion flag of the controller is set, the unit asks for
+one of the steps below. The controller starts it from the idle state once
+the fold and any capture are done, ahead of the consolidation steps and the
+copy, and clears the flag when no step is asked for and no fold or apply is
+pending.
+
+.. list-table:: Recovery steps
+   :header-rows: 1
+
+   * - Step
+     - Condition
+     - Action
+   * - Apply
+     - Chain not empty, ``usable_r`` below P
+     - Mark superblock and the sequence of section 1.4, with ``POINT_LOST``
+       (detail 2)
+   * - Publish
+     - No apply, tail not at the limit
+     - Release superblock with the unchanged chain to both slots
+   * - None
+     - Otherwise
+     - The recovery ends
+
+The boundary is held through ``o_hold_job`` while the flag is set, except
+while superblocks are stopped (section 1.2). The flag falls in the idle
+state, where the drop of the previous slot that the abort left pending
+(``o_prev_drop``) is given next, so the drop comes ahead of the next
+boundary. A drop after it would take the trie of that boundary.
+
+U falls short of the usable places when the abort was for want of an arena,
+or when the limit moved between the exhaustion and the head reset. The
+recovery can then apply an entry that was not needed, but it never ends with
+fewer than P usable places while the chain holds an entry.
 
 4 Assertions
 ============
@@ -579,6 +643,9 @@ The modules carry the concurrent assertions below under ``FJ_ASSERT``.
        lines never meet those of the copier or the apply engine
    * - ``a_base_rule``
      - A chain with the base not valid has a full entry 0
+   * - ``a_limit_order`` (``fj_commit_exh``)
+     - During a recovery, L0 and the limit lie less than a lap behind the
+       tail
    * - ``a_resume_idle``, ``a_tail_load_idle`` (``fj_freelist``)
      - A resume is taken only while the unit is idle, and the free-list tail
        is loaded only with no return or ring write open
@@ -609,6 +676,19 @@ arena B response. For every commit the testbench checks that both bursts of
 each node (node and header) complete after both bursts of every one of its
 children, and that the root completes after every other node. A superblock
 AW with an arena write still open is an error.
+
+Ring lines spoiled by the testbench (a bit flip in word 0) are skipped whole
+in its model of the head. At each ``o_alloc_reset`` the testbench records
+the pointers that its copier stand-in took since the committed head, the
+limit of its slot records, and the applies that its chain model needs
+before the usable places reach P. An exhaustion abort must come after
+exactly the usable places before that limit. Each apply of a recovery must
+be needed when its mark superblock is written. After the recovery the
+number of ``POINT_LOST`` (detail 2) events must match the model, no needed
+apply may be left, the limit must have reached the tail, and
+``FREE_PLACES`` must equal the places from the committed head to the tail.
+In every case, ``o_prev_drop`` after a boundary and before the commit or the
+head reset that ends the checkpoint of that boundary is an error.
 
 The testbench is built twice, with ``CONSOLIDATOR_EN`` = 0 for the cases
 that predate the consolidator and with ``CONSOLIDATOR_EN`` = 1 for the
@@ -645,8 +725,20 @@ The cases run, each with three seeds, are listed below.
    * - ``bad_sector``
      - Sector CRC failure during commit: abort 3 and capture
    * - ``exhaust``
-     - Pool exhaustion: abort 2, fold, applies with ``POINT_LOST`` until P
-       places are free or the chain is empty
+     - Pool exhaustion: abort 2, fold, the recovery applies with
+       ``POINT_LOST`` and its publish superblock
+   * - ``exhaust_bad``
+     - Fourteen ring lines between the committed head and the limit fail
+       their CRC, so the allocator finds fewer than P lines although the
+       places reach P: abort 2, the two applies that the model needs, and
+       the limit at the tail. The next boundary is asked for as soon as the
+       abort is logged, and two commits follow
+   * - ``exhaust_empty``
+     - The only chain entry is dropped by a rollback, and its release
+       superblock fails three times, which leaves its lines beyond the
+       limit. Spoiled ring lines make the next checkpoint exhaust the pool
+       with an empty chain: no apply, the publish superblock in both slots
+       and the limit at the tail. A commit follows
    * - ``overrun``
      - Overrun during the copy: abort 4
    * - ``rb_progress``

@@ -121,8 +121,11 @@ reader to ``i_head_value``. The controller uses it after an abort, which
 gives back every pointer taken since the committed head.
 
 ``o_alloc_exhausted`` is high while the queue is empty, the reader position
-equals the limit and no read buffer is busy. A full queue delivers one
-pointer per cycle.
+equals the limit and no read buffer is busy. Every ring line up to the limit
+has then been checked and every pointer in it taken, so the pointers taken
+from an earlier head position are exactly the usable places from there to
+the limit. The exhaustion recovery of the committer relies on this. A full
+queue delivers one pointer per cycle.
 
 4 Returns and flushes
 =====================

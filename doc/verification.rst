@@ -567,6 +567,21 @@ still part of the run.
      - One bit flipped in ring line 30 after the start
      - ``RING_LINE_BAD`` with its address, counter 15, none of its pointers
        referenced, no pointer free and referenced
+   * - pool_bad_ring
+     - Two regions of two pages (P = 256), a pool of 2P + 1 lines, a ring
+       of 16 pages, ``UNDO_PERIOD`` 2,000 and ``REDO_RATIO`` 2, every line
+       written once per redo interval. After the start one bit is flipped
+       in each of ring lines 21, 24, 27 and 30, beyond the reach of the
+       capture, so 60 pointers are lost and a checkpoint of nearly P lines
+       meets the limit after every commit (seeds 1 to 3, and the build
+       without the consolidator)
+     - Every ``REDO_ABORT`` (2) followed by ``POINT_LOST`` (2) and
+       ``BASE_APPLIED``, then by the commit of the generation it was in
+       before the boundary after that one. No two exhaustion aborts without
+       a commit between them, a commit for at least every second
+       checkpoint, ``RING_LINE_BAD`` for the four lines only and no other
+       event. At the end every pool pointer is free, held by the chain or
+       in a corrupted ring line
    * - redo_rollback_cross
      - ``REDO_RATIO`` 4. A depth-4 rollback from the third interval of a
        generation with the previous checkpoint committed, and a depth-2

@@ -12,7 +12,7 @@ localparam int PB_SWEEP      = PB_PERIOD * PB_RATIO;
 localparam int PB_BAD_LINES  = 4;
 // The run ends within the 32 boundary snapshots of the reference model, so the
 // capture entry is still compared where nothing commits after it
-localparam int PB_RUN_GENS   = 26;
+localparam int PB_RUN_GENS   = 22;
 localparam int PB_POLL       = 1000;
 localparam int PB_RUN_LIMIT  = 600000;
 localparam int PB_FAULTS     = 4;
@@ -390,21 +390,21 @@ task automatic t_pool_bad_ring();
   check(pb_commits - 1 >= outcomes / 2, $sformatf(
         "%0d commits after the capture for the %0d checkpoints of generations %0d to %0d, expected at least %0d",
         pb_commits - 1, outcomes, pb_capture_gen + 1, g_stop - 2, outcomes / 2));
-  check(pb_applied == pb_lost, $sformatf("%0d BASE_APPLIED for %0d POINT_LOST (2)", pb_applied, pb_lost));
   for (int b = 0; b < PB_BAD_LINES; b++)
     check(pb_bad_seen[b] > 0, $sformatf("no RING_LINE_BAD for ring line %0d", pb_bad_line(b)));
   cnt_read(CNT_RING_BAD, ring_bad);
   check(ring_bad >= PB_BAD_LINES, $sformatf("counter 15 at %0d, %0d ring lines corrupted", ring_bad, PB_BAD_LINES));
 
-  // The checkpoint after the last exhaustion commits, then the redo path settles
+  // Checkpoints of the last writes, with their recoveries, end by the boundary into g_stop + 4
   n = 0;
-  while (pb_open && n < 4 * PB_SWEEP / PB_POLL) begin
+  while ((pb_open || pb_applied != pb_lost || mck_last_gen < g_stop + 4) && n < 8 * PB_SWEEP / PB_POLL) begin
     pb_step(mck_last_gen);
     n++;
   end
   if (!pb_open) wait_redo_quiet(200000, "pool_bad_ring: after the traffic");
   pb_poll();
   check(pb_faults == 0, $sformatf("%0d event sequence faults", pb_faults));
+  check(pb_applied == pb_lost, $sformatf("%0d BASE_APPLIED for %0d POINT_LOST (2)", pb_applied, pb_lost));
   reg_read(R_REDO_STATUS, st);
   $display("[%0d] pool_bad_ring: REDO_STATUS %h, %0d exhaustion abort left without a commit", cycle, st, pb_open);
   pb_audit("pool_bad_ring: audit");

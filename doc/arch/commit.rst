@@ -596,10 +596,10 @@ pending.
      - The recovery ends
 
 The boundary is held through ``o_hold_job`` while the flag is set, except
-while superblocks are stopped (section 1.2). The flag falls in the idle
-state, where the drop of the previous slot that the abort left pending
-(``o_prev_drop``) is given next, so the drop comes ahead of the next
-boundary. A drop after it would take the trie of that boundary.
+while superblocks are stopped (section 1.2). A drop of the previous slot
+left pending by a commit or an abort (``o_prev_drop``) also holds it until
+the drop is given, because a drop after the boundary would take the trie of
+that boundary.
 
 U falls short of the usable places when the abort was for want of an arena,
 or when the limit moved between the exhaustion and the head reset. The

@@ -467,11 +467,10 @@ module fj_commit
   // A halted controller serves nothing, so it must not hold the boundary
   // either. A capture waits for a lost trie to recover at that boundary, so it
   // must not hold it. Merges, releases and their superblocks only hold the
-  // next copy, which waits for them. The exhaustion recovery holds it until
-  // its flag falls in the idle state, where the pending drop of the previous
-  // slot is given, because a drop after the boundary would take the new trie.
+  // next copy, which waits for them. A pending drop of the previous slot holds
+  // it too, because a drop given after the boundary would take the new trie.
   assign o_hold_job = !ctl_view.halted && ((ctl_view.cap_pend && !i_trie_lost_level) ||
-      ctl_view.fold_pend || ctl_view.rb_pend ||
+      ctl_view.fold_pend || ctl_view.rb_pend || ctl_view.drop_pend ||
       (!ctl_view.sb_stop && (ctl_view.apply_pend || ctl_view.exh_loop)) ||
       (job_running && (ctl_view.job_mode != JOB_COPY)) || (ctl_view.state == C_APPLY) ||
       ((ctl_view.state != C_IDLE) && (ctl_view.state != C_OFF) && (ctl_view.state != C_MERGE) &&

@@ -728,6 +728,7 @@ module fj_commit_ctl
     o_view.apply_pend = apply_pend_r;
     o_view.exh_loop   = exh_loop_r;
     o_view.cons_pend  = cons_pend_r;
+    o_view.drop_pend  = prev_drop_pend_r;
   end
 
   assign o_halted = halted_r;

@@ -81,6 +81,7 @@ package fj_commit_pkg;
     logic       apply_pend;
     logic       exh_loop;
     logic       cons_pend;
+    logic       drop_pend;
   } ctl_view_t;
 
 endpackage

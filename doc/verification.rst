@@ -1046,6 +1046,25 @@ DRAM unchanged. The tests are listed below.
        free list. Then a merge superblock and at least two commits after it,
        ``SB_SEQ`` and ``GEN`` rising, no ``REDO_ABORT`` entry, count or
        interrupt, the MRAM checks and the DRAM window
+   * - pool_restore_audit
+     - Pool of 10P + 1 lines and MRAM latency of 100 to 200 cycles while
+       the returns run, with the engine started again for each of four
+       cases. A failed ``CMD.RESTORE`` (position 7) after one of the first
+       three ring-line writes of the first merge, or without the
+       consolidator of step 3 of the first apply, before the superblock that
+       publishes them. A restore that keeps entry 0 alone, then a second
+       restore of position 0, or a failed one of position 7, after one of
+       the first three ring-line writes of its returns. A depth-4 rollback
+       at ``REDO_RATIO`` 4 that drops T(g) and meets a corrupt record, so
+       that it escalates to a restore before T(g) is folded. Seeds 1 to 3,
+       and 1 and 2 without the consolidator
+     - The events, ``RESTORE_STATUS`` and memory of each restore, the drop
+       superblocks in both slots, and the command ahead of the superblock
+       that publishes the returns. After three further commits, every pool
+       line from 1 to ``MRAM_POOL_LINES`` - 1 exactly once in the current
+       superblock, either in a ring place from the head to the tail or in a
+       valid leaf entry of its chain. A line found nowhere is lost and one
+       found twice is in double use
    * - apply_read_err
      - Build without the consolidator, ``REDO_RATIO`` 1, four commits. The
        reads of the pool line of entry 0 that holds a random line (seed 1),

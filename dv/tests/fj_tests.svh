@@ -570,3 +570,4 @@ end
 `include "cases_apply.svh"
 `include "cases_stream.svh"
 `include "cases_pool.svh"
+`include "cases_pool_restore.svh"

@@ -38,6 +38,8 @@ bit          mck_lost       [MCK_LINES];
 int          mck_bad_pool;
 // Chain entries corrupted on purpose, by generations {last, first}
 logic [31:0] mck_bad_ent    [2];
+// Entries whose root carries the inverted CRC of a merge are skipped
+bit          mck_skip_marked;
 int          sbw_start;
 bit          mck_watch_hold;
 int          mck_consol;
@@ -452,6 +454,17 @@ task automatic node_check(input int a, input bit leaf, input int n, input int ge
   ok = why == "";
 endtask
 
+// A merge marks a root by writing the inverse of its header CRC (10.13.1)
+function automatic bit root_marked(input int a);
+  logic [31:0] c;
+  logic [127:0] hdr;
+  c = 32'hFFFF_FFFF;
+  for (int k = 0; k < 64; k++) c = crc32c_beat16(c, mbeat(node_addr(a, 0, 0) + 30'(k * 16)));
+  hdr = mbeat(hdr_addr(a, 0, 0));
+  c = crc32c_beat16(c, {32'd0, hdr[95:0]});
+  return hdr[127:96] == c;
+endfunction
+
 // Walk one chain entry from its root and fill tr_ptr
 task automatic chain_decode(input int s, input int e, output bit ok);
   logic [127:0] en, hdr, sec;
@@ -463,7 +476,8 @@ task automatic chain_decode(input int s, input int e, output bit ok);
   en = sb_ent[s][e];
   for (int i = 0; i < mr_p; i++) tr_ptr[s][e][i] = 0;
   tr_count[s][e] = 0;
-  if (en[47:16] == mck_bad_ent[0] || en[47:16] == mck_bad_ent[1]) begin
+  if (en[47:16] == mck_bad_ent[0] || en[47:16] == mck_bad_ent[1] ||
+      (mck_skip_marked && root_marked(ent_arena(en)))) begin
     ok = 0;
     return;
   end
@@ -998,6 +1012,7 @@ initial begin
   mck_bad_pool = -1;
   mck_bad_ent[0] = '1;
   mck_bad_ent[1] = '1;
+  mck_skip_marked = 0;
   one_gen_done = -1;
   one_checked = 0;
   fr_checks = 0;

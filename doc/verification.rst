@@ -1034,6 +1034,19 @@ DRAM unchanged. The tests are listed below.
      - ``POINT_LOST`` (3) at address 0, interrupt 17, the merged entry in
        the newest superblock with its root header CRC inverted, the next
        checkpoint full with every line equal to the memory at its boundary
+   * - merge_root_loss
+     - Two regions of four pages (P = 512), a pool of 3P + 1 lines,
+       ``REDO_RATIO`` 2, ``UNDO_PERIOD`` 2500, ``CONSOL_RATIO`` 0x0202 and
+       random traffic on 200 protected lines. One bit is flipped in the root
+       header of the full minute of the first two generations and in that
+       of the one-second minute four generations later, before the merges
+       that read them, and the pool then runs short (seeds 1 to 3)
+     - The merged hour and minute with their roots marked, no gap between
+       commits longer than 224,924 cycles within the 304,924 cycles after
+       the second flip, two commits after the first ``REDO_ABORT``, and at
+       the end every pool line free between head and tail or held by the
+       current chain exactly once, except those below the two corrupted
+       roots
    * - restore_return_read_err
      - ``REDO_RATIO`` 2, ``UNDO_PERIOD`` 2500, ``CONSOL_RATIO`` 0x0201 and
        random traffic with random DRAM, MRAM and L2 timing until a boundary

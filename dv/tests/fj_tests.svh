@@ -569,3 +569,4 @@ end
 `include "cases_window.svh"
 `include "cases_apply.svh"
 `include "cases_stream.svh"
+`include "cases_merge_loss.svh"

@@ -571,3 +571,4 @@ end
 `include "cases_stream.svh"
 `include "cases_pool.svh"
 `include "cases_pool_restore.svh"
+`include "cases_merge_loss.svh"

@@ -127,8 +127,11 @@ task automatic pa_count(input string what, output int lost, output int back, out
       twice++;
     end
     if (t != 1 && shown < PA_SHOW) begin
+      string origin;
+      origin = "other";
+      if (pa_back[i]) origin = pa_back_name;
       $display("[%0d] %s: pool line %0d free %0d times and referenced %0d times (%s)", cycle, what, i,
-               pa_free[i], pa_refs[i], pa_back[i] ? pa_back_name : "other");
+               pa_free[i], pa_refs[i], origin);
       shown++;
     end
   end

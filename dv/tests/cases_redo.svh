@@ -257,6 +257,7 @@ task automatic cr_failed_restore_checks(input string what, input logic [31:0] st
       cr_state(what);
       return;
     end
+    wait_redo_quiet(200000, $sformatf("%s: commit %0d after the failure", what, k + 1));
     mram_check($sformatf("%s: commit %0d after the failure", what, k + 1), 1);
     check(newest_gen() > g, $sformatf("%s: newest entry %0d after the commit, %0d before it", what, newest_gen(), g));
     expect_redo_regs($sformatf("%s: commit %0d after the failure", what, k + 1));

@@ -589,6 +589,7 @@ module fj_commit
       .i_resume_head     (resume_sb.free.head),
       .i_resume_tail     (resume_sb.free.tail),
       .i_resume_ring     (resume_ring),
+      .i_resume_fetch    (i_keep),
       .i_sb_scan         (sb_scan),
       .o_sb_scan_done    (sb_scan_done),
       .i_sb_write        (sb_write),

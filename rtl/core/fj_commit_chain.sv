@@ -385,31 +385,12 @@ module fj_commit_chain
   end
 
   // Newest superblock as the engine chain holds it, in the slot of the newest
-  // good write, so that a slot with a failed write is written next. Its ring
-  // line was written with zeros after its tail, and the tail moves on to the
-  // next ring line, because the places before it are not known here and must
-  // not be written again.
-  logic        good_slot;
-  fpos_t       good_tail;
-  fpos_t       cur_tail;
-  logic [26:0] ring_last;
+  // good write, so that a slot with a failed write is written next. The free
+  // list reads the places before its tail back from the tail ring line,
+  // because returns made after the superblock can have filled that line.
+  logic good_slot;
 
   assign good_slot = rec_valid_r[1] && (rec_seq_r[1] == sb_seq_r);
-  assign good_tail = rec_tail_r[good_slot];
-  assign ring_last = 27'({i_cfg.mram_ring_pages, 6'd0}) - 1'b1;
-
-  always_comb begin
-    cur_tail = good_tail;
-    if (good_tail.slot != '0) begin
-      cur_tail.slot = '0;
-      if (good_tail.line == ring_last) begin
-        cur_tail.lap  = !good_tail.lap;
-        cur_tail.line = '0;
-      end else begin
-        cur_tail.line = good_tail.line + 1'b1;
-      end
-    end
-  end
 
   // Only the entries of the chain, because a resume releases those above it
   chain_ent_t [CHAIN_MAX-1:0] cur_chain;
@@ -427,7 +408,7 @@ module fj_commit_chain
     o_cur_sb.head.version      = SB_VERSION;
     o_cur_sb.head.seq          = sb_seq_r;
     o_cur_sb.free.head         = committed_head_r;
-    o_cur_sb.free.tail         = cur_tail;
+    o_cur_sb.free.tail         = rec_tail_r[good_slot];
     o_cur_sb.free.limit        = limit;
     o_cur_sb.state.base_valid  = eng_r.base_valid;
     o_cur_sb.state.base_area   = eng_r.base_area;

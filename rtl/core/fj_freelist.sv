@@ -32,6 +32,7 @@ module fj_freelist
     input  logic                  i_tail_load,
     input  fpos_t                 i_tail_value,
     input  mptr_t [RING_PTRS-1:0] i_tail_words,
+    input  logic                  i_tail_fetch,
     input  fpos_t                 i_limit,
     output logic  [         31:0] o_free_places,
 
@@ -181,6 +182,10 @@ module fj_freelist
   rline_t snap_line_r;
   words_t snap_word_r;
   logic   snap_done;
+  logic   fetch_pend_r;
+  logic   fetch_take;
+  logic   fetch_ok;
+  words_t fetch_words;
 
   assign pk_valid = fmt_active_r ? fmt_feed : i_ret_valid;
   assign pk_ptr = fmt_active_r ? fmt_ptr_r : i_ret_ptr;
@@ -189,9 +194,9 @@ module fj_freelist
 
   // Returns wait while a flush is pending, so that the flushed line holds
   // exactly the pointers returned before the flush request.
-  assign pk_accept = pk_valid && !flush_pend_r && (!pk_fills || snap_free);
-  assign flush_take = flush_pend_r && snap_free;
-  assign o_ret_ready = !fmt_active_r && !flush_pend_r && (!pk_fills || snap_free);
+  assign pk_accept = pk_valid && !flush_pend_r && !fetch_pend_r && (!pk_fills || snap_free);
+  assign flush_take = flush_pend_r && !fetch_pend_r && snap_free;
+  assign o_ret_ready = !fmt_active_r && !flush_pend_r && !fetch_pend_r && (!pk_fills || snap_free);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -200,20 +205,31 @@ module fj_freelist
       pk_dirty_r   <= 1'b0;
       flush_pend_r <= 1'b0;
       snap_valid_r <= 1'b0;
+      fetch_pend_r <= 1'b0;
     end else if (i_format) begin
       tail_r       <= '0;
       pk_word_r    <= '0;
       pk_dirty_r   <= 1'b0;
       flush_pend_r <= 1'b0;
+      fetch_pend_r <= 1'b0;
     end else if (i_tail_load) begin
       // The places before a loaded tail come with it, because the next write
-      // of its ring line must leave them as they are
+      // of its ring line must leave them as they are. Without them they are
+      // read back from MRAM first.
       tail_r       <= i_tail_value;
       pk_word_r    <= i_tail_words;
       pk_dirty_r   <= 1'b0;
       flush_pend_r <= 1'b0;
+      fetch_pend_r <= i_tail_fetch && (i_tail_value.slot != '0);
     end else begin
       if (snap_done) snap_valid_r <= 1'b0;
+
+      // A tail line that fails its check is written again with zeros before
+      // the tail, so its lost places can never be read as free
+      if (fetch_take) begin
+        fetch_pend_r <= 1'b0;
+        if (fetch_ok) pk_word_r <= fetch_words;
+      end
 
       if (pk_accept) begin
         tail_r <= pos_next(tail_r, last_line);
@@ -359,8 +375,8 @@ module fj_freelist
     if (aw_fire) wt_line_r[WT_IDX_W'(wt_count_r-WT_W'(i_mram_b_valid))] <= snap_line_r;
   end
 
-  assign o_ret_idle = !fmt_active_r && !flush_pend_r && !pk_dirty_r && !snap_valid_r &&
-      (wt_count_r == '0);
+  assign o_ret_idle = !fmt_active_r && !flush_pend_r && !fetch_pend_r && !pk_dirty_r &&
+      !snap_valid_r && (wt_count_r == '0);
 
   // ---------------------------------------------------------------------------
   // Ring-line reader
@@ -370,6 +386,7 @@ module fj_freelist
   logic   [ READ_BUFS-1:0] rb_stale_r;
   logic   [ READ_BUFS-1:0] rb_done_r;
   logic   [ READ_BUFS-1:0] rb_err_r;
+  logic   [ READ_BUFS-1:0] rb_fetch_r;
   logic   [           1:0] rb_beats_r    [READ_BUFS];
   crc_t                    rb_crc_r      [READ_BUFS];
   beat_t  [LINE_BEATS-1:0] rb_data_r     [READ_BUFS];
@@ -387,6 +404,9 @@ module fj_freelist
   logic   [           3:0] rd_end;
   logic                    rb_release;
   logic                    drop_reads;
+  logic                    fetch_issue;
+  logic                    buf_issue;
+  fpos_t                   issue_pos;
 
   assign drop_reads = i_head_reset || i_format;
   assign rd_more = pos_before(rd_pos_r, i_limit);
@@ -408,8 +428,13 @@ module fj_freelist
     end
   end
 
-  assign rd_issue = !fmt_active_r && !drop_reads && rd_more && !rb_busy_r[issue_buf_r] &&
-      !wr_hazard_rd && (!mar_valid_r || i_mram_ar_ready);
+  // The tail line fetch goes ahead of the allocator reads
+  assign fetch_issue = fetch_pend_r && (rb_fetch_r == '0) && !fmt_active_r && !drop_reads &&
+      !rb_busy_r[issue_buf_r] && (!mar_valid_r || i_mram_ar_ready);
+  assign rd_issue = !fetch_pend_r && !fmt_active_r && !drop_reads && rd_more &&
+      !rb_busy_r[issue_buf_r] && !wr_hazard_rd && (!mar_valid_r || i_mram_ar_ready);
+  assign buf_issue = rd_issue || fetch_issue;
+  assign issue_pos = fetch_pend_r ? tail_r : rd_pos_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -417,8 +442,10 @@ module fj_freelist
       issue_buf_r <= 1'b0;
       mar_valid_r <= 1'b0;
     end else begin
-      if (rd_issue) mar_valid_r <= 1'b1;
+      if (buf_issue) mar_valid_r <= 1'b1;
       else if (i_mram_ar_ready) mar_valid_r <= 1'b0;
+
+      if (buf_issue) issue_buf_r <= !issue_buf_r;
 
       if (i_format) rd_pos_r <= '0;
       else if (i_head_reset) rd_pos_r <= i_head_value;
@@ -426,14 +453,13 @@ module fj_freelist
         rd_pos_r <= limit_in_line ? i_limit : line_start_next(
             rd_pos_r.lap, rd_pos_r.line, last_line
         );
-        issue_buf_r <= !issue_buf_r;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rd_issue) begin
-      mar_r.addr <= PA_W'(ring_addr(i_cfg.mram_ring_base, rd_pos_r.line));
+    if (buf_issue) begin
+      mar_r.addr <= PA_W'(ring_addr(i_cfg.mram_ring_base, issue_pos.line));
       mar_r.len  <= LINE_LEN;
       mar_r.id   <= READ_IID | iid_t'(issue_buf_r);
     end
@@ -463,6 +489,7 @@ module fj_freelist
       rb_stale_r <= '0;
       rb_done_r  <= '0;
       rb_err_r   <= '0;
+      rb_fetch_r <= '0;
       for (int unsigned b = 0; b < READ_BUFS; b++) begin
         rb_beats_r[b] <= '0;
         rb_crc_r[b]   <= CRC_INIT;
@@ -470,11 +497,12 @@ module fj_freelist
     end else begin
       if (drop_reads) rb_stale_r <= rb_busy_r;
 
-      if (rd_issue) begin
+      if (buf_issue) begin
         rb_busy_r[issue_buf_r]  <= 1'b1;
         rb_stale_r[issue_buf_r] <= 1'b0;
         rb_done_r[issue_buf_r]  <= 1'b0;
         rb_err_r[issue_buf_r]   <= 1'b0;
+        rb_fetch_r[issue_buf_r] <= fetch_issue;
         rb_beats_r[issue_buf_r] <= '0;
         rb_crc_r[issue_buf_r]   <= CRC_INIT;
       end
@@ -486,14 +514,17 @@ module fj_freelist
         if (i_mram_r.last) rb_done_r[r_buf] <= 1'b1;
       end
 
-      if (rb_release) rb_busy_r[unpack_buf_r] <= 1'b0;
+      if (rb_release) begin
+        rb_busy_r[unpack_buf_r]  <= 1'b0;
+        rb_fetch_r[unpack_buf_r] <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rd_issue) begin
-      rb_pos_r[issue_buf_r]  <= rd_pos_r;
-      rb_line_r[issue_buf_r] <= rd_pos_r.line;
+    if (buf_issue) begin
+      rb_pos_r[issue_buf_r]  <= issue_pos;
+      rb_line_r[issue_buf_r] <= issue_pos.line;
       rb_end_r[issue_buf_r]  <= rd_end;
     end
     if (r_mine) rb_data_r[r_buf][rb_beats_r[r_buf]] <= i_mram_r.data;
@@ -506,6 +537,7 @@ module fj_freelist
   logic  [          3:0] up_slot_r;
   logic                  up_ready;
   logic                  up_stale;
+  logic                  up_fetch;
   logic                  line_ok;
   logic  [         31:0] up_word     [RING_PTRS];
   logic  [RING_PTRS-1:0] word_ok;
@@ -537,14 +569,26 @@ module fj_freelist
   assign line_ok = !rb_err_r[unpack_buf_r] && (&word_ok) &&
       ((rb_crc_r[unpack_buf_r] ^ CRC_XOROUT) == line_crc);
 
-  assign up_check = up_ready && !up_active_r && !up_stale;
+  assign up_fetch = rb_fetch_r[unpack_buf_r];
+  assign up_check = up_ready && !up_active_r && !up_stale && !up_fetch;
   assign cur_word = up_word[up_slot_r];
   assign up_base = rb_pos_r[unpack_buf_r];
   assign up_pos = {up_base.lap, up_base.line, up_slot_r};
   assign up_last = (up_slot_r + 1'b1) >= rb_end_r[unpack_buf_r];
   assign pf_push = up_active_r && !drop_reads && (cur_word != '0) && pf_room;
   assign up_step = up_active_r && !drop_reads && ((cur_word == '0) || pf_room);
-  assign rb_release = (up_ready && !up_active_r && (up_stale || !line_ok)) || (up_step && up_last);
+  assign rb_release = (up_ready && !up_active_r && (up_stale || up_fetch || !line_ok)) ||
+      (up_step && up_last);
+
+  // Tail line fetch: the places before the tail, the rest as zeros
+  assign fetch_take = up_ready && !up_active_r && up_fetch && fetch_pend_r;
+  assign fetch_ok   = line_ok;
+
+  always_comb begin
+    for (int unsigned k = 0; k < RING_PTRS; k++) begin
+      fetch_words[k] = (4'(k) < tail_r.slot) ? up_word[k][23:0] : '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -553,7 +597,7 @@ module fj_freelist
       unpack_buf_r <= 1'b0;
       o_ring_bad   <= 1'b0;
     end else begin
-      o_ring_bad <= up_check && !line_ok;
+      o_ring_bad <= (up_check || fetch_take) && !line_ok;
 
       if (drop_reads) up_active_r <= 1'b0;
       else if (up_check && line_ok) begin
@@ -569,7 +613,7 @@ module fj_freelist
   end
 
   always_ff @(posedge i_clk) begin
-    if (up_check) o_ring_bad_addr <= ring_addr(i_cfg.mram_ring_base, up_base.line);
+    if (up_check || fetch_take) o_ring_bad_addr <= ring_addr(i_cfg.mram_ring_base, up_base.line);
   end
 
   // ---------------------------------------------------------------------------

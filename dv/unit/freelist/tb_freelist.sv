@@ -68,6 +68,9 @@ module tb_freelist;
   fpos_t       head;
   logic        head_reset;
   fpos_t       head_value;
+  logic        tail_load;
+  fpos_t       tail_value;
+  logic        tail_fetch;
   fpos_t       limit;
   logic [31:0] free_places;
   logic        ret_valid;
@@ -107,9 +110,10 @@ module tb_freelist;
       .o_head           (head),
       .i_head_reset     (head_reset),
       .i_head_value     (head_value),
-      .i_tail_load      (1'b0),
-      .i_tail_value     ('0),
+      .i_tail_load      (tail_load),
+      .i_tail_value     (tail_value),
       .i_tail_words     ('0),
+      .i_tail_fetch     (tail_fetch),
       .i_limit          (limit),
       .o_free_places    (free_places),
       .i_ret_valid      (ret_valid),
@@ -297,6 +301,8 @@ module tb_freelist;
     ret_flush  = 1'b0;
     head_reset = 1'b0;
     format     = 1'b0;
+    tail_load  = 1'b0;
+    tail_fetch = 1'b0;
     if (take_pending) check_take();
     if (ring_bad) begin
       ring_bad_seen = ring_bad_seen + 1;
@@ -498,6 +504,109 @@ module tb_freelist;
     end
   endtask
 
+  // Resume at the tail of the newest superblock after its tail ring line was
+  // filled by later returns. The unit is reset as by the cluster clear, and
+  // the returns made after the superblock count as not made. With bad set,
+  // the tail line fails its check before the resume.
+  int kr_saved[15];
+  int kr_redo[$];
+
+  task automatic keep_resume(input bit bad);
+    int t_abs;
+    int line;
+    int slot;
+    int k;
+    logic [511:0] v;
+
+    // Held pointers to return, and a tail inside a ring line
+    k = 0;
+    while (held_count + new_count < 40 && k < 5000) begin
+      do_take();
+      tick();
+      k++;
+    end
+    commit();
+    k = 0;
+    while (((tail_abs % 15) < 3 || (tail_abs % 15) > 10) && held_count > 0 && k < 5000) begin
+      do_return();
+      tick();
+      k++;
+    end
+    commit();
+    commit();
+    t_abs = tail_abs;
+    line  = place_line(t_abs);
+    slot  = (t_abs % RP) % 15;
+    if (slot == 0) fail("keep resume: no tail inside a ring line");
+    for (int j = 0; j < 15; j++) kr_saved[j] = pend[j];
+    kr_redo.delete();
+
+    // Returns that fill the tail line and start the next one
+    while (kr_redo.size() < 20 - slot && held_count > 0) begin
+      do_return();
+      if (ret_valid) kr_redo.push_back(int'(ret_ptr));
+      tick();
+    end
+    k = 0;
+    while ((u_dut.snap_valid_r || u_dut.wt_count_r != '0) && k < 5000) begin
+      tick();
+      k++;
+    end
+    v = read_line(line);
+    if (v[32*slot+:32] == '0) fail("keep resume: tail line not written whole");
+
+    // Stop: nothing in flight, then the clear
+    while (!u_mram.idle() || ar_valid || aw_valid || w_valid) tick();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int j = 0; j < kr_redo.size(); j++) begin
+      state[kr_redo[j]] = HELD;
+      held_list[held_count] = kr_redo[j];
+      held_count = held_count + 1;
+    end
+    for (int j = 0; j < 15; j++) begin
+      pend[j] = (j < slot && !bad) ? kr_saved[j] : 0;
+      img[line][j] = pend[j];
+    end
+    tail_abs = t_abs;
+    head_abs = committed_head;
+    if (bad) begin
+      for (int j = 0; j < slot; j++) begin
+        if (kr_saved[j] != 0 && state[kr_saved[j]] == FREE) begin
+          state[kr_saved[j]] = LOST;
+          lost_count = lost_count + 1;
+        end
+      end
+      u_mram.flip(RING_BASE + ma_t'(line * 64 + 16 * int'(rnd() % 4)), int'(rnd() % 128));
+      corrupt[line] = 1'b1;
+      report_due[line] = 1'b1;
+      ring_bad_expected = ring_bad_expected + 1;
+    end
+
+    // Resume
+    @(negedge clk);
+    head_reset = 1'b1;
+    head_value = abs_to_fpos(committed_head);
+    tail_load  = 1'b1;
+    tail_value = abs_to_fpos(t_abs);
+    tail_fetch = 1'b1;
+    tick();
+    if (ret_ready) fail("keep resume: returns taken before the tail line was read");
+    wait_idle("the tail line fetch");
+    if (fpos_to_abs(tail, t_abs) != t_abs) fail("keep resume: tail moved");
+
+    // The same returns again, then the limit past the tail line
+    while (tail_abs < t_abs + 20 && held_count > 0) begin
+      while (!ret_ready) tick();
+      do_return();
+      tick();
+    end
+    commit();
+    commit();
+    if (bad && report_due[line]) fail("keep resume: bad tail line not reported");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -523,6 +632,9 @@ module tb_freelist;
     alloc_take = 1'b0;
     head_reset = 1'b0;
     head_value = '0;
+    tail_load = 1'b0;
+    tail_value = '0;
+    tail_fetch = 1'b0;
     limit = '0;
     ret_valid = 1'b0;
     ret_ptr = '0;
@@ -678,6 +790,10 @@ module tb_freelist;
         tick();
       end else tick();
     end
+
+    keep_resume(1'b0);
+    keep_resume(1'b1);
+    $display("  keep resume: tail line read back, once good and once bad");
 
     // Drain: two superblocks move the limit to the tail, then take all
     commit();

@@ -79,6 +79,7 @@ module fj_commit_chain
   fpos_t                                    committed_head_r;
   fpos_t                                    img_head_r;
   fpos_t                                    img_tail_r;
+  fpos_t                                    taken_tail_r;
 
   // Slot records for the limit rule
   logic         [          1:0]             rec_valid_r;
@@ -384,10 +385,11 @@ module fj_commit_chain
     o_sb_image.chain             = img_r.chain;
   end
 
-  // Newest superblock as the engine chain holds it, in the slot of the newest
-  // good write, so that a slot with a failed write is written next. The free
-  // list reads the places before its tail back from the tail ring line,
-  // because returns made after the superblock can have filled that line.
+  // Newest superblock as the engine chain holds it, with the tail taken with
+  // that chain, in the slot of the newest good write, so that a slot with a
+  // failed write is written next. The free list reads the places before the
+  // tail back from its ring line, because returns made after the superblock
+  // can have filled that line.
   logic good_slot;
 
   assign good_slot = rec_valid_r[1] && (rec_seq_r[1] == sb_seq_r);
@@ -408,7 +410,7 @@ module fj_commit_chain
     o_cur_sb.head.version      = SB_VERSION;
     o_cur_sb.head.seq          = sb_seq_r;
     o_cur_sb.free.head         = committed_head_r;
-    o_cur_sb.free.tail         = rec_tail_r[good_slot];
+    o_cur_sb.free.tail         = taken_tail_r;
     o_cur_sb.free.limit        = limit;
     o_cur_sb.state.base_valid  = eng_r.base_valid;
     o_cur_sb.state.base_area   = eng_r.base_area;
@@ -502,6 +504,7 @@ module fj_commit_chain
       committed_head_r <= '0;
       img_head_r       <= '0;
       img_tail_r       <= '0;
+      taken_tail_r     <= '0;
     end else begin
       // Slot records follow every completed superblock write
       if (i_sb_good) begin
@@ -523,6 +526,7 @@ module fj_commit_chain
       // The chain is taken as written even after a failed write
       if (i_sb_taken) begin
         if (i_mark_ok || (i_sb_use != SB_MARK)) eng_r <= img_r;
+        taken_tail_r <= img_tail_r;
         if (i_sb_use != SB_START) committed_head_r <= img_head_r;
         else if (i_write_ok) committed_head_r <= '0;
       end
@@ -536,6 +540,7 @@ module fj_commit_chain
         committed_head_r <= i_resume_sb.free.head;
         img_head_r       <= i_resume_sb.free.head;
         img_tail_r       <= i_resume_sb.free.tail;
+        taken_tail_r     <= i_resume_sb.free.tail;
         if (!i_keep) begin
           rec_valid_r               <= 2'b11;
           rec_seq_r[i_resume_slot]  <= i_resume_sb.head.seq;

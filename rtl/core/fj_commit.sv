@@ -484,7 +484,8 @@ module fj_commit
   end
 
   assign o_idle = ((ctl_view.state == C_IDLE) || (ctl_view.state == C_OFF) || (ctl_view.state == C_HALT)) &&
-      !o_hold_job && !release_pend && !(ctl_view.cons_pend && !ctl_view.halted) && !ctl_view.ck_active &&
+      !o_hold_job && !(release_pend && (ctl_view.state != C_OFF)) &&
+      !(ctl_view.cons_pend && !ctl_view.halted) && !ctl_view.ck_active &&
       fl_ret_idle && node_ready && sb_ready;
 
   // ---------------------------------------------------------------------------

@@ -92,6 +92,7 @@ module fj_commit_chain
 
   // Dropped entries of a restore, released oldest first
   chain_ent_t   [CHAIN_MAX-1:0]             release_r;
+  logic         [CHAIN_MAX-1:0]             release_done_r;
   logic         [   ARENAS-1:0]             release_arenas;
 
   // ---------------------------------------------------------------------------
@@ -471,7 +472,7 @@ module fj_commit_chain
     o_release_pend = 1'b0;
     release_idx    = '0;
     for (int i = CHAIN_MAX - 1; i >= 0; i--) begin
-      if (release_r[i].valid) begin
+      if (release_r[i].valid && !release_done_r[i]) begin
         o_release_pend = 1'b1;
         release_idx    = 3'(i);
       end
@@ -480,13 +481,30 @@ module fj_commit_chain
 
   assign o_release_entry = release_r[release_idx];
 
+  // An entry stays on the list until a superblock is taken after its
+  // returns, so a resume can make every unpublished return again from its
+  // own tail
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_enable || i_clear) begin
-      release_r <= '0;
+    if (!i_rst_n || !i_enable || (i_clear && !i_keep)) begin
+      release_r      <= '0;
+      release_done_r <= '0;
     end else if (i_resume) begin
-      release_r <= resume_release;
-    end else if (i_release_next) begin
-      release_r[release_idx] <= '0;
+      release_done_r <= '0;
+      for (int i = 0; i < CHAIN_MAX; i++) begin
+        if (3'(i) < i_resume_sb.state.chain_len) release_r[i] <= '0;
+        else if (resume_release[i].valid) release_r[i] <= resume_release[i];
+      end
+    end else begin
+      if (i_release_next) release_done_r[release_idx] <= 1'b1;
+
+      if (i_sb_taken) begin
+        for (int i = 0; i < CHAIN_MAX; i++) begin
+          if (release_done_r[i] || (i_sb_use == SB_START)) begin
+            release_r[i]      <= '0;
+            release_done_r[i] <= 1'b0;
+          end
+        end
+      end
     end
   end
 

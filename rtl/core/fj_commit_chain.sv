@@ -90,7 +90,7 @@ module fj_commit_chain
   logic         [   ARENAS-1:0]             img_arenas;
   logic         [   ARENAS-1:0]             arenas_used;
 
-  // Dropped entries of a restore, released oldest first
+  // Dropped entries of a restore or a rollback, released oldest first
   chain_ent_t   [CHAIN_MAX-1:0]             release_r;
   logic         [CHAIN_MAX-1:0]             release_done_r;
   logic         [   ARENAS-1:0]             release_arenas;
@@ -483,7 +483,8 @@ module fj_commit_chain
 
   // An entry stays on the list until a superblock is taken after its
   // returns, so a resume can make every unpublished return again from its
-  // own tail
+  // own tail. The dropped top entry of a rollback joins the list, because a
+  // restore or a lost trie can come before its returns.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable || (i_clear && !i_keep)) begin
       release_r      <= '0;
@@ -504,6 +505,7 @@ module fj_commit_chain
             release_done_r[i] <= 1'b0;
           end
         end
+        if (i_sb_use == SB_DROP) release_r[chain_top] <= eng_chain[chain_top];
       end
     end
   end
@@ -596,6 +598,11 @@ module fj_commit_chain
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (eng_r.len != '0) |-> (eng_r.base_valid || eng_r.chain[0].full))
   else $error("fj_commit: base not valid and entry 0 not full");
+
+  a_drop_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_sb_taken && (i_sb_use == SB_DROP)) |-> !release_r[chain_top].valid)
+  else $error("fj_commit: dropped entry meets a pending release");
 `endif
 
 endmodule

@@ -209,7 +209,10 @@ module fj_commit_ctl
   logic run_node_bad;
 
   logic resume_apply;
+  logic fold_free_wait;
 
+  // A dropped trie whose FOLD_FREE is still to run is released by that job
+  assign fold_free_wait = fold_free_r && (fold_pend_r || fold_wait_rb_r);
   assign resume_apply = i_resume_mark || (!CONSOLIDATOR_EN && (i_resume_len == 3'(CHAIN_APPLY)));
   assign ck_abortable = ck_active_r && !ck_sb_r;
   assign prev_ready = i_prev_valid && i_prev_flushed && (i_prev_gen == ck_gen_r);
@@ -394,7 +397,7 @@ module fj_commit_ctl
               fold_free_r    <= 1'b0;
               fold_latched_r <= 1'b1;
             end
-          end else if (i_release_pend) begin
+          end else if (i_release_pend && !fold_free_wait) begin
             release_sb_r  <= 1'b1;
             o_apply_start <= 1'b1;
             ctl_r         <= C_RELEASE;
@@ -689,9 +692,11 @@ module fj_commit_ctl
   assign o_sb_unstop = i_redo_boundary && started_r;
   assign o_ring_fail = ring_fail;
 
-  // The entry leaves the list with the done, so the idle state never sees it
-  // again
-  assign o_release_next = (ctl_r == C_RELEASE) && i_apply_done && i_enable && !i_stop && !i_clear;
+  // The entry is done with the done of its run, so the idle state never
+  // starts it again
+  assign o_release_next = (((ctl_r == C_RELEASE) && i_apply_done) ||
+      ((ctl_r == C_JOB) && (job_mode_r == JOB_FOLD_FREE) && i_cjob_done)) &&
+      i_enable && !i_stop && !i_clear;
   assign o_node_start  = (ctl_r == C_SYNC) && !i_stop && !abort_pend_r && !i_abort_trig && i_fwd_idle &&
       i_prev_synced && i_node_ready;
 

@@ -35,8 +35,8 @@ src=(
   "$here/tb_commit.sv"
 )
 
-tests=(normal node_err sb_err bad_sector exhaust overrun rb_progress rb_abort rb_same rb_halted rb_fold rb_committed lost reset apply_err copy_status status fwd_dirty fwd_exh_idle ring_err sb_stop perf dense dense_perf stop_copy stop_commit resume resume_exhaust release)
-consol_tests=(consol consol_lost consol_err resume release)
+tests=(normal node_err sb_err bad_sector exhaust overrun rb_progress rb_abort rb_same rb_halted rb_fold rb_committed lost reset apply_err copy_status status fwd_dirty fwd_exh_idle ring_err sb_stop perf dense dense_perf stop_copy stop_commit resume resume_exhaust release keep_apply keep_final release_again drop_restore drop_lost)
+consol_tests=(consol consol_lost consol_err resume release release_again)
 seeds=(1 2 3)
 
 # A compile level given by the runner is raised to -Og. With loops unrolled

@@ -156,6 +156,7 @@ module tb_commit #(
   logic              start_done;
   logic              start_fail;
   logic              resume;
+  logic              keep;
   sb_t               resume_sb;
   logic              resume_slot;
   mptr_t [RING_PTRS-1:0] resume_ring;
@@ -253,7 +254,7 @@ module tb_commit #(
       .i_resume_sb       (resume_sb),
       .i_resume_slot     (resume_slot),
       .i_resume_ring     (resume_ring),
-      .i_keep            (1'b0),
+      .i_keep            (keep),
       .i_redo_boundary   (redo_boundary),
       .i_gen             (gen),
       .i_mid             (mid),
@@ -748,6 +749,13 @@ module tb_commit #(
   int              release_sbs;
   int              n_release;
 
+  // Top entry dropped by a rollback whose pool lines are still to return
+  ent_rec_t        drop_ent;
+  logic            drop_valid;
+
+  // Ring place of the tail of the newest superblock written
+  int              taken_pos;
+
   // Commit expected next, and positions in ring places
   logic            exp_commit_valid;
   ent_rec_t        exp_commit;
@@ -1179,7 +1187,8 @@ module tb_commit #(
         if (CONSOL) exp_mins = 0;
       end else if (len == exp_chain.size() - 1) begin
         kind = "drop";
-        void'(exp_chain.pop_back());
+        drop_ent = exp_chain.pop_back();
+        drop_valid = 1'b1;
         sb_drops++;
       end else begin
         kind = "same";
@@ -1207,6 +1216,7 @@ module tb_commit #(
     sb_last_seq  = seq;
     sb_last_slot = slot;
     sb_last_err  = (resp != AXI_OKAY);
+    taken_pos    = tail_pos;
   endtask
 
   // Newest valid superblock in MRAM, decoded here
@@ -1525,6 +1535,7 @@ module tb_commit #(
           end
         end
         JOB_FOLD_FREE: begin
+          if (!drop_valid || drop_ent.gen != g) fail("FOLD_FREE of a trie that no drop left");
           foreach (tr_lines[g][i]) begin
             if (tr_ptr[g].exists(tr_lines[g][i])) give_back(tr_ptr[g][tr_lines[g][i]]);
           end
@@ -1546,6 +1557,7 @@ module tb_commit #(
       #1;
       job_held = 1'b0;
       if (!job_cleared) begin
+        if (job.mode == JOB_FOLD_FREE) drop_valid = 1'b0;
         cjob_done   = 1'b1;
         cjob_status = st;
         @(posedge clk);
@@ -1567,27 +1579,57 @@ module tb_commit #(
   logic ring_err_on_apply;
   logic release_err;
 
+  // A held run stops after its returns, or after hold_after returns of a
+  // release, until the hold ends or the cluster clears it. err_on_final
+  // fails the three writes of the final apply superblock.
+  logic hold_apply;
+  logic hold_release;
+  int   hold_after;
+  logic run_held;
+  logic run_cleared;
+  logic err_on_final;
+
+  always @(posedge clk) if (clear) run_cleared = 1'b1;
+
   initial begin
     apply_done = 1'b0;
     apply_mram_err = 1'b0;
     apply_lost = 1'b0;
     forever begin
       int g;
+      int n;
       @(posedge clk);
       #1;
       if (!(rst_n && apply_start)) continue;
+      run_cleared = 1'b0;
       if (apply_return_only) begin
         n_release++;
-        if (rel_q.size() == 0 || int'(apply_entry.last_gen) != rel_q[0].gen) begin
-          fail("release of an entry that the restore did not drop");
-        end else begin
+        g = -1;
+        if (rel_q.size() != 0 && int'(apply_entry.last_gen) == rel_q[0].gen) begin
           g = rel_q[0].id;
           void'(rel_q.pop_front());
+        end else if (drop_valid && int'(apply_entry.last_gen) == drop_ent.gen) begin
+          g = drop_ent.id;
+          drop_valid = 1'b0;
+        end else begin
+          fail("release of an entry that no restore or rollback dropped");
+        end
+        n = 0;
+        if (g >= 0) begin
           foreach (tr_lines[g][i])
           if (tr_ptr[g].exists(tr_lines[g][i]) && tr_ptr[g][tr_lines[g][i]] != 0 &&
-              !(release_err && tr_lines[g][i] < 64))
+              !(release_err && tr_lines[g][i] < 64)) begin
+            if (hold_release && n == hold_after) begin
+              run_held = 1'b1;
+              while (hold_release && !run_cleared) step();
+              run_held = 1'b0;
+            end
+            if (run_cleared) break;
             give_back(tr_ptr[g][tr_lines[g][i]]);
+            n++;
+          end
         end
+        if (run_cleared) continue;
         repeat (urand(1, 20)) @(posedge clk);
         #1;
         apply_done = 1'b1;
@@ -1607,6 +1649,16 @@ module tb_commit #(
       foreach (tr_lines[g][i])
       if (tr_ptr[g].exists(tr_lines[g][i]) && tr_ptr[g][tr_lines[g][i]] != 0)
         give_back(tr_ptr[g][tr_lines[g][i]]);
+      if (hold_apply) begin
+        run_held = 1'b1;
+        while (hold_apply && !run_cleared) step();
+        run_held = 1'b0;
+      end
+      if (run_cleared) continue;
+      if (err_on_final) begin
+        err_sb_writes = 3;
+        err_on_final  = 1'b0;
+      end
       repeat (urand(1, 20)) @(posedge clk);
       #1;
       apply_done = 1'b1;
@@ -1756,18 +1808,13 @@ module tb_commit #(
     return {c ^ 32'hFFFF_FFFF, img[128*15+:96]};
   endfunction
 
-  // As a restore writes them: the image of commit n with sequence S + 1 in
-  // slot s and S + 2 in the other slot, where S is the highest in MRAM. The
-  // second is handed to the committer.
-  // The newest drop entries of that chain can be left out of the restored
-  // prefix, and they are then released.
-  task automatic restore_to(int n, int s, int drop = 0);
-    logic [2047:0] img;
-    longint        seq;
-    int            len;
+  // As a restore writes them: the given image with sequence S + 1 in slot s
+  // and S + 2 in the other slot, where S is the highest in MRAM. The second
+  // is handed to the committer.
+  task automatic restore_write(logic [2047:0] img, int s);
+    longint seq;
+    int     len;
     seq = current_seq(len);
-    img = hist_img[n];
-    img[128*4+6+:3] = img[128*4+6+:3] - 3'(drop);
     for (int w = 0; w < 2; w++) begin
       img[63:0] = 64'(seq + 1 + w);
       img[128*15+:128] = sb_crc_beat(img);
@@ -1781,18 +1828,12 @@ module tb_commit #(
     for (int k = 0; k < int'(img[128+32+:4]); k++)
       resume_ring[k] = mptr_t'(mram_rd(longint'(ring_base) + 64 * longint'(img[128+36+:27]) + 16 * (k / 4)) >> (32 * (k % 4)));
 
-    exp_chain = hist_chain[n];
-    rel_q.delete();
-    for (int k = 0; k < drop; k++) rel_q.push_front(exp_chain.pop_back());
-    release_sbs = (drop != 0) ? 2 : 0;
     exp_secs = int'(img[128*4+32+:8]);
     exp_mins = int'(img[128*4+40+:8]);
     cons_pend = CONSOL;
     exp_mark = 1'b0;
     exp_commit_valid = 1'b0;
-    alloc_pos = hist_alloc[n];
-    committed_pos = hist_alloc[n];
-    tail_pos = hist_tail[n];
+    taken_pos = tail_pos;
     sb_last_seq = seq + 2;
     sb_last_slot = 1 - s;
     sb_last_err = 1'b0;
@@ -1809,6 +1850,142 @@ module tb_commit #(
     step();
     resume = 1'b0;
     step();
+  endtask
+
+  // Restore to the chain of commit n. The newest drop entries of that chain
+  // can be left out of the restored prefix, and they are then released. A
+  // source superblock that held only src_len entries hands over nothing
+  // above them.
+  task automatic restore_to(int n, int s, int drop = 0, int src_len = -1);
+    logic [2047:0] img;
+    img = hist_img[n];
+    img[128*4+6+:3] = img[128*4+6+:3] - 3'(drop);
+    if (src_len >= 0) begin
+      for (int i = src_len; i < CHAIN_MAX; i++) img[128*(5+i)+:128] = '0;
+    end
+    exp_chain = hist_chain[n];
+    rel_q.delete();
+    for (int k = 0; k < drop; k++) rel_q.push_front(exp_chain.pop_back());
+    release_sbs = (drop != 0) ? 2 : 0;
+    alloc_pos = hist_alloc[n];
+    committed_pos = hist_alloc[n];
+    tail_pos = hist_tail[n];
+    restore_write(img, s);
+  endtask
+
+  // Restore to the newest superblock in MRAM, whose chain the model holds
+  task automatic restore_newest(int s);
+    logic [2047:0] img;
+    longint        best;
+    best = -1;
+    for (int w = 0; w < 2; w++) begin
+      logic [2047:0] cand;
+      for (int k = 0; k < 16; k++) cand[128*k+:128] = mram_rd(longint'(w) * 'h1000 + 16 * k);
+      if (cand[128*15+:128] == sb_crc_beat(cand) && longint'(cand[63:0]) > best) begin
+        best = longint'(cand[63:0]);
+        img = cand;
+      end
+    end
+    if (fpos_place(img[128+32+:32]) != tail_pos % (RING_PTRS * ring_lines))
+      fail("newest superblock tail differs from the model");
+    rel_q.delete();
+    release_sbs = 0;
+    alloc_pos = committed_pos;
+    restore_write(img, s);
+  endtask
+
+  // A restore stops the running committer, which keeps its chain through
+  // the clear
+  task automatic keep_stop();
+    int n;
+    stop = 1'b1;
+    keep = 1'b1;
+    repeat (300) step();
+    clear = 1'b1;
+    step();
+    clear = 1'b0;
+    stop  = 1'b0;
+    n = 0;
+    while (!idle && n < 2000) begin
+      step();
+      n++;
+    end
+  endtask
+
+  // The restore failed: the committer goes on from its kept chain, with
+  // the tail and sequence of the newest superblock that it took, and makes
+  // again every return not published by a superblock
+  task automatic keep_resume();
+    alloc_pos = committed_pos;
+    tail_pos = taken_pos;
+    exp_commit_valid = 1'b0;
+    sb_last_slot = (good_valid[1] && (!good_valid[0] || good_seq[1] > good_seq[0])) ? 1 : 0;
+    sb_last_seq = good_seq[sb_last_slot];
+    sb_last_err = 1'b0;
+    if (!idle) fail("committer not idle before the resume");
+    resume = 1'b1;
+    step();
+    resume = 1'b0;
+    keep = 1'b0;
+    step();
+  endtask
+
+  // Every pool pointer is exactly once in the free ring between the
+  // committed head and the tail, in a chain entry or in an entry still to
+  // be released. A ring line that fails its check fails the audit.
+  task automatic pool_audit(string when);
+    int count[int];
+    int bad;
+    int line_done;
+    bad = 0;
+    line_done = -1;
+    for (int k = committed_pos; k < tail_pos; k++) begin
+      int           line;
+      logic [127:0] beat;
+      int           p;
+      line = (k / RING_PTRS) % ring_lines;
+      if (line != line_done) begin
+        logic [31:0] c;
+        c = 32'hFFFF_FFFF;
+        for (int q = 0; q < 4; q++) begin
+          beat = mram_rd(longint'(ring_base) + 64 * longint'(line) + 16 * q);
+          if (q == 3) beat[127:96] = '0;
+          c = crc_beat(c, beat);
+        end
+        beat = mram_rd(longint'(ring_base) + 64 * longint'(line) + 48);
+        if ((c ^ 32'hFFFF_FFFF) != beat[127:96]) fail($sformatf("%s: ring line %0d fails its CRC", when, line));
+        line_done = line;
+      end
+      beat = mram_rd(longint'(ring_base) + 64 * longint'(line) + 16 * ((k % RING_PTRS) / 4));
+      p = int'(beat[32*((k%RING_PTRS)%4)+:24]);
+      if (p != 0) count[p] = count.exists(p) ? count[p] + 1 : 1;
+    end
+    foreach (exp_chain[i]) begin
+      int id;
+      id = exp_chain[i].id;
+      foreach (tr_ptr[id][j])
+      if (tr_ptr[id][j] != 0) count[tr_ptr[id][j]] = count.exists(tr_ptr[id][j]) ? count[tr_ptr[id][j]] + 1 : 1;
+    end
+    foreach (rel_q[i]) begin
+      int id;
+      id = rel_q[i].id;
+      foreach (tr_ptr[id][j])
+      if (tr_ptr[id][j] != 0) count[tr_ptr[id][j]] = count.exists(tr_ptr[id][j]) ? count[tr_ptr[id][j]] + 1 : 1;
+    end
+    if (drop_valid) begin
+      foreach (tr_ptr[drop_ent.id][j])
+      if (tr_ptr[drop_ent.id][j] != 0)
+        count[tr_ptr[drop_ent.id][j]] = count.exists(tr_ptr[drop_ent.id][j]) ? count[tr_ptr[drop_ent.id][j]] + 1 : 1;
+    end
+    for (int p = 1; p < pool_lines; p++) begin
+      int c;
+      c = count.exists(p) ? count[p] : 0;
+      if (c != 1) begin
+        if (bad < 4) $display("  %s: pool pointer %0d held %0d times", when, p, c);
+        bad++;
+      end
+    end
+    if (bad != 0) fail($sformatf("%s: %0d pool pointers lost or held twice", when, bad));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1936,6 +2113,7 @@ module tb_commit #(
     clear = 1'b0;
     start = 1'b0;
     resume = 1'b0;
+    keep = 1'b0;
     resume_sb = '0;
     resume_slot = 1'b0;
     resume_ring = '0;
@@ -1962,6 +2140,14 @@ module tb_commit #(
     release_err = 1'b0;
     release_sbs = 0;
     n_release = 0;
+    drop_valid = 1'b0;
+    taken_pos = 0;
+    hold_apply = 1'b0;
+    hold_release = 1'b0;
+    hold_after = 0;
+    run_held = 1'b0;
+    run_cleared = 1'b0;
+    err_on_final = 1'b0;
     err_ring_writes = 0;
     fwd_exhausted = 1'b0;
     dirty_window = 1'b0;
@@ -2521,6 +2707,136 @@ module tb_commit #(
         if (sb_commits != commits + 2)
           fail($sformatf("%0d commits after the exhaustion on the resumed chain, expected 2",
                          sb_commits - commits));
+      end
+
+      // A failed restore stops the apply of entry 0 after its returns have
+      // filled the tail ring line of the mark superblock. The committer goes
+      // on from the kept chain and applies entry 0 again from that tail.
+      "keep_apply": begin
+        int n;
+        run_normal(4, 30);
+        hold_apply = 1'b1;
+        boundary(30, 1'b1);
+        n = 0;
+        while (!run_held && n < 200000) begin
+          step();
+          n++;
+        end
+        if (!run_held) fail("no apply held");
+        if ((taken_pos % RING_PTRS) == 0 || (tail_pos / RING_PTRS) == (taken_pos / RING_PTRS))
+          fail("the apply did not fill the tail ring line of the mark superblock");
+        keep_stop();
+        hold_apply = 1'b0;
+        keep_resume();
+        run_normal(3, 30);
+        if (sb_applies < 2) fail($sformatf("%0d applies after the resume, expected 2", sb_applies));
+        pool_audit("after the apply ran again");
+      end
+
+      // The final apply superblock fails three times, then a failed restore
+      // stops the committer. It goes on from the chain without entry 0 and
+      // must keep the lines that the apply returned.
+      "keep_final": begin
+        int n;
+        run_normal(4, 30);
+        err_on_final = 1'b1;
+        boundary(30, 1'b1);
+        n = 0;
+        while ((err_on_final || err_sb_writes != 0) && n < 200000) begin
+          step();
+          n++;
+        end
+        repeat (200) step();
+        if (!sb_last_err) fail("final apply superblock did not fail");
+        keep_stop();
+        keep_resume();
+        run_normal(3, 30);
+        pool_audit("after the resume from a failed final superblock");
+      end
+
+      // A restore leaves two entries out, and their release is interrupted
+      // twice: by a failed restore, then by a good restore that also drops
+      // an entry of its own. Every entry is released once in the end.
+      "release_again": begin
+        ent_rec_t pend[$];
+        int       len;
+        int       n;
+        run_normal(4, 20);
+        len = hist_chain[4].size();
+        if (len < 3) fail($sformatf("chain of %0d entries, expected at least 3", len));
+        for (int i = 2; i < len; i++) pend.push_back(hist_chain[4][i]);
+        hold_release = 1'b1;
+        hold_after = 3;
+        restore_to(4, urand(0, 1), len - 2);
+        for (int pass = 0; pass < 2; pass++) begin
+          n = 0;
+          while (!run_held && n < 200000) begin
+            step();
+            n++;
+          end
+          if (!run_held) fail("no release held");
+          keep_stop();
+          if (pass == 0) begin
+            rel_q = pend;
+            release_sbs = 2;
+            keep_resume();
+          end
+        end
+        hold_release = 1'b0;
+        keep = 1'b0;
+        restore_to(4, urand(0, 1), len - 1, 2);
+        wait_settled();
+        if (rel_q.size() != 0) fail($sformatf("%0d dropped entries never released", rel_q.size()));
+        if (release_sbs != 0) fail($sformatf("%0d release superblocks missing", release_sbs));
+        pool_audit("after the releases");
+        run_normal(2, 20);
+        pool_audit("after two commits on the restored chain");
+      end
+
+      // A restore takes the place of the replay after a rollback dropped the
+      // committed T(g). Its lines are released from its arena.
+      "drop_restore": begin
+        run_normal(2, 20);
+        rb_cross = 1'b1;
+        step();
+        rb_cross = 1'b0;
+        while (!rb_cross_done) step();
+        if (!drop_valid) fail("no drop superblock");
+        keep_stop();
+        keep = 1'b0;
+        restore_newest(urand(0, 1));
+        wait_settled();
+        if (drop_valid) fail("dropped trie not released after the restore");
+        if (jobs[int'(JOB_FOLD_FREE)] != 0) fail("FOLD_FREE after the restore");
+        pool_audit("after the release of the dropped trie");
+        run_normal(2, 20);
+        pool_audit("after two commits on the restored chain");
+      end
+
+      // A lost trie comes before the FOLD_FREE of a dropped T(g), whose lines
+      // are then released from its arena
+      "drop_lost": begin
+        run_normal(2, 20);
+        rb_cross = 1'b1;
+        step();
+        rb_cross = 1'b0;
+        while (!rb_cross_done) step();
+        if (!drop_valid) fail("no drop superblock");
+        trie_lost = 1'b1;
+        step();
+        trie_lost = 1'b0;
+        rb_done = 1'b1;
+        step();
+        rb_done = 1'b0;
+        wait_settled();
+        if (drop_valid) fail("dropped trie not released after the lost trie");
+        if (jobs[int'(JOB_FOLD_FREE)] != 0) fail("FOLD_FREE after the lost trie");
+        alloc_pos = committed_pos;
+        exp_commit_valid = 1'b0;
+        boundary(20, 1'b0);
+        wait_settled();
+        run_normal(2, 20);
+        pool_audit("after the release of the dropped trie");
       end
 
       default: fail($sformatf("unknown test %s", test));

@@ -1596,10 +1596,13 @@ superblock that drops it from the chain to both slots. Replay starts only
 after those B responses, and T(g) is folded into the current trie after the
 replay. Its pool lines are returned at the tail with that fold, and a
 superblock with the same chain is then written to both slots, from which
-they are free. No rollback reaches before the previous redo boundary
-(3.6), so every other committed entry ends at a boundary no later than the
-start of the target interval, and its recovery point still matches memory
-as it was at that boundary.
+they are free. When a restore or a lost trie comes before that fold, the
+committer returns them instead from the committed arena of the dropped
+entry, in the same way as the entries beyond a restored prefix (10.12). No
+rollback reaches before the previous redo boundary (3.6), so every other
+committed entry ends at a boundary no later than the start of the target
+interval, and its recovery point still matches memory as it was at that
+boundary.
 
 After a rollback that aborts or drops T(g), the forced redo boundary is the
 first advance after the rollback's own.
@@ -1759,6 +1762,10 @@ committer then writes a superblock with the restored chain and the new tail
 to both slots, with sequence numbers S + 3 and S + 4 (10.5), and logs no
 event for them. These two superblocks have the apply mark clear. The returned
 lines are allocatable from then on, and the arenas of those entries are free.
+A later restore, good or failed, that begins before the first of these
+superblocks is taken returns every such entry again from the tail that the
+committer resumes with, after the entries beyond its own prefix, except an
+entry that its restored chain holds again.
 With no entry beyond the prefix nothing is returned and these two superblocks
 are not written. An apply whose mark the restore kept is run again from step 1
 of 10.7 at the redo boundary that ends the generation begun by the release,
@@ -1771,9 +1778,13 @@ and no superblock is written. An error response on a superblock write
 (detail 3) or on a DRAM write (detail 4) also ends the restore. After a
 failed restore that was started while ``CTRL.ENABLE`` was 0, redo
 checkpoints need a new start. After one started while ``CTRL.ENABLE`` was
-1, checkpoints go on from the newest superblock, so ``REDO_STATUS`` and
-``REDO_GEN`` read as before the restore, and the next checkpoint is a full
-capture.
+1, checkpoints go on from the chain, head and tail of the newest superblock
+that the committer took, also when its write failed (10.5), so
+``REDO_STATUS`` and ``REDO_GEN`` read as before the restore, and the next
+checkpoint is a full capture. Every return made after that superblock is
+made again from its tail. The places before the tail are read back from its
+ring line first, and a line that fails its check is written again with zeros
+there, so its pointers are lost as in 10.6.
 
 The last result is held in ``RESTORE_STATUS`` and ``RESTORE_SEQ_LO/HI``
 until the next restore begins. Entries of the chosen superblock from

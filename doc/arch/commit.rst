@@ -312,14 +312,19 @@ them.
 A restore that fails goes on from the chain of the committer itself. While
 ``i_keep`` is high, a clear leaves the engine chain, the slot records and
 the committed head in place, and a resume takes the newest superblock from
-them instead of ``i_resume_sb``: its sequence number, chain and head, and
-the slot of the newest write that completed without error, so that a slot
-with a failed write is written next. The tail is that superblock's tail
-moved on to the start of the next ring line, because the places before it
-in its ring line are not known and must not be written again, and the
-places skipped were written as unused. The slot records, and with them the
-limit, stay as they were, a halted controller stays halted, and a full
-capture follows, because the checkpoint in progress was lost at the clear.
+them instead of ``i_resume_sb``. Its chain, head and tail are those of the
+newest superblock taken, also when that write failed or was skipped, and its
+sequence number and slot are those of the newest write that completed
+without error, so that a slot with a failed write is written next. Every
+ring line before that tail is in MRAM, because the superblock step waits
+for the flush and a failed ring write halts the controller. The places of
+the tail ring line before the tail are not known to the committer, and the
+line can hold returns made after the superblock, which an apply or merge run
+again would return a second time. The free list therefore reads that line
+back before it takes a return (free-list datasheet, section 4.1). The slot
+records, and with them the limit, stay as they were, a halted controller
+stays halted, and a full capture follows, because the checkpoint in progress
+was lost at the clear.
 Until the resume the free list is given a limit of zero, so that it reads
 no ring line while the restore engine owns the MRAM client.
 
@@ -328,14 +333,24 @@ no ring line while the restore engine owns the MRAM client.
 
 A restore that keeps a prefix of its chosen chain places the dropped
 entries in ``i_resume_sb`` from the chain length up. ``fj_commit_chain``
-keeps them as the release list, and their arenas count as used until they
-are released. From the idle state, after an abort or a rollback answer but
+keeps them as the release list, and their arenas count as used while they
+are listed. From the idle state, after an abort or a rollback answer but
 ahead of every other job, the controller runs the apply engine on each entry
 of the list, oldest first, with ``o_apply_return_only`` high (state
 ``C_RELEASE``). The engine skips its copy pass and returns every pointer of
 the entry's leaves through the return port. Pointers under a node that
 fails its checks, including a node read with an error response, are not
 returned, and the release never halts the controller.
+
+An entry is marked done at the end of its run and leaves the list when the
+next superblock is taken, whose tail covers its returns. The list survives
+a clear while ``i_keep`` is high. A resume clears every done mark and adds
+the entries dropped by its own restore, so every return not yet published is
+made again from the resumed tail, and an entry that the resumed chain holds
+again leaves the list. Since no commit runs while an entry is pending, the
+entries of two restores never share a place. A kept list does not hold
+``o_idle`` low in the off state, because the resume that ends the clear
+needs it.
 
 After the last entry the tail is flushed and the release superblock, which
 holds the restored chain with the new tail and no apply mark, is written to
@@ -345,6 +360,12 @@ carried by the restored chain is written again by the apply at the next
 redo boundary. The release holds the next copy but not the redo boundary,
 and ``o_idle`` is low while it is pending. The same superblock, with the
 chain after the drop, follows the FOLD_FREE of a dropped trie (section 3).
+
+The top entry removed by a drop superblock joins the list at its own place
+when that superblock is taken. Its FOLD_FREE returns its lines and marks it
+done, and the release run skips it while that job is pending or waits for
+the replay. A resume or a lost trie clears the pending fold, and the entry
+is then released from its arena like the others.
 
 2 Ports
 =======
@@ -511,7 +532,9 @@ answered when the abort finishes, whatever cause the abort carries, and the
 fold or capture then waits for ``i_rb_done``. A rollback across a committed
 T(g) writes the drop superblock to both slots, pulses ``o_rb_cross_done``
 and runs FOLD_FREE of T(g) after ``i_rb_done``. The release superblock
-(section 1.7) then publishes the returned lines in both slots. A rollback that meets the
+(section 1.7) then publishes the returned lines in both slots. The dropped
+entry waits on the release list meanwhile, so a restore or a lost trie
+before the job does not lose its lines. A rollback that meets the
 superblock write of T(g) waits for it and then drops. A rollback that meets
 a running FOLD of T(g) waits for the job to end. With nothing to abort or
 drop, ``o_rb_cross_done`` is given at once, and a pending fold of T(g), or
@@ -569,6 +592,8 @@ The modules carry the concurrent assertions below under ``FJ_ASSERT``.
    * - ``a_chain_len``, ``a_drop_nonempty``
      - The chain holds at most five entries (six with the consolidator), and
        a drop has one to remove
+   * - ``a_drop_place``
+     - The entry removed by a drop finds its place on the release list free
    * - ``a_arena_free``, ``a_merge_arena_free``
      - A node copy or a merge never targets an arena that a slot or the chain
        names
@@ -603,6 +628,14 @@ decoded by the testbench and checked for CRC, magic, sequence, slot rule,
 regions, chain against the testbench model, head, tail and limit.
 Every arena node and header written by a commit is checked against the
 source slot.
+
+The cases around restores also run a pool audit. It reads the ring places
+from the committed head to the tail from the MRAM model, checks the CRC of
+each ring line, and counts them with the pointers of every chain entry and
+of every entry still to be released. Every pointer from 1 to
+``MRAM_POOL_LINES`` - 1 must be counted exactly once. The stand-ins can hold
+an apply after its returns, or a release after a given number of returns,
+and ``i_keep`` then models a restore that stops the running committer.
 
 The MRAM model returns B responses in order and records the cycle of each
 arena B response. For every commit the testbench checks that both bursts of
@@ -725,6 +758,32 @@ The cases run, each with three seeds, are listed below.
        must follow with the restored chain, and four more commits must
        follow with no abort, including a merge with the consolidator and an
        apply without it. Run in both builds
+   * - ``keep_apply``
+     - Without the consolidator, the first apply is held after its returns
+       have filled the tail ring line of the mark superblock, and a failed
+       restore follows. The resume must take the mark superblock's tail, the
+       apply runs again, and the pool audit must pass after three more
+       commits
+   * - ``keep_final``
+     - As ``keep_apply``, but the final superblock of the apply fails three
+       times before the failed restore. The resume must take the final
+       superblock's tail and chain, and the pool audit must pass
+   * - ``release_again``
+     - Four commits, then a restore keeps two entries and leaves the others
+       out. Its release is held after three returns and a failed restore
+       follows, after which the whole list must be released again. That
+       release is held as well, and a good restore to one entry follows,
+       whose source superblock held two. Every dropped entry must be
+       released, the release superblocks must follow, and the pool audit
+       must pass before and after two more commits. Run in both builds
+   * - ``drop_restore``
+     - Rollback after the commit, then a good restore to the drop superblock
+       before the replay ends. No FOLD_FREE may run, T(g) must be released
+       from its arena, and the pool audit must pass
+   * - ``drop_lost``
+     - Rollback after the commit, then a lost trie before the replay ends.
+       No FOLD_FREE may run, T(g) must be released, and the pool audit must
+       pass after three more boundaries
    * - ``stop_copy``, ``stop_commit``
      - ``i_stop`` during the copy and during the node moves: the status word
        is held for 2000 cycles, no superblock write and no event, busy bits

@@ -71,8 +71,8 @@ one cycle.
    * - ``o_free_places``
      - out
      - Places from ``o_head`` to ``i_limit``, registered
-   * - ``i_ret_valid``, ``o_ret_ready``, ``i_ret_ptr``
-     - in, out, in
+   * - ``i_ret_valid``, ``i_ret_ptr``
+     - in
      - Returned pointer, placed at the tail
    * - ``i_ret_flush``
      - in
@@ -80,14 +80,26 @@ one cycle.
    * - ``o_tail``
      - out
      - Place after the last returned pointer
+   * - ``i_tail_load``, ``i_tail_value``, ``i_tail_words``
+     - in
+     - Pulse to set the tail, with the pointer words of its ring line before
+       it
+   * - ``i_tail_fetch``
+     - in
+     - Given with ``i_tail_load`` when the words are not known, which are
+       then read back from the tail ring line
+   * - ``o_ret_ready``
+     - out
+     - Return handshake, low while a flush or a tail line read is pending
    * - ``o_ret_idle``
      - out
-     - No ring write queued or without its B response, no flush pending and
-       no pointer returned since the last write of its line
+     - No ring write queued or without its B response, no flush or tail line
+       read pending and no pointer returned since the last write of its line
    * - ``o_ring_bad``, ``o_ring_bad_addr``
      - out
-     - Pulse per ring line skipped for its CRC or a pointer out of range,
-       with the MRAM byte address of the line
+     - Pulse per ring line skipped, or tail line read back, that fails its
+       CRC or holds a pointer out of range, with the MRAM byte address of the
+       line
    * - ``o_mram_err``
      - out
      - Pulse per error response on a ring read or write
@@ -141,7 +153,23 @@ register after the last beat. The tail never reaches the head, because the
 start checks of section 6.3 of the interface specification leave room for
 every pool line and every protected line in the ring.
 
-4.1 Ring-line hazard
+4.1 Tail load
+-------------
+
+A resume loads the tail, which may lie inside a ring line, together with the
+words of that line before it, so that the next write of the line keeps them.
+After a restore the words come with the load. A committer that goes on from
+its own chain after a failed restore does not know them, and the line in
+MRAM can also hold pointers returned after its superblock, which will be
+returned again. With ``i_tail_fetch`` the unit therefore reads the tail line
+before it takes any return or flush. The read goes ahead of the reader's
+next line and uses a read buffer, which is not unpacked. The places before
+the tail are taken from it and the others are zero. A line that fails the
+checks of section 3, or whose read gets an error response, is reported with
+``o_ring_bad`` and gets zeros before the tail, so its places are lost but
+never handed out. A tail at the start of a line needs no read.
+
+4.2 Ring-line hazard
 --------------------
 
 A ring line can be read while a rewrite of it lands, when the limit lies in
@@ -180,6 +208,9 @@ The module carries the concurrent assertions below under ``FJ_ASSERT``.
      - A returned pointer is from 1 to ``MRAM_POOL_LINES`` - 1
    * - ``a_tail_not_head``
      - The tail never reaches the head a lap later
+   * - ``a_tail_load_idle``
+     - The tail is loaded only with no return, flush, tail line read or ring
+       write open
    * - ``a_b_expected``, ``a_r_expected``, ``a_r_last``
      - Responses match an outstanding request and its length
    * - ``a_slot_range``
@@ -207,6 +238,17 @@ returns fill that line, and the model returns each beat of a ring-line read
 either as memory stood at the AR or as it stands at the R beat, chosen at
 random, so a write that overlapped the read would tear the line. The case
 fails unless the write is seen to wait for the read.
+
+Two directed cases load the tail after a reset, as a committer that goes on
+from its own chain does. A superblock cycle leaves the tail inside a line,
+returns fill that line and start the next, and the unit is reset with
+nothing in flight. Those returns then count as not made, and the tail of the
+superblock is loaded with ``i_tail_fetch`` and the head reset to the
+committed head. No return may be taken before the line is read back. The
+returns are made again, two superblock cycles follow and every line image
+must match the model. In the second case the tail line is spoiled by a bit
+flip before the load, so it must be reported and its pointers before the
+tail are lost.
 
 Every take is checked to lie between the head and the limit, to hold the
 pointer the model has at that place, to pass over only unused or spoiled

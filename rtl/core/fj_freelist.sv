@@ -580,7 +580,7 @@ module fj_freelist
   assign rb_release = (up_ready && !up_active_r && (up_stale || up_fetch || !line_ok)) ||
       (up_step && up_last);
 
-  // Tail line fetch: the places before the tail, the rest as zeros
+  // Tail line fetch
   assign fetch_take = up_ready && !up_active_r && up_fetch && fetch_pend_r;
   assign fetch_ok   = line_ok;
 

@@ -506,7 +506,8 @@ module fj_commit
   end
 
   assign o_idle = ((ctl_view.state == C_IDLE) || (ctl_view.state == C_OFF) || (ctl_view.state == C_HALT)) &&
-      !o_hold_job && !release_pend && !(ctl_view.cons_pend && !ctl_view.halted) && !ctl_view.ck_active &&
+      !o_hold_job && !(release_pend && (ctl_view.state != C_OFF)) &&
+      !(ctl_view.cons_pend && !ctl_view.halted) && !ctl_view.ck_active &&
       fl_ret_idle && node_ready && sb_ready;
 
   // ---------------------------------------------------------------------------
@@ -611,6 +612,7 @@ module fj_commit
       .i_resume_head     (resume_sb.free.head),
       .i_resume_tail     (resume_sb.free.tail),
       .i_resume_ring     (resume_ring),
+      .i_resume_fetch    (i_keep),
       .i_sb_scan         (sb_scan),
       .o_sb_scan_done    (sb_scan_done),
       .i_sb_write        (sb_write),

@@ -76,6 +76,7 @@ module fj_commit_chain
   fpos_t                                    committed_head_r;
   fpos_t                                    img_head_r;
   fpos_t                                    img_tail_r;
+  fpos_t                                    taken_tail_r;
 
   // Slot records for the limit rule
   logic         [          1:0]             rec_valid_r;
@@ -86,8 +87,9 @@ module fj_commit_chain
   logic         [   ARENAS-1:0]             img_arenas;
   logic         [   ARENAS-1:0]             arenas_used;
 
-  // Dropped entries of a restore, released oldest first
+  // Dropped entries of a restore or a rollback, released oldest first
   chain_ent_t   [CHAIN_MAX-1:0]             release_r;
+  logic         [CHAIN_MAX-1:0]             release_done_r;
   logic         [   ARENAS-1:0]             release_arenas;
 
   // ---------------------------------------------------------------------------
@@ -371,32 +373,14 @@ module fj_commit_chain
     o_sb_image.chain             = img_r.chain;
   end
 
-  // Newest superblock as the engine chain holds it, in the slot of the newest
-  // good write, so that a slot with a failed write is written next. Its ring
-  // line was written with zeros after its tail, and the tail moves on to the
-  // next ring line, because the places before it are not known here and must
-  // not be written again.
-  logic        good_slot;
-  fpos_t       good_tail;
-  fpos_t       cur_tail;
-  logic [26:0] ring_last;
+  // Newest superblock as the engine chain holds it, with the tail taken with
+  // that chain, in the slot of the newest good write, so that a slot with a
+  // failed write is written next. The free list reads the places before the
+  // tail back from its ring line, because returns made after the superblock
+  // can have filled that line.
+  logic good_slot;
 
   assign good_slot = rec_valid_r[1] && (rec_seq_r[1] == sb_seq_r);
-  assign good_tail = rec_tail_r[good_slot];
-  assign ring_last = 27'({i_cfg.mram_ring_pages, 6'd0}) - 1'b1;
-
-  always_comb begin
-    cur_tail = good_tail;
-    if (good_tail.slot != '0) begin
-      cur_tail.slot = '0;
-      if (good_tail.line == ring_last) begin
-        cur_tail.lap  = !good_tail.lap;
-        cur_tail.line = '0;
-      end else begin
-        cur_tail.line = good_tail.line + 1'b1;
-      end
-    end
-  end
 
   // Only the entries of the chain, because a resume releases those above it
   chain_ent_t [CHAIN_MAX-1:0] cur_chain;
@@ -414,7 +398,7 @@ module fj_commit_chain
     o_cur_sb.head.version      = SB_VERSION;
     o_cur_sb.head.seq          = sb_seq_r;
     o_cur_sb.free.head         = committed_head_r;
-    o_cur_sb.free.tail         = cur_tail;
+    o_cur_sb.free.tail         = taken_tail_r;
     o_cur_sb.free.limit        = limit;
     o_cur_sb.state.base_valid  = eng_r.base_valid;
     o_cur_sb.state.base_area   = eng_r.base_area;
@@ -475,7 +459,7 @@ module fj_commit_chain
     o_release_pend = 1'b0;
     release_idx    = '0;
     for (int i = CHAIN_MAX - 1; i >= 0; i--) begin
-      if (release_r[i].valid) begin
+      if (release_r[i].valid && !release_done_r[i]) begin
         o_release_pend = 1'b1;
         release_idx    = 3'(i);
       end
@@ -484,13 +468,32 @@ module fj_commit_chain
 
   assign o_release_entry = release_r[release_idx];
 
+  // An entry stays on the list until a superblock is taken after its
+  // returns, so a resume can make every unpublished return again from its
+  // own tail. The dropped top entry of a rollback joins the list, because a
+  // restore or a lost trie can come before its returns.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_enable || i_clear) begin
-      release_r <= '0;
+    if (!i_rst_n || !i_enable || (i_clear && !i_keep)) begin
+      release_r      <= '0;
+      release_done_r <= '0;
     end else if (i_resume) begin
-      release_r <= resume_release;
-    end else if (i_release_next) begin
-      release_r[release_idx] <= '0;
+      release_done_r <= '0;
+      for (int i = 0; i < CHAIN_MAX; i++) begin
+        if (3'(i) < i_resume_sb.state.chain_len) release_r[i] <= '0;
+        else if (resume_release[i].valid) release_r[i] <= resume_release[i];
+      end
+    end else begin
+      if (i_release_next) release_done_r[release_idx] <= 1'b1;
+
+      if (i_sb_taken) begin
+        for (int i = 0; i < CHAIN_MAX; i++) begin
+          if (release_done_r[i] || (i_sb_use == SB_START)) begin
+            release_r[i]      <= '0;
+            release_done_r[i] <= 1'b0;
+          end
+        end
+        if (i_sb_use == SB_DROP) release_r[chain_top] <= eng_chain[chain_top];
+      end
     end
   end
 
@@ -508,6 +511,7 @@ module fj_commit_chain
       committed_head_r <= '0;
       img_head_r       <= '0;
       img_tail_r       <= '0;
+      taken_tail_r     <= '0;
     end else begin
       // Slot records follow every completed superblock write
       if (i_sb_good) begin
@@ -529,6 +533,7 @@ module fj_commit_chain
       // The chain is taken as written even after a failed write
       if (i_sb_taken) begin
         if (i_mark_ok || (i_sb_use != SB_MARK)) eng_r <= img_r;
+        taken_tail_r <= img_tail_r;
         if (i_sb_use != SB_START) committed_head_r <= img_head_r;
         else if (i_write_ok) committed_head_r <= '0;
       end
@@ -542,6 +547,7 @@ module fj_commit_chain
         committed_head_r <= i_resume_sb.free.head;
         img_head_r       <= i_resume_sb.free.head;
         img_tail_r       <= i_resume_sb.free.tail;
+        taken_tail_r     <= i_resume_sb.free.tail;
         if (!i_keep) begin
           rec_valid_r               <= 2'b11;
           rec_seq_r[i_resume_slot]  <= i_resume_sb.head.seq;
@@ -579,6 +585,11 @@ module fj_commit_chain
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (eng_r.len != '0) |-> (eng_r.base_valid || eng_r.chain[0].full))
   else $error("fj_commit: base not valid and entry 0 not full");
+
+  a_drop_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_sb_taken && (i_sb_use == SB_DROP)) |-> !release_r[chain_top].valid)
+  else $error("fj_commit: dropped entry meets a pending release");
 `endif
 
 endmodule

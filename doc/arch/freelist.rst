@@ -102,7 +102,7 @@ one cycle.
        line
    * - ``o_mram_err``
      - out
-     - Pulse per error response on a ring read or write
+     - Pulse per error response on a ring write
    * - ``o_mram_*``, ``i_mram_*``
      - 
      - MRAM client
@@ -120,8 +120,8 @@ the limit is therefore read again once the limit has moved on.
 
 Buffers are unpacked in issue order. A line with a CRC mismatch, or with a
 nonzero word whose pointer is 0 or not below ``MRAM_POOL_LINES`` or whose
-bits [31:24] are set, is skipped whole with one ``o_ring_bad`` pulse. A line
-read with an error response is skipped with ``o_mram_err`` only. Otherwise
+bits [31:24] are set, or a line read with an error response, is skipped whole
+with one ``o_ring_bad`` pulse. Otherwise
 one place is examined per cycle, unused places (word zero) are passed over
 and each pointer enters the 16-entry prefetch queue with the position after
 it. A take copies that position to the head, so the head only moves over

@@ -146,6 +146,7 @@ Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`
 | Undo request absorbed by a refused rollback | An UNDO request no deeper than the running rollback, taken during its quiesce or drain, is left to that rollback. If the setup check then refuses the rollback, because its depth has left the ring meanwhile (for example by a wrap drop of a record written during the drain), the request is neither served nor refused. This was found by reading the recovery sequencer and is not covered by a test. |
 | Rollback status after the command | `STATUS.ROLLBACK` shows the recovery sequencer at work and reads 0 for the few cycles in which an accepted `CMD.ROLLBACK` is on its way to it. Commands written in those cycles are refused with `BUSY` (`cmd_after_rollback`), but software that polls `STATUS.ROLLBACK` at once can miss the start. |
 | Committer after a failed restore | After a restore that fails with the engine enabled, the committer goes on from the chain, head and tail of the newest superblock that it took, also when that write failed (`restore_failed_enabled`, unit cases `keep_apply` and `keep_final`). Returns made after that superblock are made again, and the places of its tail ring line before the tail are read back from MRAM first. If that line fails its check, its pointers before the tail are lost until the next start, as those of any bad ring line are. |
+| Merge over a failed node of the newer trie | Section 10.13.1 of the specification makes every line of the older trie A in a range of B under a failed interior node a lost line, with A's pointer returned. The merge instead skips that range of B and keeps A's pointer for those lines. The result root is marked, so the entry gives no recovery point and a base apply of it folds every line, and the kept pointer is returned once when the entry is applied or merged again, so no pool line is lost. Found by reading the merge reader, not covered by a test. |
 | Long background DRAM reads | A background DRAM read of more than 8 beats, such as a committer leaf read, waits for a cycle with no write-path read waiting or outstanding, or until it is due after 16 cycles a beat (section 9 of the specification), and meanwhile it holds the recovery client against recovery reads. No test holds such a read during a rollback. |
 | Fast path while a redo boundary waits | While a redo boundary is postponed, and while a start or restore formats the build slots, background writes take up to 2 of every 16 W beats from a saturating write stream (section 9 of the specification), so the fast path is then slower than one line every 4 cycles. `redo_write_stream` measures 4.53 and 4.52 cycles per accepted write over streams that include first writes, with each boundary postponed for up to 14 intervals, and no test measures the fast path alone during such a wait. At other times background writes take only free cycles (`redo_fast_path_bg`, `redo_fast_path_wb`). |
 | Wrap drops in the undo-only build | After an aborted interval, `CKPT_DROPPED` entries come at other points than the reference model's wrap drops (`mixed_random` undo-only seed 1). It is not yet decided whether the model or the design departs from section 8. |
@@ -156,6 +157,6 @@ Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`
 | Files over the size rule | `fj_recov.sv` has 627 lines of logic, `fj_commit_ctl.sv` 621 and `fj_cpr_write.sv` 608, against the house limit of about 600. The first two grew with the rollback depth limit, the command window and the superblock stop and release states, the third with the scan port of the walker and the write-back class. A line of logic is a line that still holds code once comments and blank lines are removed. |
 | Coverage below 90 % in single files | The totals meet the target, but `fj_ram_sp.sv` (81.8 % of lines, 87.5 % of branch arms), `fj_commit_step.sv` (84.6 %, 83.3 %) and `fj_ram_1r1w.sv` (88.0 % of lines) are below 90 %, and `fj_recov_server.sv`, `fj_commit_ctl.sv`, `fj_sched.sv` and `fj_commit_ev.sv` are below 90 % of their branch arms (`make coverage` in `.ci/run` at 0634663, section 10.2 of the test plan). The `default` items of fully decoded `case` statements are counted among the arms never reached. |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
-| Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof (it failed after `fj_ram_1r1w` changed, because a qualifier register was matched by name, and passes again at 9c749e7 with that register left to the sequential proof), and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the trie and DRAM port units. Later, M57 and M58 (regs), M59 (commit, after its split) and M60 (restore) were drawn and M36 was moved to the line it was drawn on, and these rows were run by `python3 dv/mutants/run.py --ids` with `-j 2` (section 9.3 of the test plan): M36, M57 and M59 killed, M58 proved equivalent by `dv/mutants/eqy/M58.eqy`, which the runner now runs for a survivor without a waiver. M60 survived at first: it accepts a superblock whose apply index equals its chain length while the apply mark is set, and the restore unit test had no such superblock. The case "apply mark at the chain length" was added to that test, and `python3 dv/mutants/run.py --ids M60` then printed it killed by that case. No copier or walker rows have been drawn for the leaf-frame scan, which reached main after the draw. In `.ci/run` at 32ed788 `make mutants` printed 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. In `.ci/run` at f23a482 `make mutants` printed the same 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. The rows were not redrawn for the changes of that release. In `.ci/run` at 0634663 `make mutants` printed the same 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. |
+| Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof (it failed after `fj_ram_1r1w` changed, because a qualifier register was matched by name, and passes again at 9c749e7 with that register left to the sequential proof), and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the trie and DRAM port units. Later, M57 and M58 (regs), M59 (commit, after its split) and M60 (restore) were drawn and M36 was moved to the line it was drawn on, and these rows were run by `python3 dv/mutants/run.py --ids` with `-j 2` (section 9.3 of the test plan): M36, M57 and M59 killed, M58 proved equivalent by `dv/mutants/eqy/M58.eqy`, which the runner now runs for a survivor without a waiver. M60 survived at first: it accepts a superblock whose apply index equals its chain length while the apply mark is set, and the restore unit test had no such superblock. The case "apply mark at the chain length" was added to that test, and `python3 dv/mutants/run.py --ids M60` then printed it killed by that case. No copier or walker rows have been drawn for the leaf-frame scan, which reached main after the draw. No rows have been drawn for the exhaustion recovery (`fj_commit_exh.sv`), the marked-root checks of the apply and merge readers or the resume of a kept chain. In `.ci/run` at 32ed788 `make mutants` printed 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. In `.ci/run` at f23a482 `make mutants` printed the same 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. The rows were not redrawn for the changes of that release. In `.ci/run` at 0634663 `make mutants` printed the same 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. |
 | CI time | A clean clone of main at 0294a8e under `env -i PATH=$PATH HOME=<empty folder> JOBS=2 bash .ci/run`, on the shared machine at a load average of 7 to 10, took 3,573 s and 7,914 s of processor time (lint 27, elab 53, formal 73, test 6,447, coverage 17, mutants 1,296) and exited 0: 137 passed, 4 known-fail, coverage 97.2 % of lines, 95.4 % of branch arms, 37 of 37 cover points, mutants 51 killed and 2 waived. The 30-minute target needs about 3,300 s of processor time. Icarus runs take about 3,600 s of the test phase, 1,888 s of it in the two Icarus lines of the trie unit test, and the three instrumented top-level Verilator builds take 1,026 s (section 5.1 of the test plan). A clean clone of main at 32ed788 with an empty HOME on all 8 cores (`bash .ci/run`, nothing else running) took 1,347 s and 6,569 s of processor time (lint 17, elab 35, formal 43, test 4,941, coverage 12, mutants 1,520): 140 passed, 5 known-fail, and 1 failed, the Icarus run of the trie unit test with redo, whose reach check failed beside its known rate. That check is in its known-fail pattern since 1c52158, which changed only the test list and this file. Coverage 97.4 % of lines, 95.7 % of branch arms, 37 of 37 cover points; mutants 57 rows, 54 killed, 2 waived, 1 proved equivalent. A clean clone of main at f23a482 with an empty HOME on all 8 cores (`env -i PATH=$PATH HOME=<empty folder> CI=true bash .ci/run`, nothing else running for most of it) took 3,404 s and 15,323 s of processor time (lint 14, elab 35, formal 72, test 2,435, coverage 31, mutants 816 s of wall time) and exited 0: 166 passed, 0 failed, 5 known-fail, of which the Icarus trie line with redo passed and is now an ordinary line. That line took about 2,400 s alone and sets the length of the test phase. A clean clone of main at 0634663 on all 8 cores (`env -i PATH=$PATH HOME=<empty folder> CI=true bash .ci/run`, nothing else running) took 2,935 s and 14,551 s of processor time (lint 11, elab 21, formal 57, test 2,029, coverage 35, mutants 781 s of wall time) and exited 0: 182 passed, 0 failed, 3 known-fail. The Icarus trie lines took 2,029 s and 1,435 s and set the length of the test phase. |
 | Icarus and assertions | Icarus does not run the concurrent assertions. The hint-bound test and most top-level redo and restore tests run on Verilator only, the commit unit test has no Icarus run, and the copier unit test runs two short seeds on Icarus. |

@@ -1949,10 +1949,7 @@ module tb_commit #(
     cons_pend = CONSOL;
     exp_mark = 1'b0;
     exp_commit_valid = 1'b0;
-    alloc_pos = hist_alloc[n];
-    committed_pos = hist_alloc[n];
     took = 0;
-    tail_pos = hist_tail[n];
     taken_pos = tail_pos;
     sb_last_seq = seq + 2;
     sb_last_slot = 1 - s;
@@ -1962,7 +1959,7 @@ module tb_commit #(
       good_valid[w] = 1'b1;
       good_seq[w] = (w == s) ? seq + 1 : seq + 2;
       good_tail[w] = img[128+32+:32];
-      good_tail_pos[w] = hist_tail[n];
+      good_tail_pos[w] = tail_pos;
       good_arenas[w].delete();
       for (int i = 0; i < exp_chain.size(); i++) good_arenas[w].push_back(exp_chain[i].arena);
     end

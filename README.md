@@ -142,7 +142,7 @@ Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`
 | Walker figures | First writes during a flood of folds take 5.18 cycles per op against 4.41 without the flood (unit test `trie`, Verilator). Claims on a new page each time take 22.3 cycles per claim, because a missed claim reads the rest of its leaf in one burst even over sectors that are resident. The unit test's Icarus runs cover 6 of the 24 intervals, and the Icarus run with redo takes about 40 minutes of the unit-test phase on a loaded machine. |
 | No recovery point after a bad base line | After a base apply that met a source line failing its check, that line's base copy fails its tag, so no superblock gives a recovery point until a later apply rewrites the line (`restore_apply_bad_src`). This follows the specification's rules and leaves no MRAM recovery for several commits. |
 | Forward lookup after a head reset | Forward lookups held in the walker at the head reset that ends an abort are refused, and a forward decided before the reset but not yet sent is sent as no forward. This is covered by the unit test `trie` (a directed case with one lookup on each side of its pointer, and random abort intervals) and by the assertions `a_abort_no_take` and `a_abort_no_fwd`. No top-level test holds a forward lookup across the reset. |
-| Pool lines after a restore | After a restore the committer returns the lines of the entries beyond the chosen prefix (section 10.12 of the specification), but not those under a node that fails its checks. The lines of a committed T(g) dropped by an undo rollback are returned the same way when a restore or a lost trie comes before their fold. Until the superblocks that publish these returns are written, the entries still to return are held only in registers. A later restore, good or failed, keeps them and returns them again, but a stop (`CTRL.ENABLE` = 0) or a power loss before those superblocks, followed by `CMD.RESTORE` with the engine disabled, leaves every pointer of those entries out of the free list until the next start. This can be more than P pointers, and the exhaustion recovery cannot bring them back, because they are in no chain and in no ring line. |
+| Pool lines after a restore | After a restore the committer returns the lines of the entries beyond the chosen prefix (section 10.12 of the specification), but not those under a node that fails its checks. The lines of a committed T(g) dropped by an undo rollback are returned the same way when a restore or a lost trie comes before their fold. Until the superblocks that publish these returns are written, the entries still to return are held only in registers. A later restore, good or failed, keeps them and returns them again, but a stop (`CTRL.ENABLE` = 0) or a power loss before those superblocks, followed by `CMD.RESTORE` with the engine disabled, leaves every pointer of those entries out of the free list until the next start. This can be more than P pointers, and the exhaustion recovery cannot bring them back, because they are in no chain and in no ring line. The same holds when the release superblock gets an error response and a later restore chooses the other slot, because the entries leave the list when that superblock is taken (found by reading, not tested). |
 | Undo request absorbed by a refused rollback | An UNDO request no deeper than the running rollback, taken during its quiesce or drain, is left to that rollback. If the setup check then refuses the rollback, because its depth has left the ring meanwhile (for example by a wrap drop of a record written during the drain), the request is neither served nor refused. This was found by reading the recovery sequencer and is not covered by a test. |
 | Rollback status after the command | `STATUS.ROLLBACK` shows the recovery sequencer at work and reads 0 for the few cycles in which an accepted `CMD.ROLLBACK` is on its way to it. Commands written in those cycles are refused with `BUSY` (`cmd_after_rollback`), but software that polls `STATUS.ROLLBACK` at once can miss the start. |
 | Committer after a failed restore | After a restore that fails with the engine enabled, the committer goes on from the chain, head and tail of the newest superblock that it took, also when that write failed (`restore_failed_enabled`, unit cases `keep_apply` and `keep_final`). Returns made after that superblock are made again, and the places of its tail ring line before the tail are read back from MRAM first. If that line fails its check, its pointers before the tail are lost until the next start, as those of any bad ring line are. |

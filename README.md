@@ -154,7 +154,7 @@ Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`
 | Open combinational path through the top | `make ports` shows `o_dram_ar_valid` of the committer reaching its own `i_dram_ar_ready` through the read grants of the redo and write clusters, 46 RTL cells deep with the cones in the committer. The DRAM port no longer passes a client AR valid or class to its ready, but each grant still selects the ready from the valids. AXI4 lets a ready depend on its valid, so this is not a loop, but the path has not been timed as a whole. |
 | Undo-only replay rate missed | 10.54 cycles per line against 10 at a fixed DRAM latency of 10 cycles (`rollback_basic`) after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
 | Timing at 96 MHz not closed | Layout figures of this release (`make pnr-<unit>`, section 5.1 of `doc/synthesis.rst`), setup at the slow and fast corners and hold at the fast corner: `fj_sched` routed with no router DRC violation, setup +1.131 ns slow and +1.976 ns fast, hold +0.186 ns. `fj_freelist` misses: its detailed route did not finish in the time given, so it has no routed net or DRC figure, and after global route it meets setup (+0.347 ns slow, +2.713 ns fast) and hold (+0.199 ns). `fj_mem_port` misses: its global route ended with congestion after timing repair, so it is not routed, and after clock tree synthesis setup fails at -4.416 ns slow and -3.815 ns fast (173 and 78 endpoints, worst from `i_c_ar_bg` to `o_c_ar_ready`, whose port budgets alone exceed the period), with hold at +0.199 ns. Not run, so with no routed, hold or fast-corner figure: `fj_trie`, `fj_undo_wr`, `fj_recov`, `fj_regs`, `fj_copier`, `fj_icpt`, `fj_filter`, `fj_commit`, `fj_apply` and `fj_restore`. Their only figures are slow-corner setup after placement with the earlier flow (section 5.2), where most of them fail. `make synth` has not been run since it loads the fast corner and times the reset as data, so the whole block has no hold figure and the distribution of `i_rst_n` to the units is not timed. Signals between units that are registered at neither end have split budgets in the SDC, and logic of the top or a cluster module between two units is covered only by `make synth` (`make ports`, section 3.1 of `doc/synthesis.rst`). |
-| Files over the size rule | `fj_recov.sv` has 627 lines of logic, `fj_commit_ctl.sv` 621 and `fj_cpr_write.sv` 608, against the house limit of about 600. The first two grew with the rollback depth limit, the command window and the superblock stop and release states, the third with the scan port of the walker and the write-back class. A line of logic is a line that still holds code once comments and blank lines are removed. |
+| Files over the size rule | `fj_recov.sv` has 635 lines of logic, `fj_commit_ctl.sv` 634, `fj_cpr_write.sv` 609 and `fj_freelist.sv` 605, against the house limit of about 600. The first two grew with the rollback depth limit, the command window and the superblock stop and release states, the third with the scan port of the walker and the write-back class, and the fourth with the read-back of the tail ring line after a failed restore. A line of logic is a line that still holds code once comments and blank lines are removed. |
 | Coverage below 90 % in single files | The totals meet the target, but `fj_ram_sp.sv` (81.8 % of lines, 87.5 % of branch arms), `fj_commit_step.sv` (84.6 %, 83.3 %) and `fj_ram_1r1w.sv` (88.0 % of lines) are below 90 %, and `fj_recov_server.sv`, `fj_commit_ctl.sv`, `fj_sched.sv` and `fj_commit_ev.sv` are below 90 % of their branch arms (`make coverage` in `.ci/run` at 0634663, section 10.2 of the test plan). The `default` items of fully decoded `case` statements are counted among the arms never reached. |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
 | Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof (it failed after `fj_ram_1r1w` changed, because a qualifier register was matched by name, and passes again at 9c749e7 with that register left to the sequential proof), and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the trie and DRAM port units. Later, M57 and M58 (regs), M59 (commit, after its split) and M60 (restore) were drawn and M36 was moved to the line it was drawn on, and these rows were run by `python3 dv/mutants/run.py --ids` with `-j 2` (section 9.3 of the test plan): M36, M57 and M59 killed, M58 proved equivalent by `dv/mutants/eqy/M58.eqy`, which the runner now runs for a survivor without a waiver. M60 survived at first: it accepts a superblock whose apply index equals its chain length while the apply mark is set, and the restore unit test had no such superblock. The case "apply mark at the chain length" was added to that test, and `python3 dv/mutants/run.py --ids M60` then printed it killed by that case. No copier or walker rows have been drawn for the leaf-frame scan, which reached main after the draw. No rows have been drawn for the exhaustion recovery (`fj_commit_exh.sv`), the marked-root checks of the apply and merge readers or the resume of a kept chain. In `.ci/run` at 32ed788 `make mutants` printed 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. In `.ci/run` at f23a482 `make mutants` printed the same 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. The rows were not redrawn for the changes of that release. In `.ci/run` at 0634663 `make mutants` printed the same 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. |

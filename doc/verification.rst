@@ -1858,6 +1858,22 @@ the write path accepted one write every 12.06 cycles (11.81) against a
 budget of 18.58. Seeds 1 and 2 kept their commits at most 36,010 and
 35,704 cycles apart against 61,504 and 59,944.
 
+A clean clone of main at 465b376 ran ``bash .ci/run`` with an empty HOME on
+8 cores and exited 0 in 1,842 s and 9,660 s of processor time (lint 7, elab
+16, formal 39, test 1,272, coverage 17, mutants 490). ``make test`` gave 194
+passed, 0 failed and the same 3 known-fail lines. pool_bad_ring (four lines
+of each run), merge_root_loss (seeds 1 to 3) and pool_restore_audit (five
+lines) passed. Each of them failed on the RTL before the exhaustion
+recovery, the marked root and the kept release list. In pool_bad_ring seed 1
+the design made 11 commits, 11 exhaustion aborts and 10 recovery applies by
+``GEN`` 23, and the longest time from an exhaustion abort to the next commit
+was 15,283 cycles. In merge_root_loss the longest gap between commits was
+27,528 to 27,790 cycles against a bound of 224,924, and the pool audit found
+no line lost or held twice. ``make coverage`` gave 97.7 % of lines (7,713 of
+7,897), 96.1 % of branch arms (3,299 of 3,432) and 37 of 37 cover points,
+and ``make mutants`` 54 of 57 rows killed, 2 waived and 1 proved
+equivalent. No rows were drawn for the changed units.
+
 7 Cases for recovery from MRAM
 ==============================
 

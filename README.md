@@ -120,9 +120,9 @@ random backpressure off, except where a unit test is named.
 | Restore apply pass, MRAM and DRAM latency 40 | several MRAM reads outstanding | 6.40 to 6.49 cycles per line (base and trie), 6.60 to 6.73 (trie only) | unit test `restore`, Verilator, three seeds |
 | Consolidator merge, MRAM latency 40 | background | 6.72 to 6.75 cycles per line | unit test `consol` |
 | Base apply, MRAM latency 40 | background | 6.1 cycles per line (7.6 with the pointer returns) | unit test `apply` |
-| RTL line coverage, top-level Verilator runs | 90 % | 97.6 % (7,654 of 7,839 lines) | `make coverage` in `.ci/run` at 0634663 |
-| RTL branch coverage, top-level Verilator runs | 90 % | 96.2 % (3,273 of 3,404 arms) | `make coverage` in `.ci/run` at 0634663 |
-| Cover points of the test plan | every one | 37 of 37 | `make coverage` in `.ci/run` at 0634663 |
+| RTL line coverage, top-level Verilator runs | 90 % | 97.7 % (7,713 of 7,897 lines) | `make coverage` in `.ci/run` at 465b376 |
+| RTL branch coverage, top-level Verilator runs | 90 % | 96.1 % (3,299 of 3,432 arms) | `make coverage` in `.ci/run` at 465b376 |
+| Cover points of the test plan | every one | 37 of 37 | `make coverage` in `.ci/run` at 465b376 |
 
 Corruption detection, sampled at the restore engine's own testbench (unit
 test `restore`, Verilator): single-bit errors in a leaf and its header 70 of
@@ -155,8 +155,8 @@ Cell counts and the routed and placed timing per unit are in `doc/synthesis.rst`
 | Undo-only replay rate missed | 10.54 cycles per line against 10 at a fixed DRAM latency of 10 cycles (`rollback_basic`) after a second attempt (the check pass reads each page's records in one burst, 5.08 cycles per line alone). Each record is still read twice. |
 | Timing at 96 MHz not closed | Layout figures of this release (`make pnr-<unit>`, section 5.1 of `doc/synthesis.rst`), setup at the slow and fast corners and hold at the fast corner: `fj_sched` routed with no router DRC violation, setup +1.131 ns slow and +1.976 ns fast, hold +0.186 ns. `fj_freelist` misses: its detailed route did not finish in the time given, so it has no routed net or DRC figure, and after global route it meets setup (+0.347 ns slow, +2.713 ns fast) and hold (+0.199 ns). `fj_mem_port` misses: its global route ended with congestion after timing repair, so it is not routed, and after clock tree synthesis setup fails at -4.416 ns slow and -3.815 ns fast (173 and 78 endpoints, worst from `i_c_ar_bg` to `o_c_ar_ready`, whose port budgets alone exceed the period), with hold at +0.199 ns. Not run, so with no routed, hold or fast-corner figure: `fj_trie`, `fj_undo_wr`, `fj_recov`, `fj_regs`, `fj_copier`, `fj_icpt`, `fj_filter`, `fj_commit`, `fj_apply` and `fj_restore`. Their only figures are slow-corner setup after placement with the earlier flow (section 5.2), where most of them fail. `make synth` has not been run since it loads the fast corner and times the reset as data, so the whole block has no hold figure and the distribution of `i_rst_n` to the units is not timed. Signals between units that are registered at neither end have split budgets in the SDC, and logic of the top or a cluster module between two units is covered only by `make synth` (`make ports`, section 3.1 of `doc/synthesis.rst`). |
 | Files over the size rule | `fj_recov.sv` has 635 lines of logic, `fj_commit_ctl.sv` 634, `fj_cpr_write.sv` 609 and `fj_freelist.sv` 605, against the house limit of about 600. The first two grew with the rollback depth limit, the command window and the superblock stop and release states, the third with the scan port of the walker and the write-back class, and the fourth with the read-back of the tail ring line after a failed restore. A line of logic is a line that still holds code once comments and blank lines are removed. |
-| Coverage below 90 % in single files | The totals meet the target, but `fj_ram_sp.sv` (81.8 % of lines, 87.5 % of branch arms), `fj_commit_step.sv` (84.6 %, 83.3 %) and `fj_ram_1r1w.sv` (88.0 % of lines) are below 90 %, and `fj_recov_server.sv`, `fj_commit_ctl.sv`, `fj_sched.sv` and `fj_commit_ev.sv` are below 90 % of their branch arms (`make coverage` in `.ci/run` at 0634663, section 10.2 of the test plan). The `default` items of fully decoded `case` statements are counted among the arms never reached. |
+| Coverage below 90 % in single files | The totals meet the target, but `fj_ram_sp.sv` (81.8 % of lines, 87.5 % of branch arms), `fj_commit_step.sv` (84.6 %, 83.3 %) and `fj_ram_1r1w.sv` (88.0 % of lines) are below 90 %, and `fj_recov_server.sv`, `fj_commit_ctl.sv`, `fj_sched.sv` and `fj_commit_ev.sv` are below 90 % of their branch arms (`make coverage` in `.ci/run` at 465b376, section 10.2 of the test plan). The `default` items of fully decoded `case` statements are counted among the arms never reached. |
 | Memory port proof | `make formal` proves the FIFO, skid buffer and arbiter, and checks the memory port to a bounded depth only. |
-| Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof (it failed after `fj_ram_1r1w` changed, because a qualifier register was matched by name, and passes again at 9c749e7 with that register left to the sequential proof), and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the trie and DRAM port units. Later, M57 and M58 (regs), M59 (commit, after its split) and M60 (restore) were drawn and M36 was moved to the line it was drawn on, and these rows were run by `python3 dv/mutants/run.py --ids` with `-j 2` (section 9.3 of the test plan): M36, M57 and M59 killed, M58 proved equivalent by `dv/mutants/eqy/M58.eqy`, which the runner now runs for a survivor without a waiver. M60 survived at first: it accepts a superblock whose apply index equals its chain length while the apply mark is set, and the restore unit test had no such superblock. The case "apply mark at the chain length" was added to that test, and `python3 dv/mutants/run.py --ids M60` then printed it killed by that case. No copier or walker rows have been drawn for the leaf-frame scan, which reached main after the draw. No rows have been drawn for the exhaustion recovery (`fj_commit_exh.sv`), the marked-root checks of the apply and merge readers or the resume of a kept chain. In `.ci/run` at 32ed788 `make mutants` printed 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. In `.ci/run` at f23a482 `make mutants` printed the same 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. The rows were not redrawn for the changes of that release. In `.ci/run` at 0634663 `make mutants` printed the same 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. |
-| CI time | A clean clone of main at 0294a8e under `env -i PATH=$PATH HOME=<empty folder> JOBS=2 bash .ci/run`, on the shared machine at a load average of 7 to 10, took 3,573 s and 7,914 s of processor time (lint 27, elab 53, formal 73, test 6,447, coverage 17, mutants 1,296) and exited 0: 137 passed, 4 known-fail, coverage 97.2 % of lines, 95.4 % of branch arms, 37 of 37 cover points, mutants 51 killed and 2 waived. The 30-minute target needs about 3,300 s of processor time. Icarus runs take about 3,600 s of the test phase, 1,888 s of it in the two Icarus lines of the trie unit test, and the three instrumented top-level Verilator builds take 1,026 s (section 5.1 of the test plan). A clean clone of main at 32ed788 with an empty HOME on all 8 cores (`bash .ci/run`, nothing else running) took 1,347 s and 6,569 s of processor time (lint 17, elab 35, formal 43, test 4,941, coverage 12, mutants 1,520): 140 passed, 5 known-fail, and 1 failed, the Icarus run of the trie unit test with redo, whose reach check failed beside its known rate. That check is in its known-fail pattern since 1c52158, which changed only the test list and this file. Coverage 97.4 % of lines, 95.7 % of branch arms, 37 of 37 cover points; mutants 57 rows, 54 killed, 2 waived, 1 proved equivalent. A clean clone of main at f23a482 with an empty HOME on all 8 cores (`env -i PATH=$PATH HOME=<empty folder> CI=true bash .ci/run`, nothing else running for most of it) took 3,404 s and 15,323 s of processor time (lint 14, elab 35, formal 72, test 2,435, coverage 31, mutants 816 s of wall time) and exited 0: 166 passed, 0 failed, 5 known-fail, of which the Icarus trie line with redo passed and is now an ordinary line. That line took about 2,400 s alone and sets the length of the test phase. A clean clone of main at 0634663 on all 8 cores (`env -i PATH=$PATH HOME=<empty folder> CI=true bash .ci/run`, nothing else running) took 2,935 s and 14,551 s of processor time (lint 11, elab 21, formal 57, test 2,029, coverage 35, mutants 781 s of wall time) and exited 0: 182 passed, 0 failed, 3 known-fail. The Icarus trie lines took 2,029 s and 1,435 s and set the length of the test phase. |
+| Mutant rows | `make mutants` at main 8c83b8b printed 53 rows: 51 killed, 0 survived, 2 waived, 0 line-gone, 0 undecided (1,032 s wall, 1,898 s processor). M02 is waived with an eqy proof (it failed after `fj_ram_1r1w` changed, because a qualifier register was matched by name, and passes again at 9c749e7 with that register left to the sequential proof), and M56 because the specification does not say which of an operation and a claim offered together the walker takes first. The trie and walker rows run the trie unit test with `+no_window_budget`, which passes on the unmutated design, so each is decided by every check except the window rate. For 27 kills the unit script printed only that its run failed. The runner now reads the simulator log, and a second run of those rows found a failing check for every one. The rows were not redrawn for this release's changes to the trie and DRAM port units. Later, M57 and M58 (regs), M59 (commit, after its split) and M60 (restore) were drawn and M36 was moved to the line it was drawn on, and these rows were run by `python3 dv/mutants/run.py --ids` with `-j 2` (section 9.3 of the test plan): M36, M57 and M59 killed, M58 proved equivalent by `dv/mutants/eqy/M58.eqy`, which the runner now runs for a survivor without a waiver. M60 survived at first: it accepts a superblock whose apply index equals its chain length while the apply mark is set, and the restore unit test had no such superblock. The case "apply mark at the chain length" was added to that test, and `python3 dv/mutants/run.py --ids M60` then printed it killed by that case. No copier or walker rows have been drawn for the leaf-frame scan, which reached main after the draw. No rows have been drawn for the exhaustion recovery (`fj_commit_exh.sv`), the marked-root checks of the apply and merge readers or the resume of a kept chain. In `.ci/run` at 32ed788 `make mutants` printed 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. In `.ci/run` at f23a482 `make mutants` printed the same 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. The rows were not redrawn for the changes of that release. In `.ci/run` at 0634663 `make mutants` printed the same 57 rows: 54 killed, 0 survived, 2 waived, 1 equivalent (M58), 0 line-gone, 0 undecided. M36 was then pointed again at the format branch of the free-list packer, which had moved, and in `.ci/run` at 465b376 `make mutants` printed the same 57 rows with the same verdicts. |
+| CI time | A clean clone of main at 0294a8e under `env -i PATH=$PATH HOME=<empty folder> JOBS=2 bash .ci/run`, on the shared machine at a load average of 7 to 10, took 3,573 s and 7,914 s of processor time (lint 27, elab 53, formal 73, test 6,447, coverage 17, mutants 1,296) and exited 0: 137 passed, 4 known-fail, coverage 97.2 % of lines, 95.4 % of branch arms, 37 of 37 cover points, mutants 51 killed and 2 waived. The 30-minute target needs about 3,300 s of processor time. Icarus runs take about 3,600 s of the test phase, 1,888 s of it in the two Icarus lines of the trie unit test, and the three instrumented top-level Verilator builds take 1,026 s (section 5.1 of the test plan). A clean clone of main at 32ed788 with an empty HOME on all 8 cores (`bash .ci/run`, nothing else running) took 1,347 s and 6,569 s of processor time (lint 17, elab 35, formal 43, test 4,941, coverage 12, mutants 1,520): 140 passed, 5 known-fail, and 1 failed, the Icarus run of the trie unit test with redo, whose reach check failed beside its known rate. That check is in its known-fail pattern since 1c52158, which changed only the test list and this file. Coverage 97.4 % of lines, 95.7 % of branch arms, 37 of 37 cover points; mutants 57 rows, 54 killed, 2 waived, 1 proved equivalent. A clean clone of main at f23a482 with an empty HOME on all 8 cores (`env -i PATH=$PATH HOME=<empty folder> CI=true bash .ci/run`, nothing else running for most of it) took 3,404 s and 15,323 s of processor time (lint 14, elab 35, formal 72, test 2,435, coverage 31, mutants 816 s of wall time) and exited 0: 166 passed, 0 failed, 5 known-fail, of which the Icarus trie line with redo passed and is now an ordinary line. That line took about 2,400 s alone and sets the length of the test phase. A clean clone of main at 0634663 on all 8 cores (`env -i PATH=$PATH HOME=<empty folder> CI=true bash .ci/run`, nothing else running) took 2,935 s and 14,551 s of processor time (lint 11, elab 21, formal 57, test 2,029, coverage 35, mutants 781 s of wall time) and exited 0: 182 passed, 0 failed, 3 known-fail. The Icarus trie lines took 2,029 s and 1,435 s and set the length of the test phase. A clean clone of main at 465b376 on all 8 cores, run the same way, took 1,842 s and 9,660 s of processor time (lint 7, elab 16, formal 39, test 1,272, coverage 17, mutants 490 s of wall time) and exited 0: 194 passed, 0 failed, 3 known-fail. The Icarus trie line with redo took 1,272 s and set the length of the test phase. |
 | Icarus and assertions | Icarus does not run the concurrent assertions. The hint-bound test and most top-level redo and restore tests run on Verilator only, the commit unit test has no Icarus run, and the copier unit test runs two short seeds on Icarus. |
